@@ -1,0 +1,272 @@
+Bit-exact algorithm
+===================
+
+This chapter defines every value that leaves the block, to the bit. The
+reference model in ``dv/model`` is written from it, and the RTL must match
+the model on every frame. Where the RTL computes a value in another way (for
+example modulo state metrics or a deferred syndrome check), the result must
+still equal the one defined here.
+
+All shifts written ``>>`` are arithmetic shifts of two's-complement integers,
+so they round toward minus infinity. ``clamp(x, lo, hi)`` limits ``x`` to the
+closed range. The block is built in two sizes, which differ only in the ISI
+memory ``L`` and in limits.
+
+=====================  ==========  ============
+Build parameter        Full size   Reduced size
+=====================  ==========  ============
+ISI memory ``L``       3           2
+Taps                   4           3
+Trellis states         64          16
+Branches per step      256         64
+Decoder lanes          32          8
+Maximum ``N`` (bits)   16,384      2,048
+=====================  ==========  ============
+
+Frame and bit order
+-------------------
+
+A frame carries one codeword of ``N`` coded bits as ``S = N/2`` QPSK symbols.
+Coded bits are numbered in transmitted order ``j = 0 .. N-1``. Symbol ``n``
+carries bit ``2n`` on I and bit ``2n+1`` on Q. A bit value of 0 maps to +1
+and a bit value of 1 maps to -1.
+
+A symbol is indexed by ``u = b_I + 2 b_Q`` (0 to 3), and
+``x(u) = (1 - 2 b_I) + j (1 - 2 b_Q)``.
+
+Received samples are ``y_n = (yI_n, yQ_n)``, signed 8-bit integers. Taps
+``h_k`` are signed 8-bit integers in units of half a sample step, so the
+channel is modelled as ``2 y_n = sum_{k=0..L} h_k x_{n-k}`` plus noise, with
+symbols before the frame unknown.
+
+Log-likelihood ratios (LLRs) are positive when bit 0 is more likely. All
+exchanged LLRs are 6-bit signed integers limited to -31 to +31, in units of
+one half. Branch and state metrics are costs in units of one quarter, and
+smaller is more likely.
+
+Branch metrics
+--------------
+
+A branch at step ``n`` is indexed by ``b = sum_{k=0..L} 4^k u_{n-k}``. It
+leaves state ``b >> 2`` (the ``L`` symbols before ``n``) and enters state
+``b mod 4^L`` (the ``L`` symbols up to ``n``). Symbol ``k`` of branch ``b``
+is ``u_k(b) = (b >> 2k) & 3``.
+
+The ISI profile holds taps ``h_k = (hI_k, hQ_k)``, signed 8-bit, and the
+descriptor holds the noise scale ``sigma``, unsigned 8-bit.
+
+Energy table, computed once each time a frame enters the equalizer::
+
+    SI_b = sum_k ( hI_k * xI(u_k(b)) - hQ_k * xQ(u_k(b)) )
+    SQ_b = sum_k ( hI_k * xQ(u_k(b)) + hQ_k * xI(u_k(b)) )
+    e_b  = (sigma * (SI_b^2 + SQ_b^2)) >> 12
+
+Per sample, the products with the conjugated taps, the 16 correlation terms
+(four at reduced size for each tap) and the sample energy::
+
+    cI_k   = yI * hI_k + yQ * hQ_k
+    cQ_k   = yQ * hI_k - yI * hQ_k
+    t_k(u) = (sigma * (cI_k * xI(u) + cQ_k * xQ(u))) >> 10
+    v      = (sigma * (yI^2 + yQ^2)) >> 10
+
+Channel metric of branch ``b``, never negative::
+
+    m_b = max(0, v - sum_k t_k(u_k(b)) + e_b)
+
+This is ``sigma * |2y - S_b|^2 / 4096`` with three separate rounding points.
+Metrics are natural-log costs when ``sigma = 2048 / var``, where ``var`` is
+the noise variance of one sample component in squared sample steps.
+The common term ``v`` is included before the limit, so the most likely
+branches stay small and only unlikely branches reach the limit.
+
+The a-priori LLRs ``A_2n`` and ``A_2n+1`` of the new symbol's two bits enter
+as penalties. A bit of value ``c`` with a-priori LLR ``A`` costs
+``pen(c, A) = max(0, -A)`` when ``c = 0`` and ``max(0, A)`` when ``c = 1``.
+The branch metric is::
+
+    gamma_n(b) = min(511, m_b + 2 * (pen(b_I, A_2n) + pen(b_Q, A_2n+1)))
+
+where ``b_I`` and ``b_Q`` are the bits of ``u_0(b)``. Branch metrics are
+therefore 9-bit unsigned (7 integer and 2 fraction bits). On a frame's first
+outer pass every a-priori LLR is zero.
+
+Windows and engines
+-------------------
+
+A frame of ``S`` symbols has ``W = ceil(S/128)`` windows. Window ``w`` covers
+symbols ``128w`` up to ``min(128w + 128, S) - 1``. Because ``N`` is a
+multiple of 64, ``S`` is a multiple of 32, and the last window holds 32, 64,
+96 or 128 symbols.
+
+Engine 0 takes windows ``0 .. W0-1`` with ``W0 = ceil(W/2)``, and engine 1
+takes the rest. A frame of one window uses engine 0 only.
+
+Every a-priori LLR used in an equalizer pass is the value held at the start
+of that pass, although the pass writes extrinsic LLRs over the same words.
+
+Forward recursion
+-----------------
+
+``alpha_n(s)`` is the metric of state ``s`` after symbol ``n``::
+
+    alpha_n(s) = min over b with (b mod 4^L) = s of ( alpha_{n-1}(b >> 2) + gamma_n(b) )
+
+Engine 0 starts with ``alpha_{-1}(s) = 0`` for every state. Engine 1 starts
+with ``alpha_{a-17}(s) = 0`` for every state, where ``a = 128 W0`` is its
+first symbol, and runs the recursion over the 16 warm-up symbols ``a-16`` to
+``a-1`` before its first window. Each engine then runs on without restart
+through all of its windows.
+
+Backward recursion
+------------------
+
+For window ``[a, e)`` the backward recursion starts at ``f = min(e + 16, S)``
+with ``beta_{f-1}(s) = 0`` for every state::
+
+    beta_{n-1}(s') = min over b with (b >> 2) = s' of ( gamma_n(b) + beta_n(b mod 4^L) )
+
+It runs over the warm-up symbols ``e`` to ``f-1`` (none in the frame's last
+window) and then over the window, for ``n = f-1`` down to ``a+1``. The
+warm-up of engine 0's last window reads samples and a-priori LLRs of engine
+1's first window.
+
+LLR and extrinsic output
+------------------------
+
+For symbol ``n`` of window ``[a, e)`` and every branch ``b``::
+
+    Lambda_n(b) = alpha_{n-1}(b >> 2) + gamma_n(b) + beta_n(b mod 4^L)
+
+with ``alpha_{-1} = 0`` for the frame's first symbol. For bit ``i`` of the
+symbol (``i = 0`` for I, ``1`` for Q)::
+
+    L_i = min over b with bit i of u_0(b) = 1 of Lambda_n(b)
+        - min over b with bit i of u_0(b) = 0 of Lambda_n(b)
+    E_{2n+i} = clamp((L_i - 2 A_{2n+i}) >> 1, -31, 31)
+
+``E`` is the equalizer's extrinsic LLR, in transmitted order.
+
+State metric width
+------------------
+
+The RTL keeps state metrics modulo ``2^12`` and compares two metrics by the
+sign of their 12-bit difference. With branch metrics in 0 to 511 every state
+reaches every other in ``L`` steps, so the spread of the metrics of one step
+is at most ``3 x 511`` and two candidates of one state differ by at most
+``4 x 511 = 2044``, which is below ``2^11``. The modulo compare then agrees
+with the true compare, and the outputs above are exact. The formal proofs in
+``dv/formal`` check both statements at small size.
+
+Interleaver
+-----------
+
+The code profile sets the column count ``C = m Z / 32`` with ``m`` in
+{1, 2, 4}, and ``R = N / C``. Codeword bit ``i`` is transmitted at position::
+
+    pi(i) = (i mod C) * R + (i div C)
+
+The decoder's channel LLR of codeword bit ``i`` is ``lambda_i = E_pi(i)``. The
+decoder's extrinsic LLR of bit ``i`` becomes the equalizer's a-priori LLR
+``A_pi(i)`` in the next outer pass.
+
+Code
+----
+
+A code profile describes a quasi-cyclic code with lifting size ``Z``
+(a multiple of 32 up to 256), ``n_b`` block columns and ``m_b`` block rows.
+``N = n_b Z`` and ``K = (n_b - m_b) Z``. The profile lists its nonzero blocks
+layer by layer, in the order in which the decoder processes them. Each entry
+gives a block column ``c`` and a shift ``s``, and the last entry of each layer
+is marked. Layer ``l`` is the ``l``-th group of entries in the list, and the
+position of an entry within its layer is its edge index ``e`` (0 to 31).
+
+Entry ``(c, s)`` of layer ``l`` connects check ``t`` of the layer
+(``t = 0 .. Z-1``) to codeword bit ``c Z + ((t + s) mod Z)``. The code is
+systematic, so bits ``0 .. K-1`` are the information bits.
+
+Decoder
+-------
+
+The decoder runs layered normalized min-sum. Its values are:
+
+===========================  =======================  ==================
+Value                        Range                    Note
+===========================  =======================  ==================
+Channel LLR ``lambda``       -31 to 31                6 bits
+Posterior ``P``              -127 to 127              8 bits
+Variable message ``Q``       -127 to 127              8 bits
+Stored minima ``m1``, ``m2``  0 to 31                  already scaled
+Check message ``R``          -31 to 31
+Scale ``alpha``              1 to 16                  sixteenths
+===========================  =======================  ==================
+
+``sat8(x) = clamp(x, -127, 127)``. The sign of a value is 1 when it is below
+zero.
+
+Each check ``t`` of each layer keeps a compressed message: minima ``m1`` and
+``m2``, index ``idx`` and sign product ``p``, and each of its edges keeps the
+sign ``q_e`` of its last variable message. The old message of edge ``e`` is::
+
+    R_old(e) = (p xor q_e) ? -M : M,   M = (e = idx) ? m2 : m1
+
+In the first LDPC iteration of a frame's first outer pass every ``R_old`` is
+zero, whatever the memories hold.
+
+**Initial posterior.** On the first outer pass ``P_v = lambda_v``. On a
+later pass ``P_v = lambda_v`` with the new channel LLRs, and then, for each
+layer in list order and each entry of the layer in list order, every check
+``t`` adds the stored message of its edge::
+
+    P_v = sat8(P_v + R_old(e))
+
+**Layer update.** For each layer in list order and each check ``t``:
+
+1. For each edge ``e`` (entries in list order) with bit ``v``:
+   ``Q_e = sat8(P_v - R_old(e))``.
+2. With ``a_e = min(|Q_e|, 31)``, starting from ``min1 = min2 = 31`` and
+   ``idx = 0``, in edge order: if ``a_e < min1`` then ``min2 = min1``,
+   ``min1 = a_e``, ``idx = e``; otherwise if ``a_e < min2`` then
+   ``min2 = a_e``.
+3. ``m1 = (min1 * alpha) >> 4``, ``m2 = (min2 * alpha) >> 4``, ``p`` is the
+   XOR of the signs of all ``Q_e``, and ``q_e`` is the sign of ``Q_e``.
+   These replace the stored message.
+4. For each edge: ``R_new(e) = (p xor q_e) ? -M : M`` with the new values,
+   and ``P_v = sat8(Q_e + R_new(e))``.
+
+A block column appears at most once in a layer, so the checks of a layer touch
+distinct bits and the order of the steps above between checks does not matter.
+
+**Decisions and stop rule.** The decision of bit ``v`` is 1 when ``P_v < 0``.
+After every LDPC iteration (one pass over all layers) the syndrome of the
+decisions is computed. Check ``t`` of layer ``l`` is satisfied when the XOR of
+the decisions of its bits is zero. The frame stops at the first iteration
+whose decisions satisfy every check.
+
+**Extrinsic output.** At the end of a decoder pass that does not stop the
+frame, the extrinsic LLR of bit ``v`` is ``clamp(P_v - lambda_v, -31, 31)``.
+
+Outer loop
+----------
+
+The descriptor gives the maximum number of outer iterations ``O`` (1 to 8)
+and the LDPC iterations per outer pass ``I`` (1 to 4). For pass
+``p = 1 .. O``:
+
+1. Equalizer pass with a-priori LLRs ``A`` (zero when ``p = 1``), giving
+   ``E``.
+2. ``lambda_i = E_pi(i)``.
+3. Decoder pass: initial posterior, then up to ``I`` iterations, each
+   followed by the stop check.
+4. If the frame has not stopped and ``p < O``, ``A_pi(i)`` is set to the
+   decoder's extrinsic LLR of bit ``i``.
+
+A frame that stops in iteration ``i`` of pass ``p`` is converged, with outer
+count ``p``, inner count ``i``, no unsatisfied checks, and the decisions of
+that iteration. A frame that never stops is not converged, with outer count
+``O``, inner count ``I``, the decisions of its last iteration, and the number
+of checks (over all layers and all ``t``) that those decisions leave
+unsatisfied.
+
+The information bits of a decoded frame are the decisions of bits
+``0 .. K-1``. They leave 32 to a word, bit ``r`` of word ``w`` being
+information bit ``32w + r``.

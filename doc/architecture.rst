@@ -1,0 +1,189 @@
+Architecture
+============
+
+This chapter describes how the block is built: its units, the memories, and
+the signals that pass between units. It is written for designers who change
+the RTL. What is seen at the ports is in :doc:`interface`, and the
+computation in :doc:`algorithm`.
+
+Units
+-----
+
+.. code-block:: text
+
+   s_axis_sym  --+                                         +--> m_axis_bits
+   s_axis_desc --+--> srg_ingress -- slot RAMs ---+        |
+                      (3 slots, snapshots)        |    srg_egress --> m_axis_stat
+                            |                     v        ^
+                            |   srg_eq: srg_bcjr_ctl, srg_bmu,
+                            |           2 x (srg_acs_fwd, srg_acs_bwd, srg_llr)
+                            |                     |        |
+                            |   srg_dec: srg_ileave (2 exchange contexts)
+                            |            srg_ldpc_sched, srg_ldpc_dp
+                            v                              |
+                        srg_loop (ownership, passes, stop, order)
+   s_apb ------------> srg_regs (profiles, control, counters, interrupts)
+
+``srg_top`` instantiates ``srg_regs``, ``srg_ingress``, ``srg_loop``,
+``srg_egress`` and two group wrappers. ``srg_eq`` holds the equalizer units
+and ``srg_dec`` holds the interleaver and the decoder units. The wrappers
+contain wiring only.
+
+=================  ============================================================
+Unit               Job
+=================  ============================================================
+``srg_ingress``    Takes descriptors and samples into three slots, checks them,
+                   copies the profile snapshots and owns the slot RAMs and
+                   their port multiplexers.
+``srg_bmu``        Energy table shared by both engines and four branch-metric
+                   pipelines (forward and backward of each engine).
+``srg_acs_fwd``    Radix-4 forward recursion, one step a cycle, modulo state
+                   metrics, ping-pong alpha window RAM.
+``srg_acs_bwd``    Backward recursion with its warm-up and the window sequence.
+``srg_llr``        Branch sums, per-bit minimum trees, extrinsic output.
+``srg_bcjr_ctl``   Splits a frame between the engines, fetches samples and
+                   a-priori LLRs, writes extrinsic LLRs.
+``srg_ileave``     Two exchange contexts and the interleaver addressing.
+``srg_ldpc_dp``    Posterior memory, cyclic shifter, check-node units, message,
+                   Q buffer and decision memories.
+``srg_ldpc_sched`` Sweeps of a decoder pass, hazard stalls, syndrome.
+``srg_loop``       Binds frames to contexts, runs the passes, decides stop.
+``srg_egress``     Copies decisions into the slot RAM, sends bits and status
+                   in admission order, frees slots.
+``srg_regs``       APB registers, resident profiles and their checks.
+=================  ============================================================
+
+Shared definitions (widths, fields, codes and register offsets) are in
+``rtl/srg_defs.vh``. The reduced build defines ``SRG_REDUCED``.
+
+Ownership
+---------
+
+A slot is taken when its descriptor is accepted and freed when its status
+word is transferred. Slots are allocated and freed round robin, so admission
+order is slot order. At every instant a slot in use belongs to exactly one
+of:
+
+* ``srg_ingress``, from acceptance until its last sample (``in_fill_valid``)
+  or its rejection (``in_rej_valid``);
+* ``srg_loop``, from ``in_fill_valid`` until ``lp_done_valid``;
+* ``srg_egress``, from ``in_rej_valid`` or ``lp_done_valid`` until
+  ``eg_release_valid``.
+
+An abort moves every slot in use that is not committed to ``srg_egress``
+with result 5. Each of the three units reacts to the ``ctrl_abort`` pulse
+itself in the same cycle, and no hand-off pulse is sent for it.
+
+A loop context belongs to ``srg_loop`` from binding until ``lp_done_valid``,
+then to ``srg_egress`` until ``eg_ctx_release_valid``. On an abort,
+``srg_loop`` takes both contexts back at once and ``srg_egress`` drops any
+copy it is making.
+
+Hand-off signals
+----------------
+
+Every ``*_valid`` below is a one-cycle pulse, and the signals beside it are
+valid in that cycle.
+
+========================  ==========  ===========  =======================================
+Signal                    From        To           Meaning
+========================  ==========  ===========  =======================================
+``in_admit_*``            ingress     egress       Descriptor accepted into ``slot``
+``in_fill_*``             ingress     loop         All samples of a good frame stored
+``in_rej_*``              ingress     egress       Frame rejected with ``result`` (1 to 4)
+``lp_done_*``             loop        egress       Frame ended, decisions in ``ctx``,
+                                                   status fields given
+``eg_ctx_release_*``      egress      loop         Decisions copied, ``ctx`` free
+``eg_release_*``          egress      ingress      Status transferred, ``slot`` free
+``ev_admit``              ingress     regs         Count a descriptor
+``ev_stat_*``             egress      regs         Count a status word with ``result``,
+                                                   ``converged`` and ``iters``
+========================  ==========  ===========  =======================================
+
+``slot_desc_flat``, ``slot_hdr_flat`` and ``slot_taps_flat`` carry the
+snapshot of each slot's descriptor, code header and taps. They are stable
+while the slot is in use.
+
+Pass control
+------------
+
+``srg_loop`` starts an equalizer pass with a ``eq_start`` pulse and the slot,
+context and first-pass flag, which it holds until ``eq_done``. The
+equalizer reads the frame's parameters from ``eq_desc``, ``eq_hdr`` and
+``eq_taps``. It pulses ``eq_done`` when every extrinsic LLR of the pass is
+written. ``eq_busy`` is high from ``eq_start`` until the unit is idle again.
+``eq_abort`` drops the pass, and the unit then returns to idle without
+``eq_done``.
+
+A decoder pass works in the same way with ``dec_start``, ``dec_done``,
+``dec_busy`` and ``dec_abort``. ``dec_first_pass`` selects the load sweep and
+the fresh-context rule, ``dec_final_pass`` adds the close sweep, and
+``dec_iters`` gives ``I - 1``. With ``dec_done`` the decoder reports:
+
+=================  ============================================================
+Signal             Meaning
+=================  ============================================================
+``dec_stop``       The frame has converged. The stopping decisions are in the
+                   context's decision memory.
+``dec_stop_prev``  The stopping iteration was the last one of the previous pass
+                   (found by this pass's first iteration).
+``dec_stop_iter``  The stopping iteration within its pass, 1 to 4.
+``dec_unsat``      Unsatisfied checks of the last iteration, valid in a final
+                   pass that did not stop.
+=================  ============================================================
+
+In a final pass that does not stop, the decisions of its last iteration are
+in the decision memory at ``dec_done``.
+
+Memory ports
+------------
+
+Every read port has a fixed latency from the cycle of ``rd_en`` to the cycle
+in which the data is valid, given in ``srg_defs.vh``. A write takes effect
+for reads issued in later cycles.
+
+==========================  ==========  =========  =========================================
+Port                        Owner       User       Organization
+==========================  ==========  =========  =========================================
+``eq_sym_rd_*``             ingress     eq         Slot ``eq_slot``, 16 samples a word,
+                                                   sample ``i`` in bits ``[16i+15:16i]``
+``eg_slot_*``               ingress     egress     Slot ``eg_slot``, 256 bits a word
+``snap_rd_*``               ingress     dec        Code entries of slot ``dec_slot``
+``prof_rd_*``               regs        ingress    Resident code entries for the copy
+``xe_*``                    dec         eq         Context ``eq_ctx``, transmitted order,
+                                                   LLR ``r`` of word ``a`` is bit ``32a+r``
+                                                   in bits ``[6r+5:6r]``
+``eg_dm_rd_*``              dec         egress     Decision word ``b k + q`` holds bits
+                                                   ``b Z + q + k p`` in lane ``p``,
+                                                   ``k = Z / lanes``
+==========================  ==========  =========  =========================================
+
+Slot RAM words hold 16 samples in ingress order. After the frame ends,
+``srg_egress`` writes the information bits into the same RAM in natural
+order, bit ``i`` at word ``i / 256``, bit ``i mod 256``.
+
+Memories
+--------
+
+RAMs sit behind ``srg_ram_1p`` (one port) and ``srg_ram_1r1w`` (one read and
+one write port). A wrapper maps an array of more than 4,096 bits onto ASAP7
+fakeram and fakeregfile macros and keeps a smaller one in flip-flops. Each
+wrapper has a simulation model.
+
+==================  ====================================  ===========
+Memory              Organization                          Bits
+==================  ====================================  ===========
+Slot RAMs           3 x 512 words x 256                   393,216
+Alpha windows       2 engines x 2 banks x 128 x 64 x 12   393,216
+Exchange contexts   2 x 16,384 x 6                        196,608
+Posterior           16,384 x (8 + 1)                      147,456
+Decision memories   2 x 16,384                            32,768
+Check rows          2 x 4,096 x 16                        131,072
+Edge signs          2 x 256 blocks x 256                  131,072
+Q buffer            64 x 32 x 8                           16,384
+Resident profiles   4 x 256 x 16                          16,384
+Profile snapshots   3 x 256 x 16                          12,288
+Total                                                     1,470,464
+==================  ====================================  ===========
+
+The limit is 1.5 Mbit, read as 1,500,000 bits.

@@ -1,0 +1,289 @@
+Interface
+=========
+
+Srirangam-FTN (``srg_top``) takes QPSK samples of faster-than-Nyquist frames
+and their descriptors, runs the iterative equalizer and LDPC decoder on each
+frame, and returns the decoded information bits and one status word per
+frame. Software loads code and ISI profiles and controls the block over APB.
+The computation itself is defined in :doc:`algorithm`.
+
+Ports
+-----
+
+The block has one clock and one reset. APB runs on the same clock.
+
+==================== ====== ===== ==============================================
+Port                 Dir    Width Description
+==================== ====== ===== ==============================================
+``clk``              in     1     Clock, 320 MHz
+``rst_n``            in     1     Synchronous reset, active low
+``s_axis_sym_tvalid`` in    1     Sample stream
+``s_axis_sym_tready`` out   1
+``s_axis_sym_tdata`` in     16    I in [7:0], Q in [15:8], signed
+``s_axis_sym_tlast`` in     1     Last sample of a frame
+``s_axis_desc_tvalid`` in   1     Descriptor stream
+``s_axis_desc_tready`` out  1
+``s_axis_desc_tdata`` in    64    Descriptor
+``m_axis_bits_tvalid`` out  1     Decoded information bits
+``m_axis_bits_tready`` in   1
+``m_axis_bits_tdata`` out   32    Bit ``r`` is information bit ``32w + r``
+``m_axis_bits_tlast`` out   1     Last word of a frame
+``m_axis_stat_tvalid`` out  1     Status stream
+``m_axis_stat_tready`` in   1
+``m_axis_stat_tdata`` out   64    Status word
+``s_apb_psel``       in     1     APB slave
+``s_apb_penable``    in     1
+``s_apb_pwrite``     in     1
+``s_apb_paddr``      in     13    Byte address, bits [1:0] ignored
+``s_apb_pwdata``     in     32
+``s_apb_prdata``     out    32
+``s_apb_pready``     out    1
+``s_apb_pslverr``    out    1
+``irq``              out    1     OR of the enabled interrupt status bits
+==================== ====== ===== ==============================================
+
+All streams follow AXI4-Stream. A transfer takes place in a cycle where
+``tvalid`` and ``tready`` are both high. Once the block raises an output
+``tvalid`` it holds the word and ``tvalid`` until the transfer.
+
+Reset
+-----
+
+``rst_n`` is sampled on the rising edge of ``clk``. While it is low, and in
+the first cycle after it is sampled high, every ``tready`` and ``pready`` is
+low, every output ``tvalid`` and ``irq`` is low, and no transfer is
+accepted. A transfer that is offered in that first cycle is accepted later.
+
+Reset discards every frame, partial or admitted, clears the control,
+interrupt and counter registers, and marks every profile invalid. Profile
+contents are not cleared, but they cannot be used until software validates
+them again.
+
+Descriptors
+-----------
+
+Each frame is announced by one 64-bit descriptor. Reserved bits are ignored.
+
+=========  =====================  ===========================================
+Bits       Field                  Meaning
+=========  =====================  ===========================================
+[15:0]     ``TAG``                Returned in the status word
+[17:16]    ``CODE``               Code profile, 0 to 3
+[21:20]    ``ISI``                ISI profile, 0 to 3
+[31:24]    ``SCALE``              Noise scale ``sigma``, 0 to 255
+[34:32]    ``OUTER``              Maximum outer iterations minus one
+[37:36]    ``INNER``              LDPC iterations per outer pass minus one
+=========  =====================  ===========================================
+
+Descriptors and sample frames pair strictly in order: the ``k``-th
+descriptor accepted belongs to the ``k``-th sample frame, where a sample frame
+ends at ``tlast``. This holds for every frame, including rejected and aborted
+ones, whose samples are taken and dropped.
+
+A descriptor is accepted only while ``CTRL.ENABLE`` is 1, ``CTRL.FLUSH`` is 0
+and one of the three frame slots is free. Slots are taken in admission order
+and freed in the same order, when the frame's status word is transferred.
+Samples are accepted only for a frame whose descriptor has been accepted, so
+``s_axis_sym_tready`` stays low while no such frame exists.
+
+Frame length and rejection
+--------------------------
+
+The code profile fixes the frame length at ``S = N/2`` samples. A frame is
+rejected, with no bits and a status word giving the reason, in these cases:
+
+==========  =============================================  ==============================================
+Result      Case                                           Samples
+==========  =============================================  ==============================================
+1           The code profile named is not valid            Taken and dropped up to and including ``tlast``
+2           The ISI profile named is not valid             Taken and dropped up to and including ``tlast``
+3           ``tlast`` arrives before sample ``S``          The frame ends at ``tlast``
+4           Sample ``S`` arrives without ``tlast``         Dropped up to and including the next ``tlast``
+==========  =============================================  ==============================================
+
+Validity is judged when the descriptor is accepted. When both profiles are
+invalid, result 1 is reported.
+
+Outputs
+-------
+
+Frames leave in admission order. For a decoded frame, the block sends its
+``K/32`` information words on ``m_axis_bits`` with ``tlast`` on the last, and
+then its status word on ``m_axis_stat``. The status word is presented only
+after the frame's last bits word has been transferred. A rejected or aborted
+frame sends only its status word, still in admission order.
+
+Status word:
+
+=========  ===============  ==================================================
+Bits       Field            Meaning
+=========  ===============  ==================================================
+[15:0]     ``TAG``          From the descriptor
+[18:16]    ``RESULT``       0 decoded, 1 bad code profile, 2 bad ISI profile,
+                            3 short frame, 4 long frame, 5 aborted
+[19]       ``CONVERGED``    1 when every parity check is satisfied
+[23:20]    ``OUTER``        Outer iterations used, 1 to 8
+[26:24]    ``INNER``        LDPC iterations used in the last outer pass, 1 to 4
+[44:32]    ``UNSAT``        Unsatisfied parity checks at stop
+=========  ===============  ==================================================
+
+Fields other than ``TAG`` and ``RESULT`` are zero unless ``RESULT`` is 0.
+Other bits are zero.
+
+Registers
+---------
+
+Registers are 32 bits wide. A read of an address that is not listed returns
+zero with ``PSLVERR``, and a write to it changes nothing and returns
+``PSLVERR``. A write to a read-only register returns ``PSLVERR``.
+
+=========  ================  ======  ==============================================
+Offset     Name              Access  Description
+=========  ================  ======  ==============================================
+0x000      ``ID``            RO      0x53524701
+0x004      ``CTRL``          RW      [0] ``ENABLE``, [1] ``ABORT`` (reads 0),
+                                     [2] ``FLUSH``
+0x008      ``STATUS``        RO      [0] ``IDLE``, [6:4] slots in use
+0x00C      ``IRQ_STATUS``    W1C     [0] ``FRAME_DONE``, [1] ``REJECT``,
+                                     [2] ``EMPTY``
+0x010      ``IRQ_ENABLE``    RW      Same bits as ``IRQ_STATUS``
+0x014      ``PROF_VALID``    RW      [3:0] code profiles, [11:8] ISI profiles
+0x018      ``CHECK_ERR``     RO      Checks failed by the last validation
+0x020      ``CNT_ADMITTED``  RC      Descriptors accepted
+0x024      ``CNT_DECODED``   RC      Frames with result 0
+0x028      ``CNT_CONVERGED`` RC      Frames with result 0 and ``CONVERGED``
+0x02C      ``CNT_REJECTED``  RC      Frames with result 1 to 4
+0x030      ``CNT_ABORTED``   RC      Frames with result 5
+0x034      ``CNT_ITERS``     RC      LDPC iterations of decoded frames
+0x040+4p   ``CODE_HDR[p]``   RW      Code profile ``p`` header
+0x060+8q   ``ISI_TAPS_LO[q]`` RW     Taps 0 and 1 of ISI profile ``q``
+0x064+8q   ``ISI_TAPS_HI[q]`` RW     Taps 2 and 3 of ISI profile ``q``
+0x400+      ``CODE_ENT[p][e]`` RW    Entry ``e`` of code profile ``p``, at
+0x400p+4e                            0x400 + 0x400p + 4e
+=========  ================  ======  ==============================================
+
+``IDLE`` is 1 when no slot is in use and no sample frame is owed to an
+accepted descriptor. ``STATUS[6:4]`` has one bit per slot.
+
+Counters are 32 bits, saturate at 0xFFFFFFFF, and are cleared by a write of
+any value (access RC). ``CNT_ITERS`` adds ``(OUTER - 1) * I + INNER`` for each
+decoded frame, where ``I`` is the frame's LDPC iterations per pass.
+
+Control
+~~~~~~~
+
+``ENABLE`` gates the acceptance of descriptors. Frames already accepted carry
+on when it is cleared.
+
+Writing 1 to ``ABORT`` aborts every admitted frame that is not committed. A
+frame is committed once the block has raised ``m_axis_bits_tvalid`` for its
+first bits word, or ``m_axis_stat_tvalid`` for its status word if it has no
+bits. An aborted frame ends at once and sends a status word with result 5 in
+its turn. The samples still owed to aborted frames are dropped, each frame up
+to and including its ``tlast``, before any sample is stored for a later
+descriptor. Committed frames finish normally, so no word on an output is
+withdrawn or changed and no tag leaves twice. Descriptors accepted after the
+abort are not affected.
+
+Setting ``FLUSH`` stops the acceptance of descriptors. Admitted frames finish
+normally. While ``FLUSH`` is 1 and ``IDLE`` is 1, ``IRQ_STATUS.EMPTY`` is set
+in every cycle. Clearing ``FLUSH`` resumes acceptance. An abort and a flush
+can be combined in any order with the same outcome.
+
+Interrupts
+~~~~~~~~~~
+
+``FRAME_DONE`` is set when a status word is transferred, and ``REJECT`` when
+a status word with result 1 to 4 is transferred. ``irq`` is high while any bit
+of ``IRQ_STATUS AND IRQ_ENABLE`` is set. A write of 1 clears a bit, and a set
+event in the same cycle wins over the clear.
+
+Code profiles
+-------------
+
+Header word ``CODE_HDR[p]``:
+
+=========  =========  ===============================================
+Bits       Field      Meaning
+=========  =========  ===============================================
+[3:0]      ``ZDIV``   ``Z / 32``, 1 to 8
+[10:4]     ``NB``     Block columns ``n_b``, 2 to 64
+[15:11]    ``MB``     Block rows (layers) ``m_b``, 1 to 16, below ``n_b``
+[17:16]    ``ILV``    Interleaver ``m``: 0 for 1, 1 for 2, 2 for 4
+[22:18]    ``SCALE``  Normalization ``alpha`` in sixteenths, 1 to 16
+[31:23]    ``NENT``   Number of entries, 1 to 256
+=========  =========  ===============================================
+
+Entry word ``CODE_ENT[p][e]``:
+
+=========  =========  ===============================================
+Bits       Field      Meaning
+=========  =========  ===============================================
+[5:0]      ``COL``    Block column
+[13:6]     ``SHIFT``  Cyclic shift, below ``Z``
+[14]       ``LAST``   Last entry of its layer
+=========  =========  ===============================================
+
+Other entry bits are ignored on write and read as zero.
+
+ISI profiles
+------------
+
+``ISI_TAPS_LO[q]`` holds tap 0 I in [7:0], tap 0 Q in [15:8], tap 1 I in
+[23:16] and tap 1 Q in [31:24]. ``ISI_TAPS_HI[q]`` holds taps 2 and 3 in the
+same way. Taps are signed. The reduced build uses taps 0 to 2 and ignores
+tap 3.
+
+Profile validity
+----------------
+
+Each profile has a valid bit in ``PROF_VALID``. A write to the header,
+entries or taps of a valid profile returns ``PSLVERR`` and changes nothing.
+Writing 0 to a valid bit invalidates the profile at once. Writing 1 to a
+clear bit runs the checks below on a code profile, and the write completes
+(``PREADY`` high) when they end, within 300 cycles. The bits that pass are
+set. If any check fails, the failing profile stays invalid, ``CHECK_ERR``
+holds the failed checks and the write returns ``PSLVERR``. ``CHECK_ERR`` is
+written by every write that sets a code profile bit. ISI profiles have no
+checks.
+
+====  ==========================================================
+Bit   Check that failed
+====  ==========================================================
+0     ``ZDIV`` is 0 or above 8
+1     ``NB`` is below 2 or above 64
+2     ``MB`` is 0, above 16 or not below ``NB``
+3     ``N = NB x ZDIV x 32`` is above the build's maximum
+4     ``NENT`` is 0 or above 256
+5     ``ILV`` is 3, or ``m`` does not divide ``NB``
+6     ``SCALE`` is 0 or above 16
+7     An entry's ``COL`` is not below ``NB``
+8     An entry's ``SHIFT`` is not below ``Z``
+9     A layer has more than 32 entries
+10    The number of layers is not ``MB``, or entry ``NENT - 1`` lacks ``LAST``
+11    A block column appears twice in one layer
+12    A block column below ``NB`` appears in no layer
+====  ==========================================================
+
+Each frame takes a snapshot of its descriptor and of both profiles when its
+descriptor is accepted. APB writes after that never reach the frame. The copy
+of a code profile takes up to 260 cycles. A write of 0 to the valid bit of a
+profile that is being copied waits (``PREADY`` low) until the copy ends, so
+the frame gets the whole profile. When a descriptor is accepted in the same
+cycle as a write that clears the valid bit of a profile it names, the
+descriptor sees the profile as valid and the write waits for the copy.
+
+Latency and throughput
+----------------------
+
+The throughput case is a code with ``N = 10,240``, rate 0.8, run at 4 outer
+by 2 inner iterations with no early stop. The block then accepts one sample
+every 3.2 cycles on average, each equalizer pass and each decoder pass takes
+at most ``0.4 N`` cycles, and each status word leaves within ``4.8 N`` cycles
+of the frame's last sample.
+
+In other settings the work of a frame can exceed ``4.8 N`` (at 8 by 4
+iterations, or for frames of a few windows where fixed pipeline delays
+dominate). There a status word leaves after the frame's own passes, at most
+two passes of the frame ahead of it in the loop, and the output of the frames
+ahead of it, with no other wait.

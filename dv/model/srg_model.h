@@ -1,0 +1,90 @@
+/* Srirangam-FTN reference model */
+
+#ifndef SRG_MODEL_H
+#define SRG_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define SRG_MODEL_NMAX      16384
+#define SRG_MODEL_NENT_MAX  256
+#define SRG_MODEL_LAYERS    16
+
+/* Code profile, fields as in the CODE_HDR and CODE_ENT registers */
+typedef struct {
+    int zdiv;
+    int nb;
+    int mb;
+    int ilv;
+    int scale;
+    int nent;
+    uint16_t ent[SRG_MODEL_NENT_MAX];
+} srg_code_t;
+
+/* ISI profile, signed taps */
+typedef struct {
+    int8_t hi[4];
+    int8_t hq[4];
+} srg_isi_t;
+
+/* Build size: isi_mem 3 and nmax 16384, or isi_mem 2 and nmax 2048 */
+typedef struct {
+    int isi_mem;
+    int nmax;
+} srg_build_t;
+
+/* Decoded frame outcome, fields as in the status word */
+typedef struct {
+    int converged;
+    int outer;
+    int inner;
+    int unsat;
+} srg_outcome_t;
+
+/* Header register word to and from the structure */
+uint32_t srg_code_hdr_word(const srg_code_t *code);
+void srg_code_from_hdr(srg_code_t *code, uint32_t hdr);
+
+/* Profile checks: returns the CHECK_ERR bit mask, 0 when the profile is legal */
+uint32_t srg_code_check(const srg_build_t *build, const srg_code_t *code);
+
+/* Derived sizes */
+int srg_code_n(const srg_code_t *code);
+int srg_code_k(const srg_code_t *code);
+
+/* Interleaver: transmitted position of codeword bit i */
+int srg_ileave_pos(const srg_code_t *code, int i);
+
+/* One equalizer pass.
+   y holds 2*nsym samples, I then Q of each symbol.
+   apriori and ext hold 2*nsym LLRs in transmitted order; apriori may be NULL (all zero). */
+void srg_eq_pass(const srg_build_t *build, const srg_isi_t *isi, int sigma,
+                 int nsym, const int8_t *y, const int8_t *apriori, int8_t *ext);
+
+/* Decoder state of one frame (check messages and edge signs persist across passes) */
+typedef struct srg_dec srg_dec_t;
+
+srg_dec_t *srg_dec_new(const srg_code_t *code);
+void srg_dec_free(srg_dec_t *dec);
+
+/* One decoder pass on channel LLRs lambda (codeword order).
+   Returns 1 when the frame stopped in this pass, with *stop_iter set (1 to iters).
+   Writes the decisions of the stopping iteration, or of the last iteration, to decisions (N bytes, 0 or 1),
+   and the extrinsic LLRs (codeword order) to ext when the frame did not stop.
+   *unsat is the number of unsatisfied checks of those decisions. */
+int srg_dec_pass(srg_dec_t *dec, const int8_t *lambda, int first_pass, int iters,
+                 int *stop_iter, int8_t *ext, uint8_t *decisions, int *unsat);
+
+/* Whole frame through the outer loop. bits receives K/32 words. */
+void srg_frame_decode(const srg_build_t *build, const srg_code_t *code, const srg_isi_t *isi,
+                      int sigma, int outer_max, int inner, const int8_t *y,
+                      uint32_t *bits, srg_outcome_t *outcome);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif
