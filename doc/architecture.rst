@@ -147,7 +147,8 @@ Port                        Owner       User       Organization
 ==========================  ==========  =========  =========================================
 ``eq_sym_rd_*``             ingress     eq         Slot ``eq_slot``, 16 samples a word,
                                                    sample ``i`` in bits ``[16i+15:16i]``
-``eg_slot_*``               ingress     egress     Slot ``eg_slot``, 256 bits a word
+``eg_slot_wr_*``            ingress     egress     Slot ``eg_wr_slot``, 256 bits a word
+``eg_slot_rd_*``            ingress     egress     Slot ``eg_rd_slot``, 256 bits a word
 ``snap_rd_*``               ingress     dec        Code entries of slot ``dec_slot``
 ``prof_rd_*``               regs        ingress    Resident code entries for the copy
 ``xe_*``                    dec         eq         Context ``eq_ctx``, transmitted order,
@@ -158,9 +159,12 @@ Port                        Owner       User       Organization
                                                    ``k = Z / lanes``
 ==========================  ==========  =========  =========================================
 
-Slot RAM words hold 16 samples in ingress order. After the frame ends,
-``srg_egress`` writes the information bits into the same RAM in natural
-order, bit ``i`` at word ``i / 256``, bit ``i mod 256``.
+Slot RAM words hold 16 samples in ingress order. When a frame leaves the
+loop, ``srg_egress`` copies its information bits at once from the decision
+memory into the frame's own slot RAM in natural order, bit ``i`` at word
+``i / 256``, bit ``i mod 256``, and releases the context. It streams them
+later, in the frame's turn. The copy and the stream use different slots, so
+the two egress ports select their slots separately.
 
 Memories
 --------

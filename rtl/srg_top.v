@@ -144,7 +144,8 @@ module srg_top (
     wire                               eq_sym_rd_en;
     wire [`SRG_SLOT_ADDR_W-1:0]        eq_sym_rd_addr;
     wire [`SRG_SLOT_DATA_W-1:0]        eq_sym_rd_data;
-    wire [`SRG_SLOT_ID_W-1:0]          eg_slot;
+    wire [`SRG_SLOT_ID_W-1:0]          eg_wr_slot;
+    wire [`SRG_SLOT_ID_W-1:0]          eg_rd_slot;
     wire                               eg_slot_wr_en;
     wire [`SRG_SLOT_ADDR_W-1:0]        eg_slot_wr_addr;
     wire [`SRG_SLOT_DATA_W-1:0]        eg_slot_wr_data;
@@ -258,7 +259,8 @@ module srg_top (
         .eq_sym_rd_en      (eq_sym_rd_en),
         .eq_sym_rd_addr    (eq_sym_rd_addr),
         .eq_sym_rd_data    (eq_sym_rd_data),
-        .eg_slot           (eg_slot),
+        .eg_wr_slot        (eg_wr_slot),
+        .eg_rd_slot        (eg_rd_slot),
         .eg_slot_wr_en     (eg_slot_wr_en),
         .eg_slot_wr_addr   (eg_slot_wr_addr),
         .eg_slot_wr_data   (eg_slot_wr_data),
@@ -338,7 +340,8 @@ module srg_top (
         .eg_ctx_release_ctx(eg_ctx_release_ctx),
         .eg_release_valid  (eg_release_valid),
         .eg_release_slot   (eg_release_slot),
-        .eg_slot           (eg_slot),
+        .eg_wr_slot        (eg_wr_slot),
+        .eg_rd_slot        (eg_rd_slot),
         .eg_slot_wr_en     (eg_slot_wr_en),
         .eg_slot_wr_addr   (eg_slot_wr_addr),
         .eg_slot_wr_data   (eg_slot_wr_data),
