@@ -1,0 +1,155 @@
+Design review
+=============
+
+The plan of the block was reviewed before design work by reviewers who had
+no part in it and who saw only the requirements and the plan. Each worked
+concrete cases through the plan step by step and reported only faults that
+a case could show. A second review of the same kind followed. Every finding
+below was fixed in the plan and in this specification, and each has a test
+or run that covers it. The last column names the make target. A target
+listed in ``dv/known_issues.txt`` does not pass yet, and the README lists
+what is missing.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - The posterior memory is shared by both frames. A frame's next pass
+       checked its previous last iteration against the posterior, which by
+       then held the other frame's decisions, so it could stop with the
+       other frame's bits under its own tag or miss a real stop.
+     - high
+     - Each context has its own decision memory (``N`` bits), written at
+       each column's last use in a pass's last iteration and read by the
+       next pass's first iteration and by the egress copy.
+     - ``test-tb-early``, ``test-dec-alternate``
+   * - R2
+     - A new frame's first iteration subtracted check messages left in its
+       context by an earlier frame, or unknown values after reset.
+     - high
+     - A context is fresh when bound, and the first iteration of the first
+       pass takes every old message as zero.
+     - ``test-dec-reuse`` (random initial state), ``test-tb-main``
+   * - R3
+     - Software rewrote a valid profile word by word, and a descriptor
+       admitted halfway took a torn, unchecked profile (a layer of more
+       than 32 blocks overruns the Q buffer).
+     - high
+     - Profile contents are writable only while the valid bit is clear,
+       setting the bit runs the checks, and a descriptor naming an invalid
+       profile is rejected.
+     - ``test-tb-profiles``, ``test-regs-check``
+   * - R4
+     - An abort while a bits or status word was presented would have forced
+       egress to withdraw or change it, or to send a tag twice.
+     - medium
+     - A frame is committed once egress raises ``tvalid`` for its first bits
+       word or its status word, and an abort ends only frames that are not
+       committed.
+     - ``test-tb-abort``, ``test-flow-abort``
+   * - R5
+     - Status within ``4.8 N`` cannot hold at 8 outer by 4 inner iterations
+       (about 63,000 cycles against 49,152 at ``N = 10,240``) nor for
+       one-window frames.
+     - high as written
+     - The latency target applies to the throughput case, and
+       :doc:`interface` gives the bound for other settings.
+     - ``test-tb-throughput``
+   * - R6
+     - One sample per slot RAM word needed 3.8 reads a cycle from one port,
+       about 10,900 cycles a pass.
+     - high
+     - Sixteen samples a word and one register per equalizer stream.
+     - ``test-eq-pass-cycles``, ``test-tb-throughput``
+   * - R7
+     - A 9-bit modulo compare fails for candidates that differ by 256 or
+       more, and the first proof goal admitted such differences.
+     - medium
+     - The proof goal is the spread plus one branch-metric range below half
+       the modulo range. State metrics are 12 bits, and the alpha RAM is
+       budgeted at 12 bits.
+     - ``formal-modulo``, ``test-eq-rails``
+   * - R8
+     - A two-level modulo compare tree in the radix-4 ACS takes about
+       3.1 ns of the 3.125 ns period before wiring.
+     - medium
+     - Six compares in parallel with a one-hot select.
+     - ``make synth`` (ACS path at the slow corner)
+   * - R9
+     - Passes that each just meet ``0.4 N`` leave no room in the ``3.2 N``
+       from last sample to slot release, so ingress stalls.
+     - medium
+     - The whole loop, with waits and egress, is budgeted and measured
+       against ``3.2 N``.
+     - ``test-tb-throughput``
+   * - R10
+     - The first iteration after the load sweep checked the channel
+       decisions, so status and counters disagreed with the model on clean
+       frames.
+     - low
+     - No check in the first iteration after a load.
+     - ``test-dec-codeword``, ``test-tb-main``
+   * - R11
+     - The column group of the sub-bank rotation was undefined. Read as the
+       column itself, ``m = 2`` with ``Z = 256`` put both pieces of a decoder
+       word in one sub-bank.
+     - low
+     - The column group is the interleaver column divided by ``Z / 32``.
+     - ``test-ileave-all``
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - Descriptors A, B and C hold all three slots while A's samples arrive.
+       An abort frees the slots, and descriptors D and E take them. The
+       samples of B and C then arrive and were stored as D and E, so every
+       later frame was two descriptors out.
+     - high
+     - Descriptors and sample frames pair strictly in order, and the sample
+       frames owed to aborted descriptors are dropped, each through its
+       ``tlast``, before any sample is stored for a later descriptor.
+     - ``test-tb-abort``, ``test-flow-abort``
+   * - S2
+     - The branch metric omitted the common ``|y|^2`` term, so with strong
+       clean signals the most likely branches all reached the 9-bit limit
+       and the LLRs of those symbols became zero.
+     - high
+     - Branch metrics are costs that include the common sample energy
+       before the limit, and a-priori LLRs enter as penalties, so only
+       unlikely branches reach the limit.
+     - ``test-eq-clean``, ``test-tb-rails``
+   * - S3
+     - A profile that lists a block column twice in one layer passed the
+       checks. The second read of the column either waited forever for the
+       first write or read the old posterior, and one update was lost.
+     - high
+     - Validation refuses a column that repeats within a layer
+       (``CHECK_ERR`` bit 11).
+     - ``test-regs-check``, ``test-tb-profiles``
+   * - S4
+     - The branch metric summed correlation terms once but the full squared
+       norm, so the wrong branch won on clean samples, and the noise scale
+       entered the energy term twice.
+     - high
+     - :doc:`algorithm` defines the metric once as ``sigma |2y - S|^2 / 4096``
+       through its expansion, with the rounding point of each term.
+     - ``test-model``, ``test-eq-*``
