@@ -1,0 +1,2 @@
+-f rtl/srg_full.f
+-f rtl/srg_ram_models.f

@@ -1,0 +1,2 @@
++define+SRG_REDUCED
+-f rtl/srg_full.f
