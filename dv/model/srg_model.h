@@ -83,6 +83,53 @@ void srg_frame_decode(const srg_build_t *build, const srg_code_t *code, const sr
                       int sigma, int outer_max, int inner, const int8_t *y,
                       uint32_t *bits, srg_outcome_t *outcome);
 
+/* CHECK_ERR bit positions */
+#define SRG_CHK_ZDIV        0
+#define SRG_CHK_NB          1
+#define SRG_CHK_MB          2
+#define SRG_CHK_NMAX        3
+#define SRG_CHK_NENT        4
+#define SRG_CHK_ILV         5
+#define SRG_CHK_SCALE       6
+#define SRG_CHK_COL         7
+#define SRG_CHK_SHIFT       8
+#define SRG_CHK_ROW_DEG     9
+#define SRG_CHK_LAYERS      10
+#define SRG_CHK_REPEAT      11
+#define SRG_CHK_UNUSED      12
+
+/* Entry word fields */
+int srg_ent_col(uint16_t ent);
+int srg_ent_shift(uint16_t ent);
+int srg_ent_last(uint16_t ent);
+
+/* ISI profile from the ISI_TAPS_LO and ISI_TAPS_HI words */
+void srg_isi_from_words(srg_isi_t *isi, uint32_t lo, uint32_t hi);
+
+/* Case files (dv/tests/cases): 0 on success, -1 with a message on stderr */
+int srg_code_load_file(const char *path, srg_code_t *code);
+int srg_isi_load_file(const char *path, srg_isi_t *isi);
+
+/* State metric extremes seen in one equalizer pass, warm-ups included */
+typedef struct {
+    int alpha_spread;
+    int beta_spread;
+    int candidate_gap;
+} srg_eq_stats_t;
+
+/* Equalizer pass as srg_eq_pass, also filling stats (may be NULL).
+   The pass aborts the program when a spread exceeds isi_mem x 511 or a candidate gap
+   exceeds (isi_mem + 1) x 511. */
+void srg_eq_pass_stats(const srg_build_t *build, const srg_isi_t *isi, int sigma,
+                       int nsym, const int8_t *y, const int8_t *apriori, int8_t *ext,
+                       srg_eq_stats_t *stats);
+
+/* Whole frame as srg_frame_decode, also writing the final decisions (N bytes, may be NULL) */
+void srg_frame_decode_full(const srg_build_t *build, const srg_code_t *code,
+                           const srg_isi_t *isi, int sigma, int outer_max, int inner,
+                           const int8_t *y, uint32_t *bits, uint8_t *decisions,
+                           srg_outcome_t *outcome);
+
 #ifdef __cplusplus
 }
 #endif

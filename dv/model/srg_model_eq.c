@@ -1,0 +1,348 @@
+/* Equalizer pass */
+
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "srg_model.h"
+
+#define BM_MAX      511
+#define LLR_MAX     31
+#define WINDOW      128
+#define WARMUP      16
+#define STATES_MAX  64
+
+typedef struct {
+    int taps;
+    int states;
+    int branches;
+    int nsym;
+    const uint16_t *gamma;
+    srg_eq_stats_t *stats;
+} trellis_t;
+
+static int64_t shift_floor(int64_t x, int bits)
+{
+    if (x >= 0)
+        return x >> bits;
+    return -((-x + ((int64_t)1 << bits) - 1) >> bits);
+}
+
+static int clamp_int(int x, int lo, int hi)
+{
+    return x < lo ? lo : (x > hi ? hi : x);
+}
+
+static int sym_xi(int u)
+{
+    return 1 - 2 * (u & 1);
+}
+
+static int sym_xq(int u)
+{
+    return 1 - 2 * ((u >> 1) & 1);
+}
+
+static int penalty(int bit, int llr)
+{
+    if (bit == 0)
+        return llr < 0 ? -llr : 0;
+    return llr > 0 ? llr : 0;
+}
+
+static const uint16_t *gamma_row(const trellis_t *tr, int n)
+{
+    return tr->gamma + (size_t)n * (size_t)tr->branches;
+}
+
+/* Record the spread of one step's metrics and stop on a broken bound */
+static void check_spread(const trellis_t *tr, const int32_t *metric, int *worst,
+                         const char *name, int n)
+{
+    int32_t lo = metric[0];
+    int32_t hi = metric[0];
+    int s;
+
+    for (s = 1; s < tr->states; s++) {
+        if (metric[s] < lo)
+            lo = metric[s];
+        if (metric[s] > hi)
+            hi = metric[s];
+    }
+    if (hi - lo > *worst)
+        *worst = hi - lo;
+    if (hi - lo > (tr->taps - 1) * BM_MAX) {
+        fprintf(stderr, "srg_model: %s spread %d at symbol %d exceeds %d x %d\n", name,
+                (int)(hi - lo), n, tr->taps - 1, BM_MAX);
+        abort();
+    }
+}
+
+static void check_gap(const trellis_t *tr, int32_t lo, int32_t hi, int n)
+{
+    if (hi - lo > tr->stats->candidate_gap)
+        tr->stats->candidate_gap = hi - lo;
+    if (hi - lo > tr->taps * BM_MAX) {
+        fprintf(stderr, "srg_model: candidate gap %d at symbol %d exceeds %d x %d\n",
+                (int)(hi - lo), n, tr->taps, BM_MAX);
+        abort();
+    }
+}
+
+/* Compute the branch metrics of every symbol */
+static void branch_metrics(const trellis_t *tr, const srg_isi_t *isi, int sigma,
+                           const int8_t *y, const int8_t *apriori, uint16_t *gamma)
+{
+    int32_t energy[4 * STATES_MAX];
+    int32_t corr[4][4];
+    int b;
+    int k;
+    int n;
+    int u;
+
+    /* Build the energy table */
+    for (b = 0; b < tr->branches; b++) {
+        int32_t si = 0;
+        int32_t sq = 0;
+
+        for (k = 0; k < tr->taps; k++) {
+            u = (b >> (2 * k)) & 3;
+            si += isi->hi[k] * sym_xi(u) - isi->hq[k] * sym_xq(u);
+            sq += isi->hi[k] * sym_xq(u) + isi->hq[k] * sym_xi(u);
+        }
+        energy[b] = (int32_t)shift_floor((int64_t)sigma * (si * si + sq * sq), 12);
+    }
+
+    for (n = 0; n < tr->nsym; n++) {
+        int yi = y[2 * n];
+        int yq = y[2 * n + 1];
+        int a_i = apriori[2 * n];
+        int a_q = apriori[2 * n + 1];
+        int32_t v;
+        uint16_t *row = gamma + (size_t)n * (size_t)tr->branches;
+
+        /* Correlate the sample with the conjugated taps */
+        for (k = 0; k < tr->taps; k++) {
+            int ci = yi * isi->hi[k] + yq * isi->hq[k];
+            int cq = yq * isi->hi[k] - yi * isi->hq[k];
+
+            for (u = 0; u < 4; u++)
+                corr[k][u] = (int32_t)shift_floor(
+                    (int64_t)sigma * (ci * sym_xi(u) + cq * sym_xq(u)), 10);
+        }
+        v = (int32_t)shift_floor((int64_t)sigma * (yi * yi + yq * yq), 10);
+
+        /* Add the a-priori penalties of the new symbol */
+        for (b = 0; b < tr->branches; b++) {
+            int32_t metric = v + energy[b];
+            int32_t total;
+
+            for (k = 0; k < tr->taps; k++)
+                metric -= corr[k][(b >> (2 * k)) & 3];
+            if (metric < 0)
+                metric = 0;
+            total = metric + 2 * (penalty(b & 1, a_i) + penalty((b >> 1) & 1, a_q));
+            row[b] = (uint16_t)(total > BM_MAX ? BM_MAX : total);
+        }
+    }
+}
+
+/* Advance the forward metrics over symbol n */
+static void forward_step(const trellis_t *tr, int n, const int32_t *prev, int32_t *next)
+{
+    const uint16_t *gamma = gamma_row(tr, n);
+    int s;
+    int u;
+
+    for (s = 0; s < tr->states; s++) {
+        int32_t best = 0;
+        int32_t worst = 0;
+
+        for (u = 0; u < 4; u++) {
+            int b = s + u * tr->states;
+            int32_t cand = prev[b >> 2] + gamma[b];
+
+            if (u == 0 || cand < best)
+                best = cand;
+            if (u == 0 || cand > worst)
+                worst = cand;
+        }
+        check_gap(tr, best, worst, n);
+        next[s] = best;
+    }
+    check_spread(tr, next, &tr->stats->alpha_spread, "forward", n);
+}
+
+/* Step the backward metrics from beta_n to beta_{n-1} */
+static void backward_step(const trellis_t *tr, int n, const int32_t *next, int32_t *prev)
+{
+    const uint16_t *gamma = gamma_row(tr, n);
+    int s;
+    int u;
+
+    for (s = 0; s < tr->states; s++) {
+        int32_t best = 0;
+        int32_t worst = 0;
+
+        for (u = 0; u < 4; u++) {
+            int b = (s << 2) | u;
+            int32_t cand = gamma[b] + next[b & (tr->states - 1)];
+
+            if (u == 0 || cand < best)
+                best = cand;
+            if (u == 0 || cand > worst)
+                worst = cand;
+        }
+        check_gap(tr, best, worst, n - 1);
+        prev[s] = best;
+    }
+    check_spread(tr, prev, &tr->stats->beta_spread, "backward", n - 1);
+}
+
+/* Run one engine forward, keeping alpha_{n-1} in row n for n in [first, last) */
+static void forward_engine(const trellis_t *tr, int start, int first, int last, int32_t *alpha)
+{
+    int32_t cur[STATES_MAX];
+    int32_t next[STATES_MAX];
+    int n;
+
+    memset(cur, 0, sizeof cur);
+    for (n = start; n < last; n++) {
+        if (n >= first)
+            memcpy(alpha + (size_t)n * (size_t)tr->states, cur,
+                   sizeof(int32_t) * (size_t)tr->states);
+        forward_step(tr, n, cur, next);
+        memcpy(cur, next, sizeof cur);
+    }
+}
+
+/* Produce the extrinsic LLRs of window [a, e) */
+static void window_output(const trellis_t *tr, int a, int e, const int32_t *alpha,
+                          const int8_t *apriori, int32_t *beta, int8_t *ext)
+{
+    int32_t cur[STATES_MAX];
+    int32_t prev[STATES_MAX];
+    int f = e + WARMUP < tr->nsym ? e + WARMUP : tr->nsym;
+    int n;
+    int b;
+    int i;
+
+    /* Run the backward warm-up and the window */
+    memset(cur, 0, sizeof cur);
+    for (n = f - 1; n >= a; n--) {
+        if (n < e)
+            memcpy(beta + (size_t)(n - a) * (size_t)tr->states, cur,
+                   sizeof(int32_t) * (size_t)tr->states);
+        if (n > a) {
+            backward_step(tr, n, cur, prev);
+            memcpy(cur, prev, sizeof cur);
+        }
+    }
+
+    /* Combine the metrics into bit LLRs */
+    for (n = a; n < e; n++) {
+        const int32_t *alpha_row = alpha + (size_t)n * (size_t)tr->states;
+        const int32_t *beta_row = beta + (size_t)(n - a) * (size_t)tr->states;
+        const uint16_t *gamma = gamma_row(tr, n);
+        int32_t best[2][2];
+        int found[2][2];
+
+        memset(found, 0, sizeof found);
+        for (b = 0; b < tr->branches; b++) {
+            int32_t lambda = alpha_row[b >> 2] + gamma[b] + beta_row[b & (tr->states - 1)];
+
+            for (i = 0; i < 2; i++) {
+                int bit = (b >> i) & 1;
+
+                if (!found[i][bit] || lambda < best[i][bit]) {
+                    best[i][bit] = lambda;
+                    found[i][bit] = 1;
+                }
+            }
+        }
+        for (i = 0; i < 2; i++) {
+            int32_t llr = best[i][1] - best[i][0];
+            int32_t shifted = (int32_t)shift_floor((int64_t)llr - 2 * apriori[2 * n + i], 1);
+
+            ext[2 * n + i] = (int8_t)clamp_int(shifted, -LLR_MAX, LLR_MAX);
+        }
+    }
+}
+
+void srg_eq_pass_stats(const srg_build_t *build, const srg_isi_t *isi, int sigma,
+                       int nsym, const int8_t *y, const int8_t *apriori, int8_t *ext,
+                       srg_eq_stats_t *stats)
+{
+    trellis_t tr;
+    srg_eq_stats_t local_stats;
+    uint16_t *gamma;
+    int32_t *alpha;
+    int32_t *beta;
+    int8_t *prior;
+    int windows;
+    int engine0_windows;
+    int w;
+
+    if (build->isi_mem != 2 && build->isi_mem != 3) {
+        fprintf(stderr, "srg_model: isi_mem %d is not a build size\n", build->isi_mem);
+        abort();
+    }
+    if (nsym <= 0)
+        return;
+
+    memset(&local_stats, 0, sizeof local_stats);
+    tr.taps = build->isi_mem + 1;
+    tr.states = 1 << (2 * build->isi_mem);
+    tr.branches = tr.states * 4;
+    tr.nsym = nsym;
+    tr.stats = &local_stats;
+
+    gamma = malloc(sizeof(uint16_t) * (size_t)nsym * (size_t)tr.branches);
+    alpha = malloc(sizeof(int32_t) * (size_t)nsym * (size_t)tr.states);
+    beta = malloc(sizeof(int32_t) * WINDOW * (size_t)tr.states);
+    prior = calloc((size_t)nsym * 2, 1);
+    if (!gamma || !alpha || !beta || !prior) {
+        fprintf(stderr, "srg_model: out of memory\n");
+        abort();
+    }
+
+    /* Copy the a-priori LLRs, because ext may overwrite them */
+    if (apriori)
+        memcpy(prior, apriori, (size_t)nsym * 2);
+    tr.gamma = gamma;
+    branch_metrics(&tr, isi, sigma, y, prior, gamma);
+
+    /* Split the windows between the two engines */
+    windows = (nsym + WINDOW - 1) / WINDOW;
+    engine0_windows = (windows + 1) / 2;
+    if (windows == 1) {
+        forward_engine(&tr, 0, 0, nsym, alpha);
+    } else {
+        int a = WINDOW * engine0_windows;
+
+        forward_engine(&tr, 0, 0, a, alpha);
+        forward_engine(&tr, a - WARMUP, a, nsym, alpha);
+    }
+
+    for (w = 0; w < windows; w++) {
+        int a = WINDOW * w;
+        int e = a + WINDOW < nsym ? a + WINDOW : nsym;
+
+        window_output(&tr, a, e, alpha, prior, beta, ext);
+    }
+
+    if (stats)
+        *stats = local_stats;
+    free(gamma);
+    free(alpha);
+    free(beta);
+    free(prior);
+}
+
+void srg_eq_pass(const srg_build_t *build, const srg_isi_t *isi, int sigma,
+                 int nsym, const int8_t *y, const int8_t *apriori, int8_t *ext)
+{
+    srg_eq_stats_t stats;
+
+    srg_eq_pass_stats(build, isi, sigma, nsym, y, apriori, ext, &stats);
+}
