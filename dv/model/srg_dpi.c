@@ -1,0 +1,143 @@
+/* Reference model DPI layer */
+
+#include <stdio.h>
+#include <string.h>
+
+#include "srg_model.h"
+
+typedef struct {
+    srg_build_t build;
+    srg_code_t code;
+    uint32_t taps_lo;
+    uint32_t taps_hi;
+    uint64_t desc;
+    int nsamples;
+    int8_t y[SRG_MODEL_NMAX];
+    int words;
+    uint32_t bits[SRG_MODEL_NMAX / 32];
+    uint8_t decisions[SRG_MODEL_NMAX];
+    uint64_t status;
+} dpi_state_t;
+
+/* The simulator calls these functions one at a time, so one state serves the testbench */
+static dpi_state_t state = {.build = {3, SRG_MODEL_NMAX}};
+
+void srg_dpi_build(int isi_mem, int nmax)
+{
+    if ((isi_mem != 2 && isi_mem != 3) || nmax <= 0 || nmax > SRG_MODEL_NMAX) {
+        fprintf(stderr, "srg_dpi: build isi_mem %d nmax %d is not supported\n", isi_mem, nmax);
+        return;
+    }
+    state.build.isi_mem = isi_mem;
+    state.build.nmax = nmax;
+}
+
+void srg_dpi_frame_begin(void)
+{
+    state.nsamples = 0;
+    state.words = 0;
+    state.status = 0;
+    memset(state.bits, 0, sizeof state.bits);
+    memset(state.decisions, 0, sizeof state.decisions);
+}
+
+void srg_dpi_code_hdr(int hdr)
+{
+    srg_code_from_hdr(&state.code, (uint32_t)hdr);
+}
+
+void srg_dpi_code_ent(int index, int ent)
+{
+    if (index < 0 || index >= SRG_MODEL_NENT_MAX) {
+        fprintf(stderr, "srg_dpi: entry index %d out of range\n", index);
+        return;
+    }
+    state.code.ent[index] = (uint16_t)((uint32_t)ent & 0x7fffu);
+}
+
+void srg_dpi_taps(int lo, int hi)
+{
+    state.taps_lo = (uint32_t)lo;
+    state.taps_hi = (uint32_t)hi;
+}
+
+void srg_dpi_desc(long long desc)
+{
+    state.desc = (uint64_t)desc;
+}
+
+void srg_dpi_sample(int iq)
+{
+    if (state.nsamples >= SRG_MODEL_NMAX / 2) {
+        fprintf(stderr, "srg_dpi: more than %d samples in a frame\n", SRG_MODEL_NMAX / 2);
+        state.nsamples++;
+        return;
+    }
+    state.y[2 * state.nsamples] = (int8_t)(uint8_t)(iq & 0xff);
+    state.y[2 * state.nsamples + 1] = (int8_t)(uint8_t)((iq >> 8) & 0xff);
+    state.nsamples++;
+}
+
+int srg_dpi_frame_run(void)
+{
+    srg_isi_t isi;
+    srg_outcome_t outcome;
+    uint32_t check = srg_code_check(&state.build, &state.code);
+    int sigma = (int)((state.desc >> 24) & 0xff);
+    int outer_max = (int)((state.desc >> 32) & 0x7) + 1;
+    int inner = (int)((state.desc >> 36) & 0x3) + 1;
+    int n;
+
+    /* Refuse frames that the block would reject */
+    if (check != 0) {
+        fprintf(stderr, "srg_dpi: code profile fails check 0x%04x\n", (unsigned)check);
+        return -1;
+    }
+    n = srg_code_n(&state.code);
+    if (state.nsamples != n / 2) {
+        fprintf(stderr, "srg_dpi: frame has %d samples, the code needs %d\n", state.nsamples,
+                n / 2);
+        return -1;
+    }
+
+    srg_isi_from_words(&isi, state.taps_lo, state.taps_hi);
+    srg_frame_decode_full(&state.build, &state.code, &isi, sigma, outer_max, inner, state.y,
+                          state.bits, state.decisions, &outcome);
+    state.words = srg_code_k(&state.code) / 32;
+
+    /* Assemble the status word */
+    state.status = state.desc & 0xffffu;
+    state.status |= (uint64_t)(outcome.converged & 1) << 19;
+    state.status |= (uint64_t)(outcome.outer & 0xf) << 20;
+    state.status |= (uint64_t)(outcome.inner & 0x7) << 24;
+    state.status |= (uint64_t)(outcome.unsat & 0x1fff) << 32;
+    return state.words;
+}
+
+int srg_dpi_bits_word(int index)
+{
+    if (index < 0 || index >= state.words) {
+        fprintf(stderr, "srg_dpi: bits word %d out of range\n", index);
+        return 0;
+    }
+    return (int)state.bits[index];
+}
+
+long long srg_dpi_status(void)
+{
+    return (long long)state.status;
+}
+
+int srg_dpi_decision(int index)
+{
+    if (index < 0 || index >= SRG_MODEL_NMAX) {
+        fprintf(stderr, "srg_dpi: decision index %d out of range\n", index);
+        return 0;
+    }
+    return state.decisions[index];
+}
+
+int srg_dpi_code_check(void)
+{
+    return (int)srg_code_check(&state.build, &state.code);
+}
