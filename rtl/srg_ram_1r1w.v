@@ -117,6 +117,7 @@ module srg_ram_1r1w #(
     localparam ROWS = (DEPTH + ROW_WORDS - 1) / ROW_WORDS;
     localparam COLUMNS = (WIDTH * FOLD + MACRO_WIDTH - 1) / MACRO_WIDTH;
     localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam ROW_SLOTS = 1 << ROW_W;
     localparam LINE_W = COLUMNS * MACRO_WIDTH;
     localparam LANE_W = (FOLD > 1) ? FOLD_W : 1;
 
@@ -128,20 +129,18 @@ module srg_ram_1r1w #(
 
     generate
         if (USE_MACRO) begin : g_macro
-            wire [ FULL_ADDR_W-1:0] rd_addr_full;
-            wire [ FULL_ADDR_W-1:0] wr_addr_full;
-            wire [MACRO_ADDR_W-1:0] rd_word;
-            wire [MACRO_ADDR_W-1:0] wr_word;
-            wire [       ROW_W-1:0] rd_row;
-            wire [       ROW_W-1:0] wr_row;
-            wire [      LANE_W-1:0] rd_lane;
-            wire [      LANE_W-1:0] wr_lane;
-            wire [      LINE_W-1:0] line_wr_data;
-            wire [      LINE_W-1:0] line_wr_mask;
-            wire [ ROWS*LINE_W-1:0] rows_rd_data;
-            wire [      LINE_W-1:0] line_rd_data;
-            reg  [       ROW_W-1:0] rd_row_reg;
-            reg  [      LANE_W-1:0] rd_lane_reg;
+            wire [     FULL_ADDR_W-1:0] rd_addr_full;
+            wire [     FULL_ADDR_W-1:0] wr_addr_full;
+            wire [    MACRO_ADDR_W-1:0] rd_word;
+            wire [    MACRO_ADDR_W-1:0] wr_word;
+            wire [           ROW_W-1:0] rd_row;
+            wire [           ROW_W-1:0] wr_row;
+            wire [          LANE_W-1:0] wr_lane;
+            wire [          LINE_W-1:0] line_wr_data;
+            wire [          LINE_W-1:0] line_wr_mask;
+            wire [ROW_SLOTS*LINE_W-1:0] rows_rd_data;
+            wire [          LINE_W-1:0] line_rd_data;
+            reg  [           ROW_W-1:0] rd_row_reg;
 
             // Split the addresses
             assign rd_addr_full = {{(FULL_ADDR_W - ADDR_W) {1'b0}}, rd_addr};
@@ -150,7 +149,6 @@ module srg_ram_1r1w #(
             assign wr_word      = wr_addr_full[WORD_LSB+:MACRO_ADDR_W];
             assign rd_row       = (ROWS > 1) ? rd_addr_full[ROW_LSB+:ROW_W] : {ROW_W{1'b0}};
             assign wr_row       = (ROWS > 1) ? wr_addr_full[ROW_LSB+:ROW_W] : {ROW_W{1'b0}};
-            assign rd_lane      = (FOLD > 1) ? rd_addr_full[LANE_LSB+:LANE_W] : {LANE_W{1'b0}};
             assign wr_lane      = (FOLD > 1) ? wr_addr_full[LANE_LSB+:LANE_W] : {LANE_W{1'b0}};
 
             // Spread the write word over the lanes
@@ -209,7 +207,7 @@ module srg_ram_1r1w #(
                             .wdata_in (tile_wr_data),
                             .wmask_in (tile_wr_mask)
                         );
-                    end else begin : g_rf32x46
+                    end else if (KIND == KIND_RF32X46) begin : g_rf32x46
                         fakeregfile_32x46 u_macro (
                             .rclk     (clk),
                             .ren_in   (row_rd_en),
@@ -225,17 +223,36 @@ module srg_ram_1r1w #(
                 end
             end
 
-            // Hold the row and lane of the read
+            // Hold the row of the read
             always @(posedge clk) begin
                 if (rd_en) begin
-                    rd_row_reg  <= rd_row;
-                    rd_lane_reg <= rd_lane;
+                    rd_row_reg <= rd_row;
                 end
+            end
+
+            // Fill the row slots past the last row
+            //
+            // Only an address at or above DEPTH selects them, and it reads
+            // zero instead of running off the end of the bus.
+            if (ROW_SLOTS > ROWS) begin : g_row_fill
+                assign rows_rd_data[ROW_SLOTS*LINE_W-1:ROWS*LINE_W] = {((ROW_SLOTS - ROWS) * LINE_W) {1'b0}};
             end
 
             // Select the read word
             assign line_rd_data = rows_rd_data[rd_row_reg*LINE_W+:LINE_W];
-            assign rd_data      = line_rd_data[rd_lane_reg*WIDTH+:WIDTH];
+            if (FOLD > 1) begin : g_lane_select
+                reg [LANE_W-1:0] rd_lane_reg;
+
+                always @(posedge clk) begin
+                    if (rd_en) begin
+                        rd_lane_reg <= rd_addr_full[LANE_LSB+:LANE_W];
+                    end
+                end
+
+                assign rd_data = line_rd_data[rd_lane_reg*WIDTH+:WIDTH];
+            end else begin : g_lane_fixed
+                assign rd_data = line_rd_data[WIDTH-1:0];
+            end
         end else begin : g_flop
             reg [WIDTH-1:0] mem[0:DEPTH-1];
             reg [WIDTH-1:0] rd_data_reg;

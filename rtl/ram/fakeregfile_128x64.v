@@ -14,7 +14,6 @@ module fakeregfile_128x64 (
 
     localparam DEPTH = 128;
     localparam WIDTH = 64;
-    localparam ADDR_W = 7;
 
     reg [WIDTH-1:0] mem[0:DEPTH-1];
 

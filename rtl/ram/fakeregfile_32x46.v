@@ -14,7 +14,6 @@ module fakeregfile_32x46 (
 
     localparam DEPTH = 32;
     localparam WIDTH = 46;
-    localparam ADDR_W = 5;
 
     reg [WIDTH-1:0] mem[0:DEPTH-1];
 

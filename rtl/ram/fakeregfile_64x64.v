@@ -14,7 +14,6 @@ module fakeregfile_64x64 (
 
     localparam DEPTH = 64;
     localparam WIDTH = 64;
-    localparam ADDR_W = 6;
 
     reg [WIDTH-1:0] mem[0:DEPTH-1];
 

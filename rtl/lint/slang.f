@@ -1,0 +1,3 @@
+# Lint waivers for slang
+#
+# Each waiver is one -Wno-NAME line with its reason on the line above.
