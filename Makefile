@@ -1,0 +1,95 @@
+# Srirangam-FTN build, test and implementation targets
+
+NPROC       := $(shell nproc)
+RESULTS_DIR := build/results
+
+TESTS :=
+
+include tools/tools.mk
+-include $(wildcard dv/*/tests.mk)
+-include $(wildcard dv/unit/*/tests.mk)
+
+# Shipped builds
+FULL_LIST      := rtl/srg_full.f
+REDUCED_LIST   := rtl/srg_reduced.f
+RAM_MODEL_LIST := rtl/srg_ram_models.f
+RAM_MODELS     := $(shell cat $(RAM_MODEL_LIST))
+RAM_MACROS     := $(basename $(notdir $(RAM_MODELS)))
+TOP            := srg_top
+
+LINT_DIR    := build/lint
+VL_WAIVERS  := rtl/lint/verilator.vlt
+SLANG_WAIVERS := rtl/lint/slang.f
+
+.PHONY: help lint lint-full lint-reduced test elab synth pnr mutants
+
+help:
+	@echo "Targets:"
+	@echo "  lint      Verilator -Wall and slang on the full and reduced builds"
+	@echo "  test      run every test in TESTS, results in $(RESULTS_DIR)"
+	@echo "  test-NAME run one test"
+	@echo "  elab      synthesis lint of $(TOP) with chip rules, no latches"
+	@echo "  mutants   run the enabled rows of dv/mutants/mutants.tsv"
+	@echo "  synth     full-size synthesis at the slow corner, reports in build/synth"
+	@echo "  pnr       reduced build through the layout flow (syn/config.mk)"
+	@echo "Tests: $(TESTS)"
+
+# Lint
+lint: lint-full lint-reduced
+
+lint-full lint-reduced: lint-%:
+	@mkdir -p $(LINT_DIR)
+	@echo "lint $*: Verilator"
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) $(VL_WAIVERS) \
+	    -f rtl/srg_$*.f -f $(RAM_MODEL_LIST)
+	@echo "lint $*: slang"
+	$(SLANG) -Wextra -Werror -f $(SLANG_WAIVERS) --top $(TOP) \
+	    -f rtl/srg_$*.f -f $(RAM_MODEL_LIST) > $(LINT_DIR)/slang_$*.log 2>&1; \
+	    status=$$?; cat $(LINT_DIR)/slang_$*.log; exit $$status
+	@echo "lint $*: clean"
+
+# Tests
+#
+# Each test writes its log and a pass or fail mark. The summary decides the
+# exit status, so a failing test does not stop the others.
+test:
+	@mkdir -p $(RESULTS_DIR)
+	@rm -f $(RESULTS_DIR)/*.result $(RESULTS_DIR)/*.log
+	@echo "running $(words $(TESTS)) tests on $(NPROC) jobs"
+	-@$(MAKE) --no-print-directory -k -j$(NPROC) $(addprefix result-,$(TESTS))
+	@dv/summarize $(RESULTS_DIR) dv/known_issues.txt $(TESTS)
+
+result-%:
+	@mkdir -p $(RESULTS_DIR)
+	@echo "$*: started"
+	@start=$$(date +%s); \
+	if $(MAKE) --no-print-directory test-$* > $(RESULTS_DIR)/$*.log 2>&1; then \
+	    echo pass > $(RESULTS_DIR)/$*.result; \
+	    echo "$*: pass ($$(( $$(date +%s) - start )) s)"; \
+	else \
+	    echo fail > $(RESULTS_DIR)/$*.result; \
+	    echo "$*: FAIL ($$(( $$(date +%s) - start )) s), see $(RESULTS_DIR)/$*.log"; \
+	    exit 1; \
+	fi
+
+# Synthesis lint
+elab:
+	@echo "elab: $(TOP), chip rules, no latches"
+	$(call syn_lint,$(FULL_LIST),$(TOP),$(RAM_MODELS),build/elab)
+	@echo "elab: clean"
+
+# Synthesis, not run in CI
+synth:
+	$(call syn_run,$(FULL_LIST),$(TOP),syn/srg.sdc,$(RAM_MACROS),build/synth)
+
+# Layout of the reduced build, not run in CI
+pnr:
+	$(call syn_run,$(REDUCED_LIST),$(TOP),syn/srg.sdc,$(RAM_MACROS),build/pnr/synth)
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	    FLOW_VARIANT=reduced WORK_HOME=$(CURDIR)/build/pnr \
+	    SYNTH_NETLIST_FILES=$(CURDIR)/build/pnr/synth/$(TOP).v \
+	    OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(NPROC)
+
+# Mutants
+mutants:
+	dv/mutants/run
