@@ -493,7 +493,7 @@ def bad_profiles():
     add("bad_shift", 8, "entry with SHIFT equal to Z", 2, 4, 2, 0, 12,
         words([[(0, 5), (1, 64), (2, 1)], base[1]]), 0x100, 0x100)
     add("bad_layer32", 9, "layer of 33 entries", 1, 34, 2, 1, 12,
-        words([[(c, c) for c in range(33)], [(33, 0), (0, 4)]]), 0x200, 0x200)
+        words([[(c, c % 32) for c in range(33)], [(33, 0), (0, 4)]]), 0x200, 0x200)
     add("bad_layers", 10, "two layers with MB 3", 2, 4, 3, 0, 12, words(base), 0x400, 0x400)
     add("bad_nolast", 10, "last entry without LAST", 2, 4, 2, 0, 12,
         words(base) + [entry_word(0, 4, False)], 0x400, 0x400)
