@@ -83,10 +83,13 @@ SYN_DONT_USE    ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYN_THREADS     ?= $(shell nproc)
 
 # $(call syn_run,FILELIST,TOP,SDC,MACROS,BUILDDIR)
+#
+# FILELIST takes sources and .f lists, MACROS the names of the macros whose
+# Liberty files are read. Reports and the netlist go to BUILDDIR.
 syn_run = mkdir -p $(5) && \
-	$(SYNTH) --top $(2) \
-	    $(foreach lib,$(SYN_CELL_LIBS) $(foreach macro,$(4),$(SYN_LIB_DIR)/$(macro).lib),--lib $(lib)) \
-	    $(foreach cell,$(SYN_DONT_USE),--dont-use '$(cell)') \
-	    --threads $(SYN_THREADS) --same-polarity --sdc $(3) \
-	    -o $(5)/$(2).v $(call tool_files,$(1)) > $(5)/synth.log 2>&1; \
+	echo "syn_run: $(2) into $(5)" && \
+	SYN_TOP='$(2)' SYN_FILES='$(1)' SYN_SDC='$(3)' \
+	SYN_LIBS='$(SYN_CELL_LIBS) $(foreach macro,$(4),$(SYN_LIB_DIR)/$(macro).lib)' \
+	SYN_DONT_USE='$(SYN_DONT_USE)' SYN_THREADS='$(SYN_THREADS)' SYN_OUT='$(5)' \
+	$(SYNTH) $(TOOLS_DIR)/synth.tcl > $(5)/synth.log 2>&1; \
 	status=$$?; tail -n 40 $(5)/synth.log; exit $$status

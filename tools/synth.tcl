@@ -1,0 +1,111 @@
+# Synthesis of one build
+#
+# Run as `gatesyn tools/synth.tcl`. The make function syn_run passes its
+# settings in the environment: SYN_TOP, SYN_FILES (sources and .f lists),
+# SYN_SDC, SYN_LIBS (macros last), SYN_DONT_USE, SYN_THREADS and SYN_OUT.
+
+# Expand a file list
+#
+# Takes what the project's lists hold: sources, +incdir+, +define+, comments
+# and nested -f lists. Anything else is refused, so a list never loses a
+# word without notice.
+proc expand_list {path} {
+    global sources includes defines
+    set handle [open $path r]
+    set text [read $handle]
+    close $handle
+    set words {}
+    foreach line [split $text "\n"] {
+        regsub {//.*$|#.*$} $line "" line
+        foreach word [regexp -all -inline {\S+} $line] {
+            lappend words $word
+        }
+    }
+    for {set index 0} {$index < [llength $words]} {incr index} {
+        set word [lindex $words $index]
+        if {$word eq "-f"} {
+            incr index
+            expand_word [lindex $words $index]
+        } else {
+            expand_word $word
+        }
+    }
+}
+
+proc expand_word {word} {
+    global sources includes defines
+    if {[string match "+incdir+*" $word]} {
+        foreach dir [lrange [split $word "+"] 2 end] {
+            if {$dir ne ""} {
+                lappend includes $dir
+            }
+        }
+    } elseif {[string match "+define+*" $word]} {
+        foreach define [lrange [split $word "+"] 2 end] {
+            if {$define eq ""} {
+                continue
+            }
+            if {[string first "=" $define] < 0} {
+                append define "=1"
+            }
+            lappend defines $define
+        }
+    } elseif {[string match "*.f" $word]} {
+        expand_list $word
+    } elseif {[string match "-*" $word] || [string match "+*" $word]} {
+        error "synth.tcl: option $word in a file list is not understood"
+    } else {
+        lappend sources $word
+    }
+}
+
+foreach name {SYN_TOP SYN_FILES SYN_SDC SYN_LIBS SYN_OUT} {
+    if {![info exists env($name)] || $env($name) eq ""} {
+        error "synth.tcl: $name is not set"
+    }
+}
+
+set top $env(SYN_TOP)
+set out $env(SYN_OUT)
+set sources {}
+set includes {}
+set defines {}
+
+foreach word $env(SYN_FILES) {
+    expand_word $word
+}
+
+# Libraries and barred cells
+if {[info exists env(SYN_THREADS)] && $env(SYN_THREADS) ne ""} {
+    set_thread_count $env(SYN_THREADS)
+}
+foreach lib $env(SYN_LIBS) {
+    read_liberty $lib
+}
+if {[info exists env(SYN_DONT_USE)] && $env(SYN_DONT_USE) ne ""} {
+    set_dont_use $env(SYN_DONT_USE)
+}
+
+# Read and constrain the design
+set options [list -top $top]
+foreach dir $includes {
+    lappend options -include $dir
+}
+foreach define $defines {
+    lappend options -define $define
+}
+read_rtl {*}$options {*}$sources
+set_design_rules -same_polarity
+read_sdc $env(SYN_SDC)
+
+# Build and report
+synthesize
+report_results > $out/results.txt
+report_checks -path_count 20 > $out/timing.txt
+report_checks -path_count 200 -format end > $out/endpoints.txt
+report_estimate -path_count 4 > $out/estimate.txt
+report_cell_usage > $out/cells.txt
+report_design_area > $out/area.txt
+report_memories > $out/memories.txt
+write_netlist $out/$top.v
+report_results
