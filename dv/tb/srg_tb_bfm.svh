@@ -1,0 +1,315 @@
+// Srirangam-FTN testbench bus tasks
+
+  // Reset and clock waits
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // Counts that reset and counter writes clear
+  task automatic clear_counts();
+    desc_taken = 0;
+    sb.cnt_decoded = 0;
+    sb.cnt_converged = 0;
+    sb.cnt_rejected = 0;
+    sb.cnt_aborted = 0;
+    sb.cnt_iters = 0;
+  endtask
+
+  // Drive reset low and drop everything in flight
+  //
+  // The scoreboard is cleared one cycle later, so a transfer in the last
+  // cycle before reset is still checked.
+  task automatic enter_reset();
+    @(posedge clk);
+    rst_n <= 1'b0;
+    sources_off = 1;
+    psel <= 1'b0;
+    penable <= 1'b0;
+    @(posedge clk);
+    sym_q.delete();
+    desc_q.delete();
+    sb.clear();
+    code_valid = '0;
+    isi_valid = '0;
+    ctrl_shadow = '0;
+    clear_counts();
+  endtask
+
+  task automatic reset_dut(int cycles);
+    enter_reset();
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+    sources_off = 0;
+    @(posedge clk);
+    $display("[%0d] reset released", cycle);
+  endtask
+
+  // APB access, waiting for PREADY
+  bit apb_busy = 0;
+  int apb_last_wait = 0;
+  longint apb_done_cycle = -1;
+  int apb_wait_limit = 100000;
+
+  task automatic apb_access(input bit write, input bit [12:0] addr, input bit [31:0] wdata, output bit [31:0] rdata,
+                            output bit err);
+    int waited;
+    wait (apb_busy == 0);
+    apb_busy = 1;
+    @(posedge clk);
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= write;
+    paddr <= addr;
+    pwdata <= wdata;
+    @(posedge clk);
+    penable <= 1'b1;
+    waited = 0;
+    forever begin
+      @(posedge clk);
+      if (pready) break;
+      waited++;
+      if (waited > apb_wait_limit) begin
+        sb.fail($sformatf("APB %s of %03h: PREADY low for %0d cycles", write ? "write" : "read", addr, waited));
+        break;
+      end
+    end
+    rdata = prdata;
+    err = pslverr;
+    apb_last_wait = waited;
+    apb_done_cycle = cycle;
+    psel <= 1'b0;
+    penable <= 1'b0;
+    apb_busy = 0;
+  endtask
+
+  task automatic apb_write(input bit [12:0] addr, input bit [31:0] data, input bit exp_err = 0);
+    bit [31:0] rdata;
+    bit err;
+    apb_access(1, addr, data, rdata, err);
+    if (err != exp_err)
+      sb.fail($sformatf("APB write %08h to %03h: PSLVERR %0d, expected %0d", data, addr, err, exp_err));
+  endtask
+
+  task automatic apb_read(input bit [12:0] addr, output bit [31:0] data, input bit exp_err = 0);
+    bit err;
+    apb_access(0, addr, 0, data, err);
+    if (err != exp_err) sb.fail($sformatf("APB read of %03h: PSLVERR %0d, expected %0d", addr, err, exp_err));
+  endtask
+
+  task automatic apb_check(input bit [12:0] addr, input bit [31:0] expected, input bit [31:0] mask = '1,
+                           input string what = "");
+    bit [31:0] data;
+    apb_read(addr, data);
+    if ((data & mask) != (expected & mask))
+      sb.fail($sformatf("register %03h %s: read %08h, expected %08h (mask %08h)", addr, what, data, expected, mask));
+  endtask
+
+  // Control register
+  task automatic set_ctrl(bit enable, bit flush);
+    ctrl_shadow = 0;
+    ctrl_shadow[`SRG_CTRL_ENABLE] = enable;
+    ctrl_shadow[`SRG_CTRL_FLUSH] = flush;
+    apb_write(`SRG_REG_CTRL, ctrl_shadow);
+  endtask
+
+  // Write ABORT and tell the scoreboard the cycle it took effect
+  task automatic abort_frames();
+    bit [31:0] value;
+    value = ctrl_shadow;
+    value[`SRG_CTRL_ABORT] = 1'b1;
+    apb_write(`SRG_REG_CTRL, value);
+    sb.abort(apb_done_cycle);
+    $display("[%0d] abort written, %0d frames pending", apb_done_cycle, sb.pending.size());
+  endtask
+
+  // Profile valid bits
+  function automatic bit [31:0] prof_valid_word();
+    return {20'd0, isi_valid, 4'd0, code_valid};
+  endfunction
+
+  // Clear one valid bit; a profile being copied holds the write
+  task automatic invalidate_code(int p);
+    bit [31:0] value;
+    value = prof_valid_word();
+    value[p] = 1'b0;
+    apb_write(`SRG_REG_PROF_VALID, value);
+    if (apb_last_wait > 300) sb.fail($sformatf("clearing code profile %0d waited %0d cycles", p, apb_last_wait));
+    code_valid[p] = 1'b0;
+  endtask
+
+  task automatic invalidate_isi(int q);
+    bit [31:0] value;
+    value = prof_valid_word();
+    value[8+q] = 1'b0;
+    apb_write(`SRG_REG_PROF_VALID, value);
+    if (apb_last_wait > 300) sb.fail($sformatf("clearing ISI profile %0d waited %0d cycles", q, apb_last_wait));
+    isi_valid[q] = 1'b0;
+  endtask
+
+  // Write a code profile into an invalid slot
+  task automatic write_code(int p, srg_code code);
+    apb_write(13'(`SRG_REG_CODE_HDR + 4 * p), code.hdr);
+    foreach (code.ent[e]) apb_write(13'(`SRG_REG_CODE_ENT + 'h400 * p + 4 * e), 32'(code.ent[e]));
+    code_prof[p] = code;
+  endtask
+
+  // Model's CHECK_ERR mask of a profile
+  function automatic bit [31:0] model_check(srg_code code);
+    srg_dpi_frame_begin();
+    srg_dpi_code_hdr(int'(code.hdr));
+    foreach (code.ent[e]) srg_dpi_code_ent(e, int'(code.ent[e]));
+    return 32'(srg_dpi_code_check());
+  endfunction
+
+  // Validate a code profile, expecting the model's verdict
+  task automatic validate_code(int p);
+    bit [31:0] mask;
+    bit [31:0] value;
+    mask = model_check(code_prof[p]);
+    value = prof_valid_word();
+    value[p] = 1'b1;
+    apb_write(`SRG_REG_PROF_VALID, value, mask != 0);
+    if (apb_last_wait > 300)
+      sb.fail($sformatf("validation of code profile %0d took %0d cycles", p, apb_last_wait));
+    $display("[%0d] code profile %0d (%s) validation: %0d cycles, model CHECK_ERR %04h", cycle, p,
+             code_prof[p].name, apb_last_wait, mask);
+    apb_check(`SRG_REG_CHECK_ERR, mask, '1, "CHECK_ERR");
+    if (mask == 0) code_valid[p] = 1'b1;
+    apb_check(`SRG_REG_PROF_VALID, prof_valid_word(), 32'h0F0F, "PROF_VALID");
+  endtask
+
+  task automatic load_code(int p, string name);
+    srg_code code;
+    code = new(name);
+    if (!code.load({cases_dir, "/", name, ".code"})) sb.fail($sformatf("cannot load code %s", name));
+    if (code_valid[p]) invalidate_code(p);
+    write_code(p, code);
+    validate_code(p);
+  endtask
+
+  task automatic load_isi(int q, string name);
+    srg_isi isi;
+    bit [31:0] value;
+    isi = new(name);
+    if (!isi.load({cases_dir, "/", name, ".isi"})) sb.fail($sformatf("cannot load ISI profile %s", name));
+    if (isi_valid[q]) invalidate_isi(q);
+    apb_write(13'(`SRG_REG_ISI_TAPS + 8 * q), isi.lo);
+    apb_write(13'(`SRG_REG_ISI_TAPS + 8 * q + 4), isi.hi);
+    isi_prof[q] = isi;
+    value = prof_valid_word();
+    value[8+q] = 1'b1;
+    apb_write(`SRG_REG_PROF_VALID, value);
+    isi_valid[q] = 1'b1;
+    $display("[%0d] ISI profile %0d (%s) valid", cycle, q, name);
+  endtask
+
+  // Frames
+  function automatic srg_frame new_frame(string name, int code_id, int isi_id, int scale, int outer, int inner);
+    srg_frame frame;
+    frame = new(frames_made, name);
+    frame.desc = make_desc(16'(16'hA000 + frames_made), code_id, isi_id, scale, outer, inner);
+    frame.code = code_prof[code_id];
+    frame.isi = isi_prof[isi_id];
+    frames_made++;
+    return frame;
+  endfunction
+
+  // Samples from the frame builder's files
+  function automatic void read_samples(srg_frame frame, string prefix, int index);
+    bit [31:0] words[$];
+    if (!read_hex_words($sformatf("%s/%s_%0d.sym", frames_dir, prefix, index), words))
+      sb.fail($sformatf("no samples for %s_%0d", prefix, index));
+    foreach (words[i]) frame.sample.push_back(words[i][15:0]);
+  endfunction
+
+  function automatic int read_sigma(string prefix);
+    return read_decimal($sformatf("%s/%s.sigma", frames_dir, prefix));
+  endfunction
+
+  function automatic void random_samples(srg_frame frame, int count);
+    repeat (count) frame.sample.push_back(16'($urandom()));
+  endfunction
+
+  function automatic srg_frame file_frame(string prefix, int index, int code_id, int isi_id, int outer, int inner);
+    srg_frame frame;
+    frame = new_frame($sformatf("%s_%0d", prefix, index), code_id, isi_id, read_sigma(prefix), outer, inner);
+    read_samples(frame, prefix, index);
+    return frame;
+  endfunction
+
+  // Compute the expectation and queue the descriptor
+  function automatic void send_desc(srg_frame frame);
+    code_valid_at_send[frame.id] = code_valid;
+    isi_valid_at_send[frame.id] = isi_valid;
+    frame.expect_outcome(code_valid[frame.code_id()], isi_valid[frame.isi_id()]);
+    desc_q.push_back(frame);
+    $display("[%0d] frame %0d tag %04h %s sent: N %0d, %0d samples, outer %0d, inner %0d", cycle, frame.id,
+             frame.tag(), frame.name, frame.code.n(), frame.sample.size(), frame.desc[`SRG_DESC_OUTER] + 1,
+             frame.inner_iters());
+  endfunction
+
+  // Queue samples first..last-1 of a frame; tlast goes on its final sample
+  function automatic void send_samples(srg_frame frame, int first = 0, int last = -1);
+    if (last < 0) last = frame.sample.size();
+    for (int i = first; i < last; i++) begin
+      sym_item_t item;
+      item.data = frame.sample[i];
+      item.last = (i == frame.sample.size() - 1);
+      item.frame = frame;
+      sym_q.push_back(item);
+    end
+  endfunction
+
+  function automatic void send_frame(srg_frame frame);
+    send_desc(frame);
+    send_samples(frame);
+  endfunction
+
+  // Wait for the sources to drain and every status word to arrive
+  task automatic wait_done(string what = "traffic");
+    wait (desc_q.size() == 0 && sym_q.size() == 0 && !sym_tvalid && !desc_tvalid && sb.pending.size() == 0);
+    @(posedge clk);
+    $display("[%0d] %s done, %0d frames checked", cycle, what, sb.checked);
+  endtask
+
+  task automatic wait_admitted(srg_frame frame);
+    wait (frame.admit_cycle >= 0);
+  endtask
+
+  task automatic wait_last_sample(srg_frame frame);
+    wait (frame.last_sample_cycle >= 0);
+  endtask
+
+  // Load the profiles a test uses and enable the block
+  task automatic setup_block(string codes[$], string isis[$]);
+    apb_check(`SRG_REG_ID, `SRG_ID_VALUE, '1, "ID");
+    foreach (codes[p]) load_code(p, codes[p]);
+    foreach (isis[q]) load_isi(q, isis[q]);
+    set_ctrl(1, 0);
+  endtask
+
+  // Counter check against the scoreboard's own counts
+  task automatic check_counters();
+    apb_check(`SRG_REG_CNT_ADMITTED, 32'(desc_taken), '1, "CNT_ADMITTED");
+    apb_check(`SRG_REG_CNT_DECODED, 32'(sb.cnt_decoded), '1, "CNT_DECODED");
+    apb_check(`SRG_REG_CNT_CONVERGED, 32'(sb.cnt_converged), '1, "CNT_CONVERGED");
+    apb_check(`SRG_REG_CNT_REJECTED, 32'(sb.cnt_rejected), '1, "CNT_REJECTED");
+    apb_check(`SRG_REG_CNT_ABORTED, 32'(sb.cnt_aborted), '1, "CNT_ABORTED");
+    apb_check(`SRG_REG_CNT_ITERS, 32'(sb.cnt_iters), '1, "CNT_ITERS");
+  endtask
+
+  // End of test
+  bit finishing = 0;
+
+  task automatic finish_test();
+    if (finishing) return;
+    finishing = 1;
+    if (u_dut.u_port_chk.failures != 0)
+      sb.fail($sformatf("%0d port assertion failures", u_dut.u_port_chk.failures));
+    if (sb.pending.size() != 0 && sb.errors == 0)
+      sb.fail($sformatf("%0d frames still pending at the end", sb.pending.size()));
+    $display("tb: %s: %0d frames checked, %0d errors, %0d cycles", test_name, sb.checked, sb.errors, cycle);
+    if (sb.errors == 0) $display("TEST %s PASS", test_name);
+    else $display("TEST %s FAIL", test_name);
+    $finish;
+  endtask

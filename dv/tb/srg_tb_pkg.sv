@@ -1,0 +1,448 @@
+// Srirangam-FTN testbench package
+
+`include "srg_defs.vh"
+
+package srg_tb_pkg;
+
+  `include "srg_dpi.svh"
+
+`ifdef SRG_REDUCED
+  localparam int BUILD_ISI_MEM = 2;
+`else
+  localparam int BUILD_ISI_MEM = 3;
+`endif
+  localparam int BUILD_NMAX = `SRG_NMAX;
+
+  // Cycles after an abort write in which a frame may still commit
+  localparam int ABORT_LAG = 2;
+
+  // Read hex words from a file with // comments
+  function automatic bit read_hex_words(input string path, ref bit [31:0] words[$]);
+    int fd;
+    string line;
+    bit [31:0] value;
+    bit in_word;
+    words.delete();
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $error("cannot open %s", path);
+      return 0;
+    end
+    while (!$feof(fd)) begin
+      line = "";
+      if ($fgets(line, fd) == 0) break;
+      in_word = 0;
+      value = 0;
+      for (int i = 0; i <= line.len(); i++) begin
+        byte c;
+        int digit;
+        c = (i < line.len()) ? line[i] : " ";
+        if (c == "/" && i + 1 < line.len() && line[i+1] == "/") c = " ";
+        digit = -1;
+        if (c >= "0" && c <= "9") digit = c - "0";
+        else if (c >= "a" && c <= "f") digit = c - "a" + 10;
+        else if (c >= "A" && c <= "F") digit = c - "A" + 10;
+        if (digit >= 0) begin
+          value = {value[27:0], 4'(digit)};
+          in_word = 1;
+        end else begin
+          if (in_word) words.push_back(value);
+          in_word = 0;
+          value = 0;
+          if (i + 1 < line.len() && line[i] == "/" && line[i+1] == "/") break;
+        end
+      end
+    end
+    $fclose(fd);
+    return 1;
+  endfunction
+
+  // Read the first decimal number of a file with // comments
+  function automatic int read_decimal(input string path);
+    int fd;
+    string line;
+    int value;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $error("cannot open %s", path);
+      return -1;
+    end
+    while (!$feof(fd)) begin
+      line = "";
+      if ($fgets(line, fd) == 0) break;
+      if (line.len() >= 2 && line.substr(0, 1) == "//") continue;
+      if ($sscanf(line, "%d", value) == 1) begin
+        $fclose(fd);
+        return value;
+      end
+    end
+    $fclose(fd);
+    $error("no number in %s", path);
+    return -1;
+  endfunction
+
+  // Code profile as held in the registers
+  class srg_code;
+    string name;
+    bit [31:0] hdr;
+    bit [14:0] ent[$];
+
+    function new(string name = "");
+      this.name = name;
+    endfunction
+
+    function bit load(string path);
+      bit [31:0] words[$];
+      if (!read_hex_words(path, words)) return 0;
+      if (words.size() < 1) begin
+        $error("%s holds no header", path);
+        return 0;
+      end
+      hdr = words[0];
+      ent.delete();
+      for (int e = 1; e < words.size(); e++) ent.push_back(words[e][14:0]);
+      if (ent.size() != nent()) begin
+        $error("%s: header gives %0d entries, file holds %0d", path, nent(), ent.size());
+        return 0;
+      end
+      return 1;
+    endfunction
+
+    function int zdiv();
+      return int'(hdr[`SRG_HDR_ZDIV]);
+    endfunction
+    function int z();
+      return 32 * zdiv();
+    endfunction
+    function int nb();
+      return int'(hdr[`SRG_HDR_NB]);
+    endfunction
+    function int mb();
+      return int'(hdr[`SRG_HDR_MB]);
+    endfunction
+    function int nent();
+      return int'(hdr[`SRG_HDR_NENT]);
+    endfunction
+    function int n();
+      return nb() * z();
+    endfunction
+    function int k();
+      return (nb() - mb()) * z();
+    endfunction
+    function int samples();
+      return n() / 2;
+    endfunction
+
+    // Count unsatisfied checks of the decisions over the profile entries
+    function int unsat(ref bit decision[]);
+      bit parity[];
+      int count;
+      int zsize;
+      zsize = z();
+      parity = new[zsize];
+      count = 0;
+      foreach (parity[t]) parity[t] = 0;
+      foreach (ent[e]) begin
+        int col;
+        int shift;
+        col = int'(ent[e][`SRG_ENT_COL]);
+        shift = int'(ent[e][`SRG_ENT_SHIFT]);
+        for (int t = 0; t < zsize; t++) parity[t] ^= decision[col * zsize + (t + shift) % zsize];
+        if (ent[e][`SRG_ENT_LAST]) begin
+          foreach (parity[t]) begin
+            count += parity[t];
+            parity[t] = 0;
+          end
+        end
+      end
+      return count;
+    endfunction
+  endclass
+
+  // ISI profile
+  class srg_isi;
+    string name;
+    bit [31:0] lo;
+    bit [31:0] hi;
+
+    function new(string name = "");
+      this.name = name;
+    endfunction
+
+    function bit load(string path);
+      bit [31:0] words[$];
+      if (!read_hex_words(path, words)) return 0;
+      if (words.size() != 2) begin
+        $error("%s: expected two tap words, found %0d", path, words.size());
+        return 0;
+      end
+      lo = words[0];
+      hi = words[1];
+      return 1;
+    endfunction
+  endclass
+
+  // One frame, its samples and its expected outcome
+  class srg_frame;
+    int id;
+    string name;
+    bit [63:0] desc;
+    srg_code code;
+    srg_isi isi;
+    bit [15:0] sample[$];
+
+    // Expectation
+    int exp_result;
+    bit [63:0] exp_stat;
+    bit [31:0] exp_bits[$];
+    int ref_unsat;
+
+    // Progress at the ports
+    int bits_seen;
+    longint admit_cycle;
+    longint first_valid_cycle;
+    longint last_sample_cycle;
+    longint stat_cycle;
+    bit may_abort;
+    longint abort_cycle;
+
+    function new(int id, string name);
+      this.id = id;
+      this.name = name;
+      admit_cycle = -1;
+      first_valid_cycle = -1;
+      last_sample_cycle = -1;
+      stat_cycle = -1;
+      ref_unsat = -1;
+    endfunction
+
+    function bit [15:0] tag();
+      return desc[`SRG_DESC_TAG];
+    endfunction
+    function int code_id();
+      return int'(desc[`SRG_DESC_CODE]);
+    endfunction
+    function int isi_id();
+      return int'(desc[`SRG_DESC_ISI]);
+    endfunction
+    function int inner_iters();
+      return int'(desc[`SRG_DESC_INNER]) + 1;
+    endfunction
+
+    // Result from the rejection rules, given the profiles valid at admission
+    function int rule_result(bit code_valid, bit isi_valid);
+      if (!code_valid) return 1;
+      if (!isi_valid) return 2;
+      if (sample.size() < code.samples()) return 3;
+      if (sample.size() > code.samples()) return 4;
+      return 0;
+    endfunction
+
+    // Expected words, from the rules or from the model
+    function void expect_outcome(bit code_valid, bit isi_valid);
+      bit decision[];
+      int k32;
+      exp_result = rule_result(code_valid, isi_valid);
+      exp_bits.delete();
+      if (exp_result != 0) begin
+        exp_stat = 64'(tag()) | (64'(exp_result) << 16);
+        return;
+      end
+
+      // Run the frame through the model
+      srg_dpi_frame_begin();
+      srg_dpi_code_hdr(int'(code.hdr));
+      foreach (code.ent[e]) srg_dpi_code_ent(e, int'(code.ent[e]));
+      srg_dpi_taps(int'(isi.lo), int'(isi.hi));
+      srg_dpi_desc(longint'(desc));
+      foreach (sample[i]) srg_dpi_sample(int'(sample[i]));
+      k32 = srg_dpi_frame_run();
+      if (k32 < 0) begin
+        $error("frame %0d: the model refused the frame", id);
+        k32 = 0;
+      end
+      for (int w = 0; w < k32; w++) exp_bits.push_back(32'(srg_dpi_bits_word(w)));
+      exp_stat = 64'(srg_dpi_status());
+      if (k32 != code.k() / 32) $error("frame %0d: model gives %0d words, code has K/32 = %0d", id, k32,
+                                       code.k() / 32);
+
+      // Check the model's decisions with an own parity check
+      decision = new[code.n()];
+      foreach (decision[i]) decision[i] = srg_dpi_decision(i) != 0;
+      ref_unsat = code.unsat(decision);
+      if (exp_stat[`SRG_STAT_CONVERGED] && ref_unsat != 0)
+        $error("frame %0d: model reports convergence, parity check finds %0d unsatisfied", id, ref_unsat);
+      if (int'(exp_stat[`SRG_STAT_UNSAT]) != ref_unsat)
+        $error("frame %0d: model UNSAT %0d, parity check %0d", id, exp_stat[`SRG_STAT_UNSAT], ref_unsat);
+      for (int i = 0; i < code.k(); i++) begin
+        if (exp_bits[i / 32][i % 32] != decision[i]) begin
+          $error("frame %0d: model bit %0d differs from its decision", id, i);
+          break;
+        end
+      end
+      if (exp_stat[`SRG_STAT_TAG] != tag() || exp_stat[`SRG_STAT_RESULT] != 0)
+        $error("frame %0d: model status %016h does not carry tag %04h and result 0", id, exp_stat, tag());
+    endfunction
+
+    function int iters_counted();
+      return (int'(exp_stat[`SRG_STAT_OUTER]) - 1) * inner_iters() + int'(exp_stat[`SRG_STAT_INNER]);
+    endfunction
+  endclass
+
+  // Descriptor word
+  function automatic bit [63:0] make_desc(bit [15:0] tag, int code_id, int isi_id, int scale, int outer,
+                                          int inner);
+    bit [63:0] desc;
+    desc = 0;
+    desc[`SRG_DESC_TAG] = tag;
+    desc[`SRG_DESC_CODE] = 2'(code_id);
+    desc[`SRG_DESC_ISI] = 2'(isi_id);
+    desc[`SRG_DESC_SCALE] = 8'(scale);
+    desc[`SRG_DESC_OUTER] = 3'(outer - 1);
+    desc[`SRG_DESC_INNER] = 2'(inner - 1);
+    return desc;
+  endfunction
+
+  // Output checking in admission order
+  class srg_scoreboard;
+    srg_frame pending[$];
+    int errors;
+    int checked;
+    int cnt_decoded;
+    int cnt_converged;
+    int cnt_rejected;
+    int cnt_aborted;
+    longint cnt_iters;
+    int irq_done_events;
+    int irq_reject_events;
+    bit verbose;
+
+    function new();
+      verbose = 1;
+    endfunction
+
+    function void fail(string msg);
+      errors++;
+      $error("%s", msg);
+    endfunction
+
+    function void admit(srg_frame frame, longint cycle);
+      frame.admit_cycle = cycle;
+      pending.push_back(frame);
+    endfunction
+
+    function void clear();
+      pending.delete();
+    endfunction
+
+    function void abort(longint cycle);
+      foreach (pending[i]) begin
+        if (!pending[i].may_abort) begin
+          pending[i].may_abort = 1;
+          pending[i].abort_cycle = cycle;
+        end
+      end
+    endfunction
+
+    // Output tvalid seen for the head frame
+    function void note_valid(longint cycle);
+      if (pending.size() == 0) begin
+        fail($sformatf("cycle %0d: output tvalid with no frame admitted", cycle));
+        return;
+      end
+      if (pending[0].first_valid_cycle < 0) pending[0].first_valid_cycle = cycle;
+    endfunction
+
+    // Whether the head frame may send result 5, and must send it
+    function bit abort_allowed(srg_frame frame);
+      return frame.may_abort && frame.first_valid_cycle > frame.abort_cycle;
+    endfunction
+    function bit abort_required(srg_frame frame);
+      return frame.may_abort && frame.first_valid_cycle > frame.abort_cycle + ABORT_LAG;
+    endfunction
+
+    function void bits_word(bit [31:0] data, bit last, longint cycle);
+      srg_frame frame;
+      if (pending.size() == 0) begin
+        fail($sformatf("cycle %0d: bits word %08h with no frame pending", cycle, data));
+        return;
+      end
+      frame = pending[0];
+      if (frame.bits_seen == 0 && abort_required(frame)) begin
+        fail($sformatf("frame %0d tag %04h: bits sent %0d cycles after the abort, frame was not committed",
+                       frame.id, frame.tag(), frame.first_valid_cycle - frame.abort_cycle));
+      end
+      if (frame.exp_result != 0 || frame.bits_seen >= frame.exp_bits.size()) begin
+        fail($sformatf("frame %0d tag %04h: unexpected bits word %0d, %08h (expected result %0d, %0d words)",
+                       frame.id, frame.tag(), frame.bits_seen, data, frame.exp_result,
+                       frame.exp_bits.size()));
+        frame.bits_seen++;
+        return;
+      end
+      if (data != frame.exp_bits[frame.bits_seen])
+        fail($sformatf("frame %0d tag %04h: bits word %0d model %08h DUT %08h", frame.id, frame.tag(),
+                       frame.bits_seen, frame.exp_bits[frame.bits_seen], data));
+      if (last != (frame.bits_seen == frame.exp_bits.size() - 1))
+        fail($sformatf("frame %0d tag %04h: tlast %0d on bits word %0d of %0d", frame.id, frame.tag(), last,
+                       frame.bits_seen, frame.exp_bits.size()));
+      frame.bits_seen++;
+    endfunction
+
+    function void stat_word(bit [63:0] data, longint cycle);
+      srg_frame frame;
+      bit [63:0] expected;
+      int result;
+      bit aborted;
+      if (pending.size() == 0) begin
+        fail($sformatf("cycle %0d: status word %016h with no frame pending", cycle, data));
+        return;
+      end
+      frame = pending.pop_front();
+      frame.stat_cycle = cycle;
+      result = int'(data[`SRG_STAT_RESULT]);
+      expected = frame.exp_stat;
+
+      // Aborted frame
+      aborted = 0;
+      if (result == 5 && frame.bits_seen == 0 && abort_allowed(frame)) begin
+        aborted = 1;
+        expected = 64'(frame.tag()) | (64'd5 << 16);
+      end else if (abort_required(frame) && frame.bits_seen == 0) begin
+        fail($sformatf("frame %0d tag %04h: not committed at the abort, result %0d instead of 5", frame.id,
+                       frame.tag(), result));
+      end
+
+      if (frame.bits_seen != (aborted ? 0 : frame.exp_bits.size()))
+        fail($sformatf("frame %0d tag %04h: %0d bits words before status, expected %0d", frame.id,
+                       frame.tag(), frame.bits_seen, frame.exp_bits.size()));
+      if (data != expected)
+        fail($sformatf("frame %0d tag %04h (%s): status model %016h DUT %016h", frame.id, frame.tag(),
+                       frame.name, expected, data));
+      if (data[`SRG_STAT_CONVERGED] && frame.ref_unsat != 0)
+        fail($sformatf("frame %0d tag %04h: DUT converged, parity check of the model decisions finds %0d",
+                       frame.id, frame.tag(), frame.ref_unsat));
+
+      // Count as the registers do
+      irq_done_events++;
+      case (result)
+        0: begin
+          cnt_decoded++;
+          if (data[`SRG_STAT_CONVERGED]) cnt_converged++;
+          cnt_iters += (int'(data[`SRG_STAT_OUTER]) - 1) * frame.inner_iters() + int'(data[`SRG_STAT_INNER]);
+        end
+        1, 2, 3, 4: begin
+          cnt_rejected++;
+          irq_reject_events++;
+        end
+        5: cnt_aborted++;
+        default: ;
+      endcase
+      checked++;
+      if (verbose)
+        $display("[%0d] frame %0d tag %04h %s checked: result %0d, converged %0d, outer %0d, inner %0d, unsat %0d, %0d words",
+                 cycle, frame.id, frame.tag(), frame.name, result, data[`SRG_STAT_CONVERGED],
+                 data[`SRG_STAT_OUTER], data[`SRG_STAT_INNER], data[`SRG_STAT_UNSAT], frame.bits_seen);
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,500 @@
+// Srirangam-FTN top-level tests
+
+  // ISI profiles of the build
+`ifdef SRG_REDUCED
+  string isi_name[4] = '{"ftn080_m2", "ftn070_m2", "ftn060_m2", "ftn080_rot_m2"};
+`else
+  string isi_name[4] = '{"ftn080_m3", "ftn070_m3", "ftn060_m3", "ftn080_rot_m3"};
+`endif
+
+  // Send count frames of a generated set on one profile pair
+  task automatic send_set(string prefix, int count, int code_id, int isi_id, int outer, int inner,
+                          int first = 0);
+    for (int i = first; i < first + count; i++) send_frame(file_frame(prefix, i, code_id, isi_id, outer, inner));
+  endtask
+
+  // Traffic settings
+  task automatic set_traffic(int sym_gap, int desc_gap, int bits_stall, int stat_stall);
+    sym_gap_pct = sym_gap;
+    desc_gap_pct = desc_gap;
+    bits_stall_pct = bits_stall;
+    stat_stall_pct = stat_stall;
+  endtask
+
+  task automatic test_smoke();
+    setup_block('{"c256_z64"}, '{isi_name[0]});
+    send_set("smoke", 1, 0, 0, 2, 2);
+    wait_done();
+    wait_cycles(4);
+    check_counters();
+  endtask
+
+  task automatic test_main();
+    setup_block('{"t10240", "r05_8192"}, '{isi_name[0], isi_name[1]});
+    set_traffic(40, 50, 30, 40);
+    for (int i = 0; i < 3; i++) begin
+      send_set("main_t10240", 1, 0, 0, 3, 2, i);
+      send_set("main_r05_8192", 1, 1, 1, 3, 2, i);
+    end
+    wait_done();
+    wait_cycles(4);
+    check_counters();
+  endtask
+
+  // Rejection reasons, each followed by a good frame
+  task automatic test_reject();
+    srg_frame frame;
+    int good;
+    int samples;
+    setup_block('{"c640_z160"}, '{isi_name[0]});
+    set_traffic(20, 30, 20, 20);
+    samples = code_prof[0].samples();
+    good = 0;
+
+    // Invalid code profile, invalid ISI profile, both
+    frame = new_frame("bad code", 2, 0, 40, 1, 1);
+    random_samples(frame, 77);
+    send_frame(frame);
+    send_set("reject_good", 1, 0, 0, 2, 2, good++);
+    frame = new_frame("bad isi", 0, 3, 40, 1, 1);
+    random_samples(frame, samples);
+    send_frame(frame);
+    send_set("reject_good", 1, 0, 0, 2, 2, good++);
+    frame = new_frame("bad code and isi", 2, 3, 40, 1, 1);
+    random_samples(frame, 5);
+    send_frame(frame);
+
+    // Short frames
+    frame = new_frame("short", 0, 0, 40, 1, 1);
+    random_samples(frame, samples / 2);
+    send_frame(frame);
+    send_set("reject_good", 1, 0, 0, 2, 2, good++);
+    frame = new_frame("short by one", 0, 0, 40, 1, 1);
+    random_samples(frame, samples - 1);
+    send_frame(frame);
+    frame = new_frame("one sample", 0, 0, 40, 1, 1);
+    random_samples(frame, 1);
+    send_frame(frame);
+    send_set("reject_good", 1, 0, 0, 2, 2, good++);
+
+    // Long frames, tlast missing at sample S
+    frame = new_frame("long by one", 0, 0, 40, 1, 1);
+    random_samples(frame, samples + 1);
+    send_frame(frame);
+    send_set("reject_good", 1, 0, 0, 2, 2, good++);
+    frame = new_frame("long", 0, 0, 40, 1, 1);
+    random_samples(frame, 2 * samples + 37);
+    send_frame(frame);
+    send_set("reject_good", 1, 0, 0, 2, 2, good++);
+
+    wait_done();
+    wait_cycles(4);
+    check_counters();
+    apb_check(`SRG_REG_IRQ_STATUS, 32'h3, 32'h3, "IRQ_STATUS after rejections");
+  endtask
+
+  // Profile changes under traffic and the validation checks
+  task automatic test_profiles();
+    srg_frame held;
+    srg_code old_code;
+    srg_code next_code;
+    bit [31:0] data;
+    string bad_names[$];
+    string list_path;
+    int fd;
+    string line;
+
+    setup_block('{"c320_z32", "c576_z96", "c960_z192"}, '{isi_name[0], isi_name[1], isi_name[2]});
+    set_traffic(20, 20, 30, 30);
+
+    // Back to back across profiles
+    send_set("prof_c320_z32", 1, 0, 0, 2, 2, 0);
+    send_set("prof_c576_z96", 1, 1, 1, 2, 2, 0);
+    send_set("prof_c960_z192", 1, 2, 2, 2, 2, 0);
+    send_set("prof_c320_z32", 1, 0, 2, 2, 1, 1);
+    send_set("prof_c576_z96", 1, 1, 0, 3, 1, 1);
+    wait_done("mixed profiles");
+
+    // Rewrite code profile 0 and ISI profile 0 while a frame on them is in flight
+    held = file_frame("prof_c320_z32", 2, 0, 0, 8, 4);
+    send_frame(held);
+    wait_admitted(held);
+    $display("[%0d] rewriting code profile 0 and ISI profile 0 under frame %0d", cycle, held.id);
+    old_code = code_prof[0];
+    invalidate_code(0);
+    next_code = new("c576_z96");
+    void'(next_code.load({cases_dir, "/c576_z96.code"}));
+    write_code(0, next_code);
+    validate_code(0);
+    invalidate_isi(0);
+    apb_write(13'(`SRG_REG_ISI_TAPS), isi_prof[1].lo);
+    apb_write(13'(`SRG_REG_ISI_TAPS + 4), isi_prof[1].hi);
+    isi_prof[0] = isi_prof[1];
+    apb_write(`SRG_REG_PROF_VALID, prof_valid_word() | 32'h100);
+    isi_valid[0] = 1'b1;
+    send_set("prof_c576_z96", 1, 0, 0, 2, 2, 2);
+    wait_done("rewrite in flight");
+
+    // Writes to valid profiles are refused and change nothing
+    apb_write(13'(`SRG_REG_CODE_HDR), 32'h0, 1);
+    apb_check(13'(`SRG_REG_CODE_HDR), code_prof[0].hdr, '1, "CODE_HDR[0] after refused write");
+    apb_write(13'(`SRG_REG_CODE_ENT + 4), 32'h7FFF, 1);
+    apb_check(13'(`SRG_REG_CODE_ENT + 4), 32'(code_prof[0].ent[1]), '1, "CODE_ENT[0][1] after refused write");
+    apb_write(13'(`SRG_REG_ISI_TAPS + 8), 32'h0, 1);
+    apb_check(13'(`SRG_REG_ISI_TAPS + 8), isi_prof[1].lo, '1, "ISI_TAPS_LO[1] after refused write");
+    apb_write(13'(`SRG_REG_ISI_TAPS + 12), 32'h0, 1);
+    apb_check(13'(`SRG_REG_ISI_TAPS + 12), isi_prof[1].hi, '1, "ISI_TAPS_HI[1] after refused write");
+
+    // Unlisted and read-only addresses
+    apb_read(13'h01C, data, 1);
+    if (data != 0) sb.fail($sformatf("read of unlisted 0x01C gave %08h", data));
+    apb_write(13'h01C, 32'hFFFF_FFFF, 1);
+    apb_write(`SRG_REG_ID, 32'h0, 1);
+    apb_write(`SRG_REG_CHECK_ERR, 32'h0, 1);
+    apb_check(`SRG_REG_ID, `SRG_ID_VALUE, '1, "ID after refused write");
+
+    // Entry bits above LAST read as zero
+    apb_write(13'(`SRG_REG_CODE_ENT + 'h400 * 3 + 4 * 255), 32'hFFFF_FFFF);
+    apb_check(13'(`SRG_REG_CODE_ENT + 'h400 * 3 + 4 * 255), 32'h7FFF, '1, "CODE_ENT[3][255]");
+
+    // Every illegal profile is refused with the model's mask
+    list_path = {frames_dir, "/bad_codes.lst"};
+    fd = $fopen(list_path, "r");
+    if (fd == 0) sb.fail($sformatf("cannot open %s", list_path));
+    else begin
+      while ($fgets(line, fd) != 0) begin
+        string name;
+        if ($sscanf(line, "%s", name) == 1) bad_names.push_back(name);
+      end
+      $fclose(fd);
+    end
+    if (bad_names.size() == 0) sb.fail("no illegal profiles listed");
+    foreach (bad_names[i]) begin
+      srg_code bad;
+      bad = new(bad_names[i]);
+      void'(bad.load({cases_dir, "/", bad_names[i], ".code"}));
+      write_code(3, bad);
+      validate_code(3);
+      if (code_valid[3]) begin
+        $display("[%0d] %s is legal in this build", cycle, bad_names[i]);
+        invalidate_code(3);
+      end
+    end
+
+    // The old profiles still decode
+    send_set("prof_c960_z192", 1, 2, 2, 2, 2, 1);
+    send_set("prof_c576_z96", 1, 1, 1, 2, 2, 3);
+    wait_done();
+    wait_cycles(4);
+    check_counters();
+  endtask
+
+  // Aborts with frames in flight, filling and held at the output
+  task automatic test_abort();
+    srg_frame frame[10];
+    int half;
+
+    setup_block('{"r05_2048"}, '{isi_name[1]});
+    set_traffic(10, 0, 0, 0);
+    for (int i = 0; i < 10; i++) frame[i] = file_frame("abort", i, 0, 0, 8, 4);
+
+    // Two frames in the loop and a third filling
+    send_frame(frame[0]);
+    send_frame(frame[1]);
+    send_desc(frame[2]);
+    half = frame[2].sample.size() / 2;
+    send_samples(frame[2], 0, half);
+    wait (frame[2].admit_cycle >= 0 && sym_q.size() == 0);
+    wait_cycles(20);
+    desc_hold = 1;
+    abort_frames();
+
+    // New descriptors go ahead of the samples still owed to the aborted frame
+    send_desc(frame[3]);
+    send_desc(frame[4]);
+    desc_hold = 0;
+    wait (frame[4].admit_cycle >= 0);
+    $display("[%0d] frames %0d and %0d admitted ahead of their samples", cycle, frame[3].id, frame[4].id);
+    send_samples(frame[2], half);
+    send_samples(frame[3]);
+    send_samples(frame[4]);
+    wait_done("first abort");
+
+    // A word held at the output across the abort
+    bits_hold = 1;
+    send_frame(frame[5]);
+    send_frame(frame[6]);
+    send_desc(frame[7]);
+    send_samples(frame[7], 0, 100);
+    wait (bits_tvalid == 1'b1 && frame[7].admit_cycle >= 0 && sym_q.size() == 0);
+    wait_cycles(10);
+    desc_hold = 1;
+    abort_frames();
+    wait_cycles(30);
+    bits_hold = 0;
+    desc_hold = 0;
+    send_samples(frame[7], 100);
+    send_frame(frame[8]);
+    send_frame(frame[9]);
+    wait_done("second abort");
+    wait_cycles(4);
+    check_counters();
+    if (sb.cnt_aborted < 4) sb.fail($sformatf("only %0d frames aborted", sb.cnt_aborted));
+  endtask
+
+  // Reset in mid-traffic and transfers offered right after it
+  task automatic test_reset();
+    srg_frame frame;
+    longint release_cycle;
+    bit [31:0] data;
+
+    setup_block('{"c256_z64"}, '{isi_name[0]});
+    set_traffic(20, 20, 20, 20);
+    send_set("reset", 3, 0, 0, 4, 2);
+    wait (sb.checked >= 1 && samples_taken > code_prof[0].samples() + 20);
+    $display("[%0d] reset in mid-traffic, %0d frames pending", cycle, sb.pending.size());
+
+    // Reset, with an APB setup phase in its last cycle
+    set_traffic(0, 0, 20, 20);
+    enter_reset();
+    wait_cycles(5);
+    apb_busy = 1;
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= 1'b1;
+    paddr <= `SRG_REG_CTRL;
+    pwdata <= 32'h1;
+    @(posedge clk);
+
+    // First cycle with rst_n high: APB access phase and a descriptor offered
+    rst_n <= 1'b1;
+    penable <= 1'b1;
+    sources_off = 0;
+    release_cycle = cycle + 1;
+    frame = new_frame("after reset", 0, 0, 40, 1, 1);
+    random_samples(frame, 50);
+    send_frame(frame);
+    desc_tvalid <= 1'b1;
+    desc_tdata <= frame.desc;
+    forever begin
+      @(posedge clk);
+      if (pready) break;
+      if (cycle > release_cycle + 1000) begin
+        sb.fail("APB write after reset never completed");
+        break;
+      end
+    end
+    if (cycle <= release_cycle) sb.fail($sformatf("APB access completed in the first cycle after reset"));
+    psel <= 1'b0;
+    penable <= 1'b0;
+    apb_busy = 0;
+    ctrl_shadow = 32'h1;
+    $display("[%0d] APB write offered at release completed %0d cycles later", cycle, cycle - release_cycle);
+    wait (frame.admit_cycle >= 0);
+    if (frame.admit_cycle <= release_cycle) sb.fail("descriptor accepted in the first cycle after reset");
+    $display("[%0d] descriptor offered at release admitted %0d cycles later", cycle,
+             frame.admit_cycle - release_cycle);
+    wait_done("frame after reset");
+
+    // Registers after reset, profile contents kept
+    apb_check(`SRG_REG_IRQ_ENABLE, 0, '1, "IRQ_ENABLE after reset");
+    apb_check(`SRG_REG_CODE_HDR, code_prof[0].hdr, '1, "CODE_HDR[0] kept by reset");
+    validate_code(0);
+    apb_write(`SRG_REG_PROF_VALID, prof_valid_word() | 32'h100);
+    isi_valid[0] = 1'b1;
+    send_set("reset", 2, 0, 0, 4, 2, 3);
+    wait_done();
+    wait_cycles(4);
+    check_counters();
+    apb_read(`SRG_REG_STATUS, data);
+    if (data[0] != 1'b1 || data[6:4] != 0) sb.fail($sformatf("STATUS %08h when idle", data));
+  endtask
+
+  // Short frames and partial windows
+  task automatic test_short();
+    string codes[$] = '{"c64_z32", "c192_z96", "c256_z64", "c320_z32", "c576_z96", "c640_z160", "c960_z192"};
+    string none[$];
+    setup_block(none, '{isi_name[0], isi_name[1]});
+    set_traffic(20, 20, 20, 20);
+    foreach (codes[i]) begin
+      load_code(i % 4, codes[i]);
+      send_set({"short_", codes[i]}, 2, i % 4, i % 2, 3, 2);
+      wait_done(codes[i]);
+    end
+    wait_cycles(4);
+    check_counters();
+  endtask
+
+  // Samples at the rails with noise scale 255
+  task automatic test_rails();
+    setup_block('{"r05_2048", "c640_z160"}, '{isi_name[0], isi_name[2]});
+    set_traffic(20, 20, 20, 20);
+    for (int i = 0; i < 2; i++) begin
+      srg_frame frame;
+      frame = file_frame("rails_r05_2048", i, 0, i, 2, 2);
+      frame.desc[`SRG_DESC_SCALE] = 8'd255;
+      send_frame(frame);
+      frame = file_frame("rails_c640_z160", i, 1, 1 - i, 2, 2);
+      frame.desc[`SRG_DESC_SCALE] = 8'd255;
+      send_frame(frame);
+    end
+    wait_done();
+    wait_cycles(4);
+    check_counters();
+  endtask
+
+  // A clean frame converges while a noisy one ahead of it iterates
+  task automatic test_early();
+    srg_frame slow;
+    srg_frame fast;
+    setup_block('{"r05_2048"}, '{isi_name[0]});
+    pass_trace = 1;
+    slow = file_frame("early_noisy", 0, 0, 0, 8, 4);
+    fast = file_frame("early_clean", 0, 0, 0, 8, 4);
+    send_frame(slow);
+    send_frame(fast);
+    if (slow.exp_stat[`SRG_STAT_OUTER] < 3)
+      sb.fail($sformatf("noisy frame stops after %0d passes in the model, too early for the test",
+                        slow.exp_stat[`SRG_STAT_OUTER]));
+    if (fast.exp_stat[`SRG_STAT_OUTER] != 1 || !fast.exp_stat[`SRG_STAT_CONVERGED])
+      sb.fail("clean frame does not converge on its first pass in the model");
+    wait_done();
+    $display("early: first convergence at cycle %0d, noisy frame output from cycle %0d", first_stop_cycle,
+             slow.first_valid_cycle);
+    if (first_stop_cycle < 0 || first_stop_cycle >= slow.first_valid_cycle)
+      sb.fail("no decoder pass stopped while the noisy frame was still in the loop");
+    wait_cycles(4);
+    check_counters();
+  endtask
+
+  // Flush, EMPTY, IRQ_STATUS and the counters
+  task automatic test_flush();
+    srg_frame frame;
+    bit [31:0] data;
+    longint held_taken;
+
+    setup_block('{"c256_z64"}, '{isi_name[0]});
+    apb_check(`SRG_REG_IRQ_STATUS, 0, '1, "IRQ_STATUS at start");
+    apb_write(`SRG_REG_IRQ_ENABLE, 32'h7);
+    apb_check(`SRG_REG_IRQ_ENABLE, 32'h7, '1, "IRQ_ENABLE");
+
+    // Two frames held at the output, then FLUSH with descriptors waiting
+    bits_hold = 1;
+    stat_hold = 1;
+    send_set("flush", 2, 0, 0, 2, 2);
+    wait (desc_taken == 2);
+    set_ctrl(1, 1);
+    held_taken = desc_taken;
+    send_set("flush", 2, 0, 0, 2, 2, 2);
+    frame = new_frame("rejected", 0, 1, 40, 1, 1);
+    random_samples(frame, 9);
+    send_frame(frame);
+    wait_cycles(2000);
+    apb_read(`SRG_REG_STATUS, data);
+    if (data[0] != 1'b0 || data[6:4] == 0 || $countones(data[6:4]) != 2)
+      sb.fail($sformatf("STATUS %08h with two frames held", data));
+    apb_check(`SRG_REG_IRQ_STATUS, 0, 32'h4, "EMPTY while frames are held");
+    if (irq) sb.fail("irq high with nothing to report");
+
+    // Let the two frames out
+    bits_hold = 0;
+    stat_hold = 0;
+    wait (sb.pending.size() == 0);
+    wait_cycles(20);
+    if (desc_taken != held_taken) sb.fail("descriptor accepted while FLUSH was set");
+    apb_check(`SRG_REG_STATUS, 32'h1, 32'h71, "STATUS after flush");
+    apb_check(`SRG_REG_IRQ_STATUS, 32'h5, 32'h7, "IRQ_STATUS after flush");
+    if (!irq) sb.fail("irq low with FRAME_DONE and EMPTY set and enabled");
+
+    // EMPTY sets again at once while FLUSH and IDLE hold
+    apb_write(`SRG_REG_IRQ_STATUS, 32'h5);
+    apb_check(`SRG_REG_IRQ_STATUS, 32'h4, 32'h7, "IRQ_STATUS after W1C during flush");
+    apb_write(`SRG_REG_IRQ_ENABLE, 32'h3);
+    wait_cycles(2);
+    if (irq) sb.fail("irq high with EMPTY masked");
+    check_counters();
+
+    // Resume, then clear the counters and the status bits
+    set_ctrl(1, 0);
+    wait_done("after flush");
+    wait_cycles(4);
+    apb_check(`SRG_REG_IRQ_STATUS, 32'h7, 32'h7, "IRQ_STATUS with a rejection");
+    check_counters();
+    apb_write(`SRG_REG_IRQ_STATUS, 32'h7);
+    apb_check(`SRG_REG_IRQ_STATUS, 0, 32'h7, "IRQ_STATUS after W1C");
+    if (irq) sb.fail("irq high after W1C");
+    for (int a = `SRG_REG_CNT_ADMITTED; a <= `SRG_REG_CNT_ITERS; a += 4) apb_write(13'(a), 32'h1234);
+    clear_counts();
+    check_counters();
+    send_set("flush", 1, 0, 0, 3, 1, 4);
+    wait_done();
+    wait_cycles(4);
+    check_counters();
+    apb_check(`SRG_REG_IRQ_STATUS, 32'h1, 32'h7, "IRQ_STATUS after one frame");
+    if (!irq) sb.fail("irq low with FRAME_DONE set and enabled");
+  endtask
+
+  // Rate and latency of the throughput case
+  task automatic test_throughput();
+    srg_frame frame[$];
+    int n;
+    longint span;
+    longint worst;
+    real rate;
+
+    setup_block('{"t10240"}, '{isi_name[1]});
+    n = code_prof[0].n();
+    sym_paced = 1;
+    pass_trace = 1;
+    for (int i = 0; i < 5; i++) begin
+      frame.push_back(file_frame("tput", i, 0, 0, 4, 2));
+      send_frame(frame[i]);
+      if (frame[i].exp_stat[`SRG_STAT_CONVERGED] || frame[i].exp_stat[`SRG_STAT_OUTER] != 4)
+        sb.fail($sformatf("throughput frame %0d stops early in the model", i));
+    end
+    wait_done();
+
+    // Accepted sample rate over the whole run
+    span = last_sample_cycle - first_sample_cycle + 1;
+    rate = real'(samples_taken) / real'(span);
+    $display("throughput: %0d samples in %0d cycles, %f samples a cycle, one every %f cycles", samples_taken,
+             span, rate, 1.0 / rate);
+    if (samples_taken * 32 < span * 10) sb.fail($sformatf("sample rate %f below one every 3.2 cycles", rate));
+
+    // Pass lengths
+    $display("throughput: %0d equalizer passes, longest %0d cycles; %0d decoder passes, longest %0d cycles",
+             eq_passes, eq_pass_max, dec_passes, dec_pass_max);
+    if (eq_passes != 4 * frame.size() || dec_passes != 4 * frame.size())
+      sb.fail($sformatf("%0d equalizer and %0d decoder passes, expected %0d each", eq_passes, dec_passes,
+                        4 * frame.size()));
+    if (eq_pass_max * 10 > n * 4) sb.fail($sformatf("equalizer pass of %0d cycles above 0.4 N", eq_pass_max));
+    if (dec_pass_max * 10 > n * 4) sb.fail($sformatf("decoder pass of %0d cycles above 0.4 N", dec_pass_max));
+
+    // Last sample to status word
+    worst = 0;
+    foreach (frame[i]) begin
+      longint latency;
+      latency = frame[i].stat_cycle - frame[i].last_sample_cycle;
+      $display("throughput: frame %0d, last sample to status word %0d cycles (%f N)", i, latency,
+               real'(latency) / real'(n));
+      if (latency > worst) worst = latency;
+    end
+    if (worst * 10 > n * 48) sb.fail($sformatf("status word %0d cycles after the last sample, above 4.8 N", worst));
+  endtask
+
+  task automatic run_test();
+    case (test_name)
+      "smoke": test_smoke();
+      "main": test_main();
+      "reject": test_reject();
+      "profiles": test_profiles();
+      "abort": test_abort();
+      "reset": test_reset();
+      "short": test_short();
+      "rails": test_rails();
+      "early": test_early();
+      "flush": test_flush();
+      "throughput": test_throughput();
+      default: sb.fail($sformatf("unknown test %s", test_name));
+    endcase
+  endtask

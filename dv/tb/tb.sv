@@ -1,0 +1,265 @@
+// Srirangam-FTN top-level testbench
+
+`timescale 1ns / 1ps
+
+`include "srg_defs.vh"
+
+module tb;
+
+  import srg_tb_pkg::*;
+
+  // Clock, reset and cycle count
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint cycle = 0;
+
+  always #1.5625 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Ports
+  logic                       sym_tvalid = 1'b0;
+  wire                        sym_tready;
+  logic [15:0]                sym_tdata = '0;
+  logic                       sym_tlast = 1'b0;
+  logic                       desc_tvalid = 1'b0;
+  wire                        desc_tready;
+  logic [`SRG_DESC_W-1:0]     desc_tdata = '0;
+  wire                        bits_tvalid;
+  logic                       bits_tready = 1'b0;
+  wire [31:0]                 bits_tdata;
+  wire                        bits_tlast;
+  wire                        stat_tvalid;
+  logic                       stat_tready = 1'b0;
+  wire [`SRG_STAT_W-1:0]      stat_tdata;
+  logic                       psel = 1'b0;
+  logic                       penable = 1'b0;
+  logic                       pwrite = 1'b0;
+  logic [`SRG_APB_ADDR_W-1:0] paddr = '0;
+  logic [31:0]                pwdata = '0;
+  wire [31:0]                 prdata;
+  wire                        pready;
+  wire                        pslverr;
+  wire                        irq;
+
+  srg_top u_dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_axis_sym_tvalid (sym_tvalid),
+      .s_axis_sym_tready (sym_tready),
+      .s_axis_sym_tdata  (sym_tdata),
+      .s_axis_sym_tlast  (sym_tlast),
+      .s_axis_desc_tvalid(desc_tvalid),
+      .s_axis_desc_tready(desc_tready),
+      .s_axis_desc_tdata (desc_tdata),
+      .m_axis_bits_tvalid(bits_tvalid),
+      .m_axis_bits_tready(bits_tready),
+      .m_axis_bits_tdata (bits_tdata),
+      .m_axis_bits_tlast (bits_tlast),
+      .m_axis_stat_tvalid(stat_tvalid),
+      .m_axis_stat_tready(stat_tready),
+      .m_axis_stat_tdata (stat_tdata),
+      .s_apb_psel        (psel),
+      .s_apb_penable     (penable),
+      .s_apb_pwrite      (pwrite),
+      .s_apb_paddr       (paddr),
+      .s_apb_pwdata      (pwdata),
+      .s_apb_prdata      (prdata),
+      .s_apb_pready      (pready),
+      .s_apb_pslverr     (pslverr),
+      .irq               (irq)
+  );
+
+  // Settings from plusargs
+  string test_name = "smoke";
+  string frames_dir = "build/tb/frames";
+  string cases_dir = "dv/tests/cases";
+  int seed = 1;
+  longint max_cycles = 2000000;
+
+  srg_scoreboard sb = new();
+
+  // Register shadow
+  srg_code code_prof[4];
+  srg_isi isi_prof[4];
+  bit [3:0] code_valid = '0;
+  bit [3:0] isi_valid = '0;
+  bit [31:0] ctrl_shadow = '0;
+
+  // Stream source and sink settings
+  int sym_gap_pct = 0;
+  int desc_gap_pct = 0;
+  int bits_stall_pct = 0;
+  int stat_stall_pct = 0;
+  bit sym_paced = 0;
+  int pace_num = 10;
+  int pace_den = 32;
+  bit sym_hold = 0;
+  bit desc_hold = 0;
+  bit bits_hold = 0;
+  bit stat_hold = 0;
+
+  // Source queues, one entry a transfer
+  typedef struct {
+    bit [15:0] data;
+    bit last;
+    srg_frame frame;
+  } sym_item_t;
+
+  sym_item_t sym_q[$];
+  srg_frame desc_q[$];
+  int frames_made = 0;
+  int samples_taken = 0;
+  longint first_sample_cycle = -1;
+  longint last_sample_cycle = -1;
+  longint desc_taken = 0;
+  longint last_desc_cycle = -1;
+  longint stat_taken = 0;
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (cycle > max_cycles) begin
+      sb.fail($sformatf("watchdog: %s passed %0d cycles, %0d frames pending, %0d samples queued", test_name,
+                        max_cycles, sb.pending.size(), sym_q.size()));
+      finish_test();
+    end
+  end
+
+  // Sample source
+  bit sources_off = 1;
+
+  always @(posedge clk) begin : sym_source
+    int credit;
+    if (sources_off) begin
+      sym_tvalid <= 1'b0;
+      credit = pace_den;
+    end else if (sym_tvalid && sym_tready) begin
+      sym_item_t item;
+      item = sym_q.pop_front();
+      samples_taken++;
+      if (first_sample_cycle < 0) first_sample_cycle = cycle;
+      last_sample_cycle = cycle;
+      if (item.last && item.frame != null) item.frame.last_sample_cycle = cycle;
+    end
+    if (sym_paced && first_sample_cycle >= 0) credit = credit + pace_num;
+    if (!sources_off && !(sym_tvalid && !sym_tready)) begin
+      bit offer;
+      offer = sym_q.size() > 0 && !sym_hold;
+      if (sym_paced) offer = offer && credit >= pace_den;
+      else offer = offer && ($urandom_range(99) >= sym_gap_pct);
+      if (offer) begin
+        if (sym_paced) credit = credit - pace_den;
+        sym_tvalid <= 1'b1;
+        sym_tdata <= sym_q[0].data;
+        sym_tlast <= sym_q[0].last;
+      end else begin
+        sym_tvalid <= 1'b0;
+      end
+      if (sym_paced && sym_q.size() == 0 && credit > pace_den) credit = pace_den;
+    end
+  end
+
+  // Descriptor source; admission moves the frame to the scoreboard
+  always @(posedge clk) begin : desc_source
+    if (sources_off) begin
+      desc_tvalid <= 1'b0;
+    end else if (desc_tvalid && desc_tready) begin
+      srg_frame frame;
+      frame = desc_q.pop_front();
+      check_admission(frame);
+      sb.admit(frame, cycle);
+      desc_taken++;
+      last_desc_cycle = cycle;
+      $display("[%0d] frame %0d tag %04h %s admitted, expected result %0d", cycle, frame.id, frame.tag(),
+               frame.name, frame.exp_result);
+    end
+    if (!sources_off && !(desc_tvalid && !desc_tready)) begin
+      if (desc_q.size() > 0 && !desc_hold && $urandom_range(99) >= desc_gap_pct) begin
+        desc_tvalid <= 1'b1;
+        desc_tdata <= desc_q[0].desc;
+      end else begin
+        desc_tvalid <= 1'b0;
+      end
+    end
+  end
+
+  // Output sinks and the commit monitor
+  always @(posedge clk) begin : sinks
+    if (rst_n) begin
+      if (bits_tvalid || stat_tvalid) sb.note_valid(cycle);
+      if (bits_tvalid && bits_tready) sb.bits_word(bits_tdata, bits_tlast, cycle);
+      if (stat_tvalid && stat_tready) begin
+        stat_taken++;
+        sb.stat_word(stat_tdata, cycle);
+      end
+    end
+    bits_tready <= !bits_hold && ($urandom_range(99) >= bits_stall_pct);
+    stat_tready <= !stat_hold && ($urandom_range(99) >= stat_stall_pct);
+  end
+
+  // Pass lengths from the loop hand-offs
+  longint eq_start_cycle = -1;
+  longint dec_start_cycle = -1;
+  longint eq_pass_max = 0;
+  longint dec_pass_max = 0;
+  longint first_stop_cycle = -1;
+  int eq_passes = 0;
+  int dec_passes = 0;
+  bit pass_trace = 0;
+
+  always @(posedge clk) begin : pass_monitor
+    if (!rst_n) begin
+      eq_start_cycle = -1;
+      dec_start_cycle = -1;
+    end else begin
+      if (u_dut.eq_start) eq_start_cycle = cycle;
+      if (u_dut.eq_done && eq_start_cycle >= 0) begin
+        eq_passes++;
+        if (cycle - eq_start_cycle > eq_pass_max) eq_pass_max = cycle - eq_start_cycle;
+        if (pass_trace) $display("[%0d] equalizer pass %0d: %0d cycles", cycle, eq_passes, cycle - eq_start_cycle);
+        eq_start_cycle = -1;
+      end
+      if (u_dut.dec_start) dec_start_cycle = cycle;
+      if (u_dut.dec_done && dec_start_cycle >= 0) begin
+        dec_passes++;
+        if (cycle - dec_start_cycle > dec_pass_max) dec_pass_max = cycle - dec_start_cycle;
+        if (u_dut.dec_stop && first_stop_cycle < 0) first_stop_cycle = cycle;
+        if (pass_trace) $display("[%0d] decoder pass %0d: %0d cycles", cycle, dec_passes, cycle - dec_start_cycle);
+        dec_start_cycle = -1;
+      end
+    end
+  end
+
+  // Admission follows the shadow that the expectation was built from
+  bit [3:0] code_valid_at_send[int];
+  bit [3:0] isi_valid_at_send[int];
+
+  function automatic void check_admission(srg_frame frame);
+    if (code_valid[frame.code_id()] != code_valid_at_send[frame.id][frame.code_id()]
+        || isi_valid[frame.isi_id()] != isi_valid_at_send[frame.id][frame.isi_id()])
+      sb.fail($sformatf("testbench: profiles of frame %0d changed between send and admission", frame.id));
+  endfunction
+
+  `include "srg_tb_bfm.svh"
+  `include "srg_tb_tests.svh"
+
+  // Test selection
+  initial begin
+    void'($value$plusargs("test=%s", test_name));
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("frames=%s", frames_dir));
+    void'($value$plusargs("cases=%s", cases_dir));
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($urandom(seed));
+    $display("tb: test %s, seed %0d, watchdog %0d cycles", test_name, seed, max_cycles);
+    srg_dpi_build(BUILD_ISI_MEM, BUILD_NMAX);
+    for (int i = 0; i < 4; i++) begin
+      code_prof[i] = new($sformatf("code%0d", i));
+      isi_prof[i] = new($sformatf("isi%0d", i));
+    end
+    reset_dut(8);
+    run_test();
+    finish_test();
+  end
+
+endmodule
