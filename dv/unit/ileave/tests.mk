@@ -1,0 +1,24 @@
+# Interleaver unit tests
+
+ILEAVE_SEED    ?= 1
+ILEAVE_FILES   := rtl/srg_ram_sim.f rtl/srg_ileave.v dv/checkers/srg_ileave_chk.sv dv/unit/ileave/tb_ileave.sv
+ILEAVE_REDUCED := +define+SRG_REDUCED
+ILEAVE_TESTS   := ileave-full-sim ileave-full-vl ileave-reduced-sim ileave-reduced-vl
+
+TESTS += $(ILEAVE_TESTS)
+
+.PHONY: test-ileave-all $(addprefix test-,$(ILEAVE_TESTS))
+
+test-ileave-all: $(addprefix test-,$(ILEAVE_TESTS))
+
+test-ileave-full-sim:
+	$(call sim_run,$(ILEAVE_FILES),,tb_ileave,$(ILEAVE_SEED),build/unit/ileave/full_sim,)
+
+test-ileave-full-vl:
+	$(call vl_run,$(ILEAVE_FILES),,tb_ileave,$(ILEAVE_SEED),build/unit/ileave/full_vl,)
+
+test-ileave-reduced-sim:
+	$(call sim_run,$(ILEAVE_REDUCED) $(ILEAVE_FILES),,tb_ileave,$(ILEAVE_SEED),build/unit/ileave/reduced_sim,)
+
+test-ileave-reduced-vl:
+	$(call vl_run,$(ILEAVE_REDUCED) $(ILEAVE_FILES),,tb_ileave,$(ILEAVE_SEED),build/unit/ileave/reduced_vl,)
