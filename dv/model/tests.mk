@@ -16,3 +16,55 @@ $(MODEL_TEST): dv/model/test_model.c $(MODEL_SRCS) dv/model/srg_model.h
 
 test-model: $(MODEL_TEST)
 	$(MODEL_TEST) $(MODEL_DIR) $(MODEL_CASES)
+
+# Frames from the test frame builder, decoded by the model
+#
+# The builder encodes random information bits, so this compares two
+# independent programs. Frames are at 10 dB Eb/N0, where every frame of these
+# codes should converge.
+MODEL_CLI        := $(MODEL_DIR)/srg_model_cli
+MODEL_BUILDER    := $(MODEL_DIR)/srg_frames
+MODEL_CASE_DIR   := dv/tests/cases
+MODEL_FULL_CODES := c64_z32 c320_z32 c576_z96 c1088_l32 c1792_z224 r05_2048 r05_8192 t10240 n16384
+MODEL_RED_CODES  := c64_z32 c192_z96 c640_z160 c960_z192 c1536_z256 r05_2048
+
+TESTS += model_frames
+
+.PHONY: test-model_frames
+
+$(MODEL_CLI): dv/model/srg_model_cli.c $(filter-out %srg_dpi.c,$(MODEL_SRCS)) dv/model/srg_model.h
+	@mkdir -p $(MODEL_DIR)
+	gcc $(MODEL_CFLAGS) -Idv/model -o $@ dv/model/srg_model_cli.c $(filter-out %srg_dpi.c,$(MODEL_SRCS))
+
+$(MODEL_BUILDER): dv/model/srg_frames.c
+	@mkdir -p $(MODEL_DIR)
+	gcc -std=c99 -O2 -Wall -Wextra -o $@ $< -lm
+
+# Decode the frames of one code and compare (code, isi set, memory)
+define model_frames_one
+	@$(MODEL_BUILDER) --code $(MODEL_CASE_DIR)/$(1).code --gen $(MODEL_CASE_DIR)/$(1).gen \
+	    --isi $(MODEL_CASE_DIR)/$(2).isi --ebn0 10 --seed 7 --frames 2 --mem $(3) \
+	    --out $(MODEL_DIR)/frames/$(1)_m$(3) > /dev/null
+	@sigma=$$(grep -v '^//' $(MODEL_DIR)/frames/$(1)_m$(3).sigma | head -1); \
+	 for fr in 0 1; do \
+	     prefix=$(MODEL_DIR)/frames/$(1)_m$(3)_$$fr; \
+	     $(MODEL_CLI) --code $(MODEL_CASE_DIR)/$(1).code --isi $(MODEL_CASE_DIR)/$(2).isi \
+	         --sym $$prefix.sym --desc 00000031$${sigma}000000 --mem $(3) --out $$prefix || exit 1; \
+	     stat=$$(cat $$prefix.stat); \
+	     if ! cmp -s $$prefix.bits $$prefix.info; then \
+	         echo "FAIL $(1) L $(3) frame $$fr: bits differ, status $$stat"; exit 1; fi; \
+	     if [ $$(( (0x$$stat >> 19) & 1 )) -ne 1 ]; then \
+	         echo "FAIL $(1) L $(3) frame $$fr: not converged, status $$stat"; exit 1; fi; \
+	     echo "  ok $(1) L $(3) frame $$fr: status $$stat"; \
+	 done
+
+endef
+
+test-model_frames: $(MODEL_CLI) $(MODEL_BUILDER)
+	@rm -rf $(MODEL_DIR)/frames
+	@mkdir -p $(MODEL_DIR)/frames
+	@echo "model_frames: decoding builder frames at 10 dB, full build"
+	$(foreach c,$(MODEL_FULL_CODES),$(call model_frames_one,$(c),ftn080_m3,3))
+	@echo "model_frames: decoding builder frames at 10 dB, reduced build"
+	$(foreach c,$(MODEL_RED_CODES),$(call model_frames_one,$(c),ftn080_m2,2))
+	@echo "model_frames: passed"

@@ -1,0 +1,156 @@
+/* Reference model command line */
+
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "srg_model.h"
+
+static void usage(void)
+{
+    fprintf(stderr,
+            "usage: srg_model_cli --code F.code --isi F.isi --sym F.sym --desc HEX\n"
+            "                     [--mem 2|3] [--out PREFIX]\n"
+            "       srg_model_cli --check F.code [--mem 2|3]\n"
+            "Decodes one frame. F.sym holds one sample a line as 4 hex digits (Q in the\n"
+            "high byte). The bits words go to PREFIX.bits and the status word to\n"
+            "PREFIX.stat, or both to standard output.\n");
+    exit(2);
+}
+
+/* Read the samples of one frame, one 16-bit word a line */
+static int read_samples(const char *path, int8_t *y, int max_samples)
+{
+    FILE *file = fopen(path, "r");
+    char line[128];
+    int count = 0;
+
+    if (!file) {
+        fprintf(stderr, "srg_model_cli: cannot open %s\n", path);
+        exit(1);
+    }
+    while (fgets(line, sizeof line, file)) {
+        char *end;
+        unsigned long word;
+
+        if (line[0] == '/' || line[0] == '\n' || line[0] == '\r')
+            continue;
+        word = strtoul(line, &end, 16);
+        if (end == line || word > 0xffffu) {
+            fprintf(stderr, "srg_model_cli: %s: bad sample line %d\n", path, count + 1);
+            exit(1);
+        }
+        if (count >= max_samples) {
+            fprintf(stderr, "srg_model_cli: %s: more than %d samples\n", path, max_samples);
+            exit(1);
+        }
+        y[2 * count] = (int8_t)(uint8_t)(word & 0xff);
+        y[2 * count + 1] = (int8_t)(uint8_t)(word >> 8);
+        count++;
+    }
+    fclose(file);
+    return count;
+}
+
+int main(int argc, char **argv)
+{
+    const char *code_path = NULL;
+    const char *isi_path = NULL;
+    const char *sym_path = NULL;
+    const char *check_path = NULL;
+    const char *out = NULL;
+    unsigned long long desc = 0;
+    int have_desc = 0;
+    srg_build_t build = {3, SRG_MODEL_NMAX};
+    srg_code_t code;
+    srg_isi_t isi;
+    srg_outcome_t outcome;
+    static int8_t y[SRG_MODEL_NMAX];
+    static uint32_t bits[SRG_MODEL_NMAX / 32];
+    unsigned long long status;
+    FILE *bits_file = stdout;
+    FILE *stat_file = stdout;
+    int nsamples;
+    int i;
+
+    for (i = 1; i < argc; i++) {
+        if (i + 1 >= argc)
+            usage();
+        if (!strcmp(argv[i], "--code"))
+            code_path = argv[++i];
+        else if (!strcmp(argv[i], "--isi"))
+            isi_path = argv[++i];
+        else if (!strcmp(argv[i], "--sym"))
+            sym_path = argv[++i];
+        else if (!strcmp(argv[i], "--check"))
+            check_path = argv[++i];
+        else if (!strcmp(argv[i], "--out"))
+            out = argv[++i];
+        else if (!strcmp(argv[i], "--desc")) {
+            desc = strtoull(argv[++i], NULL, 16);
+            have_desc = 1;
+        } else if (!strcmp(argv[i], "--mem")) {
+            build.isi_mem = atoi(argv[++i]);
+            if (build.isi_mem != 2 && build.isi_mem != 3)
+                usage();
+            build.nmax = build.isi_mem == 3 ? SRG_MODEL_NMAX : 2048;
+        } else {
+            usage();
+        }
+    }
+
+    /* Report the check mask of a profile */
+    if (check_path) {
+        if (srg_code_load_file(check_path, &code) != 0)
+            return 1;
+        printf("%04x\n", (unsigned)srg_code_check(&build, &code));
+        return 0;
+    }
+
+    if (!code_path || !isi_path || !sym_path || !have_desc)
+        usage();
+    if (srg_code_load_file(code_path, &code) != 0 || srg_isi_load_file(isi_path, &isi) != 0)
+        return 1;
+    if (srg_code_check(&build, &code) != 0) {
+        fprintf(stderr, "srg_model_cli: %s fails check %04x\n", code_path,
+                (unsigned)srg_code_check(&build, &code));
+        return 1;
+    }
+    nsamples = read_samples(sym_path, y, SRG_MODEL_NMAX / 2);
+    if (nsamples != srg_code_n(&code) / 2) {
+        fprintf(stderr, "srg_model_cli: %s holds %d samples, the code needs %d\n", sym_path,
+                nsamples, srg_code_n(&code) / 2);
+        return 1;
+    }
+
+    /* Decode and assemble the status word */
+    srg_frame_decode(&build, &code, &isi, (int)((desc >> 24) & 0xff), (int)((desc >> 32) & 7) + 1,
+                     (int)((desc >> 36) & 3) + 1, y, bits, &outcome);
+    status = desc & 0xffffu;
+    status |= (unsigned long long)outcome.converged << 19;
+    status |= (unsigned long long)outcome.outer << 20;
+    status |= (unsigned long long)outcome.inner << 24;
+    status |= (unsigned long long)outcome.unsat << 32;
+
+    /* Write the results */
+    if (out) {
+        char path[4096];
+
+        snprintf(path, sizeof path, "%s.bits", out);
+        bits_file = fopen(path, "w");
+        snprintf(path, sizeof path, "%s.stat", out);
+        stat_file = fopen(path, "w");
+        if (!bits_file || !stat_file) {
+            fprintf(stderr, "srg_model_cli: cannot write %s.bits or .stat\n", out);
+            return 1;
+        }
+    }
+    fprintf(stat_file, "%016llx\n", status);
+    for (i = 0; i < srg_code_k(&code) / 32; i++)
+        fprintf(bits_file, "%08x\n", (unsigned)bits[i]);
+    if (out) {
+        fclose(bits_file);
+        fclose(stat_file);
+    }
+    return 0;
+}
