@@ -32,6 +32,12 @@ sim_run = mkdir -p $(5) && \
 	    $(call sim_random_flags,$(4)) $(SIM_FLAGS) $(SIM_EXTRA_FLAGS) \
 	    +seed=$(4) $(6)
 
+# $(call sim_elab,FILELIST,TOP)
+#
+# Compiles and elaborates without running, to tell a build error apart from
+# a failing test.
+sim_elab = $(SIM) sim --lint-only $(call tool_files,$(1)) --top $(2) $(SIM_FLAGS)
+
 # Verilator
 #
 # Registers start at random values drawn from the seed. VL_EXTRA_FLAGS is set
