@@ -21,7 +21,7 @@ LINT_DIR    := build/lint
 VL_WAIVERS  := rtl/lint/verilator.vlt
 SLANG_WAIVERS := rtl/lint/slang.f
 
-.PHONY: help lint lint-full lint-reduced test elab synth pnr mutants
+.PHONY: help lint lint-full lint-reduced test elab synth pnr mutants mutant-build
 
 help:
 	@echo "Targets:"
@@ -93,3 +93,14 @@ pnr:
 # Mutants
 mutants:
 	dv/mutants/run
+
+# Build check of one unit for the mutant runner, errors only
+UNIT       ?=
+UNIT_FILES  = +incdir+rtl $(RAM_MODEL_LIST) \
+              $(filter-out $(TOP_FILE),$(wildcard rtl/srg_*.v))
+TOP_FILE   := rtl/srg_top.v
+
+mutant-build:
+	@test -n "$(UNIT)" || { echo "mutant-build needs UNIT=module"; exit 1; }
+	$(VERILATOR) --lint-only -Wno-fatal -Wno-lint -Wno-style --top-module $(UNIT) $(call tool_files,$(UNIT_FILES))
+	$(call sim_elab,$(UNIT_FILES),$(UNIT))
