@@ -20,7 +20,22 @@ typedef struct {
 } dpi_state_t;
 
 /* The simulator calls these functions one at a time, so one state serves the testbench */
-static dpi_state_t state = {.build = {3, SRG_MODEL_NMAX}};
+static dpi_state_t state;
+
+/* Verilator compiles this file as C++, so the imports need C linkage there */
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* Use the full build until the testbench names one */
+static const srg_build_t *current_build(void)
+{
+    if (state.build.isi_mem == 0) {
+        state.build.isi_mem = 3;
+        state.build.nmax = SRG_MODEL_NMAX;
+    }
+    return &state.build;
+}
 
 void srg_dpi_build(int isi_mem, int nmax)
 {
@@ -82,7 +97,7 @@ int srg_dpi_frame_run(void)
 {
     srg_isi_t isi;
     srg_outcome_t outcome;
-    uint32_t check = srg_code_check(&state.build, &state.code);
+    uint32_t check = srg_code_check(current_build(), &state.code);
     int sigma = (int)((state.desc >> 24) & 0xff);
     int outer_max = (int)((state.desc >> 32) & 0x7) + 1;
     int inner = (int)((state.desc >> 36) & 0x3) + 1;
@@ -101,7 +116,7 @@ int srg_dpi_frame_run(void)
     }
 
     srg_isi_from_words(&isi, state.taps_lo, state.taps_hi);
-    srg_frame_decode_full(&state.build, &state.code, &isi, sigma, outer_max, inner, state.y,
+    srg_frame_decode_full(current_build(), &state.code, &isi, sigma, outer_max, inner, state.y,
                           state.bits, state.decisions, &outcome);
     state.words = srg_code_k(&state.code) / 32;
 
@@ -139,5 +154,9 @@ int srg_dpi_decision(int index)
 
 int srg_dpi_code_check(void)
 {
-    return (int)srg_code_check(&state.build, &state.code);
+    return (int)srg_code_check(current_build(), &state.code);
 }
+
+#ifdef __cplusplus
+}
+#endif

@@ -70,7 +70,7 @@ srg_dec_t *srg_dec_new(const srg_code_t *code)
                 (unsigned)srg_code_check(&full, code));
         return NULL;
     }
-    dec = calloc(1, sizeof *dec);
+    dec = (srg_dec_t *)calloc(1, sizeof *dec);
     if (!dec)
         return NULL;
     dec->z = code->zdiv * 32;
@@ -89,12 +89,12 @@ srg_dec_t *srg_dec_new(const srg_code_t *code)
 
     checks = (size_t)dec->layers * (size_t)dec->z;
     edges = (size_t)dec->nent * (size_t)dec->z;
-    dec->min1 = malloc(checks);
-    dec->min2 = malloc(checks);
-    dec->idx = malloc(checks);
-    dec->prod = malloc(checks);
-    dec->qsign = malloc(edges);
-    dec->post = malloc(sizeof(int) * (size_t)dec->n);
+    dec->min1 = (uint8_t *)malloc(checks);
+    dec->min2 = (uint8_t *)malloc(checks);
+    dec->idx = (uint8_t *)malloc(checks);
+    dec->prod = (uint8_t *)malloc(checks);
+    dec->qsign = (uint8_t *)malloc(edges);
+    dec->post = (int *)malloc(sizeof(int) * (size_t)dec->n);
     if (!dec->min1 || !dec->min2 || !dec->idx || !dec->prod || !dec->qsign || !dec->post) {
         srg_dec_free(dec);
         return NULL;

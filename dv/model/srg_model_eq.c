@@ -297,10 +297,10 @@ void srg_eq_pass_stats(const srg_build_t *build, const srg_isi_t *isi, int sigma
     tr.nsym = nsym;
     tr.stats = &local_stats;
 
-    gamma = malloc(sizeof(uint16_t) * (size_t)nsym * (size_t)tr.branches);
-    alpha = malloc(sizeof(int32_t) * (size_t)nsym * (size_t)tr.states);
-    beta = malloc(sizeof(int32_t) * WINDOW * (size_t)tr.states);
-    prior = calloc((size_t)nsym * 2, 1);
+    gamma = (uint16_t *)malloc(sizeof(uint16_t) * (size_t)nsym * (size_t)tr.branches);
+    alpha = (int32_t *)malloc(sizeof(int32_t) * (size_t)nsym * (size_t)tr.states);
+    beta = (int32_t *)malloc(sizeof(int32_t) * WINDOW * (size_t)tr.states);
+    prior = (int8_t *)calloc((size_t)nsym * 2, 1);
     if (!gamma || !alpha || !beta || !prior) {
         fprintf(stderr, "srg_model: out of memory\n");
         abort();

@@ -14,11 +14,11 @@ void srg_frame_decode_full(const srg_build_t *build, const srg_code_t *code,
     int n = srg_code_n(code);
     int k = srg_code_k(code);
     srg_dec_t *dec = srg_dec_new(code);
-    int8_t *apriori = calloc((size_t)n, 1);
-    int8_t *eq_ext = malloc((size_t)n);
-    int8_t *lambda = malloc((size_t)n);
-    int8_t *dec_ext = malloc((size_t)n);
-    uint8_t *decided = malloc((size_t)n);
+    int8_t *apriori = (int8_t *)calloc((size_t)n, 1);
+    int8_t *eq_ext = (int8_t *)malloc((size_t)n);
+    int8_t *lambda = (int8_t *)malloc((size_t)n);
+    int8_t *dec_ext = (int8_t *)malloc((size_t)n);
+    uint8_t *decided = (uint8_t *)malloc((size_t)n);
     int pass;
     int i;
 

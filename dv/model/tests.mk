@@ -14,7 +14,10 @@ $(MODEL_TEST): dv/model/test_model.c $(MODEL_SRCS) dv/model/srg_model.h
 	@mkdir -p $(MODEL_DIR)
 	gcc $(MODEL_CFLAGS) -Idv/model -o $@ dv/model/test_model.c $(MODEL_SRCS)
 
+# Verilator compiles DPI sources as C++, so the model must also build as C++
 test-model: $(MODEL_TEST)
+	@echo "model: checking that the DPI sources also compile as C++"
+	g++ -x c++ -std=c++11 -Wall -Wextra -Werror -fsyntax-only -Idv/model $(MODEL_SRCS)
 	$(MODEL_TEST) $(MODEL_DIR) $(MODEL_CASES)
 
 # Frames from the test frame builder, decoded by the model
