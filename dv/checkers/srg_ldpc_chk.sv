@@ -1,0 +1,98 @@
+// LDPC decoder checker
+
+`include "srg_defs.vh"
+
+module srg_ldpc_chk #(
+    parameter WORD_W = `SRG_DM_ADDR_W,
+    parameter QPTR_W = 6
+) (
+    input wire              clk,
+    input wire              rst_n,
+    input wire              dec_start,
+    input wire              dec_abort,
+    input wire              dec_done,
+    input wire              dec_busy,
+    input wire              is_valid,
+    input wire [WORD_W-1:0] is_addr,
+    input wire              is_writes,
+    input wire [QPTR_W-1:0] is_qptr,
+    input wire              rt_valid,
+    input wire [WORD_W-1:0] rt_addr,
+    input wire              wr_valid,
+    input wire [QPTR_W-1:0] wr_qptr,
+    input wire              wr_post_en,
+    input wire              wr_start,
+    input wire              wr_busy,
+    input wire              grp_expected,
+    input wire              grp_valid
+);
+
+    localparam WORDS = 1 << WORD_W;
+    localparam QBUF  = 1 << QPTR_W;
+
+    // Shadow of the posterior words with a write pending, kept apart from the scoreboard
+    logic [WORDS-1:0] pending;
+    logic [ QBUF-1:0] qbuf_full;
+
+    always @(posedge clk) begin
+        if (!rst_n || dec_start || dec_abort) begin
+            pending   <= '0;
+            qbuf_full <= '0;
+        end else begin
+            if (rt_valid) begin
+                pending[rt_addr] <= 1'b0;
+            end
+            if (is_valid && is_writes) begin
+                pending[is_addr] <= 1'b1;
+            end
+            if (wr_valid) begin
+                qbuf_full[wr_qptr] <= 1'b0;
+            end
+            if (is_valid && is_writes) begin
+                qbuf_full[is_qptr] <= 1'b1;
+            end
+        end
+    end
+
+    // Check no posterior word is read while a write to it is pending
+    a_no_read_pending: assert property (@(posedge clk) !(rst_n && is_valid && pending[is_addr]));
+
+    // Check every write retires a pending word
+    a_write_pending: assert property (@(posedge clk) disable iff (!rst_n)
+        rt_valid |-> pending[rt_addr]);
+
+    // Check the Q buffer is never overwritten before its write phase, nor read empty
+    a_qbuf_no_overwrite: assert property (@(posedge clk) disable iff (!rst_n)
+        (is_valid && is_writes) |-> !qbuf_full[is_qptr]);
+
+    a_qbuf_read_full: assert property (@(posedge clk) disable iff (!rst_n)
+        (wr_valid && wr_post_en) |-> qbuf_full[wr_qptr]);
+
+    // Check write phases never overlap
+    a_write_phase_serial: assert property (@(posedge clk) disable iff (!rst_n)
+        wr_start |-> !wr_busy);
+
+    // Check the datapath closes each group when the scheduler expects it
+    a_group_aligned: assert property (@(posedge clk) disable iff (!rst_n)
+        grp_expected == grp_valid);
+
+    // Check the pass handshake
+    a_start_idle: assert property (@(posedge clk) disable iff (!rst_n)
+        dec_start |-> !dec_busy);
+
+    a_start_busy: assert property (@(posedge clk) disable iff (!rst_n)
+        (dec_start && !dec_abort) |=> dec_busy);
+
+    a_done_busy: assert property (@(posedge clk) disable iff (!rst_n)
+        dec_done |-> dec_busy);
+
+    a_done_pulse: assert property (@(posedge clk) disable iff (!rst_n)
+        dec_done |=> (!dec_done && !dec_busy));
+
+    a_abort_idle: assert property (@(posedge clk) disable iff (!rst_n)
+        dec_abort |=> (!dec_busy && !dec_done));
+
+    a_known: assert property (@(posedge clk) disable iff (!rst_n)
+        !$isunknown({dec_done, dec_busy, is_valid, wr_valid, rt_valid}));
+
+endmodule

@@ -1,0 +1,11 @@
++incdir+rtl
++incdir+dv/model
+-f rtl/srg_ram_sim.f
+rtl/srg_ileave.v
+rtl/srg_ldpc_rot.v
+rtl/srg_ldpc_dp.v
+rtl/srg_ldpc_sched.v
+rtl/srg_dec.v
+dv/checkers/srg_ldpc_chk.sv
+dv/unit/dec/dec_bind.sv
+dv/unit/dec/tb_dec.sv
