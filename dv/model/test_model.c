@@ -41,8 +41,12 @@ static void expect(tally_t *tally, int ok, const char *what, long got, long want
     }
 }
 
-#define EXPECT_EQ(tally, got, want, what) \
-    expect((tally), (long)(got) == (long)(want), (what), (long)(got), (long)(want))
+static void expect_eq(tally_t *tally, long got, long want, const char *what)
+{
+    expect(tally, got == want, what, got, want);
+}
+
+#define EXPECT_EQ(tally, got, want, what) expect_eq((tally), (long)(got), (long)(want), (what))
 
 static void run_test(tally_t *tally, const char *name, void (*test)(tally_t *))
 {
