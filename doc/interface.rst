@@ -265,6 +265,11 @@ Bit   Check that failed
 12    A block column below ``NB`` appears in no layer
 ====  ==========================================================
 
+Every check uses the raw field values, so one fault can set several bits
+(``ZDIV`` of 0 also fails the shift check of every entry, for example). The
+entries checked are 0 to ``NENT - 1``, at most 256 of them. Entries after the
+last ``LAST`` mark count for bits 9, 11 and 12 but form no layer.
+
 Each frame takes a snapshot of its descriptor and of both profiles when its
 descriptor is accepted. APB writes after that never reach the frame. The copy
 of a code profile takes up to 260 cycles. A write of 0 to the valid bit of a
