@@ -1,0 +1,133 @@
+// Forward recursion and alpha window RAM
+
+`include "srg_defs.vh"
+`include "srg_eq_tags.vh"
+
+module srg_acs_fwd (
+    input  wire                                  clk,
+    input  wire                                  rst_n,
+
+    input  wire                                  clear,
+
+    input  wire [`SRG_EQ_TAG_W-1:0]              s_tag,
+    input  wire [`SRG_EQ_GAMMA_W-1:0]            s_gamma,
+
+    input  wire                                  rd_en,
+    input  wire                                  rd_bank,
+    input  wire [`SRG_EQ_ADDR_W-1:0]             rd_addr,
+    output wire [`SRG_EQ_ALPHA_W-1:0]            rd_alpha
+);
+
+    localparam STATES  = `SRG_STATES;
+    localparam QUARTER = STATES / 4;
+    localparam SM_W    = `SRG_SM_W;
+    localparam BM_W    = `SRG_BM_W;
+    localparam TAG_W   = `SRG_EQ_TAG_W;
+    localparam ALPHA_W = `SRG_EQ_ALPHA_W;
+    localparam ADDR_W  = `SRG_EQ_ADDR_W;
+    localparam DEPTH   = `SRG_WIN;
+
+    genvar s;
+    genvar j;
+
+    // Align the tag with the branch metrics
+    reg  [TAG_W-1:0]                  tag_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            tag_reg <= {TAG_W{1'b0}};
+        end else begin
+            tag_reg <= s_tag;
+        end
+    end
+
+    wire                              step;
+    wire                              store;
+    wire                              store_bank;
+    wire [ADDR_W-1:0]                 store_addr;
+
+    assign step       = tag_reg[`SRG_EQ_TAG_VALID];
+    assign store      = step && tag_reg[`SRG_EQ_TAG_WINDOW];
+    assign store_bank = tag_reg[`SRG_EQ_TAG_BANK];
+    assign store_addr = tag_reg[`SRG_EQ_TAG_ADDR];
+
+    // Add, compare and select
+    //
+    // Metrics wrap modulo 2^SM_W. Each state compares its four candidates
+    // pairwise by the sign of the wrapped difference and selects one-hot.
+    reg  [ALPHA_W-1:0]                alpha_reg;
+    wire [ALPHA_W-1:0]                alpha_step;
+    wire [ALPHA_W-1:0]                alpha_next;
+
+    generate
+        for (s = 0; s < STATES; s = s + 1) begin : g_state
+            wire [4*SM_W-1:0]   candidate;
+            wire [3:0]          pick;
+            wire [SM_W-1:0]     best;
+
+            for (j = 0; j < 4; j = j + 1) begin : g_candidate
+                wire [SM_W-1:0] prev;
+                wire [BM_W-1:0] gamma;
+
+                assign prev  = alpha_reg[((s >> 2) + QUARTER * j)*SM_W +: SM_W];
+                assign gamma = s_gamma[(s + STATES * j)*BM_W +: BM_W];
+
+                assign candidate[j*SM_W +: SM_W] = prev + gamma;
+            end
+
+            srg_acs_pick u_pick (
+                .candidate (candidate),
+                .pick      (pick),
+                .best      (best)
+            );
+
+            assign alpha_step[s*SM_W +: SM_W] = best;
+        end
+    endgenerate
+
+    assign alpha_next = clear ? {ALPHA_W{1'b0}} : (step ? alpha_step : alpha_reg);
+
+    always @(posedge clk) begin
+        alpha_reg <= alpha_next;
+    end
+
+    // Ping-pong alpha banks
+    //
+    // The forward recursion writes one bank while the backward recursion
+    // reads the other. Each bank is used by one side at a time.
+    reg                               rd_bank_reg;
+    wire [2*ALPHA_W-1:0]              bank_rdata;
+
+    always @(posedge clk) begin
+        if (rd_en) begin
+            rd_bank_reg <= rd_bank;
+        end
+    end
+
+    generate
+        for (j = 0; j < 2; j = j + 1) begin : g_bank
+            wire                write;
+            wire                read;
+            wire [ADDR_W-1:0]   addr;
+
+            assign write = store && (store_bank == j);
+            assign read  = rd_en && (rd_bank == j);
+            assign addr  = write ? store_addr : rd_addr;
+
+            srg_ram_1p #(
+                .DEPTH (DEPTH),
+                .WIDTH (ALPHA_W)
+            ) u_ram (
+                .clk   (clk),
+                .en    (write || read),
+                .we    (write),
+                .addr  (addr),
+                .wdata (alpha_reg),
+                .rdata (bank_rdata[j*ALPHA_W +: ALPHA_W])
+            );
+        end
+    endgenerate
+
+    assign rd_alpha = rd_bank_reg ? bank_rdata[ALPHA_W +: ALPHA_W] : bank_rdata[0 +: ALPHA_W];
+
+endmodule

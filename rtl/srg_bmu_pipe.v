@@ -1,0 +1,359 @@
+// Branch metric pipeline
+
+`include "srg_defs.vh"
+`include "srg_eq_tags.vh"
+
+module srg_bmu_pipe (
+    input  wire                                              clk,
+    input  wire                                              rst_n,
+
+    input  wire [`SRG_SCALE_W-1:0]                           sigma,
+    input  wire [2*`SRG_TAPS*`SRG_EQ_SCALED_W-1:0]           scaled_taps,
+    input  wire [`SRG_EQ_CLASSES*`SRG_EQ_ENERGY_W-1:0]       energy,
+
+    input  wire [`SRG_EQ_SAMPLE_W-1:0]                       s_sample,
+    input  wire [2*`SRG_LLR_W-1:0]                           s_prior,
+    input  wire [`SRG_EQ_TAG_W-1:0]                          s_tag,
+
+    output wire [`SRG_EQ_TAG_W-1:0]                          m_tag,
+    output wire [`SRG_EQ_GAMMA_W-1:0]                        m_gamma
+);
+
+    localparam TAPS       = `SRG_TAPS;
+    localparam BRANCHES   = `SRG_BRANCHES;
+    localparam SAMPLE_W   = `SRG_SAMPLE_W;
+    localparam SCALED_W   = `SRG_EQ_SCALED_W;
+    localparam ENERGY_W   = `SRG_EQ_ENERGY_W;
+    localparam LLR_W      = `SRG_LLR_W;
+    localparam BM_W       = `SRG_BM_W;
+    localparam TAG_W      = `SRG_EQ_TAG_W;
+    localparam PRODUCT_W  = SAMPLE_W + SCALED_W - 1;
+    localparam CORR_W     = PRODUCT_W + 2;
+    localparam TERM_W     = CORR_W - `SRG_CORR_SHIFT;
+    localparam SQUARE_W   = 2 * SAMPLE_W;
+    localparam POWER_W    = SQUARE_W + `SRG_SCALE_W;
+    localparam V_W        = POWER_W - `SRG_CORR_SHIFT;
+    localparam PEN_W      = LLR_W + 2;
+    localparam PAIR_W     = TERM_W + 3;
+    localparam PAIRS      = 16;
+    localparam HIGH_TAPS  = TAPS - 2;
+    localparam HIGHS      = 1 << (2 * HIGH_TAPS);
+    localparam METRIC_W   = PAIR_W + 2;
+
+    // Rotate a symbol by a quarter turn
+    function integer quarter_turn;
+        input integer u;
+        begin
+            case (u)
+                0:       quarter_turn = 1;
+                1:       quarter_turn = 3;
+                3:       quarter_turn = 2;
+                default: quarter_turn = 0;
+            endcase
+        end
+    endfunction
+
+    // Energy table entry of a branch
+    //
+    // A common quarter turn of every symbol leaves |S_b| unchanged, so the
+    // table holds only branches with u_0 = 0, indexed by u_1 .. u_L.
+    function integer energy_class;
+        input integer branch;
+        integer turns;
+        integer tap;
+        integer turn;
+        integer symbol;
+        integer result;
+        begin
+            case (branch & 3)
+                0:       turns = 0;
+                2:       turns = 1;
+                3:       turns = 2;
+                default: turns = 3;
+            endcase
+            result = 0;
+            for (tap = 1; tap < TAPS; tap = tap + 1) begin
+                symbol = (branch >> (2 * tap)) & 3;
+                for (turn = 0; turn < turns; turn = turn + 1) begin
+                    symbol = quarter_turn(symbol);
+                end
+                result = result | (symbol << (2 * (tap - 1)));
+            end
+            energy_class = result;
+        end
+    endfunction
+
+    genvar k;
+    genvar u;
+    genvar i;
+    genvar b;
+
+    // Stage 1: input registers
+    reg  [`SRG_EQ_SAMPLE_W-1:0]     sample_reg;
+    reg  [2*LLR_W-1:0]              prior_reg;
+    reg  [TAG_W-1:0]                tag1_reg;
+
+    always @(posedge clk) begin
+        sample_reg <= s_sample;
+        prior_reg  <= s_prior;
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            tag1_reg <= {TAG_W{1'b0}};
+        end else begin
+            tag1_reg <= s_tag;
+        end
+    end
+
+    wire signed [SAMPLE_W-1:0]      y_i;
+    wire signed [SAMPLE_W-1:0]      y_q;
+    wire signed [LLR_W-1:0]         prior_i;
+    wire signed [LLR_W-1:0]         prior_q;
+
+    assign y_i     = sample_reg[SAMPLE_W-1:0];
+    assign y_q     = sample_reg[2*SAMPLE_W-1:SAMPLE_W];
+    assign prior_i = prior_reg[LLR_W-1:0];
+    assign prior_q = prior_reg[2*LLR_W-1:LLR_W];
+
+    // Stage 2: products with the scaled taps
+    reg  [TAPS*4*PRODUCT_W-1:0]     product_reg;
+    reg  [SQUARE_W-1:0]             square_reg;
+    reg  [4*PEN_W-1:0]              pen2_reg;
+    reg  [TAG_W-1:0]                tag2_reg;
+    wire [TAPS*4*PRODUCT_W-1:0]     product_next;
+    wire [SQUARE_W-1:0]             square_next;
+    wire [4*PEN_W-1:0]              pen_next;
+
+    generate
+        for (k = 0; k < TAPS; k = k + 1) begin : g_product
+            wire signed [SCALED_W-1:0]  g_i;
+            wire signed [SCALED_W-1:0]  g_q;
+            wire signed [PRODUCT_W-1:0] ii;
+            wire signed [PRODUCT_W-1:0] qq;
+            wire signed [PRODUCT_W-1:0] qi;
+            wire signed [PRODUCT_W-1:0] iq;
+
+            assign g_i = scaled_taps[2*k*SCALED_W +: SCALED_W];
+            assign g_q = scaled_taps[(2*k+1)*SCALED_W +: SCALED_W];
+            assign ii  = y_i * g_i;
+            assign qq  = y_q * g_q;
+            assign qi  = y_q * g_i;
+            assign iq  = y_i * g_q;
+
+            assign product_next[(4*k+0)*PRODUCT_W +: PRODUCT_W] = ii;
+            assign product_next[(4*k+1)*PRODUCT_W +: PRODUCT_W] = qq;
+            assign product_next[(4*k+2)*PRODUCT_W +: PRODUCT_W] = qi;
+            assign product_next[(4*k+3)*PRODUCT_W +: PRODUCT_W] = iq;
+        end
+    endgenerate
+
+    wire [SQUARE_W-2:0]             square_i;
+    wire [SQUARE_W-2:0]             square_q;
+
+    assign square_i    = y_i * y_i;
+    assign square_q    = y_q * y_q;
+    assign square_next = square_i + square_q;
+
+    // Compute the a-priori penalty of each new symbol
+    wire [LLR_W:0]                  pen_i0;
+    wire [LLR_W:0]                  pen_i1;
+    wire [LLR_W:0]                  pen_q0;
+    wire [LLR_W:0]                  pen_q1;
+
+    assign pen_i0 = prior_i[LLR_W-1] ? -{prior_i[LLR_W-1], prior_i} : {(LLR_W+1){1'b0}};
+    assign pen_i1 = prior_i[LLR_W-1] ? {(LLR_W+1){1'b0}} : {prior_i[LLR_W-1], prior_i};
+    assign pen_q0 = prior_q[LLR_W-1] ? -{prior_q[LLR_W-1], prior_q} : {(LLR_W+1){1'b0}};
+    assign pen_q1 = prior_q[LLR_W-1] ? {(LLR_W+1){1'b0}} : {prior_q[LLR_W-1], prior_q};
+
+    assign pen_next[0*PEN_W +: PEN_W] = {pen_i0 + pen_q0, 1'b0};
+    assign pen_next[1*PEN_W +: PEN_W] = {pen_i1 + pen_q0, 1'b0};
+    assign pen_next[2*PEN_W +: PEN_W] = {pen_i0 + pen_q1, 1'b0};
+    assign pen_next[3*PEN_W +: PEN_W] = {pen_i1 + pen_q1, 1'b0};
+
+    always @(posedge clk) begin
+        product_reg <= product_next;
+        square_reg  <= square_next;
+        pen2_reg    <= pen_next;
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            tag2_reg <= {TAG_W{1'b0}};
+        end else begin
+            tag2_reg <= tag1_reg;
+        end
+    end
+
+    // Stage 3: correlations and sample energy
+    reg  [TAPS*2*CORR_W-1:0]        corr_reg;
+    reg  [V_W-1:0]                  v_reg;
+    reg  [4*PEN_W-1:0]              pen3_reg;
+    reg  [TAG_W-1:0]                tag3_reg;
+    wire [TAPS*2*CORR_W-1:0]        corr_next;
+    wire [POWER_W-1:0]              power;
+
+    generate
+        for (k = 0; k < TAPS; k = k + 1) begin : g_corr
+            wire signed [PRODUCT_W-1:0] ii;
+            wire signed [PRODUCT_W-1:0] qq;
+            wire signed [PRODUCT_W-1:0] qi;
+            wire signed [PRODUCT_W-1:0] iq;
+            wire signed [CORR_W-1:0]    sum;
+            wire signed [CORR_W-1:0]    difference;
+
+            assign ii = product_reg[(4*k+0)*PRODUCT_W +: PRODUCT_W];
+            assign qq = product_reg[(4*k+1)*PRODUCT_W +: PRODUCT_W];
+            assign qi = product_reg[(4*k+2)*PRODUCT_W +: PRODUCT_W];
+            assign iq = product_reg[(4*k+3)*PRODUCT_W +: PRODUCT_W];
+
+            // Add sigma c_I and sigma c_Q of both signs
+            assign sum        = ii + qq + qi - iq;
+            assign difference = ii + qq - qi + iq;
+
+            assign corr_next[(2*k+0)*CORR_W +: CORR_W] = sum;
+            assign corr_next[(2*k+1)*CORR_W +: CORR_W] = difference;
+        end
+    endgenerate
+
+    assign power = square_reg * sigma;
+
+    always @(posedge clk) begin
+        corr_reg <= corr_next;
+        v_reg    <= power[POWER_W-1:`SRG_CORR_SHIFT];
+        pen3_reg <= pen2_reg;
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            tag3_reg <= {TAG_W{1'b0}};
+        end else begin
+            tag3_reg <= tag2_reg;
+        end
+    end
+
+    // Stage 4: correlation terms and their pair sums
+    //
+    // The negative terms are rounded as floor(-x / 1024), which is the
+    // complement of floor((x - 1) / 1024).
+    wire [TAPS*4*TERM_W-1:0]        term;
+
+    generate
+        for (k = 0; k < TAPS; k = k + 1) begin : g_term
+            wire signed [CORR_W-1:0]    sum;
+            wire signed [CORR_W-1:0]    difference;
+            wire signed [CORR_W-1:0]    sum_less;
+            wire signed [CORR_W-1:0]    difference_less;
+
+            assign sum             = corr_reg[(2*k+0)*CORR_W +: CORR_W];
+            assign difference      = corr_reg[(2*k+1)*CORR_W +: CORR_W];
+            assign sum_less        = sum - 1'b1;
+            assign difference_less = difference - 1'b1;
+
+            assign term[(4*k+0)*TERM_W +: TERM_W] = sum >>> `SRG_CORR_SHIFT;
+            assign term[(4*k+1)*TERM_W +: TERM_W] = ~(difference_less >>> `SRG_CORR_SHIFT);
+            assign term[(4*k+2)*TERM_W +: TERM_W] = difference >>> `SRG_CORR_SHIFT;
+            assign term[(4*k+3)*TERM_W +: TERM_W] = ~(sum_less >>> `SRG_CORR_SHIFT);
+        end
+    endgenerate
+
+    reg  [PAIRS*PAIR_W-1:0]         low_reg;
+    reg  [HIGHS*PAIR_W-1:0]         high_reg;
+    reg  [4*PEN_W-1:0]              pen4_reg;
+    reg  [TAG_W-1:0]                tag4_reg;
+    wire [PAIRS*PAIR_W-1:0]         low_next;
+    wire [HIGHS*PAIR_W-1:0]         high_next;
+
+    // Add v and the terms of taps 0 and 1
+    generate
+        for (i = 0; i < PAIRS; i = i + 1) begin : g_low
+            wire signed [TERM_W-1:0]    term0;
+            wire signed [TERM_W-1:0]    term1;
+            wire signed [PAIR_W-1:0]    v_signed;
+
+            assign term0    = term[(4*0+(i%4))*TERM_W +: TERM_W];
+            assign term1    = term[(4*1+(i/4))*TERM_W +: TERM_W];
+            assign v_signed = {{(PAIR_W-V_W){1'b0}}, v_reg};
+
+            assign low_next[i*PAIR_W +: PAIR_W] = v_signed - term0 - term1;
+        end
+    endgenerate
+
+    // Add the terms of the remaining taps
+    generate
+        for (i = 0; i < HIGHS; i = i + 1) begin : g_high
+            if (HIGH_TAPS == 1) begin : g_one
+                wire signed [TERM_W-1:0]    term2;
+
+                assign term2 = term[(4*2+(i%4))*TERM_W +: TERM_W];
+
+                assign high_next[i*PAIR_W +: PAIR_W] = -term2;
+            end else begin : g_two
+                wire signed [TERM_W-1:0]    term2;
+                wire signed [TERM_W-1:0]    term3;
+
+                assign term2 = term[(4*2+(i%4))*TERM_W +: TERM_W];
+                assign term3 = term[(4*3+(i/4))*TERM_W +: TERM_W];
+
+                assign high_next[i*PAIR_W +: PAIR_W] = -term2 - term3;
+            end
+        end
+    endgenerate
+
+    always @(posedge clk) begin
+        low_reg  <= low_next;
+        high_reg <= high_next;
+        pen4_reg <= pen3_reg;
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            tag4_reg <= {TAG_W{1'b0}};
+        end else begin
+            tag4_reg <= tag3_reg;
+        end
+    end
+
+    // The tag leaves one cycle ahead of the metrics, so the consumer can
+    // address its RAM for the same step.
+    assign m_tag = tag4_reg;
+
+    // Stage 5: branch metrics
+    reg  [`SRG_EQ_GAMMA_W-1:0]      gamma_reg;
+    wire [`SRG_EQ_GAMMA_W-1:0]      gamma_next;
+
+    generate
+        for (b = 0; b < BRANCHES; b = b + 1) begin : g_branch
+            localparam CLASS = energy_class(b);
+
+            wire signed [PAIR_W-1:0]    low;
+            wire signed [PAIR_W-1:0]    high;
+            wire        [ENERGY_W-1:0]  branch_energy;
+            wire signed [METRIC_W-1:0]  metric;
+            wire                        negative;
+            wire                        saturated;
+            wire        [BM_W-1:0]      channel;
+            wire        [BM_W:0]        total;
+
+            assign low           = low_reg[(b%PAIRS)*PAIR_W +: PAIR_W];
+            assign high          = high_reg[(b/PAIRS)*PAIR_W +: PAIR_W];
+            assign branch_energy = energy[CLASS*ENERGY_W +: ENERGY_W];
+            assign metric        = low + high + $signed({1'b0, branch_energy});
+
+            // Limit the channel metric, then add the penalty
+            assign negative = metric[METRIC_W-1];
+            assign saturated    = !negative && (|metric[METRIC_W-2:BM_W]);
+            assign channel  = negative ? {BM_W{1'b0}} : metric[BM_W-1:0];
+            assign total    = channel + pen4_reg[(b%4)*PEN_W +: PEN_W];
+
+            assign gamma_next[b*BM_W +: BM_W] = (saturated || total[BM_W]) ? `SRG_BM_MAX : total[BM_W-1:0];
+        end
+    endgenerate
+
+    always @(posedge clk) begin
+        gamma_reg <= gamma_next;
+    end
+
+    assign m_gamma = gamma_reg;
+
+endmodule
