@@ -21,7 +21,7 @@ LINT_DIR    := build/lint
 VL_WAIVERS  := rtl/lint/verilator.vlt
 SLANG_WAIVERS := rtl/lint/slang.f
 
-.PHONY: help lint lint-full lint-reduced test elab synth pnr mutants mutant-build
+.PHONY: help check-tools lint lint-full lint-reduced test elab synth pnr mutants mutant-build
 
 help:
 	@echo "Targets:"
@@ -32,7 +32,15 @@ help:
 	@echo "  mutants   run the enabled rows of dv/mutants/mutants.tsv"
 	@echo "  synth     full-size synthesis at the slow corner, reports in build/synth"
 	@echo "  pnr       reduced build through the layout flow (syn/config.mk)"
+	@echo "  check-tools  report the tools that the targets need"
 	@echo "Tests: $(TESTS)"
+
+# Tool check for CI
+check-tools:
+	@for tool in $(SIM) $(VERILATOR) $(SLANG) $(SYNTH); do \
+	    command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	    echo "found $$(command -v $$tool)"; \
+	done
 
 # Lint
 lint: lint-full lint-reduced
