@@ -1,0 +1,340 @@
+// Frame flow checkers
+
+`include "srg_defs.vh"
+
+// Hand-offs, ownership and output order between ingress, loop and egress
+module srg_flow_chk (
+    input wire                              clk,
+    input wire                              rst_n,
+    input wire                              ctrl_abort,
+
+    input wire                              s_axis_sym_tready,
+    input wire                              s_axis_desc_tvalid,
+    input wire                              s_axis_desc_tready,
+    input wire                              m_axis_bits_tvalid,
+    input wire                              m_axis_bits_tready,
+    input wire [31:0]                       m_axis_bits_tdata,
+    input wire                              m_axis_bits_tlast,
+    input wire                              m_axis_stat_tvalid,
+    input wire                              m_axis_stat_tready,
+    input wire [`SRG_STAT_W-1:0]            m_axis_stat_tdata,
+
+    input wire [`SRG_SLOTS-1:0]             slots_busy,
+    input wire [`SRG_SLOTS*`SRG_DESC_W-1:0] slot_desc_flat,
+    input wire                              in_admit_valid,
+    input wire [`SRG_SLOT_ID_W-1:0]         in_admit_slot,
+    input wire                              in_fill_valid,
+    input wire [`SRG_SLOT_ID_W-1:0]         in_fill_slot,
+    input wire                              in_rej_valid,
+    input wire [`SRG_SLOT_ID_W-1:0]         in_rej_slot,
+    input wire [`SRG_RES_W-1:0]             in_rej_result,
+    input wire                              lp_done_valid,
+    input wire [`SRG_SLOT_ID_W-1:0]         lp_done_slot,
+    input wire                              lp_done_ctx,
+    input wire [3:0]                        lp_done_outer,
+    input wire [2:0]                        lp_done_inner,
+    input wire                              eg_ctx_release_valid,
+    input wire                              eg_ctx_release_ctx,
+    input wire                              eg_release_valid,
+    input wire [`SRG_SLOT_ID_W-1:0]         eg_release_slot,
+
+    input wire                              eq_start,
+    input wire [`SRG_SLOT_ID_W-1:0]         eq_slot,
+    input wire                              eq_ctx,
+    input wire                              eq_first_pass,
+    input wire                              eq_done,
+    input wire                              eq_busy,
+    input wire                              eq_sym_rd_en,
+    input wire                              dec_start,
+    input wire [`SRG_SLOT_ID_W-1:0]         dec_slot,
+    input wire                              dec_ctx,
+    input wire                              dec_done,
+    input wire                              dec_busy,
+
+    input wire [`SRG_SLOT_ID_W-1:0]         eg_wr_slot,
+    input wire [`SRG_SLOT_ID_W-1:0]         eg_rd_slot,
+    input wire                              eg_slot_wr_en,
+    input wire                              eg_slot_rd_en,
+    input wire                              eg_dm_rd_en,
+    input wire                              eg_dm_rd_ctx
+);
+
+    localparam SLOTS  = `SRG_SLOTS;
+    localparam SLOT_W = `SRG_SLOT_ID_W;
+
+    // Owners of a slot and of a context
+    localparam [1:0] OWN_NONE    = 2'd0;
+    localparam [1:0] OWN_INGRESS = 2'd1;
+    localparam [1:0] OWN_LOOP    = 2'd2;
+    localparam [1:0] OWN_EGRESS  = 2'd3;
+
+    reg  [1:0]        slot_owner[0:SLOTS-1];
+    reg  [SLOTS-1:0]  slot_sent;
+    reg  [1:0]        ctx_owner [0:1];
+    reg  [SLOT_W-1:0] admit_ptr;
+    reg  [SLOT_W-1:0] release_ptr;
+    reg               eq_running;
+    reg               dec_running;
+    reg  [SLOT_W-1:0] eq_hold_slot;
+    reg               eq_hold_ctx;
+    reg               eq_hold_first;
+    reg  [SLOT_W-1:0] dec_hold_slot;
+    reg               dec_hold_ctx;
+    reg  [SLOT_W-1:0] head_slot;
+    integer           i;
+
+    wire              stat_fire;
+    wire [15:0]       head_tag;
+
+    assign stat_fire = m_axis_stat_tvalid & m_axis_stat_tready;
+    assign head_tag  = slot_desc_flat[release_ptr*`SRG_DESC_W+:16];
+
+    // Follow the hand-offs
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            for (i = 0; i < SLOTS; i = i + 1) begin
+                slot_owner[i] <= OWN_NONE;
+            end
+            ctx_owner[0] <= OWN_NONE;
+            ctx_owner[1] <= OWN_NONE;
+            slot_sent    <= {SLOTS{1'b0}};
+            admit_ptr    <= {SLOT_W{1'b0}};
+            release_ptr  <= {SLOT_W{1'b0}};
+            eq_running   <= 1'b0;
+            dec_running  <= 1'b0;
+        end else begin
+            if (in_fill_valid && !ctrl_abort) begin
+                slot_owner[in_fill_slot] <= OWN_LOOP;
+            end
+            if (in_rej_valid && !ctrl_abort) begin
+                slot_owner[in_rej_slot] <= OWN_EGRESS;
+            end
+            if (lp_done_valid && !ctrl_abort) begin
+                slot_owner[lp_done_slot] <= OWN_EGRESS;
+                ctx_owner[lp_done_ctx]   <= OWN_EGRESS;
+            end
+            if (eg_ctx_release_valid && !ctrl_abort) begin
+                ctx_owner[eg_ctx_release_ctx] <= OWN_NONE;
+            end
+            if (ctrl_abort) begin
+                for (i = 0; i < SLOTS; i = i + 1) begin
+                    if (slot_owner[i] != OWN_NONE) begin
+                        slot_owner[i] <= OWN_EGRESS;
+                    end
+                end
+                ctx_owner[0] <= OWN_NONE;
+                ctx_owner[1] <= OWN_NONE;
+            end
+            if (eg_release_valid) begin
+                slot_owner[eg_release_slot] <= OWN_NONE;
+                release_ptr                 <= (release_ptr == SLOTS - 1) ? {SLOT_W{1'b0}} : release_ptr + 1'b1;
+            end
+            if (stat_fire) begin
+                slot_sent[release_ptr] <= 1'b1;
+            end
+            if (in_admit_valid) begin
+                slot_owner[in_admit_slot] <= OWN_INGRESS;
+                slot_sent[in_admit_slot]  <= 1'b0;
+                admit_ptr                 <= (admit_ptr == SLOTS - 1) ? {SLOT_W{1'b0}} : admit_ptr + 1'b1;
+            end
+
+            // Passes in flight
+            if (eq_done || ctrl_abort) begin
+                eq_running <= 1'b0;
+            end
+            if (eq_start && !ctrl_abort) begin
+                eq_running    <= 1'b1;
+                eq_hold_slot  <= eq_slot;
+                eq_hold_ctx   <= eq_ctx;
+                eq_hold_first <= eq_first_pass;
+            end
+            if (dec_done || ctrl_abort) begin
+                dec_running <= 1'b0;
+            end
+            if (dec_start && !ctrl_abort) begin
+                dec_running   <= 1'b1;
+                dec_hold_slot <= dec_slot;
+                dec_hold_ctx  <= dec_ctx;
+            end
+        end
+    end
+
+    // Check the outputs hold under backpressure
+    a_bits_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        m_axis_bits_tvalid && !m_axis_bits_tready |=> m_axis_bits_tvalid && $stable(m_axis_bits_tdata) && $stable(m_axis_bits_tlast))
+    else $error("flow: bits word changed before tready");
+
+    a_stat_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        m_axis_stat_tvalid && !m_axis_stat_tready |=> m_axis_stat_tvalid && $stable(m_axis_stat_tdata))
+    else $error("flow: status word changed before tready");
+
+    // Check one output stream at a time, bits before status
+    a_one_stream :
+    assert property (@(posedge clk) disable iff (!rst_n) !(m_axis_bits_tvalid && m_axis_stat_tvalid))
+    else $error("flow: bits and status presented together");
+
+    // Check nothing is taken in an abort cycle
+    a_abort_quiet :
+    assert property (@(posedge clk) disable iff (!rst_n) ctrl_abort |-> !s_axis_desc_tready && !s_axis_sym_tready)
+    else $error("flow: input ready during an abort");
+
+    // Check slots are taken and freed round robin
+    a_admit_order :
+    assert property (@(posedge clk) disable iff (!rst_n) in_admit_valid |-> in_admit_slot == admit_ptr && slot_owner[in_admit_slot] == OWN_NONE)
+    else $error("flow: admission out of order or into a slot in use");
+
+    a_release_order :
+    assert property (@(posedge clk) disable iff (!rst_n) eg_release_valid |-> eg_release_slot == release_ptr && slot_owner[eg_release_slot] == OWN_EGRESS)
+    else $error("flow: release out of admission order or of a slot egress does not own");
+
+    // Check each hand-off comes from the owner
+    a_fill_owner :
+    assert property (@(posedge clk) disable iff (!rst_n) in_fill_valid && !ctrl_abort |-> slot_owner[in_fill_slot] == OWN_INGRESS)
+    else $error("flow: fill of a slot ingress does not own");
+
+    a_rej_owner :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        in_rej_valid && !ctrl_abort |-> slot_owner[in_rej_slot] == OWN_INGRESS && in_rej_result >= 1 && in_rej_result <= 4)
+    else $error("flow: rejection of a slot ingress does not own, or a bad result");
+
+    a_done_owner :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lp_done_valid && !ctrl_abort |-> slot_owner[lp_done_slot] == OWN_LOOP && ctx_owner[lp_done_ctx] != OWN_EGRESS)
+    else $error("flow: frame end of a slot or context the loop does not own");
+
+    a_done_fields :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lp_done_valid |-> lp_done_outer >= 1 && lp_done_outer <= 8 && lp_done_inner >= 1 && lp_done_inner <= 4)
+    else $error("flow: frame end fields out of range");
+
+    a_ctx_release_owner :
+    assert property (@(posedge clk) disable iff (!rst_n) eg_ctx_release_valid && !ctrl_abort |-> ctx_owner[eg_ctx_release_ctx] == OWN_EGRESS)
+    else $error("flow: release of a context egress does not own");
+
+    // Check the busy slots match the owners
+    a_busy_owned :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        slots_busy == {slot_owner[2] != OWN_NONE, slot_owner[1] != OWN_NONE, slot_owner[0] != OWN_NONE})
+    else $error("flow: busy slots differ from the owned slots");
+
+    // Check the memory ports are used by the owner only
+    a_eq_owner :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (eq_start || (eq_sym_rd_en && eq_running)) && !ctrl_abort |-> slot_owner[eq_slot] == OWN_LOOP && ctx_owner[eq_ctx] != OWN_EGRESS)
+    else $error("flow: equalizer on a slot or context the loop does not own");
+
+    a_dec_owner :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dec_start && !ctrl_abort |-> slot_owner[dec_slot] == OWN_LOOP && ctx_owner[dec_ctx] != OWN_EGRESS)
+    else $error("flow: decoder on a slot or context the loop does not own");
+
+    a_eg_wr_owner :
+    assert property (@(posedge clk) disable iff (!rst_n) eg_slot_wr_en && !ctrl_abort |-> slot_owner[eg_wr_slot] == OWN_EGRESS)
+    else $error("flow: egress writes a slot it does not own");
+
+    a_eg_rd_owner :
+    assert property (@(posedge clk) disable iff (!rst_n) eg_slot_rd_en |-> slot_owner[eg_rd_slot] == OWN_EGRESS)
+    else $error("flow: egress reads a slot it does not own");
+
+    a_eg_ports_apart :
+    assert property (@(posedge clk) disable iff (!rst_n) eg_slot_wr_en && eg_slot_rd_en |-> eg_wr_slot != eg_rd_slot)
+    else $error("flow: egress reads and writes one slot");
+
+    a_dm_owner :
+    assert property (@(posedge clk) disable iff (!rst_n) eg_dm_rd_en && !ctrl_abort |-> ctx_owner[eg_dm_rd_ctx] == OWN_EGRESS)
+    else $error("flow: decision read of a context egress does not own");
+
+    // Check a pass starts on an idle unit and its inputs hold
+    a_eq_start_idle :
+    assert property (@(posedge clk) disable iff (!rst_n) eq_start |-> !eq_running && !eq_busy)
+    else $error("flow: equalizer started while busy");
+
+    a_eq_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        eq_running && !ctrl_abort |-> eq_slot == eq_hold_slot && eq_ctx == eq_hold_ctx && eq_first_pass == eq_hold_first)
+    else $error("flow: equalizer inputs changed during a pass");
+
+    a_dec_start_idle :
+    assert property (@(posedge clk) disable iff (!rst_n) dec_start |-> !dec_running && !dec_busy)
+    else $error("flow: decoder started while busy");
+
+    a_dec_hold :
+    assert property (@(posedge clk) disable iff (!rst_n) dec_running && !ctrl_abort |-> dec_slot == dec_hold_slot && dec_ctx == dec_hold_ctx)
+    else $error("flow: decoder inputs changed during a pass");
+
+    // Check each tag leaves once, from the oldest slot
+    a_stat_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        m_axis_stat_tvalid |-> slot_owner[release_ptr] == OWN_EGRESS && !slot_sent[release_ptr] && m_axis_stat_tdata[`SRG_STAT_TAG] == head_tag)
+    else $error("flow: status word not of the oldest slot, or sent twice");
+
+    a_bits_owner :
+    assert property (@(posedge clk) disable iff (!rst_n) m_axis_bits_tvalid |-> slot_owner[release_ptr] == OWN_EGRESS)
+    else $error("flow: bits word of a slot egress does not own");
+
+endmodule
+
+// Ingress queue bounds
+module srg_ingress_chk (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       ctrl_abort,
+    input wire [1:0] queue_count_reg,
+    input wire [3:0] drop_count_reg,
+    input wire [3:0] drop_count_next,
+    input wire [2:0] busy_reg,
+    input wire [2:0] rej_pend_reg,
+    input wire       fill_pend_reg,
+    input wire       desc_fire,
+    input wire       copy_active
+);
+
+    a_queue_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) queue_count_reg <= 3)
+    else $error("ingress: owed frame queue above three");
+
+    a_drop_no_wrap :
+    assert property (@(posedge clk) disable iff (!rst_n) ctrl_abort |-> drop_count_next >= drop_count_reg)
+    else $error("ingress: drop count wrapped");
+
+    a_rej_busy :
+    assert property (@(posedge clk) disable iff (!rst_n) (rej_pend_reg & ~busy_reg) == 3'b000)
+    else $error("ingress: rejection pending for a free slot");
+
+    a_accept_no_copy :
+    assert property (@(posedge clk) disable iff (!rst_n) desc_fire |-> !copy_active)
+    else $error("ingress: descriptor taken during a profile copy");
+
+endmodule
+
+// Loop queue bound
+module srg_loop_chk (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       in_fill_valid,
+    input wire [1:0] queue_count_reg
+);
+
+    a_queue_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) in_fill_valid |-> queue_count_reg < 3)
+    else $error("loop: filled frame with a full queue");
+
+endmodule
+
+// Egress copy queue bound
+module srg_egress_chk (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       ctrl_abort,
+    input wire       lp_done_valid,
+    input wire       copy_pend_reg,
+    input wire [2:0] copy_phase_reg
+);
+
+    a_copy_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) lp_done_valid && !ctrl_abort |-> !(copy_pend_reg && copy_phase_reg != 3'd0))
+    else $error("egress: decoded frame with the copy queue full");
+
+endmodule

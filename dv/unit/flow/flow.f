@@ -1,0 +1,7 @@
+-f rtl/srg_ram_sim.f
+rtl/srg_ingress.v
+rtl/srg_loop.v
+rtl/srg_egress.v
+dv/checkers/srg_flow_chk.sv
+dv/unit/flow/tb_flow_bind.sv
+dv/unit/flow/tb_flow.sv
