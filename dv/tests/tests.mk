@@ -71,6 +71,16 @@ test-frames: $(FRAMES_BIN)
 	 done
 	@echo "frames: passed"
 
+# Floating-point frame error rate of the throughput code, not run in CI
+FER_POINTS ?= 2.5 3.0 3.25 3.5 4.0 5.0
+FER_FRAMES ?= 1024
+frames-fer:
+	@mkdir -p $(FRAMES_DIR)/fer
+	@{ python3 dv/model/float_model.py fer --code t10240 --isi ftn080_m3 --ebn0 $(FER_POINTS) \
+	    --frames $(FER_FRAMES) --errors 100 2>&1; echo $$? > $(FRAMES_DIR)/fer/rc; } \
+	    | tee $(FRAMES_DIR)/fer/t10240_ftn080_m3.log
+	@exit $$(cat $(FRAMES_DIR)/fer/rc)
+
 # Regenerate the committed codes and tap sets (needs PyPI packages)
 frames-regen:
 	python3 -m venv $(FRAMES_DIR)/venv
@@ -78,4 +88,4 @@ frames-regen:
 	$(FRAMES_DIR)/venv/bin/python $(FRAMES_CASES)/gen_codes.py
 	$(FRAMES_DIR)/venv/bin/python $(FRAMES_CASES)/gen_taps.py
 
-.PHONY: test-frames frames-regen
+.PHONY: test-frames frames-regen frames-fer

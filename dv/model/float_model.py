@@ -1,0 +1,403 @@
+#!/usr/bin/env python3
+# Floating-point receiver model
+
+import os
+
+os.environ.setdefault("OMP_NUM_THREADS", "1")
+os.environ.setdefault("OPENBLAS_NUM_THREADS", "1")
+
+import argparse
+import multiprocessing
+import sys
+import time
+
+import numpy as np
+
+CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
+ILV_M = {0: 1, 1: 2, 2: 4}
+
+
+def data_lines(path):
+    with open(path) as f:
+        return [line.strip() for line in f
+                if line.strip() and not line.strip().startswith("//")]
+
+
+def case_path(name, ext):
+    if os.path.exists(name):
+        return name
+    return os.path.join(CASES, name + ext)
+
+
+class Code:
+    def __init__(self, path):
+        words = [int(w, 16) for w in data_lines(path)]
+        self.path = path
+        self.hdr = words[0]
+        self.ent = [w & 0x7FFF for w in words[1:]]
+        self.zdiv = self.hdr & 0xF
+        self.nb = (self.hdr >> 4) & 0x7F
+        self.mb = (self.hdr >> 11) & 0x1F
+        self.ilv = (self.hdr >> 16) & 0x3
+        self.scale = (self.hdr >> 18) & 0x1F
+        self.nent = (self.hdr >> 23) & 0x1FF
+        self.z = 32 * self.zdiv
+        self.n = self.nb * self.z
+        self.k = (self.nb - self.mb) * self.z
+
+    # CHECK_ERR mask of doc/interface.rst, section Profile validity
+    def check(self, nmax):
+        err = 0
+        if self.zdiv == 0 or self.zdiv > 8:
+            err |= 1 << 0
+        if not 2 <= self.nb <= 64:
+            err |= 1 << 1
+        if self.mb == 0 or self.mb > 16 or self.mb >= self.nb:
+            err |= 1 << 2
+        if self.nb * self.zdiv * 32 > nmax:
+            err |= 1 << 3
+        if self.nent == 0 or self.nent > 256:
+            err |= 1 << 4
+        if self.ilv == 3 or self.nb % ILV_M[self.ilv] != 0:
+            err |= 1 << 5
+        if self.scale == 0 or self.scale > 16:
+            err |= 1 << 6
+        entries = self.ent[:min(self.nent, 256)]
+        group, layers, used = [], 0, set()
+        for word in entries:
+            col, shift, last = word & 0x3F, (word >> 6) & 0xFF, (word >> 14) & 1
+            if col >= self.nb:
+                err |= 1 << 7
+            if shift >= self.z:
+                err |= 1 << 8
+            if col in group:
+                err |= 1 << 11
+            group.append(col)
+            used.add(col)
+            if len(group) > 32:
+                err |= 1 << 9
+            if last:
+                layers += 1
+                group = []
+        if layers != self.mb or not entries or not (entries[-1] >> 14) & 1:
+            err |= 1 << 10
+        if any(col not in used for col in range(self.nb)):
+            err |= 1 << 12
+        return err
+
+    def layers(self):
+        out, group = [], []
+        for word in self.ent:
+            group.append((word & 0x3F, (word >> 6) & 0xFF))
+            if (word >> 14) & 1:
+                out.append(group)
+                group = []
+        return out
+
+    def interleaver(self):
+        cols = ILV_M[self.ilv] * self.z // 32
+        rows = self.n // cols
+        i = np.arange(self.n)
+        return (i % cols) * rows + i // cols
+
+
+def load_generator(path, code):
+    words = [int(w, 16) for w in data_lines(path)]
+    if words[0] != code.hdr:
+        raise SystemExit("%s does not belong to %s" % (path, code.path))
+    z, mb, kb = code.z, code.mb, code.nb - code.mb
+    per = z // 32
+    if len(words) != 1 + mb * kb * per:
+        raise SystemExit("%s: wrong length" % path)
+    bits = np.array([(w >> r) & 1 for w in words[1:] for r in range(32)], dtype=np.uint8)
+    first = bits.reshape(mb, kb, z)
+    # Row a of a circulant is its first row rotated right by a
+    a = np.arange(z)[:, None]
+    b = np.arange(z)[None, :]
+    m = first[:, :, (b - a) % z]
+    return m.transpose(0, 2, 1, 3).reshape(mb * z, kb * z)
+
+
+def load_taps(path, use_float):
+    lines = open(path).read().splitlines()
+    words = [int(w, 16) for w in data_lines(path)]
+    hi, hq = [], []
+    for k in range(4):
+        half = (words[k // 2] >> (16 * (k & 1))) & 0xFFFF
+        hi.append(((half & 0xFF) ^ 0x80) - 0x80)
+        hq.append((((half >> 8) & 0xFF) ^ 0x80) - 0x80)
+    taps = np.array(hi, dtype=float) + 1j * np.array(hq, dtype=float)
+    if use_float:
+        fi = [line for line in lines if line.startswith("// float I ")]
+        fq = [line for line in lines if line.startswith("// float Q ")]
+        if fi and fq:
+            taps = (np.array(fi[0].split()[3:], dtype=float)
+                    + 1j * np.array(fq[0].split()[3:], dtype=float))
+    return taps
+
+
+class Trellis:
+    def __init__(self, taps, mem):
+        self.mem = mem
+        self.states = 4 ** mem
+        self.branches = 4 ** (mem + 1)
+        b = np.arange(self.branches)
+        u = [(b >> (2 * k)) & 3 for k in range(mem + 1)]
+        x = [(1 - 2 * (uk & 1)) + 1j * (1 - 2 * (uk >> 1)) for uk in u]
+        self.s_half = sum(taps[k] * x[k] for k in range(mem + 1)) / 2
+        self.u0 = u[0]
+        self.prev = b >> 2
+        self.next = b % self.states
+
+
+# Full-frame max-log BCJR, costs in nats, LLRs positive for bit 0
+def equalize(trellis, y, var, apriori):
+    nf, s = y.shape
+    nst, nbr = trellis.states, trellis.branches
+    a_i, a_q = apriori[:, 0::2], apriori[:, 1::2]
+    pen = np.stack([np.maximum(0, -a_i) + np.maximum(0, -a_q),
+                    np.maximum(0, a_i) + np.maximum(0, -a_q),
+                    np.maximum(0, -a_i) + np.maximum(0, a_q),
+                    np.maximum(0, a_i) + np.maximum(0, a_q)], axis=2)
+
+    def gamma(lo, hi):
+        d = y[:, lo:hi, None] - trellis.s_half[None, None, :]
+        metric = (d.real ** 2 + d.imag ** 2) / (2 * var)
+        return metric + pen[:, lo:hi, trellis.u0]
+
+    chunk = 256
+    alpha = np.zeros((s + 1, nf, nst))
+    for lo in range(0, s, chunk):
+        hi = min(lo + chunk, s)
+        g = gamma(lo, hi)
+        for n in range(lo, hi):
+            t = alpha[n][:, trellis.prev] + g[:, n - lo]
+            a = t.reshape(nf, 4, nst).min(axis=1)
+            alpha[n + 1] = a - a.min(axis=1, keepdims=True)
+    beta = np.zeros((nf, nst))
+    llr = np.zeros((nf, 2 * s))
+    for hi in range(s, 0, -chunk):
+        lo = max(hi - chunk, 0)
+        g = gamma(lo, hi)
+        for n in range(hi - 1, lo - 1, -1):
+            gn = g[:, n - lo]
+            lam = (alpha[n][:, trellis.prev] + gn + beta[:, trellis.next]).reshape(nf, nst, 4)
+            best = lam.min(axis=1)
+            llr[:, 2 * n] = np.minimum(best[:, 1], best[:, 3]) - np.minimum(best[:, 0], best[:, 2])
+            llr[:, 2 * n + 1] = np.minimum(best[:, 2], best[:, 3]) - np.minimum(best[:, 0], best[:, 1])
+            t = (gn + beta[:, trellis.next]).reshape(nf, nst, 4).min(axis=2)
+            beta = t - t.min(axis=1, keepdims=True)
+    return llr - apriori
+
+
+class Decoder:
+    def __init__(self, code):
+        self.code = code
+        self.alpha = code.scale / 16.0
+        z = code.z
+        t = np.arange(z)
+        self.index = [np.stack([c * z + (t + s) % z for c, s in layer])
+                      for layer in code.layers()]
+
+    def reset(self, nf):
+        self.msg = [np.zeros((nf, len(idx), self.code.z)) for idx in self.index]
+
+    def syndrome_ok(self, p):
+        hard = (p < 0).astype(np.uint8)
+        ok = np.ones(p.shape[0], dtype=bool)
+        for idx in self.index:
+            ok &= ~(np.bitwise_xor.reduce(hard[:, idx], axis=1).any(axis=1))
+        return ok
+
+    # One decoder pass: returns posterior after each iteration
+    def run(self, lam, first_pass, iters):
+        p = lam.copy()
+        if first_pass:
+            self.reset(lam.shape[0])
+        else:
+            for idx, r in zip(self.index, self.msg):
+                np.add.at(p, (slice(None), idx), r)
+        out = []
+        for it in range(iters):
+            for layer, idx in enumerate(self.index):
+                q = p[:, idx] - self.msg[layer]
+                mag = np.abs(q)
+                order = np.argsort(mag, axis=1, kind="stable")
+                min1 = np.take_along_axis(mag, order[:, :1], axis=1)
+                min2 = np.take_along_axis(mag, order[:, 1:2], axis=1) if mag.shape[1] > 1 else np.full_like(min1, 100.0)
+                edge = np.arange(idx.shape[0])[None, :, None]
+                m = np.where(edge == order[:, :1], min2, min1) * self.alpha
+                neg = q < 0
+                sign = np.logical_xor(np.logical_xor.reduce(neg, axis=1, keepdims=True), neg)
+                r = np.where(sign, -m, m)
+                self.msg[layer] = r
+                p[:, idx] = q + r
+            out.append(p.copy())
+        return out
+
+
+class Receiver:
+    def __init__(self, code_name, isi_name, mem=3, float_taps=True):
+        self.code = Code(case_path(code_name, ".code"))
+        if self.code.check(16384):
+            raise SystemExit("illegal code profile")
+        self.gen = load_generator(case_path(code_name, ".gen"), self.code).astype(np.float32)
+        self.taps = load_taps(case_path(isi_name, ".isi"), float_taps)[:mem + 1]
+        self.mem = mem
+        self.trellis = Trellis(self.taps, mem)
+        self.perm = self.code.interleaver()
+
+    def variance(self, ebn0):
+        rate = self.code.k / self.code.n
+        energy = np.sum(np.abs(self.taps) ** 2)
+        return energy / (8 * rate * 10 ** (ebn0 / 10))
+
+    def frames(self, rng, nf, var):
+        info = rng.integers(0, 2, size=(nf, self.code.k), dtype=np.uint8)
+        parity = (info.astype(np.float32) @ self.gen.T).astype(np.int64) & 1
+        cw = np.concatenate([info, parity.astype(np.uint8)], axis=1)
+        tx = np.empty_like(cw)
+        tx[:, self.perm] = cw
+        x = (1 - 2 * tx[:, 0::2].astype(float)) + 1j * (1 - 2 * tx[:, 1::2].astype(float))
+        before = ((1 - 2 * rng.integers(0, 2, (nf, self.mem)))
+                  + 1j * (1 - 2 * rng.integers(0, 2, (nf, self.mem))))
+        full = np.concatenate([before[:, ::-1], x], axis=1)
+        s = x.shape[1]
+        y = sum(self.taps[k] * full[:, self.mem - k:self.mem - k + s] for k in range(self.mem + 1)) / 2
+        noise = rng.standard_normal(y.shape) + 1j * rng.standard_normal(y.shape)
+        return info, y + np.sqrt(var) * noise
+
+    # Outer loop of doc/algorithm.rst, section Outer loop, without windows or limits
+    def decode(self, y, var, outer, inner):
+        nf = y.shape[0]
+        code = self.code
+        dec = Decoder(code)
+        apriori = np.zeros((nf, code.n))
+        done = np.zeros(nf, dtype=bool)
+        bits = np.zeros((nf, code.k), dtype=np.uint8)
+        used_outer = np.full(nf, outer)
+        used_inner = np.full(nf, inner)
+        for p in range(1, outer + 1):
+            ext = equalize(self.trellis, y, var, apriori)
+            lam = ext[:, self.perm]
+            posts = dec.run(lam, p == 1, inner)
+            for it, post in enumerate(posts, 1):
+                ok = dec.syndrome_ok(post) & ~done
+                bits[ok] = (post[ok, :code.k] < 0)
+                used_outer[ok] = p
+                used_inner[ok] = it
+                done |= ok
+            last = posts[-1]
+            if p == outer:
+                bits[~done] = (last[~done, :code.k] < 0)
+            else:
+                apriori[:, self.perm] = last - lam
+            if done.all():
+                break
+        return bits, done, used_outer, used_inner
+
+
+def fer_batch(args):
+    code, isi, mem, float_taps, ebn0, outer, inner, nf, seed = args
+    rx = Receiver(code, isi, mem, float_taps)
+    rng = np.random.default_rng(seed)
+    var = rx.variance(ebn0)
+    info, y = rx.frames(rng, nf, var)
+    bits, done, used_outer, used_inner = rx.decode(y, var, outer, inner)
+    errors = (bits != info).any(axis=1)
+    iters = (used_outer - 1) * inner + used_inner
+    return int(errors.sum()), int(done.sum()), int(iters.sum()), int((bits != info).sum())
+
+
+def cmd_fer(opts):
+    rx = Receiver(opts.code, opts.isi, opts.mem, not opts.int_taps)
+    print("code %s N %d K %d, taps %s (%s), memory %d, %d x %d iterations"
+          % (opts.code, rx.code.n, rx.code.k, opts.isi, "integer" if opts.int_taps else "float",
+             opts.mem, opts.outer, opts.inner))
+    print("%8s %8s %8s %10s %10s %10s %8s" % ("Eb/N0", "frames", "errors", "FER", "BER",
+                                              "converged", "iters"))
+    sys.stdout.flush()
+    pool = multiprocessing.Pool(opts.jobs)
+    for point, ebn0 in enumerate(opts.ebn0):
+        frames = errors = conv = iters = biterr = 0
+        batch = 0
+        start = time.time()
+        while frames < opts.frames and errors < opts.errors:
+            work = [(opts.code, opts.isi, opts.mem, not opts.int_taps, ebn0, opts.outer,
+                     opts.inner, opts.batch, [opts.seed, point, batch + j])
+                    for j in range(opts.jobs)]
+            batch += opts.jobs
+            for e, c, it, be in pool.map(fer_batch, work):
+                errors += e
+                conv += c
+                iters += it
+                biterr += be
+                frames += opts.batch
+        print("%8.2f %8d %8d %10.2e %10.2e %10.3f %8.2f   (%.0f s)"
+              % (ebn0, frames, errors, errors / frames, biterr / (frames * rx.code.k),
+                 conv / frames, iters / frames, time.time() - start))
+        sys.stdout.flush()
+    pool.close()
+
+
+def cmd_check(opts):
+    nmax = 16384 if opts.mem == 3 else 2048
+    for path in opts.files:
+        print("%04x %s" % (Code(path).check(nmax), path))
+
+
+def cmd_decode(opts):
+    rx = Receiver(opts.code, opts.isi, opts.mem, False)
+    var = rx.variance(opts.ebn0)
+    for path in opts.sym:
+        words = [int(w, 16) for w in data_lines(path)]
+        yi = np.array([((w & 0xFF) ^ 0x80) - 0x80 for w in words], dtype=float)
+        yq = np.array([(((w >> 8) & 0xFF) ^ 0x80) - 0x80 for w in words], dtype=float)
+        bits, done, used_outer, used_inner = rx.decode((yi + 1j * yq)[None, :], var,
+                                                       opts.outer, opts.inner)
+        status = "converged" if done[0] else "not converged"
+        info_path = path[:-4] + ".info"
+        match = ""
+        if os.path.exists(info_path):
+            want = np.array([(int(w, 16) >> r) & 1 for w in data_lines(info_path)
+                             for r in range(32)], dtype=np.uint8)
+            match = ", info %s" % ("matches" if (want == bits[0]).all() else "differs")
+        print("%s: %s, outer %d inner %d%s" % (path, status, used_outer[0], used_inner[0], match))
+
+
+def main():
+    parser = argparse.ArgumentParser(description="floating-point FTN receiver")
+    sub = parser.add_subparsers(dest="cmd", required=True)
+    p = sub.add_parser("fer", help="frame error rate at a list of Eb/N0 points")
+    p.add_argument("--code", default="t10240")
+    p.add_argument("--isi", default="ftn080_m3")
+    p.add_argument("--mem", type=int, default=3, choices=(2, 3))
+    p.add_argument("--ebn0", type=float, nargs="+", required=True)
+    p.add_argument("--outer", type=int, default=4)
+    p.add_argument("--inner", type=int, default=2)
+    p.add_argument("--frames", type=int, default=1000, help="most frames a point")
+    p.add_argument("--errors", type=int, default=50, help="stop a point after this many")
+    p.add_argument("--batch", type=int, default=16)
+    p.add_argument("--jobs", type=int, default=os.cpu_count())
+    p.add_argument("--seed", type=int, default=1)
+    p.add_argument("--int-taps", action="store_true", help="channel and receiver use the 8-bit taps")
+    p.set_defaults(func=cmd_fer)
+    p = sub.add_parser("check", help="CHECK_ERR mask of code profiles")
+    p.add_argument("--mem", type=int, default=3, choices=(2, 3))
+    p.add_argument("files", nargs="+")
+    p.set_defaults(func=cmd_check)
+    p = sub.add_parser("decode", help="decode frame builder samples in floating point")
+    p.add_argument("--code", required=True)
+    p.add_argument("--isi", required=True)
+    p.add_argument("--mem", type=int, default=3, choices=(2, 3))
+    p.add_argument("--ebn0", type=float, required=True)
+    p.add_argument("--outer", type=int, default=4)
+    p.add_argument("--inner", type=int, default=2)
+    p.add_argument("sym", nargs="+")
+    p.set_defaults(func=cmd_decode)
+    opts = parser.parse_args()
+    opts.func(opts)
+
+
+if __name__ == "__main__":
+    main()
