@@ -148,8 +148,8 @@
 
   // Write a code profile into an invalid slot
   task automatic write_code(int p, srg_code code);
-    apb_write(13'(`SRG_REG_CODE_HDR + 4 * p), code.hdr);
-    foreach (code.ent[e]) apb_write(13'(`SRG_REG_CODE_ENT + 'h400 * p + 4 * e), 32'(code.ent[e]));
+    apb_write(hdr_addr(p), code.hdr);
+    foreach (code.ent[e]) apb_write(ent_addr(p, e), 32'(code.ent[e]));
     code_prof[p] = code;
   endtask
 
@@ -193,8 +193,8 @@
     isi = new(name);
     if (!isi.load({cases_dir, "/", name, ".isi"})) sb.fail($sformatf("cannot load ISI profile %s", name));
     if (isi_valid[q]) invalidate_isi(q);
-    apb_write(13'(`SRG_REG_ISI_TAPS + 8 * q), isi.lo);
-    apb_write(13'(`SRG_REG_ISI_TAPS + 8 * q + 4), isi.hi);
+    apb_write(taps_addr(q, 0), isi.lo);
+    apb_write(taps_addr(q, 1), isi.hi);
     isi_prof[q] = isi;
     value = prof_valid_word();
     value[8+q] = 1'b1;
@@ -222,8 +222,14 @@
     foreach (words[i]) frame.sample.push_back(words[i][15:0]);
   endfunction
 
+  // Noise scale of a set, two hex digits
   function automatic int read_sigma(string prefix);
-    return read_decimal($sformatf("%s/%s.sigma", frames_dir, prefix));
+    bit [31:0] words[$];
+    if (!read_hex_words($sformatf("%s/%s.sigma", frames_dir, prefix), words) || words.size() != 1) begin
+      sb.fail($sformatf("no noise scale for %s", prefix));
+      return 0;
+    end
+    return int'(words[0]);
   endfunction
 
   function automatic void random_samples(srg_frame frame, int count);

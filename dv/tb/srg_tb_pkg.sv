@@ -36,12 +36,14 @@ package srg_tb_pkg;
       for (int i = 0; i <= line.len(); i++) begin
         byte c;
         int digit;
+        int code;
         c = (i < line.len()) ? line[i] : " ";
         if (c == "/" && i + 1 < line.len() && line[i+1] == "/") c = " ";
         digit = -1;
-        if (c >= "0" && c <= "9") digit = c - "0";
-        else if (c >= "a" && c <= "f") digit = c - "a" + 10;
-        else if (c >= "A" && c <= "F") digit = c - "A" + 10;
+        code = int'(c);
+        if (c >= "0" && c <= "9") digit = code - int'("0");
+        else if (c >= "a" && c <= "f") digit = code - int'("a") + 10;
+        else if (c >= "A" && c <= "F") digit = code - int'("A") + 10;
         if (digit >= 0) begin
           value = {value[27:0], 4'(digit)};
           in_word = 1;
@@ -55,30 +57,6 @@ package srg_tb_pkg;
     end
     $fclose(fd);
     return 1;
-  endfunction
-
-  // Read the first decimal number of a file with // comments
-  function automatic int read_decimal(input string path);
-    int fd;
-    string line;
-    int value;
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      $error("cannot open %s", path);
-      return -1;
-    end
-    while (!$feof(fd)) begin
-      line = "";
-      if ($fgets(line, fd) == 0) break;
-      if (line.len() >= 2 && line.substr(0, 1) == "//") continue;
-      if ($sscanf(line, "%d", value) == 1) begin
-        $fclose(fd);
-        return value;
-      end
-    end
-    $fclose(fd);
-    $error("no number in %s", path);
-    return -1;
   endfunction
 
   // Code profile as held in the registers
@@ -289,6 +267,17 @@ package srg_tb_pkg;
     endfunction
   endclass
 
+  // Register addresses
+  function automatic bit [12:0] hdr_addr(int p);
+    return 13'(int'(`SRG_REG_CODE_HDR) + 4 * p);
+  endfunction
+  function automatic bit [12:0] ent_addr(int p, int e);
+    return 13'(int'(`SRG_REG_CODE_ENT) + 'h400 * p + 4 * e);
+  endfunction
+  function automatic bit [12:0] taps_addr(int q, int high);
+    return 13'(int'(`SRG_REG_ISI_TAPS) + 8 * q + 4 * high);
+  endfunction
+
   // Descriptor word
   function automatic bit [63:0] make_desc(bit [15:0] tag, int code_id, int isi_id, int scale, int outer,
                                           int inner);
@@ -358,7 +347,7 @@ package srg_tb_pkg;
       return frame.may_abort && frame.first_valid_cycle > frame.abort_cycle;
     endfunction
     function bit abort_required(srg_frame frame);
-      return frame.may_abort && frame.first_valid_cycle > frame.abort_cycle + ABORT_LAG;
+      return frame.may_abort && frame.first_valid_cycle > frame.abort_cycle + longint'(ABORT_LAG);
     endfunction
 
     function void bits_word(bit [31:0] data, bit last, longint cycle);
@@ -392,6 +381,7 @@ package srg_tb_pkg;
       srg_frame frame;
       bit [63:0] expected;
       int result;
+      int iters;
       bit aborted;
       if (pending.size() == 0) begin
         fail($sformatf("cycle %0d: status word %016h with no frame pending", cycle, data));
@@ -428,7 +418,8 @@ package srg_tb_pkg;
         0: begin
           cnt_decoded++;
           if (data[`SRG_STAT_CONVERGED]) cnt_converged++;
-          cnt_iters += (int'(data[`SRG_STAT_OUTER]) - 1) * frame.inner_iters() + int'(data[`SRG_STAT_INNER]);
+          iters = (int'(data[`SRG_STAT_OUTER]) - 1) * frame.inner_iters() + int'(data[`SRG_STAT_INNER]);
+          cnt_iters += longint'(iters);
         end
         1, 2, 3, 4: begin
           cnt_rejected++;

@@ -127,8 +127,8 @@
     write_code(0, next_code);
     validate_code(0);
     invalidate_isi(0);
-    apb_write(13'(`SRG_REG_ISI_TAPS), isi_prof[1].lo);
-    apb_write(13'(`SRG_REG_ISI_TAPS + 4), isi_prof[1].hi);
+    apb_write(taps_addr(0, 0), isi_prof[1].lo);
+    apb_write(taps_addr(0, 1), isi_prof[1].hi);
     isi_prof[0] = isi_prof[1];
     apb_write(`SRG_REG_PROF_VALID, prof_valid_word() | 32'h100);
     isi_valid[0] = 1'b1;
@@ -136,14 +136,14 @@
     wait_done("rewrite in flight");
 
     // Writes to valid profiles are refused and change nothing
-    apb_write(13'(`SRG_REG_CODE_HDR), 32'h0, 1);
-    apb_check(13'(`SRG_REG_CODE_HDR), code_prof[0].hdr, '1, "CODE_HDR[0] after refused write");
-    apb_write(13'(`SRG_REG_CODE_ENT + 4), 32'h7FFF, 1);
-    apb_check(13'(`SRG_REG_CODE_ENT + 4), 32'(code_prof[0].ent[1]), '1, "CODE_ENT[0][1] after refused write");
-    apb_write(13'(`SRG_REG_ISI_TAPS + 8), 32'h0, 1);
-    apb_check(13'(`SRG_REG_ISI_TAPS + 8), isi_prof[1].lo, '1, "ISI_TAPS_LO[1] after refused write");
-    apb_write(13'(`SRG_REG_ISI_TAPS + 12), 32'h0, 1);
-    apb_check(13'(`SRG_REG_ISI_TAPS + 12), isi_prof[1].hi, '1, "ISI_TAPS_HI[1] after refused write");
+    apb_write(hdr_addr(0), 32'h0, 1);
+    apb_check(hdr_addr(0), code_prof[0].hdr, '1, "CODE_HDR[0] after refused write");
+    apb_write(ent_addr(0, 1), 32'h7FFF, 1);
+    apb_check(ent_addr(0, 1), 32'(code_prof[0].ent[1]), '1, "CODE_ENT[0][1] after refused write");
+    apb_write(taps_addr(1, 0), 32'h0, 1);
+    apb_check(taps_addr(1, 0), isi_prof[1].lo, '1, "ISI_TAPS_LO[1] after refused write");
+    apb_write(taps_addr(1, 1), 32'h0, 1);
+    apb_check(taps_addr(1, 1), isi_prof[1].hi, '1, "ISI_TAPS_HI[1] after refused write");
 
     // Unlisted and read-only addresses
     apb_read(13'h01C, data, 1);
@@ -154,8 +154,8 @@
     apb_check(`SRG_REG_ID, `SRG_ID_VALUE, '1, "ID after refused write");
 
     // Entry bits above LAST read as zero
-    apb_write(13'(`SRG_REG_CODE_ENT + 'h400 * 3 + 4 * 255), 32'hFFFF_FFFF);
-    apb_check(13'(`SRG_REG_CODE_ENT + 'h400 * 3 + 4 * 255), 32'h7FFF, '1, "CODE_ENT[3][255]");
+    apb_write(ent_addr(3, 255), 32'hFFFF_FFFF);
+    apb_check(ent_addr(3, 255), 32'h7FFF, '1, "CODE_ENT[3][255]");
 
     // Every illegal profile is refused with the model's mask
     list_path = {frames_dir, "/bad_codes.lst"};
@@ -264,18 +264,17 @@
     pwrite <= 1'b1;
     paddr <= `SRG_REG_CTRL;
     pwdata <= 32'h1;
-    @(posedge clk);
-
-    // First cycle with rst_n high: APB access phase and a descriptor offered
-    rst_n <= 1'b1;
-    penable <= 1'b1;
-    sources_off = 0;
-    release_cycle = cycle + 1;
     frame = new_frame("after reset", 0, 0, 40, 1, 1);
     random_samples(frame, 50);
     send_frame(frame);
-    desc_tvalid <= 1'b1;
-    desc_tdata <= frame.desc;
+    sources_off = 0;
+    sources_on_cycle = cycle + 1;
+    @(posedge clk);
+
+    // First cycle with rst_n high: APB access phase and the descriptor offered
+    rst_n <= 1'b1;
+    penable <= 1'b1;
+    release_cycle = cycle + 1;
     forever begin
       @(posedge clk);
       if (pready) break;
@@ -423,7 +422,7 @@
     apb_write(`SRG_REG_IRQ_STATUS, 32'h7);
     apb_check(`SRG_REG_IRQ_STATUS, 0, 32'h7, "IRQ_STATUS after W1C");
     if (irq) sb.fail("irq high after W1C");
-    for (int a = `SRG_REG_CNT_ADMITTED; a <= `SRG_REG_CNT_ITERS; a += 4) apb_write(13'(a), 32'h1234);
+    for (int a = int'(`SRG_REG_CNT_ADMITTED); a <= int'(`SRG_REG_CNT_ITERS); a += 4) apb_write(13'(a), 32'h1234);
     clear_counts();
     check_counters();
     send_set("flush", 1, 0, 0, 3, 1, 4);

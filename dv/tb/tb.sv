@@ -126,11 +126,17 @@ module tb;
   end
 
   // Sample source
+  // Sources start in the cycle given, so a test can offer in a chosen cycle
   bit sources_off = 1;
+  longint sources_on_cycle = 0;
+
+  function automatic bit sources_idle();
+    return sources_off || cycle < sources_on_cycle;
+  endfunction
 
   always @(posedge clk) begin : sym_source
     int credit;
-    if (sources_off) begin
+    if (sources_idle()) begin
       sym_tvalid <= 1'b0;
       credit = pace_den;
     end else if (sym_tvalid && sym_tready) begin
@@ -142,7 +148,7 @@ module tb;
       if (item.last && item.frame != null) item.frame.last_sample_cycle = cycle;
     end
     if (sym_paced && first_sample_cycle >= 0) credit = credit + pace_num;
-    if (!sources_off && !(sym_tvalid && !sym_tready)) begin
+    if (!sources_idle() && !(sym_tvalid && !sym_tready)) begin
       bit offer;
       offer = sym_q.size() > 0 && !sym_hold;
       if (sym_paced) offer = offer && credit >= pace_den;
@@ -161,7 +167,7 @@ module tb;
 
   // Descriptor source; admission moves the frame to the scoreboard
   always @(posedge clk) begin : desc_source
-    if (sources_off) begin
+    if (sources_idle()) begin
       desc_tvalid <= 1'b0;
     end else if (desc_tvalid && desc_tready) begin
       srg_frame frame;
@@ -173,7 +179,7 @@ module tb;
       $display("[%0d] frame %0d tag %04h %s admitted, expected result %0d", cycle, frame.id, frame.tag(),
                frame.name, frame.exp_result);
     end
-    if (!sources_off && !(desc_tvalid && !desc_tready)) begin
+    if (!sources_idle() && !(desc_tvalid && !desc_tready)) begin
       if (desc_q.size() > 0 && !desc_hold && $urandom_range(99) >= desc_gap_pct) begin
         desc_tvalid <= 1'b1;
         desc_tdata <= desc_q[0].desc;

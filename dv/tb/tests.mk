@@ -1,0 +1,89 @@
+# Top-level testbench tests
+
+TB_DIR      := build/tb
+TB_FRAMES   := $(TB_DIR)/frames
+TB_CASES    := dv/tests/cases
+TB_BUILDER  := $(TB_DIR)/srg_frames
+TB_FILES    := rtl/srg_full_sim.f dv/tb/tb.f
+TB_CFILES   := $(filter-out %_cli.c,$(wildcard dv/model/srg_model_*.c)) dv/model/srg_dpi.c
+TB_SEED     ?= 1
+TB_TESTS    := smoke main reject profiles abort reset short rails early flush throughput
+
+# TB_RANDOM_INIT=1 starts the design's registers at random values from the seed
+TB_RANDOM_INIT ?= 0
+TB_SIM_INIT := $(if $(filter 1,$(TB_RANDOM_INIT)),srg_top)
+
+TESTS += $(addprefix tb-,$(TB_TESTS)) tb-smoke-vl
+
+.PHONY: $(addprefix test-tb-,$(TB_TESTS)) test-tb-smoke-vl
+
+$(TB_BUILDER): dv/model/srg_frames.c
+	@mkdir -p $(TB_DIR)
+	gcc -std=c99 -O2 -Wall -Wextra -o $@ $< -lm
+
+$(TB_FRAMES)/bad_codes.lst: $(wildcard $(TB_CASES)/bad_*.code)
+	@mkdir -p $(TB_FRAMES)
+	@for f in $^; do basename $$f .code; done > $@
+
+# Frame sets, seeds fixed here
+#
+# $(call tb_set,NAME,CODE,ISI,EBN0,SEED,FRAMES,OPTIONS)
+define tb_set
+TB_SETS += $(TB_FRAMES)/$(1).sigma
+$(TB_FRAMES)/$(1).sigma: $(TB_BUILDER) $(TB_CASES)/$(2).code $(TB_CASES)/$(2).gen $(TB_CASES)/$(3).isi
+	@mkdir -p $(TB_FRAMES)
+	$(TB_BUILDER) --code $(TB_CASES)/$(2).code --gen $(TB_CASES)/$(2).gen --isi $(TB_CASES)/$(3).isi \
+	    --ebn0 $(4) --seed $(5) --frames $(6) --mem 3 --out $(TB_FRAMES)/$(1) $(7)
+endef
+
+TB_SHORT_CODES := c64_z32 c192_z96 c256_z64 c320_z32 c576_z96 c640_z160 c960_z192
+
+$(eval $(call tb_set,smoke,c256_z64,ftn080_m3,4,101,1))
+$(eval $(call tb_set,main_t10240,t10240,ftn080_m3,3.3,102,3))
+$(eval $(call tb_set,main_r05_8192,r05_8192,ftn070_m3,3.5,103,3))
+$(eval $(call tb_set,reject_good,c640_z160,ftn080_m3,4,104,6))
+$(eval $(call tb_set,prof_c320_z32,c320_z32,ftn080_m3,4,105,3))
+$(eval $(call tb_set,prof_c576_z96,c576_z96,ftn070_m3,4,106,4))
+$(eval $(call tb_set,prof_c960_z192,c960_z192,ftn060_m3,4,107,2))
+$(eval $(call tb_set,abort,r05_2048,ftn070_m3,0,108,10))
+$(eval $(call tb_set,reset,c256_z64,ftn080_m3,4,109,5))
+$(foreach c,$(TB_SHORT_CODES),$(eval $(call tb_set,short_$(c),$(c),ftn080_m3,4,110,2)))
+$(eval $(call tb_set,rails_r05_2048,r05_2048,ftn080_m3,3,111,2,--rails))
+$(eval $(call tb_set,rails_c640_z160,c640_z160,ftn060_m3,3,112,2,--rails))
+$(eval $(call tb_set,early_noisy,r05_2048,ftn080_m3,1,113,1))
+$(eval $(call tb_set,early_clean,r05_2048,ftn080_m3,1,114,1,--clean))
+$(eval $(call tb_set,flush,c256_z64,ftn080_m3,4,115,5))
+$(eval $(call tb_set,tput,t10240,ftn070_m3,1,116,5))
+
+tb-frames: $(TB_SETS) $(TB_FRAMES)/bad_codes.lst
+
+# One simulator run a test; the watchdog limit is per test
+TB_CYCLES_smoke      := 200000
+TB_CYCLES_main       := 3000000
+TB_CYCLES_reject     := 1000000
+TB_CYCLES_profiles   := 1000000
+TB_CYCLES_abort      := 2000000
+TB_CYCLES_reset      := 500000
+TB_CYCLES_short      := 1000000
+TB_CYCLES_rails      := 1000000
+TB_CYCLES_early      := 1000000
+TB_CYCLES_flush      := 500000
+TB_CYCLES_throughput := 2000000
+
+define tb_test
+test-tb-$(1): tb-frames
+	@echo "tb-$(1): running"
+	$$(call sim_run,$(TB_FILES),$(TB_CFILES),tb,$(TB_SEED),$(TB_DIR)/$(1),+test=$(1) \
+	    +frames=$(TB_FRAMES) +cases=$(TB_CASES) +max_cycles=$(TB_CYCLES_$(1)))
+endef
+
+$(foreach t,$(TB_TESTS),$(eval $(call tb_test,$(t))))
+
+$(addprefix test-tb-,$(TB_TESTS)): SIM_RANDOM_INIT = $(TB_SIM_INIT)
+
+test-tb-smoke-vl: tb-frames
+	@echo "tb-smoke-vl: running"
+	$(call vl_run,$(TB_FILES),$(TB_CFILES),tb,$(TB_SEED),$(TB_DIR)/vl,+test=smoke \
+	    +frames=$(TB_FRAMES) +cases=$(TB_CASES) +max_cycles=$(TB_CYCLES_smoke))
+
+.PHONY: tb-frames
