@@ -1,13 +1,5 @@
 /* Test frame builder */
 
-/*
- * Noise convention: a QPSK symbol x has |x|^2 = 2 and reaches the samples as
- * y = (1/2) sum_k h_k x_{n-k}, so one symbol brings Es = (1/2) sum_k |h_k|^2
- * in squared sample steps. With code rate R = K/N and two coded bits a symbol,
- * Eb = Es / (2 R) and N0 = 2 var, where var is the noise variance of one
- * sample component. Hence var = sum_k |h_k|^2 / (8 R Eb/N0).
- */
-
 #include <math.h>
 #include <stdint.h>
 #include <stdio.h>
@@ -38,7 +30,7 @@ static void die(const char *msg, const char *arg)
     exit(2);
 }
 
-/* Random numbers: xoshiro256** seeded through splitmix64 */
+/* Draw random numbers with xoshiro256**, seeded through splitmix64 */
 typedef struct {
     uint64_t s[4];
 } rng_t;
@@ -87,7 +79,7 @@ static double rng_uniform(rng_t *r)
     return (double)(rng_next(r) >> 11) * (1.0 / 9007199254740992.0);
 }
 
-/* Standard normal sample, Marsaglia polar method */
+/* Draw a standard normal sample (Marsaglia polar method) */
 static double rng_gauss(rng_t *r)
 {
     double u, v, s;
@@ -99,7 +91,7 @@ static double rng_gauss(rng_t *r)
     return u * sqrt(-2.0 * log(s) / s);
 }
 
-/* Hex words of a file, skipping // comment lines and blank lines */
+/* Read the hex words of a file, skipping comment and blank lines */
 static int read_words(const char *path, uint32_t *words, int max)
 {
     FILE *f = fopen(path, "r");
@@ -153,7 +145,7 @@ static void load_code(const char *path, code_t *c)
         c->ent[e] = (uint16_t)(words[1 + e] & 0x7FFF);
 }
 
-/* Profile checks of doc/interface.rst, section Profile validity */
+/* Check a profile (doc/interface.rst, Profile validity) */
 static uint32_t check_code(const code_t *c, int nmax)
 {
     uint32_t err = 0;
@@ -216,7 +208,7 @@ static void load_isi(const char *path, taps_t *t)
     }
 }
 
-/* Systematic encoding with the stored circulant rows */
+/* Encode with the stored circulant rows */
 static void encode(const code_t *c, const uint8_t *rows, const uint8_t *info, uint8_t *cw)
 {
     int z = c->z, kb = c->nb - c->mb;
@@ -235,7 +227,7 @@ static void encode(const code_t *c, const uint8_t *rows, const uint8_t *info, ui
     }
 }
 
-/* Unsatisfied checks of a codeword against the profile entries */
+/* Count the checks of the profile that a codeword fails */
 static int parity_failures(const code_t *c, const uint8_t *cw)
 {
     int fails = 0, start = 0;
@@ -323,7 +315,7 @@ int main(int argc, char **argv)
         usage();
     int nmax = mem == 3 ? NMAX_FULL : NMAX_REDUCED;
 
-    /* Check mode: print the CHECK_ERR mask of a profile */
+    /* Print the CHECK_ERR mask in check mode */
     if (check_path) {
         static code_t c;
         load_code(check_path, &c);
@@ -356,6 +348,14 @@ int main(int argc, char **argv)
 
     taps_t t;
     load_isi(isi_path, &t);
+
+    /*
+     * Count Eb/N0 at the taps. A QPSK symbol has |x|^2 = 2 and reaches the
+     * samples as y = (1/2) sum_k h_k x_{n-k}, so it brings
+     * Es = (1/2) sum_k |h_k|^2 squared sample steps. With rate R = K/N and two
+     * coded bits a symbol, Eb = Es / (2 R) and N0 = 2 var, where var is the
+     * noise variance of one sample component: var = sum_k |h_k|^2 / (8 R Eb/N0).
+     */
     double gain = rails ? RAILS_GAIN : 1.0;
     double energy = 0.0;
     for (int k = 0; k <= mem; k++)
