@@ -28,6 +28,8 @@
     @(posedge clk);
     sym_q.delete();
     desc_q.delete();
+    desc_since_reset = 0;
+    frames_filled = 0;
     sb.clear();
     code_valid = '0;
     isi_valid = '0;

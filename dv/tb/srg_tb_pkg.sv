@@ -342,6 +342,14 @@ package srg_tb_pkg;
       if (pending[0].first_valid_cycle < 0) pending[0].first_valid_cycle = cycle;
     endfunction
 
+    // Status presented only after the frame's last bits word
+    function void note_stat_valid(bit [63:0] data, longint cycle);
+      if (pending.size() == 0 || data[`SRG_STAT_RESULT] == 5) return;
+      if (pending[0].bits_seen < pending[0].exp_bits.size() && pending[0].exp_result == 0)
+        fail($sformatf("cycle %0d: frame %0d tag %04h status presented after %0d of %0d bits words", cycle,
+                       pending[0].id, pending[0].tag(), pending[0].bits_seen, pending[0].exp_bits.size()));
+    endfunction
+
     // Whether the head frame may send result 5, and must send it
     function bit abort_allowed(srg_frame frame);
       return frame.may_abort && frame.first_valid_cycle > frame.abort_cycle;

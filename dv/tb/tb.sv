@@ -113,6 +113,8 @@ module tb;
   longint first_sample_cycle = -1;
   longint last_sample_cycle = -1;
   longint desc_taken = 0;
+  longint desc_since_reset = 0;
+  longint frames_filled = 0;
   longint last_desc_cycle = -1;
   longint stat_taken = 0;
 
@@ -124,6 +126,11 @@ module tb;
       finish_test();
     end
   end
+
+  // Sample frames owed to accepted descriptors
+  function automatic longint frames_owed();
+    return desc_since_reset - frames_filled;
+  endfunction
 
   // Sample source
   // Sources start in the cycle given, so a test can offer in a chosen cycle
@@ -141,7 +148,9 @@ module tb;
       credit = pace_den;
     end else if (sym_tvalid && sym_tready) begin
       sym_item_t item;
+      if (frames_owed() == 0) sb.fail($sformatf("cycle %0d: sample accepted with no descriptor owed samples", cycle));
       item = sym_q.pop_front();
+      if (item.last) frames_filled++;
       samples_taken++;
       if (first_sample_cycle < 0) first_sample_cycle = cycle;
       last_sample_cycle = cycle;
@@ -175,6 +184,7 @@ module tb;
       check_admission(frame);
       sb.admit(frame, cycle);
       desc_taken++;
+      desc_since_reset++;
       last_desc_cycle = cycle;
       $display("[%0d] frame %0d tag %04h %s admitted, expected result %0d", cycle, frame.id, frame.tag(),
                frame.name, frame.exp_result);
@@ -193,6 +203,7 @@ module tb;
   always @(posedge clk) begin : sinks
     if (rst_n) begin
       if (bits_tvalid || stat_tvalid) sb.note_valid(cycle);
+      if (stat_tvalid) sb.note_stat_valid(stat_tdata, cycle);
       if (bits_tvalid && bits_tready) sb.bits_word(bits_tdata, bits_tlast, cycle);
       if (stat_tvalid && stat_tready) begin
         stat_taken++;
