@@ -437,6 +437,8 @@ module srg_ldpc_dp #(
             wire signed [ POST_W-1:0] post;
             wire                      prev;
             wire signed [  MSG_W-1:0] msg;
+            wire signed [  SUM_W-1:0] post_wide;
+            wire signed [  SUM_W-1:0] msg_wide;
             wire signed [  SUM_W-1:0] sum;
             wire signed [ POST_W-1:0] q;
             wire        [ POST_W-1:0] q_abs;
@@ -455,7 +457,9 @@ module srg_ldpc_dp #(
             assign msg  = i3_msg_reg[lane*MSG_W+:MSG_W];
 
             // Subtract the old message, or add it when rebuilding
-            assign sum = i3_rebuild_reg ? (post + msg) : (post - msg);
+            assign post_wide = {{(SUM_W - POST_W) {post[POST_W-1]}}, post};
+            assign msg_wide  = {{(SUM_W - MSG_W) {msg[MSG_W-1]}}, msg};
+            assign sum       = i3_rebuild_reg ? (post_wide + msg_wide) : (post_wide - msg_wide);
             assign q   = (sum > POST_MAX) ? POST_MAX[POST_W-1:0] :
                          (sum < -POST_MAX) ? -POST_MAX[POST_W-1:0] : sum[POST_W-1:0];
 
@@ -596,7 +600,7 @@ module srg_ldpc_dp #(
             assign mag      = w1_msg_en_reg ? w1_mag_reg[lane*MIN_W+:MIN_W] : {MIN_W{1'b0}};
             assign negative = w1_prod_reg[lane] ^ q[POST_W-1];
             assign msg      = negative ? -{1'b0, mag} : {1'b0, mag};
-            assign sum      = q + msg;
+            assign sum      = {{(SUM_W - POST_W) {q[POST_W-1]}}, q} + {{(SUM_W - MSG_W) {msg[MSG_W-1]}}, msg};
             assign post     = (sum > POST_MAX) ? POST_MAX[POST_W-1:0] :
                               (sum < -POST_MAX) ? -POST_MAX[POST_W-1:0] : sum[POST_W-1:0];
 
@@ -642,7 +646,7 @@ module srg_ldpc_dp #(
 
             assign post   = w3_post_reg[lane*ENTRY_W+:POST_W];
             assign lambda = xd_rd_data[lane*LLR_W+:LLR_W];
-            assign diff   = post - lambda;
+            assign diff   = {{(SUM_W - POST_W) {post[POST_W-1]}}, post} - {{(SUM_W - LLR_W) {lambda[LLR_W-1]}}, lambda};
 
             assign w3_ext_data[lane*LLR_W+:LLR_W] = (diff > MIN_MAX) ? MIN_MAX[LLR_W-1:0] :
                                                     (diff < -MIN_MAX) ? -MIN_MAX[LLR_W-1:0] : diff[LLR_W-1:0];

@@ -289,7 +289,7 @@ module srg_ldpc_sched #(
     // Pass parameters
     assign k_value        = zdiv_reg << (5 - LANES_W);
     assign words_value    = nb_reg * k_value;
-    assign info_value     = (nb_reg - {2'b00, mb_reg}) * k_value;
+    assign info_value     = ({{(COUNT_W - 7) {1'b0}}, nb_reg} - {{(COUNT_W - 5) {1'b0}}, mb_reg}) * k_value;
     assign sweep_first    = first_reg ? 3'd1 : 3'd0;
     assign sweep_last_iter = {1'b0, iters_reg} + 3'd1;
     assign sweep_close    = {1'b0, iters_reg} + 3'd2;
@@ -512,11 +512,11 @@ module srg_ldpc_sched #(
 
     assign fe_inflight   = fifo_count_reg + f1_valid_reg + f2_valid_reg + f3_valid_reg;
     assign fe_emit       = fe_active_reg & ~halt_reg & (fe_inflight < FIFO_DEPTH);
-    assign fe_group_last = fe_edge_reg == fe_deg_reg - 1'b1;
+    assign fe_group_last = {1'b0, fe_edge_reg} == fe_deg_reg - 1'b1;
     assign fe_g_last     = fe_group_reg == k_reg - 1'b1;
     assign fe_layer_last = {1'b0, fe_layer_reg} == mb_reg - 1'b1;
     assign fe_sweep_end  = fe_group_last & fe_g_last & fe_layer_last;
-    assign fe_entry      = fe_base_reg + fe_edge_reg;
+    assign fe_entry      = fe_base_reg + {{(ENT_ADDR_W - EDGE_W) {1'b0}}, fe_edge_reg};
 
     always @(posedge clk) begin
         if (!rst_n || dec_abort) begin
@@ -549,7 +549,7 @@ module srg_ldpc_sched #(
                     fe_group_reg <= {K_W{1'b0}};
                     if (!fe_layer_last) begin
                         fe_layer_reg <= fe_layer_reg + 1'b1;
-                        fe_base_reg  <= fe_base_reg + fe_deg_reg;
+                        fe_base_reg  <= fe_base_reg + {{(ENT_ADDR_W - DEG_W) {1'b0}}, fe_deg_reg};
                         fe_deg_reg   <= deg_reg[{ctx_reg, fe_layer_reg + 1'b1}];
                     end else begin
                         fe_layer_reg <= {LAYER_W{1'b0}};
@@ -665,7 +665,7 @@ module srg_ldpc_sched #(
     // Stage 3: word address into the issue queue
     wire [BLOCK_W-1:0] f3_block;
 
-    assign f3_block[BF_ADDR+:WORD_W]   = f3_col_base_reg + f3_rem_reg;
+    assign f3_block[BF_ADDR+:WORD_W]   = f3_col_base_reg + {{(WORD_W - K_W) {1'b0}}, f3_rem_reg};
     assign f3_block[BF_ROT+:LANES_W]   = f3_rot_reg;
     assign f3_block[BF_EDGE+:EDGE_W]   = f3_edge_reg;
     assign f3_block[BF_SWEEP+:SWEEP_W] = f3_sweep_reg;
@@ -869,14 +869,14 @@ module srg_ldpc_sched #(
             if (gd_out[GF_SLAST]) begin
                 sat_reg         <= 1'b1;
                 unsat_acc_reg   <= {UNSAT_W{1'b0}};
-                unsat_close_reg <= unsat_acc_reg + grp_unsat;
+                unsat_close_reg <= unsat_acc_reg + {{(UNSAT_W - LANES_W - 1) {1'b0}}, grp_unsat};
                 if (check_sweep && sweep_sat) begin
                     halt_reg       <= 1'b1;
                     halt_sweep_reg <= gd_out_sweep;
                 end
             end else begin
                 sat_reg       <= sweep_sat;
-                unsat_acc_reg <= unsat_acc_reg + grp_unsat;
+                unsat_acc_reg <= unsat_acc_reg + {{(UNSAT_W - LANES_W - 1) {1'b0}}, grp_unsat};
             end
         end
     end

@@ -8,6 +8,11 @@
 
 #include "srg_model.h"
 
+/* Verilator builds this file as C++, so keep the exported names plain */
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 #define CTXS 2
 #define LAYER_EDGES 32
 
@@ -242,3 +247,7 @@ int dec_dpi_decision(int ctx, int i)
 {
     return ctxs[ctx].decisions[i];
 }
+
+#ifdef __cplusplus
+}
+#endif

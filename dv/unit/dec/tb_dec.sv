@@ -1,8 +1,10 @@
 // Decoder unit testbench
 
-`timescale 1ns / 1ps
-
 `include "srg_defs.vh"
+
+// Integer loop variables drive narrow ports throughout
+/* verilator lint_off WIDTHTRUNC */
+/* verilator lint_off WIDTHEXPAND */
 
 module tb_dec;
 
@@ -79,7 +81,7 @@ module tb_dec;
     logic [`SRG_ENT_W-1:0]         ent_mem [0:1][0:`SRG_NENT_MAX-1];
 
     // Frame state of each context
-    int                            fr_active [0:1];
+    bit                            fr_active [0:1];
     int                            fr_pass [0:1];
     int                            fr_outer [0:1];
     int                            fr_inner [0:1];
@@ -87,7 +89,7 @@ module tb_dec;
     int                            fr_later_kind [0:1];
     int                            fr_mu [0:1];
     int                            fr_sigma [0:1];
-    int                            fr_prev_pending [0:1];
+    bit                            fr_prev_pending [0:1];
 
     // Results
     int                            errors;
@@ -295,6 +297,36 @@ module tb_dec;
         passes++;
     endtask
 
+    // Start a pass and abort it after a delay; no dec_done may follow
+    task automatic abort_pass(input int ctx, input int first, input int iters, input int delay);
+        @(negedge clk);
+        dec_ctx        = ctx;
+        dec_first_pass = first;
+        dec_final_pass = 1'b0;
+        dec_iters      = iters - 1;
+        dec_start      = 1'b1;
+        @(negedge clk);
+        dec_start = 1'b0;
+        for (int c = 0; c < delay && !dec_done; c++) begin
+            @(negedge clk);
+        end
+        if (dec_done) begin
+            $display("  pass ended before the abort after %0d cycles", delay);
+            return;
+        end
+        dec_abort = 1'b1;
+        @(negedge clk);
+        dec_abort = 1'b0;
+        for (int c = 0; c < 20; c++) begin
+            if (dec_done || dec_busy) begin
+                $display("  ctx %0d: done %b busy %b %0d cycles after the abort", ctx, dec_done, dec_busy, c);
+                errors++;
+            end
+            @(negedge clk);
+        end
+        $display("ctx %0d: pass aborted after %0d cycles", ctx, delay);
+    endtask
+
     // Start a frame in a context
     task automatic frame_begin(input int ctx, input int outer, input int inner, input int kind,
                                input int later_kind, input int mu, input int sigma);
@@ -421,7 +453,7 @@ module tb_dec;
         if (mb > 6) begin
             mb = 6;
         end
-        hdr = dec_dpi_code_random(ctx, zdiv, nb, mb, dec_dpi_random(nb), NMAX);
+        hdr = dec_dpi_code_random(ctx, zdiv, nb, mb, nb / 2 + dec_dpi_random(nb), NMAX);
         if (hdr == -1) begin
             $error("random code generation failed");
             $finish;
@@ -445,9 +477,9 @@ module tb_dec;
         int mu;
         int sigma;
 
-        mu    = 16 + dec_dpi_random(40);
-        sigma = 16 + dec_dpi_random(48);
-        run_frame(ctx, outer, inner, LLR_NOISY, dec_dpi_random(2) ? LLR_RANDOM : LLR_NOISY, mu, sigma);
+        mu    = 24 + dec_dpi_random(48);
+        sigma = 12 + dec_dpi_random(32);
+        run_frame(ctx, outer, inner, LLR_NOISY, dec_dpi_random(3) == 0 ? LLR_RANDOM : LLR_NOISY, mu, sigma);
     endtask
 
     // Tests
@@ -472,7 +504,7 @@ module tb_dec;
     endtask
 
     task automatic test_stops();
-        for (int f = 0; f < 60; f++) begin
+        for (int f = 0; f < 300; f++) begin
             random_code(0, 1 + dec_dpi_random(`SRG_ZDIV_MAX < 4 ? `SRG_ZDIV_MAX : 4));
             random_frame(0, 1 + dec_dpi_random(4), 1 + dec_dpi_random(4));
         end
@@ -517,6 +549,34 @@ module tb_dec;
             random_code(ctx, 1 + dec_dpi_random(`SRG_ZDIV_MAX));
             random_frame(ctx, 1 + dec_dpi_random(3), 1 + dec_dpi_random(4));
         end
+    endtask
+
+    // Abort passes part way; the next frames in both contexts must still match
+    task automatic test_abort();
+        for (int f = 0; f < 12; f++) begin
+            int ctx;
+
+            ctx = f % 2;
+            random_code(ctx, 1 + dec_dpi_random(`SRG_ZDIV_MAX));
+            if (f % 3 == 0) begin
+                abort_pass(ctx, 1, 1 + dec_dpi_random(4), 1 + dec_dpi_random(300));
+            end else begin
+                frame_begin(ctx, 3, 1 + dec_dpi_random(4), LLR_NOISY, LLR_NOISY, 24, 40);
+                frame_pass(ctx);
+                abort_pass(ctx, 0, fr_inner[ctx], 1 + dec_dpi_random(300));
+            end
+            random_frame(ctx, 1 + dec_dpi_random(3), 1 + dec_dpi_random(4));
+        end
+    endtask
+
+    // Run frames of one code file
+    task automatic test_code(input string path);
+        file_code(0, path);
+        file_code(1, path);
+        for (int f = 0; f < 6; f++) begin
+            random_frame(f % 2, 1 + dec_dpi_random(3), 1 + dec_dpi_random(4));
+        end
+        run_frame(0, 2, 2, LLR_CODEWORD, LLR_RANDOM, 0, 0);
     endtask
 
     // Throughput code at 4 outer by 2 inner iterations with no early stop
@@ -590,6 +650,13 @@ module tb_dec;
             "codeword": test_codeword();
             "alternate": test_alternate();
             "reuse": test_reuse();
+            "abort": test_abort();
+            "code": begin
+                if (!$value$plusargs("code=%s", path)) begin
+                    $error("test code needs +code=PATH");
+                end
+                test_code(path);
+            end
             "throughput": begin
                 if (!$value$plusargs("code=%s", path)) begin
                     path = "dv/tests/cases/t10240.code";
