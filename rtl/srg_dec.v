@@ -115,7 +115,6 @@ module srg_dec (
     );
 
     srg_ldpc_sched #(
-        .LANES       (LANES),
         .LANES_W     (LANES_W),
         .WORD_W      (WORD_W),
         .EDGE_W      (EDGE_W),
@@ -137,7 +136,11 @@ module srg_dec (
         .dec_stop_prev (dec_stop_prev),
         .dec_stop_iter (dec_stop_iter),
         .dec_unsat     (dec_unsat),
-        .dec_hdr       (dec_hdr),
+        .hdr_zdiv      (dec_hdr[`SRG_HDR_ZDIV]),
+        .hdr_nb        (dec_hdr[`SRG_HDR_NB]),
+        .hdr_mb        (dec_hdr[`SRG_HDR_MB]),
+        .hdr_scale     (dec_hdr[`SRG_HDR_SCALE]),
+        .hdr_nent      (dec_hdr[`SRG_HDR_NENT]),
         .snap_rd_en    (snap_rd_en),
         .snap_rd_addr  (snap_rd_addr),
         .snap_rd_data  (snap_rd_data),

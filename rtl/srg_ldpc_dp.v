@@ -99,6 +99,21 @@ module srg_ldpc_dp #(
 
     genvar lane;
 
+    // Scale a minimum by alpha in sixteenths
+    //
+    // The product keeps its fraction bits only to drop them.
+    /* verilator lint_off UNUSEDSIGNAL */
+    function [MIN_W-1:0] scale_min;
+        input [MIN_W-1:0] value;
+        input [4:0] factor;
+        reg [SCALE_W-1:0] product;
+        begin
+            product   = value * factor;
+            scale_min = product[4+:MIN_W];
+        end
+    endfunction
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // Memory ports
     wire                    post_rd_en;
     wire [      WORD_W-1:0] post_rd_addr;
@@ -519,14 +534,14 @@ module srg_ldpc_dp #(
 
     generate
         for (lane = 0; lane < LANES; lane = lane + 1) begin : g_scale
-            wire [SCALE_W-1:0] scaled1;
-            wire [SCALE_W-1:0] scaled2;
+            wire [MIN_W-1:0] scaled1;
+            wire [MIN_W-1:0] scaled2;
 
-            assign scaled1 = min1_reg[lane*MIN_W+:MIN_W] * alpha;
-            assign scaled2 = min2_reg[lane*MIN_W+:MIN_W] * alpha;
+            assign scaled1 = scale_min(min1_reg[lane*MIN_W+:MIN_W], alpha);
+            assign scaled2 = scale_min(min2_reg[lane*MIN_W+:MIN_W], alpha);
 
-            assign pend_next[lane*ROW_W+ROW_M1_LSB+:MIN_W]   = lat_valid_reg ? scaled1[4+:MIN_W] : pend_reg[lane*ROW_W+ROW_M1_LSB+:MIN_W];
-            assign pend_next[lane*ROW_W+ROW_M2_LSB+:MIN_W]   = lat_valid_reg ? scaled2[4+:MIN_W] : pend_reg[lane*ROW_W+ROW_M2_LSB+:MIN_W];
+            assign pend_next[lane*ROW_W+ROW_M1_LSB+:MIN_W]   = lat_valid_reg ? scaled1 : pend_reg[lane*ROW_W+ROW_M1_LSB+:MIN_W];
+            assign pend_next[lane*ROW_W+ROW_M2_LSB+:MIN_W]   = lat_valid_reg ? scaled2 : pend_reg[lane*ROW_W+ROW_M2_LSB+:MIN_W];
             assign pend_next[lane*ROW_W+ROW_IDX_LSB+:EDGE_W] = lat_valid_reg ? idx_reg[lane*EDGE_W+:EDGE_W] : pend_reg[lane*ROW_W+ROW_IDX_LSB+:EDGE_W];
             assign pend_next[lane*ROW_W+ROW_P_BIT]           = lat_valid_reg ? prod_reg[lane] : pend_reg[lane*ROW_W+ROW_P_BIT];
         end
@@ -561,11 +576,14 @@ module srg_ldpc_dp #(
     // Write phase: pick each lane's new message magnitude
     generate
         for (lane = 0; lane < LANES; lane = lane + 1) begin : g_new_mag
-            wire [ROW_W-1:0] pend;
+            wire [EDGE_W-1:0] pend_idx;
+            wire [ MIN_W-1:0] pend_m1;
+            wire [ MIN_W-1:0] pend_m2;
 
-            assign pend = pend_reg[lane*ROW_W+:ROW_W];
-            assign w1_mag_next[lane*MIN_W+:MIN_W] = (wr_edge == pend[ROW_IDX_LSB+:EDGE_W]) ?
-                pend[ROW_M2_LSB+:MIN_W] : pend[ROW_M1_LSB+:MIN_W];
+            assign pend_idx = pend_reg[lane*ROW_W+ROW_IDX_LSB+:EDGE_W];
+            assign pend_m1  = pend_reg[lane*ROW_W+ROW_M1_LSB+:MIN_W];
+            assign pend_m2  = pend_reg[lane*ROW_W+ROW_M2_LSB+:MIN_W];
+            assign w1_mag_next[lane*MIN_W+:MIN_W] = (wr_edge == pend_idx) ? pend_m2 : pend_m1;
         end
     endgenerate
 

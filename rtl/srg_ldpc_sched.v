@@ -3,7 +3,6 @@
 `include "srg_defs.vh"
 
 module srg_ldpc_sched #(
-    parameter LANES        = `SRG_LANES,
     parameter LANES_W      = `SRG_LANES_LOG2,
     parameter WORD_W       = `SRG_DM_ADDR_W,
     parameter EDGE_W       = `SRG_EDGE_IDX_W,
@@ -27,7 +26,11 @@ module srg_ldpc_sched #(
     output wire                       dec_stop_prev,
     output wire [                2:0] dec_stop_iter,
     output wire [   `SRG_UNSAT_W-1:0] dec_unsat,
-    input  wire [     `SRG_HDR_W-1:0] dec_hdr,
+    input  wire [                3:0] hdr_zdiv,
+    input  wire [                6:0] hdr_nb,
+    input  wire [                4:0] hdr_mb,
+    input  wire [                4:0] hdr_scale,
+    input  wire [                8:0] hdr_nent,
 
     // Profile snapshot
     output wire                       snap_rd_en,
@@ -78,10 +81,9 @@ module srg_ldpc_sched #(
     localparam COL_W      = 6;
     localparam SHIFT_W    = 8;
     localparam DEG_W      = EDGE_W + 1;
-    localparam K_W        = 9 - LANES_W;
+    localparam K_W        = 10 - LANES_W;
     localparam COUNT_W    = WORD_W + 1;
     localparam X_W        = SHIFT_W + 2;
-    localparam QUOT_W     = LANES_W + 1;
     localparam SWEEP_W    = 3;
     localparam UNSAT_W    = `SRG_UNSAT_W;
     localparam FIFO_DEPTH = 8;
@@ -129,7 +131,7 @@ module srg_ldpc_sched #(
     reg                      ctx_reg;
     reg                      first_reg;
     reg                      final_reg;
-    reg  [              1:0] iters_reg;
+    reg  [              2:0] iters_reg;
     reg  [              3:0] zdiv_reg;
     reg  [              6:0] nb_reg;
     reg  [              4:0] mb_reg;
@@ -261,7 +263,9 @@ module srg_ldpc_sched #(
     reg  [      GROUP_W-1:0] gd_data_reg [0:GRP_DELAY-1];
     wire [      GROUP_W-1:0] gd_in;
     wire                     gd_wr_valid;
-    wire [      GROUP_W-1:0] gd_wr;
+    wire [       QPTR_W-1:0] gd_wr_qptr;
+    wire [        DEG_W-1:0] gd_wr_deg;
+    wire [      SWEEP_W-1:0] gd_wr_sweep;
     wire                     gd_out_valid;
     wire [      GROUP_W-1:0] gd_out;
     wire [      SWEEP_W-1:0] gd_out_sweep;
@@ -287,12 +291,12 @@ module srg_ldpc_sched #(
     wire                     drained;
 
     // Pass parameters
-    assign k_value        = zdiv_reg << (5 - LANES_W);
+    assign k_value        = {{(K_W - 4) {1'b0}}, zdiv_reg} << (5 - LANES_W);
     assign words_value    = nb_reg * k_value;
     assign info_value     = ({{(COUNT_W - 7) {1'b0}}, nb_reg} - {{(COUNT_W - 5) {1'b0}}, mb_reg}) * k_value;
     assign sweep_first    = first_reg ? 3'd1 : 3'd0;
-    assign sweep_last_iter = {1'b0, iters_reg} + 3'd1;
-    assign sweep_close    = {1'b0, iters_reg} + 3'd2;
+    assign sweep_last_iter = iters_reg + 3'd1;
+    assign sweep_close    = iters_reg + 3'd2;
     assign sweep_final    = final_reg ? sweep_close : sweep_last_iter;
 
     always @(posedge clk) begin
@@ -300,12 +304,12 @@ module srg_ldpc_sched #(
             ctx_reg   <= dec_ctx;
             first_reg <= dec_first_pass;
             final_reg <= dec_final_pass;
-            iters_reg <= dec_iters[1:0];
-            zdiv_reg  <= dec_hdr[`SRG_HDR_ZDIV];
-            nb_reg    <= dec_hdr[`SRG_HDR_NB];
-            mb_reg    <= dec_hdr[`SRG_HDR_MB];
-            alpha_reg <= dec_hdr[`SRG_HDR_SCALE];
-            nent_reg  <= dec_hdr[`SRG_HDR_NENT];
+            iters_reg <= dec_iters;
+            zdiv_reg  <= hdr_zdiv;
+            nb_reg    <= hdr_nb;
+            mb_reg    <= hdr_mb;
+            alpha_reg <= hdr_scale;
+            nent_reg  <= hdr_nent;
         end
     end
 
@@ -630,15 +634,20 @@ module srg_ldpc_sched #(
     end
 
     // Stage 2: (g + s) div k and mod k by restoring division
-    reg  [   X_W-1:0] div_rem;
-    reg  [QUOT_W-1:0] div_quot;
+    reg  [    X_W-1:0] div_rem;
+    reg  [LANES_W-1:0] div_quot;
     wire [ WORD_W-1:0] col_base;
     integer bit_index;
 
     always @* begin
         div_rem  = f2_x_reg;
-        div_quot = {QUOT_W{1'b0}};
-        for (bit_index = QUOT_W - 1; bit_index >= 0; bit_index = bit_index - 1) begin
+        div_quot = {LANES_W{1'b0}};
+
+        // Drop a whole turn, which leaves the rotation unchanged
+        if (div_rem >= ({{(X_W - K_W) {1'b0}}, k_reg} << LANES_W)) begin
+            div_rem = div_rem - ({{(X_W - K_W) {1'b0}}, k_reg} << LANES_W);
+        end
+        for (bit_index = LANES_W - 1; bit_index >= 0; bit_index = bit_index - 1) begin
             if (div_rem >= ({{(X_W - K_W) {1'b0}}, k_reg} << bit_index)) begin
                 div_rem            = div_rem - ({{(X_W - K_W) {1'b0}}, k_reg} << bit_index);
                 div_quot[bit_index] = 1'b1;
@@ -659,7 +668,7 @@ module srg_ldpc_sched #(
         f3_last_use_reg  <= f2_last_use_reg;
         f3_col_base_reg  <= col_base;
         f3_rem_reg       <= div_rem[K_W-1:0];
-        f3_rot_reg       <= div_quot[LANES_W-1:0];
+        f3_rot_reg       <= div_quot;
     end
 
     // Stage 3: word address into the issue queue
@@ -811,7 +820,9 @@ module srg_ldpc_sched #(
     end
 
     assign gd_wr_valid  = gd_valid_reg[GRP_DELAY-2];
-    assign gd_wr        = gd_data_reg[GRP_DELAY-2];
+    assign gd_wr_qptr   = gd_data_reg[GRP_DELAY-2][GF_QPTR+:QPTR_W];
+    assign gd_wr_deg    = gd_data_reg[GRP_DELAY-2][GF_DEG+:DEG_W];
+    assign gd_wr_sweep  = gd_data_reg[GRP_DELAY-2][GF_SWEEP+:SWEEP_W];
     assign gd_out_valid = gd_valid_reg[GRP_DELAY-1];
     assign gd_out       = gd_data_reg[GRP_DELAY-1];
     assign gd_out_sweep = gd_out[GF_SWEEP+:SWEEP_W];
@@ -823,7 +834,7 @@ module srg_ldpc_sched #(
             wr_tail_reg  <= {W_TAIL{1'b0}};
         end else begin
             if (gd_wr_valid) begin
-                wr_count_reg <= gd_wr[GF_DEG+:DEG_W];
+                wr_count_reg <= gd_wr_deg;
             end else if (wr_count_reg != {DEG_W{1'b0}}) begin
                 wr_count_reg <= wr_count_reg - 1'b1;
             end
@@ -833,9 +844,9 @@ module srg_ldpc_sched #(
 
     always @(posedge clk) begin
         if (gd_wr_valid) begin
-            wr_qptr_reg  <= gd_wr[GF_QPTR+:QPTR_W];
+            wr_qptr_reg  <= gd_wr_qptr;
             wr_edge_reg  <= {EDGE_W{1'b0}};
-            wr_sweep_reg <= gd_wr[GF_SWEEP+:SWEEP_W];
+            wr_sweep_reg <= gd_wr_sweep;
         end else if (wr_count_reg != {DEG_W{1'b0}}) begin
             wr_qptr_reg <= wr_qptr_reg + 1'b1;
             wr_edge_reg <= wr_edge_reg + 1'b1;
@@ -893,7 +904,7 @@ module srg_ldpc_sched #(
     assign drained = (halt_reg | (~fe_active_reg & ~f1_valid_reg & ~f2_valid_reg & ~f3_valid_reg &
                      (fifo_count_reg == {FIFO_CNT_W{1'b0}}))) &
                      ~issue & ~|issued_reg & ~|gd_valid_reg &
-                     (wr_count_reg == {DEG_W{1'b0}}) & ~|wr_tail_reg & ~rt_valid;
+                     (wr_count_reg == {DEG_W{1'b0}}) & ~|wr_tail_reg & ~rt_valid & ~grp_valid;
 
     // Per-context last-use flags of the profile entries
     srg_ram_1r1w #(
