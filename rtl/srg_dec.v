@@ -3,55 +3,55 @@
 `include "srg_defs.vh"
 
 module srg_dec (
-    input  wire                            clk,
-    input  wire                            rst_n,
+    input wire clk,
+    input wire rst_n,
 
-    input  wire                            dec_start,
-    input  wire                            dec_ctx,
-    input  wire                            dec_first_pass,
-    input  wire                            dec_final_pass,
-    input  wire [                     2:0] dec_iters,
-    input  wire                            dec_abort,
-    output wire                            dec_done,
-    output wire                            dec_busy,
-    output wire                            dec_stop,
-    output wire                            dec_stop_prev,
-    output wire [                     2:0] dec_stop_iter,
-    output wire [        `SRG_UNSAT_W-1:0] dec_unsat,
-    input  wire [          `SRG_HDR_W-1:0] dec_hdr,
+    input  wire                    dec_start,
+    input  wire                    dec_ctx,
+    input  wire                    dec_first_pass,
+    input  wire                    dec_final_pass,
+    input  wire [             2:0] dec_iters,
+    input  wire                    dec_abort,
+    output wire                    dec_done,
+    output wire                    dec_busy,
+    output wire                    dec_stop,
+    output wire                    dec_stop_prev,
+    output wire [             2:0] dec_stop_iter,
+    output wire [`SRG_UNSAT_W-1:0] dec_unsat,
+    input  wire [  `SRG_HDR_W-1:0] dec_hdr,
 
-    output wire                            snap_rd_en,
-    output wire [     `SRG_ENT_ADDR_W-1:0] snap_rd_addr,
-    input  wire [          `SRG_ENT_W-1:0] snap_rd_data,
+    output wire                       snap_rd_en,
+    output wire [`SRG_ENT_ADDR_W-1:0] snap_rd_addr,
+    input  wire [     `SRG_ENT_W-1:0] snap_rd_data,
 
-    input  wire                            eq_ctx,
-    input  wire [          `SRG_HDR_W-1:0] eq_hdr,
-    input  wire                            xe_rd_en,
-    input  wire [      `SRG_XC_ADDR_W-1:0] xe_rd_addr,
-    output wire [      `SRG_XC_DATA_W-1:0] xe_rd_data,
-    input  wire                            xe_wr_en,
-    input  wire [      `SRG_XC_ADDR_W-1:0] xe_wr_addr,
-    input  wire [      `SRG_XC_DATA_W-1:0] xe_wr_data,
+    input  wire                      eq_ctx,
+    input  wire [    `SRG_HDR_W-1:0] eq_hdr,
+    input  wire                      xe_rd_en,
+    input  wire [`SRG_XC_ADDR_W-1:0] xe_rd_addr,
+    output wire [`SRG_XC_DATA_W-1:0] xe_rd_data,
+    input  wire                      xe_wr_en,
+    input  wire [`SRG_XC_ADDR_W-1:0] xe_wr_addr,
+    input  wire [`SRG_XC_DATA_W-1:0] xe_wr_data,
 
-    input  wire                            eg_dm_rd_en,
-    input  wire                            eg_dm_rd_ctx,
-    input  wire [      `SRG_DM_ADDR_W-1:0] eg_dm_rd_addr,
-    output wire [          `SRG_LANES-1:0] eg_dm_rd_data
+    input  wire                      eg_dm_rd_en,
+    input  wire                      eg_dm_rd_ctx,
+    input  wire [`SRG_DM_ADDR_W-1:0] eg_dm_rd_addr,
+    output wire [    `SRG_LANES-1:0] eg_dm_rd_data
 );
 
-    localparam LANES        = `SRG_LANES;
-    localparam LANES_W      = `SRG_LANES_LOG2;
-    localparam WORD_W       = `SRG_DM_ADDR_W;
-    localparam EDGE_W       = `SRG_EDGE_IDX_W;
-    localparam LLR_DW       = `SRG_LANES * `SRG_LLR_W;
-    localparam ZMAX         = 32 * `SRG_ZDIV_MAX;
-    localparam QPTR_W       = $clog2(2 * `SRG_ROW_BLOCKS_MAX);
+    localparam LANES = `SRG_LANES;
+    localparam LANES_W = `SRG_LANES_LOG2;
+    localparam WORD_W = `SRG_DM_ADDR_W;
+    localparam EDGE_W = `SRG_EDGE_IDX_W;
+    localparam LLR_DW = `SRG_LANES * `SRG_LLR_W;
+    localparam ZMAX = 32 * `SRG_ZDIV_MAX;
+    localparam QPTR_W = $clog2(2 * `SRG_ROW_BLOCKS_MAX);
 
     // Check rows and edge signs of one context, in words of LANES checks
-    localparam CHECKS_MAX   = (`SRG_MB_MAX * ZMAX < `SRG_NMAX) ? `SRG_MB_MAX * ZMAX : `SRG_NMAX;
+    localparam CHECKS_MAX = (`SRG_MB_MAX * ZMAX < `SRG_NMAX) ? `SRG_MB_MAX * ZMAX : `SRG_NMAX;
     localparam EDGES_MAX    = (`SRG_NENT_MAX * ZMAX < `SRG_MB_MAX * `SRG_NMAX) ?
                               `SRG_NENT_MAX * ZMAX : `SRG_MB_MAX * `SRG_NMAX;
-    localparam ROW_ADDR_W   = $clog2(CHECKS_MAX / LANES);
+    localparam ROW_ADDR_W = $clog2(CHECKS_MAX / LANES);
     localparam ESIGN_ADDR_W = $clog2(EDGES_MAX / LANES);
 
     wire                    dp_flush;

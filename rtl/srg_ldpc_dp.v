@@ -11,90 +11,90 @@ module srg_ldpc_dp #(
     parameter ROW_ADDR_W   = 7,
     parameter ESIGN_ADDR_W = 11
 ) (
-    input  wire                              clk,
-    input  wire                              rst_n,
-    input  wire                              flush,
-    input  wire                              ctx,
-    input  wire [                       4:0] alpha,
+    input wire       clk,
+    input wire       rst_n,
+    input wire       flush,
+    input wire       ctx,
+    input wire [4:0] alpha,
 
     // Block issue
-    input  wire                              is_valid,
-    input  wire [                WORD_W-1:0] is_addr,
-    input  wire [               LANES_W-1:0] is_rot,
-    input  wire [                EDGE_W-1:0] is_edge,
-    input  wire                              is_first_use,
-    input  wire                              is_last_use,
-    input  wire                              is_group_first,
-    input  wire                              is_group_last,
-    input  wire                              is_rebuild,
-    input  wire                              is_iter,
-    input  wire                              is_fresh,
-    input  wire [                QPTR_W-1:0] is_qptr,
-    input  wire [          ESIGN_ADDR_W-1:0] is_esign_addr,
-    input  wire [            ROW_ADDR_W-1:0] is_row_addr,
+    input wire                    is_valid,
+    input wire [      WORD_W-1:0] is_addr,
+    input wire [     LANES_W-1:0] is_rot,
+    input wire [      EDGE_W-1:0] is_edge,
+    input wire                    is_first_use,
+    input wire                    is_last_use,
+    input wire                    is_group_first,
+    input wire                    is_group_last,
+    input wire                    is_rebuild,
+    input wire                    is_iter,
+    input wire                    is_fresh,
+    input wire [      QPTR_W-1:0] is_qptr,
+    input wire [ESIGN_ADDR_W-1:0] is_esign_addr,
+    input wire [  ROW_ADDR_W-1:0] is_row_addr,
 
     // Group syndrome
-    output wire                              grp_valid,
-    output wire                              grp_zero,
-    output wire [                 LANES_W:0] grp_unsat,
+    output wire             grp_valid,
+    output wire             grp_zero,
+    output wire [LANES_W:0] grp_unsat,
 
     // Write phase
-    input  wire                              wr_valid,
-    input  wire [                QPTR_W-1:0] wr_qptr,
-    input  wire [                EDGE_W-1:0] wr_edge,
-    input  wire                              wr_post_en,
-    input  wire                              wr_ext_en,
-    input  wire                              wr_msg_en,
-    output wire                              rt_valid,
-    output wire [                WORD_W-1:0] rt_addr,
+    input  wire              wr_valid,
+    input  wire [QPTR_W-1:0] wr_qptr,
+    input  wire [EDGE_W-1:0] wr_edge,
+    input  wire              wr_post_en,
+    input  wire              wr_ext_en,
+    input  wire              wr_msg_en,
+    output wire              rt_valid,
+    output wire [WORD_W-1:0] rt_addr,
 
     // Load and copy
-    input  wire                              ld_valid,
-    input  wire [                WORD_W-1:0] ld_addr,
-    input  wire                              cp_valid,
-    input  wire [                WORD_W-1:0] cp_addr,
+    input wire              ld_valid,
+    input wire [WORD_W-1:0] ld_addr,
+    input wire              cp_valid,
+    input wire [WORD_W-1:0] cp_addr,
 
     // Exchange context, decoder side
-    output wire                              xd_rd_en,
-    output wire [                WORD_W-1:0] xd_rd_addr,
-    input  wire [LANES*`SRG_LLR_W-1:0]       xd_rd_data,
-    output wire                              xd_wr_en,
-    output wire [                WORD_W-1:0] xd_wr_addr,
-    output wire [LANES*`SRG_LLR_W-1:0]       xd_wr_data,
+    output wire                        xd_rd_en,
+    output wire [          WORD_W-1:0] xd_rd_addr,
+    input  wire [LANES*`SRG_LLR_W-1:0] xd_rd_data,
+    output wire                        xd_wr_en,
+    output wire [          WORD_W-1:0] xd_wr_addr,
+    output wire [LANES*`SRG_LLR_W-1:0] xd_wr_data,
 
     // Decision memory, egress side
-    input  wire                              eg_dm_rd_en,
-    input  wire                              eg_dm_rd_ctx,
-    input  wire [                WORD_W-1:0] eg_dm_rd_addr,
-    output wire [                 LANES-1:0] eg_dm_rd_data
+    input  wire              eg_dm_rd_en,
+    input  wire              eg_dm_rd_ctx,
+    input  wire [WORD_W-1:0] eg_dm_rd_addr,
+    output wire [ LANES-1:0] eg_dm_rd_data
 );
 
-    localparam LLR_W      = `SRG_LLR_W;
-    localparam POST_W     = `SRG_POST_W;
-    localparam POST_MAX   = `SRG_POST_MAX;
-    localparam MIN_W      = `SRG_MIN_W;
-    localparam MIN_MAX    = `SRG_MIN_MAX;
-    localparam ROW_W      = `SRG_CHK_ROW_W;
-    localparam ENTRY_W    = POST_W + 1;
-    localparam MSG_W      = MIN_W + 1;
-    localparam SUM_W      = POST_W + 2;
-    localparam SCALE_W    = MIN_W + 5;
-    localparam WORDS      = 1 << WORD_W;
-    localparam POST_DW    = LANES * ENTRY_W;
-    localparam ROW_DW     = LANES * ROW_W;
-    localparam LLR_DW     = LANES * LLR_W;
-    localparam QBUF_DW    = POST_DW + WORD_W + LANES_W + 1;
+    localparam LLR_W = `SRG_LLR_W;
+    localparam POST_W = `SRG_POST_W;
+    localparam POST_MAX = `SRG_POST_MAX;
+    localparam MIN_W = `SRG_MIN_W;
+    localparam MIN_MAX = `SRG_MIN_MAX;
+    localparam ROW_W = `SRG_CHK_ROW_W;
+    localparam ENTRY_W = POST_W + 1;
+    localparam MSG_W = MIN_W + 1;
+    localparam SUM_W = POST_W + 2;
+    localparam SCALE_W = MIN_W + 5;
+    localparam WORDS = 1 << WORD_W;
+    localparam POST_DW = LANES * ENTRY_W;
+    localparam ROW_DW = LANES * ROW_W;
+    localparam LLR_DW = LANES * LLR_W;
+    localparam QBUF_DW = POST_DW + WORD_W + LANES_W + 1;
     localparam QBUF_DEPTH = 1 << QPTR_W;
 
     // Check row fields within a lane
-    localparam ROW_M1_LSB  = 0;
-    localparam ROW_M2_LSB  = MIN_W;
+    localparam ROW_M1_LSB = 0;
+    localparam ROW_M2_LSB = MIN_W;
     localparam ROW_IDX_LSB = 2 * MIN_W;
-    localparam ROW_P_BIT   = 2 * MIN_W + EDGE_W;
+    localparam ROW_P_BIT = 2 * MIN_W + EDGE_W;
 
     // Q buffer fields above the lane entries
     localparam QB_ADDR_LSB = POST_DW;
-    localparam QB_ROT_LSB  = POST_DW + WORD_W;
+    localparam QB_ROT_LSB = POST_DW + WORD_W;
     localparam QB_LAST_BIT = POST_DW + WORD_W + LANES_W;
 
     genvar lane;
@@ -411,15 +411,15 @@ module srg_ldpc_dp #(
 
     generate
         for (lane = 0; lane < LANES; lane = lane + 1) begin : g_old_msg
-            wire [  ROW_W-1:0] row;
-            wire [  MIN_W-1:0] mag;
-            wire               negative;
-            wire [  MSG_W-1:0] msg;
+            wire [ROW_W-1:0] row;
+            wire [MIN_W-1:0] mag;
+            wire             negative;
+            wire [MSG_W-1:0] msg;
 
-            assign row      = row_reg[lane*ROW_W+:ROW_W];
-            assign mag      = (i2_edge_reg == row[ROW_IDX_LSB+:EDGE_W]) ? row[ROW_M2_LSB+:MIN_W] : row[ROW_M1_LSB+:MIN_W];
+            assign row = row_reg[lane*ROW_W+:ROW_W];
+            assign mag = (i2_edge_reg == row[ROW_IDX_LSB+:EDGE_W]) ? row[ROW_M2_LSB+:MIN_W] : row[ROW_M1_LSB+:MIN_W];
             assign negative = row[ROW_P_BIT] ^ i2_esign_reg[lane];
-            assign msg      = negative ? -{1'b0, mag} : {1'b0, mag};
+            assign msg = negative ? -{1'b0, mag} : {1'b0, mag};
 
             assign i3_msg_next[lane*MSG_W+:MSG_W] = i2_fresh_reg ? {MSG_W{1'b0}} : msg;
         end
@@ -449,32 +449,32 @@ module srg_ldpc_dp #(
 
     generate
         for (lane = 0; lane < LANES; lane = lane + 1) begin : g_cnu
-            wire signed [ POST_W-1:0] post;
-            wire                      prev;
-            wire signed [  MSG_W-1:0] msg;
-            wire signed [  SUM_W-1:0] post_wide;
-            wire signed [  SUM_W-1:0] msg_wide;
-            wire signed [  SUM_W-1:0] sum;
-            wire signed [ POST_W-1:0] q;
-            wire        [ POST_W-1:0] q_abs;
-            wire        [  MIN_W-1:0] q_mag;
-            wire                      decision;
-            wire        [  MIN_W-1:0] base_min1;
-            wire        [  MIN_W-1:0] base_min2;
-            wire        [ EDGE_W-1:0] base_idx;
-            wire                      base_prod;
-            wire                      base_parity;
-            wire                      below_min1;
-            wire                      below_min2;
+            wire signed [POST_W-1:0] post;
+            wire                     prev;
+            wire signed [ MSG_W-1:0] msg;
+            wire signed [ SUM_W-1:0] post_wide;
+            wire signed [ SUM_W-1:0] msg_wide;
+            wire signed [ SUM_W-1:0] sum;
+            wire signed [POST_W-1:0] q;
+            wire        [POST_W-1:0] q_abs;
+            wire        [ MIN_W-1:0] q_mag;
+            wire                     decision;
+            wire        [ MIN_W-1:0] base_min1;
+            wire        [ MIN_W-1:0] base_min2;
+            wire        [EDGE_W-1:0] base_idx;
+            wire                     base_prod;
+            wire                     base_parity;
+            wire                     below_min1;
+            wire                     below_min2;
 
             assign post = i3_post_reg[lane*ENTRY_W+:POST_W];
             assign prev = i3_post_reg[lane*ENTRY_W+POST_W];
-            assign msg  = i3_msg_reg[lane*MSG_W+:MSG_W];
+            assign msg = i3_msg_reg[lane*MSG_W+:MSG_W];
 
             // Subtract the old message, or add it when rebuilding
             assign post_wide = {{(SUM_W - POST_W) {post[POST_W-1]}}, post};
-            assign msg_wide  = {{(SUM_W - MSG_W) {msg[MSG_W-1]}}, msg};
-            assign sum       = i3_rebuild_reg ? (post_wide + msg_wide) : (post_wide - msg_wide);
+            assign msg_wide = {{(SUM_W - MSG_W) {msg[MSG_W-1]}}, msg};
+            assign sum = i3_rebuild_reg ? (post_wide + msg_wide) : (post_wide - msg_wide);
             assign q   = (sum > POST_MAX) ? POST_MAX[POST_W-1:0] :
                          (sum < -POST_MAX) ? -POST_MAX[POST_W-1:0] : sum[POST_W-1:0];
 
@@ -485,13 +485,13 @@ module srg_ldpc_dp #(
             assign decision = i3_rebuild_reg ? i3_dm_reg[lane] :
                               (i3_iter_reg & ~i3_first_use_reg) ? prev : post[POST_W-1];
 
-            assign base_min1   = i3_group_first_reg ? MIN_MAX[MIN_W-1:0] : min1_reg[lane*MIN_W+:MIN_W];
-            assign base_min2   = i3_group_first_reg ? MIN_MAX[MIN_W-1:0] : min2_reg[lane*MIN_W+:MIN_W];
-            assign base_idx    = i3_group_first_reg ? {EDGE_W{1'b0}} : idx_reg[lane*EDGE_W+:EDGE_W];
-            assign base_prod   = i3_group_first_reg ? 1'b0 : prod_reg[lane];
+            assign base_min1 = i3_group_first_reg ? MIN_MAX[MIN_W-1:0] : min1_reg[lane*MIN_W+:MIN_W];
+            assign base_min2 = i3_group_first_reg ? MIN_MAX[MIN_W-1:0] : min2_reg[lane*MIN_W+:MIN_W];
+            assign base_idx = i3_group_first_reg ? {EDGE_W{1'b0}} : idx_reg[lane*EDGE_W+:EDGE_W];
+            assign base_prod = i3_group_first_reg ? 1'b0 : prod_reg[lane];
             assign base_parity = i3_group_first_reg ? 1'b0 : parity_reg[lane];
-            assign below_min1  = q_mag < base_min1;
-            assign below_min2  = q_mag < base_min2;
+            assign below_min1 = q_mag < base_min1;
+            assign below_min2 = q_mag < base_min2;
 
             assign min1_next[lane*MIN_W+:MIN_W] = ~i3_valid_reg ? min1_reg[lane*MIN_W+:MIN_W] :
                                                   below_min1 ? q_mag : base_min1;
@@ -500,7 +500,7 @@ module srg_ldpc_dp #(
                                                   below_min2 ? q_mag : base_min2;
             assign idx_next[lane*EDGE_W+:EDGE_W] = ~i3_valid_reg ? idx_reg[lane*EDGE_W+:EDGE_W] :
                                                    below_min1 ? i3_edge_reg : base_idx;
-            assign prod_next[lane]   = ~i3_valid_reg ? prod_reg[lane] : base_prod ^ q[POST_W-1];
+            assign prod_next[lane] = ~i3_valid_reg ? prod_reg[lane] : base_prod ^ q[POST_W-1];
             assign parity_next[lane] = ~i3_valid_reg ? parity_reg[lane] : base_parity ^ decision;
 
             assign q_sign[lane] = q[POST_W-1];
@@ -517,12 +517,12 @@ module srg_ldpc_dp #(
     end
 
     // Keep the variable messages for the write phase
-    assign qbuf_wr_en   = i3_valid_reg & (i3_rebuild_reg | i3_iter_reg);
+    assign qbuf_wr_en = i3_valid_reg & (i3_rebuild_reg | i3_iter_reg);
     assign qbuf_wr_addr = i3_qptr_reg;
     assign qbuf_wr_data = {i3_last_use_reg, i3_rot_reg, i3_addr_reg, qbuf_lanes};
 
     // Store the new edge signs
-    assign esign_wr_en   = i3_valid_reg & i3_iter_reg;
+    assign esign_wr_en = i3_valid_reg & i3_iter_reg;
     assign esign_wr_addr = {ctx, i3_esign_addr_reg};
     assign esign_wr_data = q_sign;
 
@@ -543,7 +543,7 @@ module srg_ldpc_dp #(
             assign pend_next[lane*ROW_W+ROW_M1_LSB+:MIN_W]   = lat_valid_reg ? scaled1 : pend_reg[lane*ROW_W+ROW_M1_LSB+:MIN_W];
             assign pend_next[lane*ROW_W+ROW_M2_LSB+:MIN_W]   = lat_valid_reg ? scaled2 : pend_reg[lane*ROW_W+ROW_M2_LSB+:MIN_W];
             assign pend_next[lane*ROW_W+ROW_IDX_LSB+:EDGE_W] = lat_valid_reg ? idx_reg[lane*EDGE_W+:EDGE_W] : pend_reg[lane*ROW_W+ROW_IDX_LSB+:EDGE_W];
-            assign pend_next[lane*ROW_W+ROW_P_BIT]           = lat_valid_reg ? prod_reg[lane] : pend_reg[lane*ROW_W+ROW_P_BIT];
+            assign pend_next[lane*ROW_W+ROW_P_BIT] = lat_valid_reg ? prod_reg[lane] : pend_reg[lane*ROW_W+ROW_P_BIT];
         end
     endgenerate
 
@@ -581,8 +581,8 @@ module srg_ldpc_dp #(
             wire [ MIN_W-1:0] pend_m2;
 
             assign pend_idx = pend_reg[lane*ROW_W+ROW_IDX_LSB+:EDGE_W];
-            assign pend_m1  = pend_reg[lane*ROW_W+ROW_M1_LSB+:MIN_W];
-            assign pend_m2  = pend_reg[lane*ROW_W+ROW_M2_LSB+:MIN_W];
+            assign pend_m1 = pend_reg[lane*ROW_W+ROW_M1_LSB+:MIN_W];
+            assign pend_m2 = pend_reg[lane*ROW_W+ROW_M2_LSB+:MIN_W];
             assign w1_mag_next[lane*MIN_W+:MIN_W] = (wr_edge == pend_idx) ? pend_m2 : pend_m1;
         end
     endgenerate
@@ -613,12 +613,12 @@ module srg_ldpc_dp #(
             wire signed [ SUM_W-1:0] sum;
             wire signed [POST_W-1:0] post;
 
-            assign q        = qbuf_rd_data[lane*ENTRY_W+:POST_W];
-            assign prev     = qbuf_rd_data[lane*ENTRY_W+POST_W];
-            assign mag      = w1_msg_en_reg ? w1_mag_reg[lane*MIN_W+:MIN_W] : {MIN_W{1'b0}};
+            assign q = qbuf_rd_data[lane*ENTRY_W+:POST_W];
+            assign prev = qbuf_rd_data[lane*ENTRY_W+POST_W];
+            assign mag = w1_msg_en_reg ? w1_mag_reg[lane*MIN_W+:MIN_W] : {MIN_W{1'b0}};
             assign negative = w1_prod_reg[lane] ^ q[POST_W-1];
-            assign msg      = negative ? -{1'b0, mag} : {1'b0, mag};
-            assign sum      = {{(SUM_W - POST_W) {q[POST_W-1]}}, q} + {{(SUM_W - MSG_W) {msg[MSG_W-1]}}, msg};
+            assign msg = negative ? -{1'b0, mag} : {1'b0, mag};
+            assign sum = {{(SUM_W - POST_W) {q[POST_W-1]}}, q} + {{(SUM_W - MSG_W) {msg[MSG_W-1]}}, msg};
             assign post     = (sum > POST_MAX) ? POST_MAX[POST_W-1:0] :
                               (sum < -POST_MAX) ? -POST_MAX[POST_W-1:0] : sum[POST_W-1:0];
 
@@ -662,9 +662,9 @@ module srg_ldpc_dp #(
             wire signed [ LLR_W-1:0] lambda;
             wire signed [ SUM_W-1:0] diff;
 
-            assign post   = w3_post_reg[lane*ENTRY_W+:POST_W];
+            assign post = w3_post_reg[lane*ENTRY_W+:POST_W];
             assign lambda = xd_rd_data[lane*LLR_W+:LLR_W];
-            assign diff   = {{(SUM_W - POST_W) {post[POST_W-1]}}, post} - {{(SUM_W - LLR_W) {lambda[LLR_W-1]}}, lambda};
+            assign diff = {{(SUM_W - POST_W) {post[POST_W-1]}}, post} - {{(SUM_W - LLR_W) {lambda[LLR_W-1]}}, lambda};
 
             assign w3_ext_data[lane*LLR_W+:LLR_W] = (diff > MIN_MAX) ? MIN_MAX[LLR_W-1:0] :
                                                     (diff < -MIN_MAX) ? -MIN_MAX[LLR_W-1:0] : diff[LLR_W-1:0];
@@ -723,19 +723,19 @@ module srg_ldpc_dp #(
     wire       dec_dm_rd;
     wire [1:0] eg_sel;
 
-    assign dec_dm_rd  = is_valid & is_rebuild;
-    assign eg_sel[0]  = eg_dm_rd_en & ~eg_dm_rd_ctx;
-    assign eg_sel[1]  = eg_dm_rd_en & eg_dm_rd_ctx;
-    assign dm_rd_en[0] = eg_sel[0] | (dec_dm_rd & ~ctx);
-    assign dm_rd_en[1] = eg_sel[1] | (dec_dm_rd & ctx);
+    assign dec_dm_rd                  = is_valid & is_rebuild;
+    assign eg_sel[0]                  = eg_dm_rd_en & ~eg_dm_rd_ctx;
+    assign eg_sel[1]                  = eg_dm_rd_en & eg_dm_rd_ctx;
+    assign dm_rd_en[0]                = eg_sel[0] | (dec_dm_rd & ~ctx);
+    assign dm_rd_en[1]                = eg_sel[1] | (dec_dm_rd & ctx);
     assign dm_rd_addr[0+:WORD_W]      = eg_sel[0] ? eg_dm_rd_addr : is_addr;
     assign dm_rd_addr[WORD_W+:WORD_W] = eg_sel[1] ? eg_dm_rd_addr : is_addr;
-    assign dm_wr_en   = (w3_valid_reg & w3_ext_reg) | cp1_valid_reg;
-    assign dm_wr_addr = cp1_valid_reg ? cp1_addr_reg : w3_addr_reg;
-    assign dm_wr_data = cp1_valid_reg ? cp1_prev : w3_decision;
+    assign dm_wr_en                   = (w3_valid_reg & w3_ext_reg) | cp1_valid_reg;
+    assign dm_wr_addr                 = cp1_valid_reg ? cp1_addr_reg : w3_addr_reg;
+    assign dm_wr_data                 = cp1_valid_reg ? cp1_prev : w3_decision;
 
-    assign eg_ctx_next  = eg_dm_rd_ctx;
-    assign eg_data_next = eg_ctx_reg ? dm_rd_data[LANES+:LANES] : dm_rd_data[0+:LANES];
+    assign eg_ctx_next                = eg_dm_rd_ctx;
+    assign eg_data_next               = eg_ctx_reg ? dm_rd_data[LANES+:LANES] : dm_rd_data[0+:LANES];
 
     always @(posedge clk) begin
         eg_ctx_reg  <= eg_ctx_next;

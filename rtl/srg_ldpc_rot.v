@@ -15,7 +15,7 @@ module srg_ldpc_rot #(
 
     // Forward: lane p of the output takes lane (p + rot) mod LANES.
     // Inverse: lane p of the output takes lane (p - rot) mod LANES.
-    wire [DATA_W-1:0] level [0:LANES_W];
+    wire [DATA_W-1:0] level[0:LANES_W];
 
     assign level[0] = data_in;
 

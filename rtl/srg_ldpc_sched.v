@@ -10,27 +10,27 @@ module srg_ldpc_sched #(
     parameter ROW_ADDR_W   = 7,
     parameter ESIGN_ADDR_W = 11
 ) (
-    input  wire                       clk,
-    input  wire                       rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // Pass control
-    input  wire                       dec_start,
-    input  wire                       dec_ctx,
-    input  wire                       dec_first_pass,
-    input  wire                       dec_final_pass,
-    input  wire [                2:0] dec_iters,
-    input  wire                       dec_abort,
-    output wire                       dec_done,
-    output wire                       dec_busy,
-    output wire                       dec_stop,
-    output wire                       dec_stop_prev,
-    output wire [                2:0] dec_stop_iter,
-    output wire [   `SRG_UNSAT_W-1:0] dec_unsat,
-    input  wire [                3:0] hdr_zdiv,
-    input  wire [                6:0] hdr_nb,
-    input  wire [                4:0] hdr_mb,
-    input  wire [                4:0] hdr_scale,
-    input  wire [                8:0] hdr_nent,
+    input  wire                    dec_start,
+    input  wire                    dec_ctx,
+    input  wire                    dec_first_pass,
+    input  wire                    dec_final_pass,
+    input  wire [             2:0] dec_iters,
+    input  wire                    dec_abort,
+    output wire                    dec_done,
+    output wire                    dec_busy,
+    output wire                    dec_stop,
+    output wire                    dec_stop_prev,
+    output wire [             2:0] dec_stop_iter,
+    output wire [`SRG_UNSAT_W-1:0] dec_unsat,
+    input  wire [             3:0] hdr_zdiv,
+    input  wire [             6:0] hdr_nb,
+    input  wire [             4:0] hdr_mb,
+    input  wire [             4:0] hdr_scale,
+    input  wire [             8:0] hdr_nent,
 
     // Profile snapshot
     output wire                       snap_rd_en,
@@ -38,266 +38,266 @@ module srg_ldpc_sched #(
     input  wire [     `SRG_ENT_W-1:0] snap_rd_data,
 
     // Datapath control
-    output wire                       dp_flush,
-    output wire                       dp_ctx,
-    output wire [                4:0] dp_alpha,
-    output wire                       is_valid,
-    output wire [         WORD_W-1:0] is_addr,
-    output wire [        LANES_W-1:0] is_rot,
-    output wire [         EDGE_W-1:0] is_edge,
-    output wire                       is_first_use,
-    output wire                       is_last_use,
-    output wire                       is_group_first,
-    output wire                       is_group_last,
-    output wire                       is_rebuild,
-    output wire                       is_iter,
-    output wire                       is_fresh,
-    output wire [         QPTR_W-1:0] is_qptr,
-    output wire [   ESIGN_ADDR_W-1:0] is_esign_addr,
-    output wire [     ROW_ADDR_W-1:0] is_row_addr,
-    input  wire                       grp_valid,
-    input  wire                       grp_zero,
-    input  wire [          LANES_W:0] grp_unsat,
-    output wire                       wr_valid,
-    output wire [         QPTR_W-1:0] wr_qptr,
-    output wire [         EDGE_W-1:0] wr_edge,
-    output wire                       wr_post_en,
-    output wire                       wr_ext_en,
-    output wire                       wr_msg_en,
-    input  wire                       rt_valid,
-    input  wire [         WORD_W-1:0] rt_addr,
-    output wire                       ld_valid,
-    output wire [         WORD_W-1:0] ld_addr,
-    output wire                       cp_valid,
-    output wire [         WORD_W-1:0] cp_addr
+    output wire                    dp_flush,
+    output wire                    dp_ctx,
+    output wire [             4:0] dp_alpha,
+    output wire                    is_valid,
+    output wire [      WORD_W-1:0] is_addr,
+    output wire [     LANES_W-1:0] is_rot,
+    output wire [      EDGE_W-1:0] is_edge,
+    output wire                    is_first_use,
+    output wire                    is_last_use,
+    output wire                    is_group_first,
+    output wire                    is_group_last,
+    output wire                    is_rebuild,
+    output wire                    is_iter,
+    output wire                    is_fresh,
+    output wire [      QPTR_W-1:0] is_qptr,
+    output wire [ESIGN_ADDR_W-1:0] is_esign_addr,
+    output wire [  ROW_ADDR_W-1:0] is_row_addr,
+    input  wire                    grp_valid,
+    input  wire                    grp_zero,
+    input  wire [       LANES_W:0] grp_unsat,
+    output wire                    wr_valid,
+    output wire [      QPTR_W-1:0] wr_qptr,
+    output wire [      EDGE_W-1:0] wr_edge,
+    output wire                    wr_post_en,
+    output wire                    wr_ext_en,
+    output wire                    wr_msg_en,
+    input  wire                    rt_valid,
+    input  wire [      WORD_W-1:0] rt_addr,
+    output wire                    ld_valid,
+    output wire [      WORD_W-1:0] ld_addr,
+    output wire                    cp_valid,
+    output wire [      WORD_W-1:0] cp_addr
 );
 
-    localparam WORDS      = 1 << WORD_W;
+    localparam WORDS = 1 << WORD_W;
     localparam ENT_ADDR_W = `SRG_ENT_ADDR_W;
-    localparam ENTRIES    = `SRG_NENT_MAX;
-    localparam LAYERS     = `SRG_MB_MAX;
-    localparam LAYER_W    = 4;
-    localparam COLS       = `SRG_NB_MAX;
-    localparam COL_W      = 6;
-    localparam SHIFT_W    = 8;
-    localparam DEG_W      = EDGE_W + 1;
-    localparam K_W        = 10 - LANES_W;
-    localparam COUNT_W    = WORD_W + 1;
-    localparam X_W        = SHIFT_W + 2;
-    localparam SWEEP_W    = 3;
-    localparam UNSAT_W    = `SRG_UNSAT_W;
+    localparam ENTRIES = `SRG_NENT_MAX;
+    localparam LAYERS = `SRG_MB_MAX;
+    localparam LAYER_W = 4;
+    localparam COLS = `SRG_NB_MAX;
+    localparam COL_W = 6;
+    localparam SHIFT_W = 8;
+    localparam DEG_W = EDGE_W + 1;
+    localparam K_W = 10 - LANES_W;
+    localparam COUNT_W = WORD_W + 1;
+    localparam X_W = SHIFT_W + 2;
+    localparam SWEEP_W = 3;
+    localparam UNSAT_W = `SRG_UNSAT_W;
     localparam FIFO_DEPTH = 8;
     localparam FIFO_PTR_W = 3;
     localparam FIFO_CNT_W = 4;
-    localparam GRP_DELAY  = 5;
-    localparam W_TAIL     = 3;
-    localparam LD_TAIL    = 2;
-    localparam CP_TAIL    = 1;
+    localparam GRP_DELAY = 5;
+    localparam W_TAIL = 3;
+    localparam LD_TAIL = 2;
+    localparam CP_TAIL = 1;
 
     // Pass states
     localparam ST_IDLE = 3'd0;
     localparam ST_PREP = 3'd1;
     localparam ST_LOAD = 3'd2;
-    localparam ST_RUN  = 3'd3;
+    localparam ST_RUN = 3'd3;
     localparam ST_COPY = 3'd4;
     localparam ST_DONE = 3'd5;
-    localparam ST_W    = 3;
+    localparam ST_W = 3;
 
     // Block fields in the issue queue
-    localparam BF_ADDR   = 0;
-    localparam BF_ROT    = BF_ADDR + WORD_W;
-    localparam BF_EDGE   = BF_ROT + LANES_W;
-    localparam BF_SWEEP  = BF_EDGE + EDGE_W;
-    localparam BF_FIRST  = BF_SWEEP + SWEEP_W;
-    localparam BF_LAST   = BF_FIRST + 1;
+    localparam BF_ADDR = 0;
+    localparam BF_ROT = BF_ADDR + WORD_W;
+    localparam BF_EDGE = BF_ROT + LANES_W;
+    localparam BF_SWEEP = BF_EDGE + EDGE_W;
+    localparam BF_FIRST = BF_SWEEP + SWEEP_W;
+    localparam BF_LAST = BF_FIRST + 1;
     localparam BF_GFIRST = BF_LAST + 1;
-    localparam BF_GLAST  = BF_GFIRST + 1;
+    localparam BF_GLAST = BF_GFIRST + 1;
     localparam BF_SFIRST = BF_GLAST + 1;
-    localparam BF_SLAST  = BF_SFIRST + 1;
-    localparam BLOCK_W   = BF_SLAST + 1;
+    localparam BF_SLAST = BF_SFIRST + 1;
+    localparam BLOCK_W = BF_SLAST + 1;
 
     // Group fields between issue and the write phase
     localparam GF_SWEEP = 0;
-    localparam GF_QPTR  = GF_SWEEP + SWEEP_W;
-    localparam GF_DEG   = GF_QPTR + QPTR_W;
+    localparam GF_QPTR = GF_SWEEP + SWEEP_W;
+    localparam GF_DEG = GF_QPTR + QPTR_W;
     localparam GF_SLAST = GF_DEG + DEG_W;
-    localparam GROUP_W  = GF_SLAST + 1;
+    localparam GROUP_W = GF_SLAST + 1;
 
-    integer index;
+    integer                      index;
 
     // Pass state and parameters
-    reg  [         ST_W-1:0] state_reg;
-    reg  [         ST_W-1:0] state_next;
-    reg                      ctx_reg;
-    reg                      first_reg;
-    reg                      final_reg;
-    reg  [              2:0] iters_reg;
-    reg  [              3:0] zdiv_reg;
-    reg  [              6:0] nb_reg;
-    reg  [              4:0] mb_reg;
-    reg  [              4:0] alpha_reg;
-    reg  [     ENT_ADDR_W:0] nent_reg;
-    reg  [          K_W-1:0] k_reg;
-    reg  [      COUNT_W-1:0] words_reg;
-    reg  [      COUNT_W-1:0] info_reg;
-    wire [          K_W-1:0] k_value;
-    wire [      COUNT_W-1:0] words_value;
-    wire [      COUNT_W-1:0] info_value;
-    wire [      SWEEP_W-1:0] sweep_first;
-    wire [      SWEEP_W-1:0] sweep_final;
-    wire [      SWEEP_W-1:0] sweep_close;
-    wire [      SWEEP_W-1:0] sweep_last_iter;
+    reg     [          ST_W-1:0] state_reg;
+    reg     [          ST_W-1:0] state_next;
+    reg                          ctx_reg;
+    reg                          first_reg;
+    reg                          final_reg;
+    reg     [               2:0] iters_reg;
+    reg     [               3:0] zdiv_reg;
+    reg     [               6:0] nb_reg;
+    reg     [               4:0] mb_reg;
+    reg     [               4:0] alpha_reg;
+    reg     [      ENT_ADDR_W:0] nent_reg;
+    reg     [           K_W-1:0] k_reg;
+    reg     [       COUNT_W-1:0] words_reg;
+    reg     [       COUNT_W-1:0] info_reg;
+    wire    [           K_W-1:0] k_value;
+    wire    [       COUNT_W-1:0] words_value;
+    wire    [       COUNT_W-1:0] info_value;
+    wire    [       SWEEP_W-1:0] sweep_first;
+    wire    [       SWEEP_W-1:0] sweep_final;
+    wire    [       SWEEP_W-1:0] sweep_close;
+    wire    [       SWEEP_W-1:0] sweep_last_iter;
 
     // Result of the pass
-    reg                      done_reg;
-    reg                      stop_reg;
-    reg                      stop_prev_reg;
-    reg  [              2:0] stop_iter_reg;
-    reg  [      UNSAT_W-1:0] unsat_reg;
+    reg                          done_reg;
+    reg                          stop_reg;
+    reg                          stop_prev_reg;
+    reg     [               2:0] stop_iter_reg;
+    reg     [       UNSAT_W-1:0] unsat_reg;
 
     // Profile scan
-    reg                      sc_active_reg;
-    reg  [     ENT_ADDR_W:0] sc_addr_reg;
-    reg                      sc1_valid_reg;
-    reg  [   ENT_ADDR_W-1:0] sc1_addr_reg;
-    reg                      sc1_first_reg;
-    reg  [      LAYER_W-1:0] sc_layer_reg;
-    reg  [        DEG_W-1:0] sc_count_reg;
-    reg  [             63:0] seen_reg;
-    reg  [             63:0] seen_next;
-    reg  [        DEG_W-1:0] deg_reg [0:2*LAYERS-1];
-    wire                     lf_wr_en;
-    wire [     ENT_ADDR_W:0] lf_wr_addr;
-    wire                     lf_wr_data;
-    wire                     lf_rd_en;
-    wire [     ENT_ADDR_W:0] lf_rd_addr;
-    wire                     lf_rd_data;
+    reg                          sc_active_reg;
+    reg     [      ENT_ADDR_W:0] sc_addr_reg;
+    reg                          sc1_valid_reg;
+    reg     [    ENT_ADDR_W-1:0] sc1_addr_reg;
+    reg                          sc1_first_reg;
+    reg     [       LAYER_W-1:0] sc_layer_reg;
+    reg     [         DEG_W-1:0] sc_count_reg;
+    reg     [              63:0] seen_reg;
+    reg     [              63:0] seen_next;
+    reg     [         DEG_W-1:0] deg_reg          [  0:2*LAYERS-1];
+    wire                         lf_wr_en;
+    wire    [      ENT_ADDR_W:0] lf_wr_addr;
+    wire                         lf_wr_data;
+    wire                         lf_rd_en;
+    wire    [      ENT_ADDR_W:0] lf_rd_addr;
+    wire                         lf_rd_data;
 
     // Load and copy
-    reg                      ld_active_reg;
-    reg  [      COUNT_W-1:0] ld_count_reg;
-    reg  [      LD_TAIL-1:0] ld_tail_reg;
-    reg                      cp_active_reg;
-    reg  [      COUNT_W-1:0] cp_count_reg;
-    reg  [      CP_TAIL-1:0] cp_tail_reg;
+    reg                          ld_active_reg;
+    reg     [       COUNT_W-1:0] ld_count_reg;
+    reg     [       LD_TAIL-1:0] ld_tail_reg;
+    reg                          cp_active_reg;
+    reg     [       COUNT_W-1:0] cp_count_reg;
+    reg     [       CP_TAIL-1:0] cp_tail_reg;
 
     // Front end walk
-    reg                      fe_active_reg;
-    reg  [      SWEEP_W-1:0] fe_sweep_reg;
-    reg  [      LAYER_W-1:0] fe_layer_reg;
-    reg  [          K_W-1:0] fe_group_reg;
-    reg  [       EDGE_W-1:0] fe_edge_reg;
-    reg  [   ENT_ADDR_W-1:0] fe_base_reg;
-    reg  [        DEG_W-1:0] fe_deg_reg;
-    wire                     fe_emit;
-    wire                     fe_group_last;
-    wire                     fe_g_last;
-    wire                     fe_layer_last;
-    wire                     fe_sweep_end;
-    wire [   ENT_ADDR_W-1:0] fe_entry;
+    reg                          fe_active_reg;
+    reg     [       SWEEP_W-1:0] fe_sweep_reg;
+    reg     [       LAYER_W-1:0] fe_layer_reg;
+    reg     [           K_W-1:0] fe_group_reg;
+    reg     [        EDGE_W-1:0] fe_edge_reg;
+    reg     [    ENT_ADDR_W-1:0] fe_base_reg;
+    reg     [         DEG_W-1:0] fe_deg_reg;
+    wire                         fe_emit;
+    wire                         fe_group_last;
+    wire                         fe_g_last;
+    wire                         fe_layer_last;
+    wire                         fe_sweep_end;
+    wire    [    ENT_ADDR_W-1:0] fe_entry;
 
     // Front end stage 1: profile entry
-    reg                      f1_valid_reg;
-    reg  [      SWEEP_W-1:0] f1_sweep_reg;
-    reg  [          K_W-1:0] f1_group_reg;
-    reg  [       EDGE_W-1:0] f1_edge_reg;
-    reg                      f1_gfirst_reg;
-    reg                      f1_glast_reg;
-    reg                      f1_sfirst_reg;
-    reg                      f1_slast_reg;
-    reg                      f1_layer0_reg;
-    reg                      f1_g_last_reg;
+    reg                          f1_valid_reg;
+    reg     [       SWEEP_W-1:0] f1_sweep_reg;
+    reg     [           K_W-1:0] f1_group_reg;
+    reg     [        EDGE_W-1:0] f1_edge_reg;
+    reg                          f1_gfirst_reg;
+    reg                          f1_glast_reg;
+    reg                          f1_sfirst_reg;
+    reg                          f1_slast_reg;
+    reg                          f1_layer0_reg;
+    reg                          f1_g_last_reg;
 
     // Front end stage 2: split of g + s by k
-    reg                      f2_valid_reg;
-    reg  [      SWEEP_W-1:0] f2_sweep_reg;
-    reg  [       EDGE_W-1:0] f2_edge_reg;
-    reg                      f2_gfirst_reg;
-    reg                      f2_glast_reg;
-    reg                      f2_sfirst_reg;
-    reg                      f2_slast_reg;
-    reg                      f2_first_use_reg;
-    reg                      f2_last_use_reg;
-    reg  [        COL_W-1:0] f2_col_reg;
-    reg  [          X_W-1:0] f2_x_reg;
+    reg                          f2_valid_reg;
+    reg     [       SWEEP_W-1:0] f2_sweep_reg;
+    reg     [        EDGE_W-1:0] f2_edge_reg;
+    reg                          f2_gfirst_reg;
+    reg                          f2_glast_reg;
+    reg                          f2_sfirst_reg;
+    reg                          f2_slast_reg;
+    reg                          f2_first_use_reg;
+    reg                          f2_last_use_reg;
+    reg     [         COL_W-1:0] f2_col_reg;
+    reg     [           X_W-1:0] f2_x_reg;
 
     // Front end stage 3: word address
-    reg                      f3_valid_reg;
-    reg  [      SWEEP_W-1:0] f3_sweep_reg;
-    reg  [       EDGE_W-1:0] f3_edge_reg;
-    reg                      f3_gfirst_reg;
-    reg                      f3_glast_reg;
-    reg                      f3_sfirst_reg;
-    reg                      f3_slast_reg;
-    reg                      f3_first_use_reg;
-    reg                      f3_last_use_reg;
-    reg  [       WORD_W-1:0] f3_col_base_reg;
-    reg  [          K_W-1:0] f3_rem_reg;
-    reg  [      LANES_W-1:0] f3_rot_reg;
+    reg                          f3_valid_reg;
+    reg     [       SWEEP_W-1:0] f3_sweep_reg;
+    reg     [        EDGE_W-1:0] f3_edge_reg;
+    reg                          f3_gfirst_reg;
+    reg                          f3_glast_reg;
+    reg                          f3_sfirst_reg;
+    reg                          f3_slast_reg;
+    reg                          f3_first_use_reg;
+    reg                          f3_last_use_reg;
+    reg     [        WORD_W-1:0] f3_col_base_reg;
+    reg     [           K_W-1:0] f3_rem_reg;
+    reg     [       LANES_W-1:0] f3_rot_reg;
 
     // Issue queue
-    reg  [      BLOCK_W-1:0] fifo_reg [0:FIFO_DEPTH-1];
-    reg  [   FIFO_PTR_W-1:0] fifo_wr_ptr_reg;
-    reg  [   FIFO_PTR_W-1:0] fifo_rd_ptr_reg;
-    reg  [   FIFO_CNT_W-1:0] fifo_count_reg;
-    wire                     fifo_push;
-    wire                     fifo_pop;
-    wire [      BLOCK_W-1:0] fifo_head;
+    reg     [       BLOCK_W-1:0] fifo_reg         [0:FIFO_DEPTH-1];
+    reg     [    FIFO_PTR_W-1:0] fifo_wr_ptr_reg;
+    reg     [    FIFO_PTR_W-1:0] fifo_rd_ptr_reg;
+    reg     [    FIFO_CNT_W-1:0] fifo_count_reg;
+    wire                         fifo_push;
+    wire                         fifo_pop;
+    wire    [       BLOCK_W-1:0] fifo_head;
 
     // Issue stage
-    reg  [        WORDS-1:0] sb_reg;
-    reg  [        WORDS-1:0] sb_next;
-    reg  [ESIGN_ADDR_W-1:0]  esign_count_reg;
-    reg  [  ROW_ADDR_W-1:0]  row_count_reg;
-    reg  [       QPTR_W-1:0] qptr_reg;
-    reg  [       QPTR_W-1:0] group_qptr_reg;
-    reg  [       EDGE_W-1:0] gap_reg;
-    reg  [GRP_DELAY+W_TAIL:0] issued_reg;
-    wire                     head_writes;
-    wire                     stall_sb;
-    wire                     stall_gap;
-    wire                     issue;
+    reg     [         WORDS-1:0] sb_reg;
+    reg     [         WORDS-1:0] sb_next;
+    reg     [  ESIGN_ADDR_W-1:0] esign_count_reg;
+    reg     [    ROW_ADDR_W-1:0] row_count_reg;
+    reg     [        QPTR_W-1:0] qptr_reg;
+    reg     [        QPTR_W-1:0] group_qptr_reg;
+    reg     [        EDGE_W-1:0] gap_reg;
+    reg     [GRP_DELAY+W_TAIL:0] issued_reg;
+    wire                         head_writes;
+    wire                         stall_sb;
+    wire                         stall_gap;
+    wire                         issue;
 
     // Groups on their way to the write phase
-    reg  [    GRP_DELAY-1:0] gd_valid_reg;
-    reg  [      GROUP_W-1:0] gd_data_reg [0:GRP_DELAY-1];
-    wire [      GROUP_W-1:0] gd_in;
-    wire                     gd_wr_valid;
-    wire [       QPTR_W-1:0] gd_wr_qptr;
-    wire [        DEG_W-1:0] gd_wr_deg;
-    wire [      SWEEP_W-1:0] gd_wr_sweep;
-    wire                     gd_out_valid;
-    wire [      GROUP_W-1:0] gd_out;
-    wire [      SWEEP_W-1:0] gd_out_sweep;
+    reg     [     GRP_DELAY-1:0] gd_valid_reg;
+    reg     [       GROUP_W-1:0] gd_data_reg      [ 0:GRP_DELAY-1];
+    wire    [       GROUP_W-1:0] gd_in;
+    wire                         gd_wr_valid;
+    wire    [        QPTR_W-1:0] gd_wr_qptr;
+    wire    [         DEG_W-1:0] gd_wr_deg;
+    wire    [       SWEEP_W-1:0] gd_wr_sweep;
+    wire                         gd_out_valid;
+    wire    [       GROUP_W-1:0] gd_out;
+    wire    [       SWEEP_W-1:0] gd_out_sweep;
 
     // Write phase
-    reg  [        DEG_W-1:0] wr_count_reg;
-    reg  [       QPTR_W-1:0] wr_qptr_reg;
-    reg  [       EDGE_W-1:0] wr_edge_reg;
-    reg  [      SWEEP_W-1:0] wr_sweep_reg;
-    reg  [       W_TAIL-1:0] wr_tail_reg;
-    wire                     wr_squash;
-    wire                     wr_sweep_rebuild;
-    wire                     wr_sweep_iter;
+    reg     [         DEG_W-1:0] wr_count_reg;
+    reg     [        QPTR_W-1:0] wr_qptr_reg;
+    reg     [        EDGE_W-1:0] wr_edge_reg;
+    reg     [       SWEEP_W-1:0] wr_sweep_reg;
+    reg     [        W_TAIL-1:0] wr_tail_reg;
+    wire                         wr_squash;
+    wire                         wr_sweep_rebuild;
+    wire                         wr_sweep_iter;
 
     // Syndrome and stop
-    reg                      sat_reg;
-    reg  [      UNSAT_W-1:0] unsat_acc_reg;
-    reg  [      UNSAT_W-1:0] unsat_close_reg;
-    reg                      halt_reg;
-    reg  [      SWEEP_W-1:0] halt_sweep_reg;
-    wire                     check_sweep;
-    wire                     sweep_sat;
-    wire                     drained;
+    reg                          sat_reg;
+    reg     [       UNSAT_W-1:0] unsat_acc_reg;
+    reg     [       UNSAT_W-1:0] unsat_close_reg;
+    reg                          halt_reg;
+    reg     [       SWEEP_W-1:0] halt_sweep_reg;
+    wire                         check_sweep;
+    wire                         sweep_sat;
+    wire                         drained;
 
     // Pass parameters
-    assign k_value        = {{(K_W - 4) {1'b0}}, zdiv_reg} << (5 - LANES_W);
-    assign words_value    = nb_reg * k_value;
-    assign info_value     = ({{(COUNT_W - 7) {1'b0}}, nb_reg} - {{(COUNT_W - 5) {1'b0}}, mb_reg}) * k_value;
-    assign sweep_first    = first_reg ? 3'd1 : 3'd0;
+    assign k_value         = {{(K_W - 4) {1'b0}}, zdiv_reg} << (5 - LANES_W);
+    assign words_value     = nb_reg * k_value;
+    assign info_value      = ({{(COUNT_W - 7) {1'b0}}, nb_reg} - {{(COUNT_W - 5) {1'b0}}, mb_reg}) * k_value;
+    assign sweep_first     = first_reg ? 3'd1 : 3'd0;
     assign sweep_last_iter = iters_reg + 3'd1;
-    assign sweep_close    = iters_reg + 3'd2;
-    assign sweep_final    = final_reg ? sweep_close : sweep_last_iter;
+    assign sweep_close     = iters_reg + 3'd2;
+    assign sweep_final     = final_reg ? sweep_close : sweep_last_iter;
 
     always @(posedge clk) begin
         if (state_reg == ST_IDLE && dec_start) begin
@@ -407,8 +407,8 @@ module srg_ldpc_sched #(
     assign dec_unsat     = unsat_reg;
 
     // Scan the profile backwards for each column's last entry and the layer sizes
-    wire [COL_W-1:0] snap_col;
-    wire             snap_last;
+    wire [  COL_W-1:0] snap_col;
+    wire               snap_last;
     wire [SHIFT_W-1:0] snap_shift;
 
     assign snap_col   = snap_rd_data[`SRG_ENT_COL];
@@ -447,7 +447,7 @@ module srg_ldpc_sched #(
             if (snap_last && !sc1_first_reg) begin
                 sc_layer_reg <= sc_layer_reg - 1'b1;
                 sc_count_reg <= {{(DEG_W - 1) {1'b0}}, 1'b1};
-                deg_reg[{ctx_reg, sc_layer_reg - 1'b1}] <= {{(DEG_W - 1) {1'b0}}, 1'b1};
+                deg_reg[{ctx_reg, sc_layer_reg-1'b1}] <= {{(DEG_W - 1) {1'b0}}, 1'b1};
             end else begin
                 sc_count_reg <= sc_count_reg + 1'b1;
                 deg_reg[{ctx_reg, sc_layer_reg}] <= sc_count_reg + 1'b1;
@@ -554,7 +554,7 @@ module srg_ldpc_sched #(
                     if (!fe_layer_last) begin
                         fe_layer_reg <= fe_layer_reg + 1'b1;
                         fe_base_reg  <= fe_base_reg + {{(ENT_ADDR_W - DEG_W) {1'b0}}, fe_deg_reg};
-                        fe_deg_reg   <= deg_reg[{ctx_reg, fe_layer_reg + 1'b1}];
+                        fe_deg_reg   <= deg_reg[{ctx_reg, fe_layer_reg+1'b1}];
                     end else begin
                         fe_layer_reg <= {LAYER_W{1'b0}};
                         fe_base_reg  <= {ENT_ADDR_W{1'b0}};
@@ -572,7 +572,7 @@ module srg_ldpc_sched #(
     assign lf_rd_addr   = {ctx_reg, fe_entry};
 
     // Stage 1: take the entry and mark the first use of its column
-    wire          f1_first_use;
+    wire           f1_first_use;
     wire [X_W-1:0] f1_x;
 
     assign f1_first_use = f1_layer0_reg | ~seen_reg[snap_col];
@@ -609,13 +609,13 @@ module srg_ldpc_sched #(
     end
 
     always @(posedge clk) begin
-        f1_sweep_reg  <= fe_sweep_reg;
-        f1_group_reg  <= fe_group_reg;
-        f1_edge_reg   <= fe_edge_reg;
+        f1_sweep_reg <= fe_sweep_reg;
+        f1_group_reg <= fe_group_reg;
+        f1_edge_reg <= fe_edge_reg;
         f1_gfirst_reg <= fe_edge_reg == {EDGE_W{1'b0}};
-        f1_glast_reg  <= fe_group_last;
+        f1_glast_reg <= fe_group_last;
         f1_sfirst_reg <= fe_edge_reg == {EDGE_W{1'b0}} && fe_group_reg == {K_W{1'b0}} && fe_layer_reg == {LAYER_W{1'b0}};
-        f1_slast_reg  <= fe_sweep_end;
+        f1_slast_reg <= fe_sweep_end;
         f1_layer0_reg <= fe_layer_reg == {LAYER_W{1'b0}};
         f1_g_last_reg <= fe_g_last;
     end
@@ -634,10 +634,10 @@ module srg_ldpc_sched #(
     end
 
     // Stage 2: (g + s) div k and mod k by restoring division
-    reg  [    X_W-1:0] div_rem;
-    reg  [LANES_W-1:0] div_quot;
-    wire [ WORD_W-1:0] col_base;
-    integer bit_index;
+    reg     [    X_W-1:0] div_rem;
+    reg     [LANES_W-1:0] div_quot;
+    wire    [ WORD_W-1:0] col_base;
+    integer               bit_index;
 
     always @* begin
         div_rem  = f2_x_reg;
@@ -649,7 +649,7 @@ module srg_ldpc_sched #(
         end
         for (bit_index = LANES_W - 1; bit_index >= 0; bit_index = bit_index - 1) begin
             if (div_rem >= ({{(X_W - K_W) {1'b0}}, k_reg} << bit_index)) begin
-                div_rem            = div_rem - ({{(X_W - K_W) {1'b0}}, k_reg} << bit_index);
+                div_rem             = div_rem - ({{(X_W - K_W) {1'b0}}, k_reg} << bit_index);
                 div_quot[bit_index] = 1'b1;
             end
         end
@@ -685,8 +685,8 @@ module srg_ldpc_sched #(
     assign f3_block[BF_SFIRST]         = f3_sfirst_reg;
     assign f3_block[BF_SLAST]          = f3_slast_reg;
 
-    assign fifo_push = f3_valid_reg & ~halt_reg;
-    assign fifo_head = fifo_reg[fifo_rd_ptr_reg];
+    assign fifo_push                   = f3_valid_reg & ~halt_reg;
+    assign fifo_head                   = fifo_reg[fifo_rd_ptr_reg];
 
     always @(posedge clk) begin
         if (fifo_push) begin
@@ -721,19 +721,19 @@ module srg_ldpc_sched #(
     wire [ WORD_W-1:0] head_addr;
     wire [ EDGE_W-1:0] head_edge;
 
-    assign head_sweep   = fifo_head[BF_SWEEP+:SWEEP_W];
-    assign head_addr    = fifo_head[BF_ADDR+:WORD_W];
-    assign head_edge    = fifo_head[BF_EDGE+:EDGE_W];
-    assign head_gfirst  = fifo_head[BF_GFIRST];
-    assign head_glast   = fifo_head[BF_GLAST];
-    assign head_sfirst  = fifo_head[BF_SFIRST];
+    assign head_sweep = fifo_head[BF_SWEEP+:SWEEP_W];
+    assign head_addr = fifo_head[BF_ADDR+:WORD_W];
+    assign head_edge = fifo_head[BF_EDGE+:EDGE_W];
+    assign head_gfirst = fifo_head[BF_GFIRST];
+    assign head_glast = fifo_head[BF_GLAST];
+    assign head_sfirst = fifo_head[BF_SFIRST];
     assign head_rebuild = head_sweep == 3'd0;
-    assign head_close   = final_reg && head_sweep == sweep_close;
-    assign head_writes  = ~head_close;
-    assign stall_sb     = sb_reg[head_addr];
-    assign stall_gap    = head_glast & (gap_reg != {EDGE_W{1'b0}});
-    assign issue        = (state_reg == ST_RUN) & ~halt_reg & (fifo_count_reg != {FIFO_CNT_W{1'b0}}) & ~stall_sb & ~stall_gap;
-    assign fifo_pop     = issue;
+    assign head_close = final_reg && head_sweep == sweep_close;
+    assign head_writes = ~head_close;
+    assign stall_sb = sb_reg[head_addr];
+    assign stall_gap = head_glast & (gap_reg != {EDGE_W{1'b0}});
+    assign issue = (state_reg == ST_RUN) & ~halt_reg & (fifo_count_reg != {FIFO_CNT_W{1'b0}}) & ~stall_sb & ~stall_gap;
+    assign fifo_pop = issue;
 
     wire [ESIGN_ADDR_W-1:0] issue_esign;
     wire [  ROW_ADDR_W-1:0] issue_row;
@@ -853,21 +853,21 @@ module srg_ldpc_sched #(
         end
     end
 
-    assign wr_squash        = halt_reg && wr_sweep_reg > halt_sweep_reg;
+    assign wr_squash = halt_reg && wr_sweep_reg > halt_sweep_reg;
     assign wr_sweep_rebuild = wr_sweep_reg == 3'd0;
-    assign wr_sweep_iter    = ~wr_sweep_rebuild & ~(final_reg && wr_sweep_reg == sweep_close);
-    assign wr_valid         = wr_count_reg != {DEG_W{1'b0}};
-    assign wr_qptr          = wr_qptr_reg;
-    assign wr_edge          = wr_edge_reg;
-    assign wr_post_en       = (wr_sweep_rebuild | wr_sweep_iter) & ~wr_squash;
-    assign wr_ext_en        = wr_sweep_iter & (wr_sweep_reg == sweep_last_iter) & ~wr_squash;
-    assign wr_msg_en        = wr_sweep_iter;
+    assign wr_sweep_iter = ~wr_sweep_rebuild & ~(final_reg && wr_sweep_reg == sweep_close);
+    assign wr_valid = wr_count_reg != {DEG_W{1'b0}};
+    assign wr_qptr = wr_qptr_reg;
+    assign wr_edge = wr_edge_reg;
+    assign wr_post_en = (wr_sweep_rebuild | wr_sweep_iter) & ~wr_squash;
+    assign wr_ext_en = wr_sweep_iter & (wr_sweep_reg == sweep_last_iter) & ~wr_squash;
+    assign wr_msg_en = wr_sweep_iter;
 
     // Syndrome of each checked sweep; a satisfied one ends the pass
     assign check_sweep = (gd_out_sweep == 3'd0) ? ~first_reg :
                          (gd_out_sweep == sweep_close && final_reg) ? 1'b1 :
                          (gd_out_sweep >= 3'd2);
-    assign sweep_sat   = sat_reg & grp_zero;
+    assign sweep_sat = sat_reg & grp_zero;
 
     always @(posedge clk) begin
         if (!rst_n || state_reg == ST_PREP) begin

@@ -28,7 +28,7 @@ module srg_ldpc_chk #(
 );
 
     localparam WORDS = 1 << WORD_W;
-    localparam QBUF  = 1 << QPTR_W;
+    localparam QBUF = 1 << QPTR_W;
 
     // Shadow of the posterior words with a write pending, kept apart from the scoreboard
     logic [WORDS-1:0] pending;
@@ -55,44 +55,47 @@ module srg_ldpc_chk #(
     end
 
     // Check no posterior word is read while a write to it is pending
-    a_no_read_pending: assert property (@(posedge clk) !(rst_n && is_valid && pending[is_addr]));
+    a_no_read_pending :
+    assert property (@(posedge clk) !(rst_n && is_valid && pending[is_addr]));
 
     // Check every write retires a pending word
-    a_write_pending: assert property (@(posedge clk) disable iff (!rst_n)
-        rt_valid |-> pending[rt_addr]);
+    a_write_pending :
+    assert property (@(posedge clk) disable iff (!rst_n) rt_valid |-> pending[rt_addr]);
 
     // Check the Q buffer is never overwritten before its write phase, nor read empty
-    a_qbuf_no_overwrite: assert property (@(posedge clk) disable iff (!rst_n)
-        (is_valid && is_writes) |-> !qbuf_full[is_qptr]);
+    a_qbuf_no_overwrite :
+    assert property (@(posedge clk) disable iff (!rst_n) (is_valid && is_writes) |-> !qbuf_full[is_qptr]);
 
-    a_qbuf_read_full: assert property (@(posedge clk) disable iff (!rst_n)
-        (wr_valid && wr_post_en) |-> qbuf_full[wr_qptr]);
+    a_qbuf_read_full :
+    assert property (@(posedge clk) disable iff (!rst_n) (wr_valid && wr_post_en) |-> qbuf_full[wr_qptr]);
 
     // Check write phases never overlap
-    a_write_phase_serial: assert property (@(posedge clk) disable iff (!rst_n)
-        wr_start |-> !wr_busy);
+    a_write_phase_serial :
+    assert property (@(posedge clk) disable iff (!rst_n) wr_start |-> !wr_busy);
 
     // Check the datapath closes each group when the scheduler expects it
-    a_group_aligned: assert property (@(posedge clk) disable iff (!rst_n)
-        grp_expected == grp_valid);
+    a_group_aligned :
+    assert property (@(posedge clk) disable iff (!rst_n) grp_expected == grp_valid);
 
     // Check the pass handshake
-    a_start_idle: assert property (@(posedge clk) disable iff (!rst_n)
-        dec_start |-> !dec_busy);
+    a_start_idle :
+    assert property (@(posedge clk) disable iff (!rst_n) dec_start |-> !dec_busy);
 
-    a_start_busy: assert property (@(posedge clk) disable iff (!rst_n)
-        (dec_start && !dec_abort) |=> dec_busy);
+    a_start_busy :
+    assert property (@(posedge clk) disable iff (!rst_n) (dec_start && !dec_abort) |=> dec_busy);
 
-    a_done_busy: assert property (@(posedge clk) disable iff (!rst_n)
-        dec_done |-> dec_busy);
+    a_done_busy :
+    assert property (@(posedge clk) disable iff (!rst_n) dec_done |-> dec_busy);
 
-    a_done_pulse: assert property (@(posedge clk) disable iff (!rst_n)
-        dec_done |=> (!dec_done && !dec_busy));
+    a_done_pulse :
+    assert property (@(posedge clk) disable iff (!rst_n) dec_done |=> (!dec_done && !dec_busy));
 
-    a_abort_idle: assert property (@(posedge clk) disable iff (!rst_n)
-        dec_abort |=> (!dec_busy && !dec_done));
+    a_abort_idle :
+    assert property (@(posedge clk) disable iff (!rst_n) dec_abort |=> (!dec_busy && !dec_done));
 
-    a_known: assert property (@(posedge clk) disable iff (!rst_n)
-        !$isunknown({dec_done, dec_busy, is_valid, wr_valid, rt_valid}));
+    a_known :
+    assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+        {dec_done, dec_busy, is_valid, wr_valid, rt_valid}
+    ));
 
 endmodule
