@@ -1,0 +1,41 @@
+# Register block unit tests
+
+REGS_SEED    ?= 1
+REGS_DIR     := build/unit/regs
+REGS_FILES   := rtl/srg_ram_sim.f rtl/srg_prof_check.v rtl/srg_regs.v dv/checkers/srg_regs_chk.sv dv/unit/regs/tb_regs.sv
+REGS_CFILES  := $(filter-out %_cli.c,$(wildcard dv/model/srg_model_*.c)) dv/model/srg_dpi.c
+REGS_REDUCED := +define+SRG_REDUCED
+REGS_TESTS   := regs-sim regs-vl regs-reduced-sim regs-reduced-vl regs-check regs-check-vl regs-check-reduced
+
+TESTS += $(REGS_TESTS)
+
+.PHONY: test-regs-all $(addprefix test-,$(REGS_TESTS))
+
+test-regs-all: $(addprefix test-,$(REGS_TESTS))
+
+test-regs-sim:
+	$(call sim_run,$(REGS_FILES),$(REGS_CFILES),tb_regs,$(REGS_SEED),$(REGS_DIR)/sim,)
+
+test-regs-vl:
+	$(call vl_run,$(REGS_FILES),$(REGS_CFILES),tb_regs,$(REGS_SEED),$(REGS_DIR)/vl,)
+
+test-regs-reduced-sim:
+	$(call sim_run,$(REGS_REDUCED) $(REGS_FILES),$(REGS_CFILES),tb_regs,$(REGS_SEED),$(REGS_DIR)/reduced_sim,)
+
+test-regs-reduced-vl:
+	$(call vl_run,$(REGS_REDUCED) $(REGS_FILES),$(REGS_CFILES),tb_regs,$(REGS_SEED),$(REGS_DIR)/reduced_vl,)
+
+# Profile checks of the case files, which must exist
+$(REGS_DIR)/cases.txt: $(wildcard dv/tests/cases/*.code)
+	@mkdir -p $(REGS_DIR)
+	@test -n "$^" || { echo "regs: no case files in dv/tests/cases"; exit 1; }
+	@for f in $^; do echo $$f; done > $@
+
+test-regs-check: $(REGS_DIR)/cases.txt
+	$(call sim_run,$(REGS_FILES),$(REGS_CFILES),tb_regs,$(REGS_SEED),$(REGS_DIR)/check,+cases=$(REGS_DIR)/cases.txt)
+
+test-regs-check-vl: $(REGS_DIR)/cases.txt
+	$(call vl_run,$(REGS_FILES),$(REGS_CFILES),tb_regs,$(REGS_SEED),$(REGS_DIR)/check_vl,+cases=$(REGS_DIR)/cases.txt)
+
+test-regs-check-reduced: $(REGS_DIR)/cases.txt
+	$(call sim_run,$(REGS_REDUCED) $(REGS_FILES),$(REGS_CFILES),tb_regs,$(REGS_SEED),$(REGS_DIR)/check_reduced,+cases=$(REGS_DIR)/cases.txt)
