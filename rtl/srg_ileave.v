@@ -45,7 +45,7 @@ module srg_ileave (
     // a below 512 and zdiv from 1 to 8.
     localparam RECIP_SHIFT = 11;
     localparam RECIP_W     = 12;
-    localparam PROD_W      = DM_ADDR_W + RECIP_W;
+    localparam PROD_W      = DM_ADDR_W + RECIP_SHIFT;
     localparam SIZE_W      = 12;
 
     function [RECIP_W-1:0] zdiv_recip;
@@ -64,22 +64,10 @@ module srg_ileave (
         end
     endfunction
 
-    // Frame sizes, equalizer side
-    wire [3:0]                  eq_zdiv;
-    wire [6:0]                  eq_nb;
+    // Interleaver width, equalizer side
     wire [1:0]                  eq_ilv;
-    wire [SIZE_W-1:0]           eq_col_words;
-    wire [SIZE_W-1:0]           eq_group_words;
-    wire [SIZE_W-1:0]           eq_group_words2;
-    wire [SIZE_W-1:0]           eq_group_words3;
 
-    assign eq_zdiv         = eq_hdr[`SRG_HDR_ZDIV];
-    assign eq_nb           = eq_hdr[`SRG_HDR_NB];
-    assign eq_ilv          = eq_hdr[`SRG_HDR_ILV];
-    assign eq_col_words    = {{(SIZE_W - 7) {1'b0}}, eq_nb} >> eq_ilv;
-    assign eq_group_words  = eq_col_words * eq_zdiv;
-    assign eq_group_words2 = eq_group_words << 1;
-    assign eq_group_words3 = eq_group_words + eq_group_words2;
+    assign eq_ilv = eq_hdr[`SRG_HDR_ILV];
 
     // Frame sizes, decoder side
     wire [3:0]                  dec_zdiv;
@@ -112,8 +100,8 @@ module srg_ileave (
 
     assign rd_product = xd_rd_addr * dec_recip;
     assign wr_product = xd_wr_addr * dec_recip;
-    assign rd_quot    = rd_product[RECIP_SHIFT+:DM_ADDR_W];
-    assign wr_quot    = wr_product[RECIP_SHIFT+:DM_ADDR_W];
+    assign rd_quot    = rd_product[PROD_W-1:RECIP_SHIFT];
+    assign wr_quot    = wr_product[PROD_W-1:RECIP_SHIFT];
     assign rd_rem     = xd_rd_addr - rd_quot * dec_zdiv;
     assign wr_rem     = xd_wr_addr - wr_quot * dec_zdiv;
 
@@ -161,8 +149,21 @@ module srg_ileave (
             reg  [1:0]              eq_rd_rot_reg;
             wire [1:0]              eq_rd_rot_next;
 
+            wire [3:0]              eq_zdiv;
+            wire [6:0]              eq_nb;
+            wire [SIZE_W-1:0]       eq_col_words;
+            wire [SIZE_W-1:0]       eq_group_words;
+            wire [SIZE_W-1:0]       eq_group_words2;
+            wire [SIZE_W-1:0]       eq_group_words3;
             wire [SIZE_W-1:0]       eq_rd_word;
             wire [SIZE_W-1:0]       eq_wr_word;
+
+            assign eq_zdiv         = eq_hdr[`SRG_HDR_ZDIV];
+            assign eq_nb           = eq_hdr[`SRG_HDR_NB];
+            assign eq_col_words    = {{(SIZE_W - 7) {1'b0}}, eq_nb} >> eq_ilv;
+            assign eq_group_words  = eq_col_words * eq_zdiv;
+            assign eq_group_words2 = eq_group_words << 1;
+            assign eq_group_words3 = eq_group_words + eq_group_words2;
 
             assign eq_rd_word  = {{(SIZE_W - ADDR_W) {1'b0}}, xe_rd_addr};
             assign eq_wr_word  = {{(SIZE_W - ADDR_W) {1'b0}}, xe_wr_addr};
@@ -185,13 +186,13 @@ module srg_ileave (
             for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_eq_bank
                 localparam [1:0] BANK_ID = bank;
                 wire [1:0] wr_block;
-                wire [1:0] rd_bank;
+                wire [1:0] rd_source;
 
-                assign wr_block = BANK_ID - eq_wr_rot;
-                assign rd_bank  = BANK_ID + eq_rd_rot_reg;
+                assign wr_block  = BANK_ID - eq_wr_rot;
+                assign rd_source = BANK_ID + eq_rd_rot_reg;
                 assign eq_bank_wr_en[bank] = xe_wr_en;
                 assign eq_bank_wr_data[bank*BANK_W+:BANK_W] = xe_wr_data[wr_block*BANK_W+:BANK_W];
-                assign xe_rd_data_next[bank*BANK_W+:BANK_W] = eq_bank_rd_data[rd_bank*BANK_W+:BANK_W];
+                assign xe_rd_data_next[bank*BANK_W+:BANK_W] = eq_bank_rd_data[rd_source*BANK_W+:BANK_W];
             end
 
             // Decoder word b k + q, with k = Z/32 and h = b mod m

@@ -60,3 +60,20 @@ module srg_ileave_chk (
         xd_wr_en |-> (int'(xd_wr_addr) < dec_words));
 
 endmodule
+
+bind srg_ileave srg_ileave_chk u_ileave_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .eq_ctx    (eq_ctx),
+    .eq_hdr    (eq_hdr),
+    .xe_rd_en  (xe_rd_en),
+    .xe_rd_addr(xe_rd_addr),
+    .xe_wr_en  (xe_wr_en),
+    .xe_wr_addr(xe_wr_addr),
+    .dec_ctx   (dec_ctx),
+    .dec_hdr   (dec_hdr),
+    .xd_rd_en  (xd_rd_en),
+    .xd_rd_addr(xd_rd_addr),
+    .xd_wr_en  (xd_wr_en),
+    .xd_wr_addr(xd_wr_addr)
+);

@@ -54,23 +54,6 @@ module tb_ileave;
         .xd_wr_data(xd_wr_data)
     );
 
-    srg_ileave_chk u_chk (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .eq_ctx    (eq_ctx),
-        .eq_hdr    (eq_hdr),
-        .xe_rd_en  (xe_rd_en),
-        .xe_rd_addr(xe_rd_addr),
-        .xe_wr_en  (xe_wr_en),
-        .xe_wr_addr(xe_wr_addr),
-        .dec_ctx   (dec_ctx),
-        .dec_hdr   (dec_hdr),
-        .xd_rd_en  (xd_rd_en),
-        .xd_rd_addr(xd_rd_addr),
-        .xd_wr_en  (xd_wr_en),
-        .xd_wr_addr(xd_wr_addr)
-    );
-
     // Random numbers, the same in every simulator
     int unsigned rng_state;
 
