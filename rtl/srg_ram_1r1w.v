@@ -117,7 +117,7 @@ module srg_ram_1r1w #(
     localparam ROWS = (DEPTH + ROW_WORDS - 1) / ROW_WORDS;
     localparam COLUMNS = (WIDTH * FOLD + MACRO_WIDTH - 1) / MACRO_WIDTH;
     localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
-    localparam ROW_SLOTS = 1 << ROW_W;
+    localparam ROW_SLOTS = (ROWS > 1) ? (1 << ROW_W) : 1;
     localparam LINE_W = COLUMNS * MACRO_WIDTH;
     localparam LANE_W = (FOLD > 1) ? FOLD_W : 1;
 
@@ -140,7 +140,6 @@ module srg_ram_1r1w #(
             wire [          LINE_W-1:0] line_wr_mask;
             wire [ROW_SLOTS*LINE_W-1:0] rows_rd_data;
             wire [          LINE_W-1:0] line_rd_data;
-            reg  [           ROW_W-1:0] rd_row_reg;
 
             // Split the addresses
             assign rd_addr_full = {{(FULL_ADDR_W - ADDR_W) {1'b0}}, rd_addr};
@@ -223,23 +222,30 @@ module srg_ram_1r1w #(
                 end
             end
 
-            // Hold the row of the read
-            always @(posedge clk) begin
-                if (rd_en) begin
-                    rd_row_reg <= rd_row;
-                end
-            end
+            // Select the row of the read
+            if (ROWS > 1) begin : g_row_select
+                reg [ROW_W-1:0] rd_row_reg;
 
-            // Fill the row slots past the last row
-            //
-            // Only an address at or above DEPTH selects them, and it reads
-            // zero instead of running off the end of the bus.
-            if (ROW_SLOTS > ROWS) begin : g_row_fill
-                assign rows_rd_data[ROW_SLOTS*LINE_W-1:ROWS*LINE_W] = {((ROW_SLOTS - ROWS) * LINE_W) {1'b0}};
+                always @(posedge clk) begin
+                    if (rd_en) begin
+                        rd_row_reg <= rd_row;
+                    end
+                end
+
+                // Fill the row slots past the last row
+                //
+                // Only an address at or above DEPTH selects them, and it
+                // reads zero instead of running off the end of the bus.
+                if (ROW_SLOTS > ROWS) begin : g_row_fill
+                    assign rows_rd_data[ROW_SLOTS*LINE_W-1:ROWS*LINE_W] = {((ROW_SLOTS - ROWS) * LINE_W) {1'b0}};
+                end
+
+                assign line_rd_data = rows_rd_data[rd_row_reg*LINE_W+:LINE_W];
+            end else begin : g_row_fixed
+                assign line_rd_data = rows_rd_data;
             end
 
             // Select the read word
-            assign line_rd_data = rows_rd_data[rd_row_reg*LINE_W+:LINE_W];
             if (FOLD > 1) begin : g_lane_select
                 reg [LANE_W-1:0] rd_lane_reg;
 
