@@ -90,14 +90,18 @@ module srg_port_chk (
   assert property (@(posedge clk) reset_seen && !rst_n |-> quiet)
   else begin
     failures++;
-    $error("ready, tvalid or irq high while rst_n is low");
+    $error("ready, tvalid or irq high while rst_n is low: sym_tready %0d desc_tready %0d bits_tvalid %0d stat_tvalid %0d pready %0d irq %0d",
+           $sampled(s_axis_sym_tready), $sampled(s_axis_desc_tready), $sampled(m_axis_bits_tvalid),
+           $sampled(m_axis_stat_tvalid), $sampled(s_apb_pready), $sampled(irq));
   end
 
   reset_exit_quiet :
   assert property (@(posedge clk) reset_seen && !rst_n |=> quiet)
   else begin
     failures++;
-    $error("ready, tvalid or irq high in the first cycle after reset");
+    $error("ready, tvalid or irq high in the first cycle after reset: sym_tready %0d desc_tready %0d bits_tvalid %0d stat_tvalid %0d pready %0d irq %0d",
+           $sampled(s_axis_sym_tready), $sampled(s_axis_desc_tready), $sampled(m_axis_bits_tvalid),
+           $sampled(m_axis_stat_tvalid), $sampled(s_apb_pready), $sampled(irq));
   end
 
   // Known outputs

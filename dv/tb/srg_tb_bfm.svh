@@ -55,7 +55,7 @@
   task automatic apb_access(input bit write, input bit [12:0] addr, input bit [31:0] wdata, output bit [31:0] rdata,
                             output bit err);
     int waited;
-    wait (apb_busy == 0);
+    while (apb_busy) @(posedge clk);
     apb_busy = 1;
     @(posedge clk);
     psel <= 1'b1;
@@ -275,17 +275,14 @@
 
   // Wait for the sources to drain and every status word to arrive
   task automatic wait_done(string what = "traffic");
-    wait (desc_q.size() == 0 && sym_q.size() == 0 && !sym_tvalid && !desc_tvalid && sb.pending.size() == 0);
+    while (desc_q.size() != 0 || sym_q.size() != 0 || sym_tvalid || desc_tvalid || sb.pending.size() != 0)
+      @(posedge clk);
     @(posedge clk);
     $display("[%0d] %s done, %0d frames checked", cycle, what, sb.checked);
   endtask
 
   task automatic wait_admitted(srg_frame frame);
-    wait (frame.admit_cycle >= 0);
-  endtask
-
-  task automatic wait_last_sample(srg_frame frame);
-    wait (frame.last_sample_cycle >= 0);
+    while (frame.admit_cycle < 0) @(posedge clk);
   endtask
 
   // Load the profiles a test uses and enable the block

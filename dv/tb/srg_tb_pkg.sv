@@ -59,6 +59,29 @@ package srg_tb_pkg;
     return 1;
   endfunction
 
+  // Expected CHECK_ERR from an illegal profile's comment, -1 when absent
+  function automatic int listed_check(string path, bit reduced);
+    int fd;
+    string line;
+    int full_mask;
+    int reduced_mask;
+    fd = $fopen(path, "r");
+    if (fd == 0) return -1;
+    while ($fgets(line, fd) != 0) begin
+      for (int i = 0; i + 16 < line.len(); i++) begin
+        if (line.substr(i, i + 15) == "expected CHECK_E") begin
+          if ($sscanf(line.substr(i, line.len() - 1), "expected CHECK_ERR full 0x%h reduced 0x%h", full_mask,
+                      reduced_mask) == 2) begin
+            $fclose(fd);
+            return reduced ? reduced_mask : full_mask;
+          end
+        end
+      end
+    end
+    $fclose(fd);
+    return -1;
+  endfunction
+
   // Code profile as held in the registers
   class srg_code;
     string name;

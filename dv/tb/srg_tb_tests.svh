@@ -101,6 +101,7 @@
     bit [31:0] data;
     string bad_names[$];
     string list_path;
+    int listed;
     int fd;
     string line;
 
@@ -173,6 +174,9 @@
       srg_code bad;
       bad = new(bad_names[i]);
       void'(bad.load({cases_dir, "/", bad_names[i], ".code"}));
+      listed = listed_check({cases_dir, "/", bad_names[i], ".code"}, BUILD_ISI_MEM == 2);
+      if (listed < 0 || 32'(listed) != model_check(bad))
+        sb.fail($sformatf("%s: model CHECK_ERR %04h, file lists %04h", bad_names[i], model_check(bad), listed));
       write_code(3, bad);
       validate_code(3);
       if (code_valid[3]) begin
@@ -204,7 +208,7 @@
     send_desc(frame[2]);
     half = frame[2].sample.size() / 2;
     send_samples(frame[2], 0, half);
-    wait (frame[2].admit_cycle >= 0 && sym_q.size() == 0);
+    while (frame[2].admit_cycle < 0 || sym_q.size() != 0) @(posedge clk);
     wait_cycles(20);
     desc_hold = 1;
     abort_frames();
@@ -213,7 +217,7 @@
     send_desc(frame[3]);
     send_desc(frame[4]);
     desc_hold = 0;
-    wait (frame[4].admit_cycle >= 0);
+    while (frame[4].admit_cycle < 0) @(posedge clk);
     $display("[%0d] frames %0d and %0d admitted ahead of their samples", cycle, frame[3].id, frame[4].id);
     send_samples(frame[2], half);
     send_samples(frame[3]);
@@ -226,7 +230,7 @@
     send_frame(frame[6]);
     send_desc(frame[7]);
     send_samples(frame[7], 0, 100);
-    wait (bits_tvalid == 1'b1 && frame[7].admit_cycle >= 0 && sym_q.size() == 0);
+    while (!bits_tvalid || frame[7].admit_cycle < 0 || sym_q.size() != 0) @(posedge clk);
     wait_cycles(10);
     desc_hold = 1;
     abort_frames();
@@ -251,7 +255,7 @@
     setup_block('{"c256_z64"}, '{isi_name[0]});
     set_traffic(20, 20, 20, 20);
     send_set("reset", 3, 0, 0, 4, 2);
-    wait (sb.checked >= 1 && samples_taken > code_prof[0].samples() + 20);
+    while (sb.checked < 1 || samples_taken <= code_prof[0].samples() + 20) @(posedge clk);
     $display("[%0d] reset in mid-traffic, %0d frames pending", cycle, sb.pending.size());
 
     // Reset, with an APB setup phase in its last cycle
@@ -289,7 +293,7 @@
     apb_busy = 0;
     ctrl_shadow = 32'h1;
     $display("[%0d] APB write offered at release completed %0d cycles later", cycle, cycle - release_cycle);
-    wait (frame.admit_cycle >= 0);
+    while (frame.admit_cycle < 0) @(posedge clk);
     if (frame.admit_cycle <= release_cycle) sb.fail("descriptor accepted in the first cycle after reset");
     $display("[%0d] descriptor offered at release admitted %0d cycles later", cycle,
              frame.admit_cycle - release_cycle);
@@ -381,7 +385,7 @@
     bits_hold = 1;
     stat_hold = 1;
     send_set("flush", 2, 0, 0, 2, 2);
-    wait (desc_taken == 2);
+    while (desc_taken != 2) @(posedge clk);
     set_ctrl(1, 1);
     held_taken = desc_taken;
     send_set("flush", 2, 0, 0, 2, 2, 2);
@@ -398,7 +402,7 @@
     // Let the two frames out
     bits_hold = 0;
     stat_hold = 0;
-    wait (sb.pending.size() == 0);
+    while (sb.pending.size() != 0) @(posedge clk);
     wait_cycles(20);
     if (desc_taken != held_taken) sb.fail("descriptor accepted while FLUSH was set");
     apb_check(`SRG_REG_STATUS, 32'h1, 32'h71, "STATUS after flush");
@@ -456,8 +460,8 @@
     // Accepted sample rate over the whole run
     span = last_sample_cycle - first_sample_cycle + 1;
     rate = real'(samples_taken) / real'(span);
-    $display("throughput: %0d samples in %0d cycles, %f samples a cycle, one every %f cycles", samples_taken,
-             span, rate, 1.0 / rate);
+    $display("throughput: %0d samples in %0d cycles, %f samples a cycle, one every %f cycles, %0d cycles stalled",
+             samples_taken, span, rate, 1.0 / rate, sym_stall_cycles);
     if (samples_taken * 32 < span * 10) sb.fail($sformatf("sample rate %f below one every 3.2 cycles", rate));
 
     // Pass lengths

@@ -112,6 +112,7 @@ module tb;
   int samples_taken = 0;
   longint first_sample_cycle = -1;
   longint last_sample_cycle = -1;
+  longint sym_stall_cycles = 0;
   longint desc_taken = 0;
   longint desc_since_reset = 0;
   longint frames_filled = 0;
@@ -146,6 +147,8 @@ module tb;
     if (sources_idle()) begin
       sym_tvalid <= 1'b0;
       credit = pace_den;
+    end else if (sym_tvalid && !sym_tready) begin
+      sym_stall_cycles++;
     end else if (sym_tvalid && sym_tready) begin
       sym_item_t item;
       if (frames_owed() == 0) sb.fail($sformatf("cycle %0d: sample accepted with no descriptor owed samples", cycle));
