@@ -5,7 +5,7 @@ REGS_DIR     := build/unit/regs
 REGS_FILES   := rtl/srg_ram_sim.f rtl/srg_prof_check.v rtl/srg_regs.v dv/checkers/srg_regs_chk.sv dv/unit/regs/tb_regs.sv
 REGS_CFILES  := $(filter-out %_cli.c,$(wildcard dv/model/srg_model_*.c)) dv/model/srg_dpi.c
 REGS_REDUCED := +define+SRG_REDUCED
-REGS_TESTS   := regs-sim regs-vl regs-reduced-sim regs-reduced-vl regs-check regs-check-vl regs-check-reduced
+REGS_TESTS   := regs-sim regs-vl regs-reduced-sim regs-reduced-vl regs-check regs-check-vl regs-check-reduced regs-header
 
 TESTS += $(REGS_TESTS)
 
@@ -39,3 +39,7 @@ test-regs-check-vl: $(REGS_DIR)/cases.txt
 
 test-regs-check-reduced: $(REGS_DIR)/cases.txt
 	$(call sim_run,$(REGS_REDUCED) $(REGS_FILES),$(REGS_CFILES),tb_regs,$(REGS_SEED),$(REGS_DIR)/check_reduced,+cases=$(REGS_DIR)/cases.txt)
+
+# Software header against the shared definitions
+test-regs-header:
+	python3 dv/unit/regs/check_header.py $(REGS_DIR)/header
