@@ -52,7 +52,7 @@ module srg_port_chk (
   assign quiet = !s_axis_sym_tready && !s_axis_desc_tready && !m_axis_bits_tvalid && !m_axis_stat_tvalid
       && !s_apb_pready && !irq;
 
-  // Outputs held until taken
+  // Check that outputs hold until taken
   bits_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axis_bits_tvalid && !m_axis_bits_tready |=> m_axis_bits_tvalid)
@@ -85,7 +85,7 @@ module srg_port_chk (
     $error("m_axis_stat tdata changed before tready");
   end
 
-  // Quiet ports in reset and in the cycle after it
+  // Check quiet ports in reset and in the cycle after it
   reset_quiet :
   assert property (@(posedge clk) reset_seen && !rst_n |-> quiet)
   else begin
@@ -104,7 +104,7 @@ module srg_port_chk (
            $sampled(m_axis_stat_tvalid), $sampled(s_apb_pready), $sampled(irq));
   end
 
-  // Known outputs
+  // Check that outputs are known
   outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n)
       !$isunknown({s_axis_sym_tready, s_axis_desc_tready, m_axis_bits_tvalid, m_axis_stat_tvalid, s_apb_pready, irq}))
@@ -129,7 +129,7 @@ module srg_port_chk (
     $error("m_axis_stat word unknown while tvalid");
   end
 
-  // APB response only in an access phase
+  // Check the APB response at PREADY
   apb_response_known :
   assert property (@(posedge clk) disable iff (!rst_n)
       apb_done |-> !$isunknown(s_apb_pslverr) && (s_apb_pwrite || !$isunknown(s_apb_prdata)))
@@ -138,7 +138,7 @@ module srg_port_chk (
     $error("APB read data or PSLVERR unknown at PREADY");
   end
 
-  // Testbench side of the input streams
+  // Check the testbench side of the inputs
   sym_src_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_axis_sym_tvalid && !s_axis_sym_tready |=> s_axis_sym_tvalid && $stable(s_axis_sym_tdata)

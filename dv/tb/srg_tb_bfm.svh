@@ -1,11 +1,11 @@
 // Srirangam-FTN testbench bus tasks
 
-  // Reset and clock waits
+  // Wait a number of cycles
   task automatic wait_cycles(int count);
     repeat (count) @(posedge clk);
   endtask
 
-  // Counts that reset and counter writes clear
+  // Clear the counts that reset and counter writes clear
   task automatic clear_counts();
     desc_taken = 0;
     sb.cnt_decoded = 0;
@@ -46,7 +46,7 @@
     $display("[%0d] reset released", cycle);
   endtask
 
-  // APB access, waiting for PREADY
+  // Run one APB access and wait for PREADY
   bit apb_busy = 0;
   int apb_last_wait = 0;
   longint apb_done_cycle = -1;
@@ -106,7 +106,7 @@
       sb.fail($sformatf("register %03h %s: read %08h, expected %08h (mask %08h)", addr, what, data, expected, mask));
   endtask
 
-  // Control register
+  // Write CTRL
   task automatic set_ctrl(bit enable, bit flush);
     ctrl_shadow = 0;
     ctrl_shadow[`SRG_CTRL_ENABLE] = enable;
@@ -124,12 +124,12 @@
     $display("[%0d] abort written, %0d frames pending", apb_done_cycle, sb.pending.size());
   endtask
 
-  // Profile valid bits
+  // Build the PROF_VALID word from the shadow
   function automatic bit [31:0] prof_valid_word();
     return {20'd0, isi_valid, 4'd0, code_valid};
   endfunction
 
-  // Clear one valid bit; a profile being copied holds the write
+  // Clear one valid bit, which waits while the profile is copied
   task automatic invalidate_code(int p);
     bit [31:0] value;
     value = prof_valid_word();
@@ -155,7 +155,7 @@
     code_prof[p] = code;
   endtask
 
-  // Model's CHECK_ERR mask of a profile
+  // Ask the model for the CHECK_ERR mask of a profile
   function automatic bit [31:0] model_check(srg_code code);
     srg_dpi_frame_begin();
     srg_dpi_code_hdr(int'(code.hdr));
@@ -205,7 +205,7 @@
     $display("[%0d] ISI profile %0d (%s) valid", cycle, q, name);
   endtask
 
-  // Frames
+  // Make a frame on the current profiles
   function automatic srg_frame new_frame(string name, int code_id, int isi_id, int scale, int outer, int inner);
     srg_frame frame;
     frame = new(frames_made, name);
@@ -216,7 +216,7 @@
     return frame;
   endfunction
 
-  // Samples from the frame builder's files
+  // Read samples from the frame builder's files
   function automatic void read_samples(srg_frame frame, string prefix, int index);
     bit [31:0] words[$];
     if (!read_hex_words($sformatf("%s/%s_%0d.sym", frames_dir, prefix, index), words))
@@ -224,7 +224,7 @@
     foreach (words[i]) frame.sample.push_back(words[i][15:0]);
   endfunction
 
-  // Noise scale of a set, two hex digits
+  // Read the noise scale of a set, two hex digits
   function automatic int read_sigma(string prefix);
     bit [31:0] words[$];
     if (!read_hex_words($sformatf("%s/%s.sigma", frames_dir, prefix), words) || words.size() != 1) begin
@@ -256,7 +256,7 @@
              frame.inner_iters());
   endfunction
 
-  // Queue samples first..last-1 of a frame; tlast goes on its final sample
+  // Queue samples first to last - 1 of a frame, with tlast on its final sample
   function automatic void send_samples(srg_frame frame, int first = 0, int last = -1);
     if (last < 0) last = frame.sample.size();
     for (int i = first; i < last; i++) begin
@@ -293,7 +293,7 @@
     set_ctrl(1, 0);
   endtask
 
-  // Counter check against the scoreboard's own counts
+  // Compare the counters with the scoreboard's own counts
   task automatic check_counters();
     apb_check(`SRG_REG_CNT_ADMITTED, 32'(desc_taken), '1, "CNT_ADMITTED");
     apb_check(`SRG_REG_CNT_DECODED, 32'(sb.cnt_decoded), '1, "CNT_DECODED");
@@ -303,7 +303,7 @@
     apb_check(`SRG_REG_CNT_ITERS, 32'(sb.cnt_iters), '1, "CNT_ITERS");
   endtask
 
-  // End of test
+  // Print the verdict and finish
   bit finishing = 0;
 
   task automatic finish_test();

@@ -356,7 +356,7 @@ package srg_tb_pkg;
       end
     endfunction
 
-    // Output tvalid seen for the head frame
+    // Note output tvalid for the head frame
     function void note_valid(longint cycle);
       if (pending.size() == 0) begin
         fail($sformatf("cycle %0d: output tvalid with no frame admitted", cycle));
@@ -365,7 +365,7 @@ package srg_tb_pkg;
       if (pending[0].first_valid_cycle < 0) pending[0].first_valid_cycle = cycle;
     endfunction
 
-    // Status presented only after the frame's last bits word
+    // Check that status follows the frame's last bits word
     function void note_stat_valid(bit [63:0] data, longint cycle);
       if (pending.size() == 0 || data[`SRG_STAT_RESULT] == 5) return;
       if (pending[0].bits_seen < pending[0].exp_bits.size() && pending[0].exp_result == 0)
@@ -423,7 +423,7 @@ package srg_tb_pkg;
       result = int'(data[`SRG_STAT_RESULT]);
       expected = frame.exp_stat;
 
-      // Aborted frame
+      // Accept result 5 from a frame not committed at the abort
       aborted = 0;
       if (result == 5 && frame.bits_seen == 0 && abort_allowed(frame)) begin
         aborted = 1;

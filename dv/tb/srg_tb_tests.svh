@@ -1,19 +1,19 @@
 // Srirangam-FTN top-level tests
 
-  // ISI profiles of the build
+  // Pick the ISI profiles of the build
 `ifdef SRG_REDUCED
   string isi_name[4] = '{"ftn080_m2", "ftn070_m2", "ftn060_m2", "ftn080_rot_m2"};
 `else
   string isi_name[4] = '{"ftn080_m3", "ftn070_m3", "ftn060_m3", "ftn080_rot_m3"};
 `endif
 
-  // Send count frames of a generated set on one profile pair
+  // Send frames of a generated set on one profile pair
   task automatic send_set(string prefix, int count, int code_id, int isi_id, int outer, int inner,
                           int first = 0);
     for (int i = first; i < first + count; i++) send_frame(file_frame(prefix, i, code_id, isi_id, outer, inner));
   endtask
 
-  // Traffic settings
+  // Set gaps on the inputs and stalls on the outputs, in percent
   task automatic set_traffic(int sym_gap, int desc_gap, int bits_stall, int stat_stall);
     sym_gap_pct = sym_gap;
     desc_gap_pct = desc_gap;
@@ -41,7 +41,7 @@
     check_counters();
   endtask
 
-  // Rejection reasons, each followed by a good frame
+  // Send every rejection reason, each followed by a good frame
   task automatic test_reject();
     srg_frame frame;
     int good;
@@ -51,7 +51,7 @@
     samples = code_prof[0].samples();
     good = 0;
 
-    // Invalid code profile, invalid ISI profile, both
+    // Name invalid profiles
     frame = new_frame("bad code", 2, 0, 40, 1, 1);
     random_samples(frame, 77);
     send_frame(frame);
@@ -64,7 +64,7 @@
     random_samples(frame, 5);
     send_frame(frame);
 
-    // Short frames
+    // End frames early
     frame = new_frame("short", 0, 0, 40, 1, 1);
     random_samples(frame, samples / 2);
     send_frame(frame);
@@ -77,7 +77,7 @@
     send_frame(frame);
     send_set("reject_good", 1, 0, 0, 2, 2, good++);
 
-    // Long frames, tlast missing at sample S
+    // Leave out tlast at sample S
     frame = new_frame("long by one", 0, 0, 40, 1, 1);
     random_samples(frame, samples + 1);
     send_frame(frame);
@@ -93,7 +93,7 @@
     apb_check(`SRG_REG_IRQ_STATUS, 32'h3, 32'h3, "IRQ_STATUS after rejections");
   endtask
 
-  // Profile changes under traffic and the validation checks
+  // Change profiles under traffic and run the validation checks
   task automatic test_profiles();
     srg_frame held;
     srg_code old_code;
@@ -108,7 +108,7 @@
     setup_block('{"c320_z32", "c576_z96", "c960_z192"}, '{isi_name[0], isi_name[1], isi_name[2]});
     set_traffic(20, 20, 30, 30);
 
-    // Back to back across profiles
+    // Send frames back to back across profiles
     send_set("prof_c320_z32", 1, 0, 0, 2, 2, 0);
     send_set("prof_c576_z96", 1, 1, 1, 2, 2, 0);
     send_set("prof_c960_z192", 1, 2, 2, 2, 2, 0);
@@ -136,7 +136,7 @@
     send_set("prof_c576_z96", 1, 0, 0, 2, 2, 2);
     wait_done("rewrite in flight");
 
-    // Writes to valid profiles are refused and change nothing
+    // Check that writes to valid profiles are refused and change nothing
     apb_write(hdr_addr(0), 32'h0, 1);
     apb_check(hdr_addr(0), code_prof[0].hdr, '1, "CODE_HDR[0] after refused write");
     apb_write(ent_addr(0, 1), 32'h7FFF, 1);
@@ -146,7 +146,7 @@
     apb_write(taps_addr(1, 1), 32'h0, 1);
     apb_check(taps_addr(1, 1), isi_prof[1].hi, '1, "ISI_TAPS_HI[1] after refused write");
 
-    // Unlisted and read-only addresses
+    // Access unlisted and read-only addresses
     apb_read(13'h01C, data, 1);
     if (data != 0) sb.fail($sformatf("read of unlisted 0x01C gave %08h", data));
     apb_write(13'h01C, 32'hFFFF_FFFF, 1);
@@ -154,11 +154,11 @@
     apb_write(`SRG_REG_CHECK_ERR, 32'h0, 1);
     apb_check(`SRG_REG_ID, `SRG_ID_VALUE, '1, "ID after refused write");
 
-    // Entry bits above LAST read as zero
+    // Check that entry bits above LAST read as zero
     apb_write(ent_addr(3, 255), 32'hFFFF_FFFF);
     apb_check(ent_addr(3, 255), 32'h7FFF, '1, "CODE_ENT[3][255]");
 
-    // Every illegal profile is refused with the model's mask
+    // Validate every illegal profile
     list_path = {frames_dir, "/bad_codes.lst"};
     fd = $fopen(list_path, "r");
     if (fd == 0) sb.fail($sformatf("cannot open %s", list_path));
@@ -185,7 +185,7 @@
       end
     end
 
-    // The old profiles still decode
+    // Decode on the older profiles again
     send_set("prof_c960_z192", 1, 2, 2, 2, 2, 1);
     send_set("prof_c576_z96", 1, 1, 1, 2, 2, 3);
     wait_done();
@@ -193,7 +193,7 @@
     check_counters();
   endtask
 
-  // Aborts with frames in flight, filling and held at the output
+  // Abort frames in flight, filling and held at the output
   task automatic test_abort();
     srg_frame frame[10];
     int half;
@@ -202,7 +202,7 @@
     set_traffic(10, 0, 0, 0);
     for (int i = 0; i < 10; i++) frame[i] = file_frame("abort", i, 0, 0, 8, 4);
 
-    // Two frames in the loop and a third filling
+    // Abort two frames in the loop and a third filling
     send_frame(frame[0]);
     send_frame(frame[1]);
     send_desc(frame[2]);
@@ -213,7 +213,7 @@
     desc_hold = 1;
     abort_frames();
 
-    // New descriptors go ahead of the samples still owed to the aborted frame
+    // Send new descriptors ahead of the samples still owed to the aborted frame
     send_desc(frame[3]);
     send_desc(frame[4]);
     desc_hold = 0;
@@ -224,7 +224,7 @@
     send_samples(frame[4]);
     wait_done("first abort");
 
-    // A word held at the output across the abort
+    // Hold a presented word across the abort
     bits_hold = 1;
     send_frame(frame[5]);
     send_frame(frame[6]);
@@ -246,7 +246,7 @@
     if (sb.cnt_aborted < 4) sb.fail($sformatf("only %0d frames aborted", sb.cnt_aborted));
   endtask
 
-  // Reset in mid-traffic and transfers offered right after it
+  // Reset in mid-traffic and offer transfers right after it
   task automatic test_reset();
     srg_frame frame;
     longint release_cycle;
@@ -275,7 +275,7 @@
     sources_on_cycle = cycle + 1;
     @(posedge clk);
 
-    // First cycle with rst_n high: APB access phase and the descriptor offered
+    // Offer the APB access and the descriptor in the first cycle with rst_n high
     rst_n <= 1'b1;
     penable <= 1'b1;
     release_cycle = cycle + 1;
@@ -299,7 +299,7 @@
              frame.admit_cycle - release_cycle);
     wait_done("frame after reset");
 
-    // Registers after reset, profile contents kept
+    // Check the registers after reset and revalidate the kept profile
     apb_check(`SRG_REG_IRQ_ENABLE, 0, '1, "IRQ_ENABLE after reset");
     apb_check(`SRG_REG_CODE_HDR, code_prof[0].hdr, '1, "CODE_HDR[0] kept by reset");
     validate_code(0);
@@ -313,7 +313,7 @@
     if (data[0] != 1'b1 || data[6:4] != 0) sb.fail($sformatf("STATUS %08h when idle", data));
   endtask
 
-  // Short frames and partial windows
+  // Send short frames and partial windows
   task automatic test_short();
     string codes[$] = '{"c64_z32", "c192_z96", "c256_z64", "c320_z32", "c576_z96", "c640_z160", "c960_z192"};
     string none[$];
@@ -328,7 +328,7 @@
     check_counters();
   endtask
 
-  // Samples at the rails with noise scale 255
+  // Send samples at the rails with noise scale 255
   task automatic test_rails();
     setup_block('{"r05_2048", "c640_z160"}, '{isi_name[0], isi_name[2]});
     set_traffic(20, 20, 20, 20);
@@ -346,7 +346,7 @@
     check_counters();
   endtask
 
-  // A clean frame converges while a noisy one ahead of it iterates
+  // Converge a clean frame while a noisy one ahead of it iterates
   task automatic test_early();
     srg_frame slow;
     srg_frame fast;
@@ -370,7 +370,7 @@
     check_counters();
   endtask
 
-  // Flush, EMPTY, IRQ_STATUS and the counters
+  // Exercise FLUSH, EMPTY, IRQ_STATUS and the counters
   task automatic test_flush();
     srg_frame frame;
     bit [31:0] data;
@@ -381,7 +381,7 @@
     apb_write(`SRG_REG_IRQ_ENABLE, 32'h7);
     apb_check(`SRG_REG_IRQ_ENABLE, 32'h7, '1, "IRQ_ENABLE");
 
-    // Two frames held at the output, then FLUSH with descriptors waiting
+    // Hold two frames at the output, then set FLUSH with descriptors waiting
     bits_hold = 1;
     stat_hold = 1;
     send_set("flush", 2, 0, 0, 2, 2);
@@ -409,7 +409,7 @@
     apb_check(`SRG_REG_IRQ_STATUS, 32'h5, 32'h7, "IRQ_STATUS after flush");
     if (!irq) sb.fail("irq low with FRAME_DONE and EMPTY set and enabled");
 
-    // EMPTY sets again at once while FLUSH and IDLE hold
+    // Check that EMPTY sets again at once while FLUSH and IDLE hold
     apb_write(`SRG_REG_IRQ_STATUS, 32'h5);
     apb_check(`SRG_REG_IRQ_STATUS, 32'h4, 32'h7, "IRQ_STATUS after W1C during flush");
     apb_write(`SRG_REG_IRQ_ENABLE, 32'h3);
@@ -437,7 +437,7 @@
     if (!irq) sb.fail("irq low with FRAME_DONE set and enabled");
   endtask
 
-  // Rate and latency of the throughput case
+  // Measure rate and latency in the throughput case
   task automatic test_throughput();
     srg_frame frame[$];
     int n;
@@ -457,14 +457,14 @@
     end
     wait_done();
 
-    // Accepted sample rate over the whole run
+    // Check the accepted sample rate over the whole run
     span = last_sample_cycle - first_sample_cycle + 1;
     rate = real'(samples_taken) / real'(span);
     $display("throughput: %0d samples in %0d cycles, %f samples a cycle, one every %f cycles, %0d cycles stalled",
              samples_taken, span, rate, 1.0 / rate, sym_stall_cycles);
     if (samples_taken * 32 < span * 10) sb.fail($sformatf("sample rate %f below one every 3.2 cycles", rate));
 
-    // Pass lengths
+    // Check the pass lengths
     $display("throughput: %0d equalizer passes, longest %0d cycles; %0d decoder passes, longest %0d cycles",
              eq_passes, eq_pass_max, dec_passes, dec_pass_max);
     if (eq_passes != 4 * frame.size() || dec_passes != 4 * frame.size())
@@ -473,7 +473,7 @@
     if (eq_pass_max * 10 > n * 4) sb.fail($sformatf("equalizer pass of %0d cycles above 0.4 N", eq_pass_max));
     if (dec_pass_max * 10 > n * 4) sb.fail($sformatf("decoder pass of %0d cycles above 0.4 N", dec_pass_max));
 
-    // Last sample to status word
+    // Check the time from last sample to status word
     worst = 0;
     foreach (frame[i]) begin
       longint latency;

@@ -8,7 +8,7 @@ module tb;
 
   import srg_tb_pkg::*;
 
-  // Clock, reset and cycle count
+  // Drive the clock and count cycles
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   longint cycle = 0;
@@ -119,7 +119,7 @@ module tb;
   longint last_desc_cycle = -1;
   longint stat_taken = 0;
 
-  // Watchdog
+  // Stop a test that runs past its cycle limit
   always @(posedge clk) begin
     if (cycle > max_cycles) begin
       sb.fail($sformatf("watchdog: %s passed %0d cycles, %0d frames pending, %0d samples queued", test_name,
@@ -128,19 +128,20 @@ module tb;
     end
   end
 
-  // Sample frames owed to accepted descriptors
+  // Count sample frames owed to accepted descriptors
   function automatic longint frames_owed();
     return desc_since_reset - frames_filled;
   endfunction
 
-  // Sample source
-  // Sources start in the cycle given, so a test can offer in a chosen cycle
+  // Start the sources in a given cycle, so a test can offer in a chosen cycle
   bit sources_off = 1;
   longint sources_on_cycle = 0;
 
   function automatic bit sources_idle();
     return sources_off || cycle < sources_on_cycle;
   endfunction
+
+  // Drive samples with random gaps or at a paced rate
 
   always @(posedge clk) begin : sym_source
     int credit;
@@ -177,7 +178,7 @@ module tb;
     end
   end
 
-  // Descriptor source; admission moves the frame to the scoreboard
+  // Drive descriptors and hand admitted frames to the scoreboard
   always @(posedge clk) begin : desc_source
     if (sources_idle()) begin
       desc_tvalid <= 1'b0;
@@ -202,7 +203,7 @@ module tb;
     end
   end
 
-  // Output sinks and the commit monitor
+  // Take the outputs under backpressure and note commits
   always @(posedge clk) begin : sinks
     if (rst_n) begin
       if (bits_tvalid || stat_tvalid) sb.note_valid(cycle);
@@ -217,7 +218,7 @@ module tb;
     stat_tready <= !stat_hold && ($urandom_range(99) >= stat_stall_pct);
   end
 
-  // Pass lengths from the loop hand-offs
+  // Time the passes from the loop hand-offs
   longint eq_start_cycle = -1;
   longint dec_start_cycle = -1;
   longint eq_pass_max = 0;
@@ -250,7 +251,7 @@ module tb;
     end
   end
 
-  // Admission follows the shadow that the expectation was built from
+  // Check that admission saw the profiles the expectation was built from
   bit [3:0] code_valid_at_send[int];
   bit [3:0] isi_valid_at_send[int];
 
@@ -263,7 +264,7 @@ module tb;
   `include "srg_tb_bfm.svh"
   `include "srg_tb_tests.svh"
 
-  // Test selection
+  // Read the plusargs and run the selected test
   initial begin
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("seed=%d", seed));
