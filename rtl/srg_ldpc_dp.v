@@ -205,6 +205,23 @@ module srg_ldpc_dp #(
     reg  [ LANES*MSG_W-1:0] i3_msg_reg;
     wire [ LANES*MSG_W-1:0] i3_msg_next;
 
+    // Read phase, stage 4
+    reg                     i4_valid_reg;
+    wire                    i4_valid_next;
+    reg  [      WORD_W-1:0] i4_addr_reg;
+    reg  [     LANES_W-1:0] i4_rot_reg;
+    reg  [      EDGE_W-1:0] i4_edge_reg;
+    reg                     i4_last_use_reg;
+    reg                     i4_group_first_reg;
+    reg                     i4_group_last_reg;
+    reg                     i4_rebuild_reg;
+    reg                     i4_iter_reg;
+    reg  [      QPTR_W-1:0] i4_qptr_reg;
+    reg  [ESIGN_ADDR_W-1:0] i4_esign_addr_reg;
+    reg  [  ROW_ADDR_W-1:0] i4_row_addr_reg;
+    reg  [     POST_DW-1:0] i4_var_reg;
+    reg  [ LANES*MIN_W-1:0] i4_mag_reg;
+
     // Check node state of the group in its read phase
     reg  [ LANES*MIN_W-1:0] min1_reg;
     wire [ LANES*MIN_W-1:0] min1_next;
@@ -286,7 +303,8 @@ module srg_ldpc_dp #(
     assign i1_valid_next  = is_valid & ~flush;
     assign i2_valid_next  = i1_valid_reg & ~flush;
     assign i3_valid_next  = i2_valid_reg & ~flush;
-    assign lat_valid_next = i3_valid_reg & i3_group_last_reg & ~flush;
+    assign i4_valid_next  = i3_valid_reg & ~flush;
+    assign lat_valid_next = i4_valid_reg & i4_group_last_reg & ~flush;
     assign grp_valid_next = lat_valid_reg & ~flush;
     assign w1_valid_next  = wr_valid & ~flush;
     assign w2_valid_next  = w1_valid_reg & ~flush;
@@ -300,6 +318,7 @@ module srg_ldpc_dp #(
             i1_valid_reg  <= 1'b0;
             i2_valid_reg  <= 1'b0;
             i3_valid_reg  <= 1'b0;
+            i4_valid_reg  <= 1'b0;
             lat_valid_reg <= 1'b0;
             grp_valid_reg <= 1'b0;
             w1_valid_reg  <= 1'b0;
@@ -312,6 +331,7 @@ module srg_ldpc_dp #(
             i1_valid_reg  <= i1_valid_next;
             i2_valid_reg  <= i2_valid_next;
             i3_valid_reg  <= i3_valid_next;
+            i4_valid_reg  <= i4_valid_next;
             lat_valid_reg <= lat_valid_next;
             grp_valid_reg <= grp_valid_next;
             w1_valid_reg  <= w1_valid_next;
@@ -414,14 +434,14 @@ module srg_ldpc_dp #(
             wire [ROW_W-1:0] row;
             wire [MIN_W-1:0] mag;
             wire             negative;
-            wire [MSG_W-1:0] msg;
 
             assign row = row_reg[lane*ROW_W+:ROW_W];
             assign mag = (i2_edge_reg == row[ROW_IDX_LSB+:EDGE_W]) ? row[ROW_M2_LSB+:MIN_W] : row[ROW_M1_LSB+:MIN_W];
             assign negative = row[ROW_P_BIT] ^ i2_esign_reg[lane];
-            assign msg = negative ? -{1'b0, mag} : {1'b0, mag};
 
-            assign i3_msg_next[lane*MSG_W+:MSG_W] = i2_fresh_reg ? {MSG_W{1'b0}} : msg;
+            // Rebuilding adds the old message, so it is stored negated
+            assign i3_msg_next[lane*MSG_W+:MSG_W] = i2_fresh_reg ? {MSG_W{1'b0}} :
+                                                    (i2_rebuild_reg ^ negative) ? -{1'b0, mag} : {1'b0, mag};
         end
     endgenerate
 
@@ -443,12 +463,12 @@ module srg_ldpc_dp #(
         i3_msg_reg         <= i3_msg_next;
     end
 
-    // Variable messages, check node update and syndrome
-    wire [POST_DW-1:0] qbuf_lanes;
-    wire [  LANES-1:0] q_sign;
+    // Form the variable messages and the decisions under check
+    wire [POST_DW-1:0] i4_var_next;
+    wire [LANES*MIN_W-1:0] i4_mag_next;
 
     generate
-        for (lane = 0; lane < LANES; lane = lane + 1) begin : g_cnu
+        for (lane = 0; lane < LANES; lane = lane + 1) begin : g_var
             wire signed [POST_W-1:0] post;
             wire                     prev;
             wire signed [ MSG_W-1:0] msg;
@@ -457,54 +477,82 @@ module srg_ldpc_dp #(
             wire signed [ SUM_W-1:0] sum;
             wire signed [POST_W-1:0] q;
             wire        [POST_W-1:0] q_abs;
-            wire        [ MIN_W-1:0] q_mag;
             wire                     decision;
-            wire        [ MIN_W-1:0] base_min1;
-            wire        [ MIN_W-1:0] base_min2;
-            wire        [EDGE_W-1:0] base_idx;
-            wire                     base_prod;
-            wire                     base_parity;
-            wire                     below_min1;
-            wire                     below_min2;
 
             assign post = i3_post_reg[lane*ENTRY_W+:POST_W];
             assign prev = i3_post_reg[lane*ENTRY_W+POST_W];
             assign msg = i3_msg_reg[lane*MSG_W+:MSG_W];
 
-            // Subtract the old message, or add it when rebuilding
             assign post_wide = {{(SUM_W - POST_W) {post[POST_W-1]}}, post};
             assign msg_wide = {{(SUM_W - MSG_W) {msg[MSG_W-1]}}, msg};
-            assign sum = i3_rebuild_reg ? (post_wide + msg_wide) : (post_wide - msg_wide);
+            assign sum = post_wide - msg_wide;
             assign q   = (sum > POST_MAX) ? POST_MAX[POST_W-1:0] :
                          (sum < -POST_MAX) ? -POST_MAX[POST_W-1:0] : sum[POST_W-1:0];
-
             assign q_abs = q[POST_W-1] ? -q : q;
-            assign q_mag = (q_abs > MIN_MAX) ? MIN_MAX[MIN_W-1:0] : q_abs[MIN_W-1:0];
 
-            // Decision of the iteration under check
             assign decision = i3_rebuild_reg ? i3_dm_reg[lane] :
                               (i3_iter_reg & ~i3_first_use_reg) ? prev : post[POST_W-1];
 
-            assign base_min1 = i3_group_first_reg ? MIN_MAX[MIN_W-1:0] : min1_reg[lane*MIN_W+:MIN_W];
-            assign base_min2 = i3_group_first_reg ? MIN_MAX[MIN_W-1:0] : min2_reg[lane*MIN_W+:MIN_W];
-            assign base_idx = i3_group_first_reg ? {EDGE_W{1'b0}} : idx_reg[lane*EDGE_W+:EDGE_W];
-            assign base_prod = i3_group_first_reg ? 1'b0 : prod_reg[lane];
-            assign base_parity = i3_group_first_reg ? 1'b0 : parity_reg[lane];
+            assign i4_var_next[lane*ENTRY_W+:ENTRY_W] = {decision, q};
+            assign i4_mag_next[lane*MIN_W+:MIN_W] = (q_abs > MIN_MAX) ? MIN_MAX[MIN_W-1:0] : q_abs[MIN_W-1:0];
+        end
+    endgenerate
+
+    always @(posedge clk) begin
+        i4_addr_reg        <= i3_addr_reg;
+        i4_rot_reg         <= i3_rot_reg;
+        i4_edge_reg        <= i3_edge_reg;
+        i4_last_use_reg    <= i3_last_use_reg;
+        i4_group_first_reg <= i3_group_first_reg;
+        i4_group_last_reg  <= i3_group_last_reg;
+        i4_rebuild_reg     <= i3_rebuild_reg;
+        i4_iter_reg        <= i3_iter_reg;
+        i4_qptr_reg        <= i3_qptr_reg;
+        i4_esign_addr_reg  <= i3_esign_addr_reg;
+        i4_row_addr_reg    <= i3_row_addr_reg;
+        i4_var_reg         <= i4_var_next;
+        i4_mag_reg         <= i4_mag_next;
+    end
+
+    // Update the check nodes and the syndrome
+    wire [LANES-1:0] q_sign;
+
+    generate
+        for (lane = 0; lane < LANES; lane = lane + 1) begin : g_cnu
+            wire [ MIN_W-1:0] q_mag;
+            wire              q_negative;
+            wire              decision;
+            wire [ MIN_W-1:0] base_min1;
+            wire [ MIN_W-1:0] base_min2;
+            wire [EDGE_W-1:0] base_idx;
+            wire              base_prod;
+            wire              base_parity;
+            wire              below_min1;
+            wire              below_min2;
+
+            assign q_mag = i4_mag_reg[lane*MIN_W+:MIN_W];
+            assign q_negative = i4_var_reg[lane*ENTRY_W+POST_W-1];
+            assign decision = i4_var_reg[lane*ENTRY_W+POST_W];
+
+            assign base_min1 = i4_group_first_reg ? MIN_MAX[MIN_W-1:0] : min1_reg[lane*MIN_W+:MIN_W];
+            assign base_min2 = i4_group_first_reg ? MIN_MAX[MIN_W-1:0] : min2_reg[lane*MIN_W+:MIN_W];
+            assign base_idx = i4_group_first_reg ? {EDGE_W{1'b0}} : idx_reg[lane*EDGE_W+:EDGE_W];
+            assign base_prod = i4_group_first_reg ? 1'b0 : prod_reg[lane];
+            assign base_parity = i4_group_first_reg ? 1'b0 : parity_reg[lane];
             assign below_min1 = q_mag < base_min1;
             assign below_min2 = q_mag < base_min2;
 
-            assign min1_next[lane*MIN_W+:MIN_W] = ~i3_valid_reg ? min1_reg[lane*MIN_W+:MIN_W] :
+            assign min1_next[lane*MIN_W+:MIN_W] = ~i4_valid_reg ? min1_reg[lane*MIN_W+:MIN_W] :
                                                   below_min1 ? q_mag : base_min1;
-            assign min2_next[lane*MIN_W+:MIN_W] = ~i3_valid_reg ? min2_reg[lane*MIN_W+:MIN_W] :
+            assign min2_next[lane*MIN_W+:MIN_W] = ~i4_valid_reg ? min2_reg[lane*MIN_W+:MIN_W] :
                                                   below_min1 ? base_min1 :
                                                   below_min2 ? q_mag : base_min2;
-            assign idx_next[lane*EDGE_W+:EDGE_W] = ~i3_valid_reg ? idx_reg[lane*EDGE_W+:EDGE_W] :
-                                                   below_min1 ? i3_edge_reg : base_idx;
-            assign prod_next[lane] = ~i3_valid_reg ? prod_reg[lane] : base_prod ^ q[POST_W-1];
-            assign parity_next[lane] = ~i3_valid_reg ? parity_reg[lane] : base_parity ^ decision;
+            assign idx_next[lane*EDGE_W+:EDGE_W] = ~i4_valid_reg ? idx_reg[lane*EDGE_W+:EDGE_W] :
+                                                   below_min1 ? i4_edge_reg : base_idx;
+            assign prod_next[lane] = ~i4_valid_reg ? prod_reg[lane] : base_prod ^ q_negative;
+            assign parity_next[lane] = ~i4_valid_reg ? parity_reg[lane] : base_parity ^ decision;
 
-            assign q_sign[lane] = q[POST_W-1];
-            assign qbuf_lanes[lane*ENTRY_W+:ENTRY_W] = {decision, q};
+            assign q_sign[lane] = q_negative;
         end
     endgenerate
 
@@ -517,19 +565,19 @@ module srg_ldpc_dp #(
     end
 
     // Keep the variable messages for the write phase
-    assign qbuf_wr_en = i3_valid_reg & (i3_rebuild_reg | i3_iter_reg);
-    assign qbuf_wr_addr = i3_qptr_reg;
-    assign qbuf_wr_data = {i3_last_use_reg, i3_rot_reg, i3_addr_reg, qbuf_lanes};
+    assign qbuf_wr_en = i4_valid_reg & (i4_rebuild_reg | i4_iter_reg);
+    assign qbuf_wr_addr = i4_qptr_reg;
+    assign qbuf_wr_data = {i4_last_use_reg, i4_rot_reg, i4_addr_reg, i4_var_reg};
 
     // Store the new edge signs
-    assign esign_wr_en = i3_valid_reg & i3_iter_reg;
-    assign esign_wr_addr = {ctx, i3_esign_addr_reg};
+    assign esign_wr_en = i4_valid_reg & i4_iter_reg;
+    assign esign_wr_addr = {ctx, i4_esign_addr_reg};
     assign esign_wr_data = q_sign;
 
     // Close the group: scale the minima and store the check row
     always @(posedge clk) begin
-        lat_iter_reg     <= i3_iter_reg;
-        lat_row_addr_reg <= i3_row_addr_reg;
+        lat_iter_reg     <= i4_iter_reg;
+        lat_row_addr_reg <= i4_row_addr_reg;
     end
 
     generate

@@ -89,7 +89,7 @@ module srg_ldpc_sched #(
     localparam FIFO_DEPTH = 8;
     localparam FIFO_PTR_W = 3;
     localparam FIFO_CNT_W = 4;
-    localparam GRP_DELAY = 5;
+    localparam GRP_DELAY = 6;
     localparam W_TAIL = 3;
     localparam LD_TAIL = 2;
     localparam CP_TAIL = 1;
