@@ -3,20 +3,20 @@
 `include "srg_defs.vh"
 
 module srg_ileave_chk (
-    input wire                          clk,
-    input wire                          rst_n,
-    input wire                          eq_ctx,
-    input wire [`SRG_HDR_W-1:0]         eq_hdr,
-    input wire                          xe_rd_en,
-    input wire [`SRG_XC_ADDR_W-1:0]     xe_rd_addr,
-    input wire                          xe_wr_en,
-    input wire [`SRG_XC_ADDR_W-1:0]     xe_wr_addr,
-    input wire                          dec_ctx,
-    input wire [`SRG_HDR_W-1:0]         dec_hdr,
-    input wire                          xd_rd_en,
-    input wire [`SRG_DM_ADDR_W-1:0]     xd_rd_addr,
-    input wire                          xd_wr_en,
-    input wire [`SRG_DM_ADDR_W-1:0]     xd_wr_addr
+    input wire                      clk,
+    input wire                      rst_n,
+    input wire                      eq_ctx,
+    input wire [    `SRG_HDR_W-1:0] eq_hdr,
+    input wire                      xe_rd_en,
+    input wire [`SRG_XC_ADDR_W-1:0] xe_rd_addr,
+    input wire                      xe_wr_en,
+    input wire [`SRG_XC_ADDR_W-1:0] xe_wr_addr,
+    input wire                      dec_ctx,
+    input wire [    `SRG_HDR_W-1:0] dec_hdr,
+    input wire                      xd_rd_en,
+    input wire [`SRG_DM_ADDR_W-1:0] xd_rd_addr,
+    input wire                      xd_wr_en,
+    input wire [`SRG_DM_ADDR_W-1:0] xd_wr_addr
 );
 
     logic eq_active;
@@ -24,39 +24,48 @@ module srg_ileave_chk (
     int   eq_words;
     int   dec_words;
 
-    assign eq_active  = xe_rd_en | xe_wr_en;
+    assign eq_active = xe_rd_en | xe_wr_en;
     assign dec_active = xd_rd_en | xd_wr_en;
 
     // Words of the frame in each context
-    assign eq_words  = (int'(eq_hdr[`SRG_HDR_NB]) * int'(eq_hdr[`SRG_HDR_ZDIV]) * 32) / `SRG_XC_LLRS;
+    assign eq_words = (int'(eq_hdr[`SRG_HDR_NB]) * int'(eq_hdr[`SRG_HDR_ZDIV]) * 32) / `SRG_XC_LLRS;
     assign dec_words = (int'(dec_hdr[`SRG_HDR_NB]) * int'(dec_hdr[`SRG_HDR_ZDIV]) * 32) / `SRG_LANES;
 
     // Check the enables are known
-    a_enables_known: assert property (@(posedge clk) disable iff (!rst_n)
-        !$isunknown({xe_rd_en, xe_wr_en, xd_rd_en, xd_wr_en}));
+    a_enables_known :
+    assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+        {xe_rd_en, xe_wr_en, xd_rd_en, xd_wr_en}
+    ));
 
     // Check the two sides use different contexts
-    a_ctx_exclusive: assert property (@(posedge clk) disable iff (!rst_n)
+    a_ctx_exclusive :
+    assert property (@(posedge clk) disable iff (!rst_n)
         (eq_active && dec_active) |-> (eq_ctx != dec_ctx));
 
     // Check the header of an active side is a legal interleaver
-    a_eq_ilv: assert property (@(posedge clk) disable iff (!rst_n)
+    a_eq_ilv :
+    assert property (@(posedge clk) disable iff (!rst_n)
         eq_active |-> (eq_hdr[`SRG_HDR_ILV] != 2'd3));
 
-    a_dec_ilv: assert property (@(posedge clk) disable iff (!rst_n)
+    a_dec_ilv :
+    assert property (@(posedge clk) disable iff (!rst_n)
         dec_active |-> (dec_hdr[`SRG_HDR_ILV] != 2'd3));
 
     // Check addresses stay inside the frame
-    a_xe_rd_range: assert property (@(posedge clk) disable iff (!rst_n)
+    a_xe_rd_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
         xe_rd_en |-> (int'(xe_rd_addr) < eq_words));
 
-    a_xe_wr_range: assert property (@(posedge clk) disable iff (!rst_n)
+    a_xe_wr_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
         xe_wr_en |-> (int'(xe_wr_addr) < eq_words));
 
-    a_xd_rd_range: assert property (@(posedge clk) disable iff (!rst_n)
+    a_xd_rd_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
         xd_rd_en |-> (int'(xd_rd_addr) < dec_words));
 
-    a_xd_wr_range: assert property (@(posedge clk) disable iff (!rst_n)
+    a_xd_wr_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
         xd_wr_en |-> (int'(xd_wr_addr) < dec_words));
 
 endmodule

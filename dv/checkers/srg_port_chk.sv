@@ -1,7 +1,5 @@
 // Srirangam-FTN port protocol checker
 
-`timescale 1ns / 1ps
-
 `include "srg_defs.vh"
 
 module srg_port_chk (

@@ -5,88 +5,106 @@
 module srg_regs_chk #(
     parameter int CNT_W = 32
 ) (
-    input wire                          clk,
-    input wire                          rst_n,
-    input wire                          psel,
-    input wire                          penable,
-    input wire                          pwrite,
-    input wire [`SRG_APB_ADDR_W-1:0]    paddr,
-    input wire [31:0]                   pwdata,
-    input wire                          pready,
-    input wire                          pslverr,
-    input wire                          irq,
-    input wire                          ctrl_abort,
-    input wire [3:0]                    code_valid,
-    input wire [`SRG_IRQ_W-1:0]         irq_status,
-    input wire [`SRG_IRQ_W-1:0]         irq_enable,
-    input wire [`SRG_IRQ_W-1:0]         irq_set,
-    input wire                          irq_clear_write,
-    input wire [6*CNT_W-1:0]            counters,
-    input wire [5:0]                    counter_clears,
-    input wire                          prof_rd_en,
-    input wire [1:0]                    prof_rd_sel,
-    input wire                          walk_rd_en,
-    input wire                          walk_busy,
-    input wire [1:0]                    walk_sel,
-    input wire                          apb_ent_access,
-    input wire                          pv_finish
+    input wire                       clk,
+    input wire                       rst_n,
+    input wire                       psel,
+    input wire                       penable,
+    input wire                       pwrite,
+    input wire [`SRG_APB_ADDR_W-1:0] paddr,
+    input wire [               31:0] pwdata,
+    input wire                       pready,
+    input wire                       pslverr,
+    input wire                       irq,
+    input wire                       ctrl_abort,
+    input wire [                3:0] code_valid,
+    input wire [     `SRG_IRQ_W-1:0] irq_status,
+    input wire [     `SRG_IRQ_W-1:0] irq_enable,
+    input wire [     `SRG_IRQ_W-1:0] irq_set,
+    input wire                       irq_clear_write,
+    input wire [        6*CNT_W-1:0] counters,
+    input wire [                5:0] counter_clears,
+    input wire                       prof_rd_en,
+    input wire [                1:0] prof_rd_sel,
+    input wire                       walk_rd_en,
+    input wire                       walk_busy,
+    input wire [                1:0] walk_sel,
+    input wire                       apb_ent_access,
+    input wire                       pv_finish
 );
 
     localparam int WALK_CYCLES_MAX = `SRG_NENT_MAX + 2;
 
     // APB handshake
-    a_ready_in_access: assert property (@(posedge clk)
-        pready |-> (psel && penable && rst_n));
+    a_ready_in_access :
+    assert property (@(posedge clk) pready |-> (psel && penable && rst_n));
 
-    a_error_with_ready: assert property (@(posedge clk)
-        pslverr |-> pready);
+    a_error_with_ready :
+    assert property (@(posedge clk) pslverr |-> pready);
 
-    a_ready_known: assert property (@(posedge clk) disable iff (!rst_n)
-        (psel && penable) |-> !$isunknown({pready, pslverr}));
+    a_ready_known :
+    assert property (@(posedge clk) disable iff (!rst_n) (psel && penable) |-> !$isunknown(
+        {pready, pslverr}
+    ));
 
-    a_master_holds: assert property (@(posedge clk) disable iff (!rst_n)
-        (rst_n && psel && penable && !pready) |=> (psel && penable && $stable({pwrite, paddr, pwdata})));
+    a_master_holds :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (rst_n && psel && penable && !pready) |=> (psel && penable && $stable(
+        {pwrite, paddr, pwdata}
+    )));
 
     // Interrupt status
-    a_irq_output: assert property (@(posedge clk) disable iff (!rst_n)
-        irq == |(irq_status & irq_enable));
+    a_irq_output :
+    assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status & irq_enable));
 
     for (genvar bit_index = 0; bit_index < `SRG_IRQ_W; bit_index++) begin : g_irq
-        a_set_wins: assert property (@(posedge clk) disable iff (!rst_n)
+        a_set_wins :
+        assert property (@(posedge clk) disable iff (!rst_n)
             irq_set[bit_index] |=> irq_status[bit_index]);
 
-        a_clear_by_write: assert property (@(posedge clk) disable iff (!rst_n)
-            $fell(irq_status[bit_index]) |-> $past(irq_clear_write && pwdata[bit_index]));
+        a_clear_by_write :
+        assert property (@(posedge clk) disable iff (!rst_n) $fell(
+            irq_status[bit_index]
+        ) |-> $past(
+            irq_clear_write && pwdata[bit_index]
+        ));
     end
 
     // Counters move only up unless a write clears them
     for (genvar counter = 0; counter < 6; counter++) begin : g_counter
-        a_no_wrap: assert property (@(posedge clk) disable iff (!rst_n)
-            !counter_clears[counter] |=> (counters[counter*CNT_W+:CNT_W] >= $past(counters[counter*CNT_W+:CNT_W])));
+        a_no_wrap :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            !counter_clears[counter] |=> (counters[counter*CNT_W+:CNT_W] >= $past(
+            counters[counter*CNT_W+:CNT_W]
+        )));
     end
 
     // Abort is a one-cycle pulse
-    a_abort_pulse: assert property (@(posedge clk) disable iff (!rst_n)
-        ctrl_abort |=> !ctrl_abort);
+    a_abort_pulse :
+    assert property (@(posedge clk) disable iff (!rst_n) ctrl_abort |=> !ctrl_abort);
 
     // Valid bits rise only when a PROF_VALID write completes
     for (genvar prof = 0; prof < 4; prof++) begin : g_valid
-        a_valid_rise: assert property (@(posedge clk) disable iff (!rst_n)
-            $rose(code_valid[prof]) |-> $past(pv_finish));
+        a_valid_rise :
+        assert property (@(posedge clk) disable iff (!rst_n) $rose(
+            code_valid[prof]
+        ) |-> $past(
+            pv_finish
+        ));
     end
 
     // Entry RAM users: the copy reads a valid profile, the walk an invalid one
-    a_copy_valid: assert property (@(posedge clk) disable iff (!rst_n)
-        prof_rd_en |-> code_valid[prof_rd_sel]);
+    a_copy_valid :
+    assert property (@(posedge clk) disable iff (!rst_n) prof_rd_en |-> code_valid[prof_rd_sel]);
 
-    a_copy_walk_apart: assert property (@(posedge clk) disable iff (!rst_n)
+    a_copy_walk_apart :
+    assert property (@(posedge clk) disable iff (!rst_n)
         (prof_rd_en && walk_rd_en) |-> (prof_rd_sel != walk_sel));
 
-    a_walk_apb_apart: assert property (@(posedge clk) disable iff (!rst_n)
-        !(walk_rd_en && apb_ent_access));
+    a_walk_apb_apart :
+    assert property (@(posedge clk) disable iff (!rst_n) !(walk_rd_en && apb_ent_access));
 
-    a_walk_invalid: assert property (@(posedge clk) disable iff (!rst_n)
-        walk_busy |-> !code_valid[walk_sel]);
+    a_walk_invalid :
+    assert property (@(posedge clk) disable iff (!rst_n) walk_busy |-> !code_valid[walk_sel]);
 
     // A walk ends within the time of one full list
     int walk_cycles;
@@ -99,38 +117,51 @@ module srg_regs_chk #(
         end
     end
 
-    a_walk_time: assert property (@(posedge clk) disable iff (!rst_n)
-        walk_cycles <= WALK_CYCLES_MAX);
+    a_walk_time :
+    assert property (@(posedge clk) disable iff (!rst_n) walk_cycles <= WALK_CYCLES_MAX);
 
 endmodule
 
 bind srg_regs srg_regs_chk #(
     .CNT_W(CNT_W)
 ) u_regs_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .psel           (s_apb_psel),
-    .penable        (s_apb_penable),
-    .pwrite         (s_apb_pwrite),
-    .paddr          (s_apb_paddr),
-    .pwdata         (s_apb_pwdata),
-    .pready         (s_apb_pready),
-    .pslverr        (s_apb_pslverr),
-    .irq            (irq),
-    .ctrl_abort     (ctrl_abort),
-    .code_valid     (code_valid),
-    .irq_status     (irq_status_reg),
-    .irq_enable     (irq_enable_reg),
-    .irq_set        (irq_set),
+    .clk(clk),
+    .rst_n(rst_n),
+    .psel(s_apb_psel),
+    .penable(s_apb_penable),
+    .pwrite(s_apb_pwrite),
+    .paddr(s_apb_paddr),
+    .pwdata(s_apb_pwdata),
+    .pready(s_apb_pready),
+    .pslverr(s_apb_pslverr),
+    .irq(irq),
+    .ctrl_abort(ctrl_abort),
+    .code_valid(code_valid),
+    .irq_status(irq_status_reg),
+    .irq_enable(irq_enable_reg),
+    .irq_set(irq_set),
     .irq_clear_write(done_write & hit_irq_status),
-    .counters       ({cnt_iters_reg, cnt_aborted_reg, cnt_rejected_reg, cnt_converged_reg, cnt_decoded_reg, cnt_admitted_reg}),
-    .counter_clears ({done_write & hit_cnt_iters, done_write & hit_cnt_aborted, done_write & hit_cnt_rejected,
-                      done_write & hit_cnt_converged, done_write & hit_cnt_decoded, done_write & hit_cnt_admitted}),
-    .prof_rd_en     (prof_rd_en),
-    .prof_rd_sel    (prof_rd_sel),
-    .walk_rd_en     (walk_rd_en),
-    .walk_busy      (walk_busy),
-    .walk_sel       (walk_sel),
-    .apb_ent_access (ent_rd_issue | ent_wr_issue),
-    .pv_finish      (pv_finish)
+    .counters({
+        cnt_iters_reg,
+        cnt_aborted_reg,
+        cnt_rejected_reg,
+        cnt_converged_reg,
+        cnt_decoded_reg,
+        cnt_admitted_reg
+    }),
+    .counter_clears({
+        done_write & hit_cnt_iters,
+        done_write & hit_cnt_aborted,
+        done_write & hit_cnt_rejected,
+        done_write & hit_cnt_converged,
+        done_write & hit_cnt_decoded,
+        done_write & hit_cnt_admitted
+    }),
+    .prof_rd_en(prof_rd_en),
+    .prof_rd_sel(prof_rd_sel),
+    .walk_rd_en(walk_rd_en),
+    .walk_busy(walk_busy),
+    .walk_sel(walk_sel),
+    .apb_ent_access(ent_rd_issue | ent_wr_issue),
+    .pv_finish(pv_finish)
 );

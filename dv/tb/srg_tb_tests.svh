@@ -328,6 +328,18 @@
     check_counters();
   endtask
 
+  // Count the sample components at -128 or 127
+  function automatic void check_rails(srg_frame frame);
+    int railed;
+    railed = 0;
+    foreach (frame.sample[i]) begin
+      if (frame.sample[i][7:0] == 8'h80 || frame.sample[i][7:0] == 8'h7F) railed++;
+      if (frame.sample[i][15:8] == 8'h80 || frame.sample[i][15:8] == 8'h7F) railed++;
+    end
+    $display("rails: %s has %0d of %0d components at the rails", frame.name, railed, 2 * frame.sample.size());
+    if (railed * 4 < frame.sample.size()) sb.fail($sformatf("%s: too few samples at the rails", frame.name));
+  endfunction
+
   // Send samples at the rails with noise scale 255
   task automatic test_rails();
     setup_block('{"r05_2048", "c640_z160"}, '{isi_name[0], isi_name[2]});
@@ -335,9 +347,11 @@
     for (int i = 0; i < 2; i++) begin
       srg_frame frame;
       frame = file_frame("rails_r05_2048", i, 0, i, 2, 2);
+      check_rails(frame);
       frame.desc[`SRG_DESC_SCALE] = 8'd255;
       send_frame(frame);
       frame = file_frame("rails_c640_z160", i, 1, 1 - i, 2, 2);
+      check_rails(frame);
       frame.desc[`SRG_DESC_SCALE] = 8'd255;
       send_frame(frame);
     end

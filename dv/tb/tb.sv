@@ -1,7 +1,5 @@
 // Srirangam-FTN top-level testbench
 
-`timescale 1ns / 1ps
-
 `include "srg_defs.vh"
 
 module tb;
@@ -13,7 +11,7 @@ module tb;
   logic rst_n = 1'b0;
   longint cycle = 0;
 
-  always #1.5625 clk = ~clk;
+  always #1 clk = ~clk;
 
   always @(posedge clk) cycle <= cycle + 1;
 
