@@ -277,8 +277,16 @@ module srg_ldpc_dp #(
     reg  [      WORD_W-1:0] w3_addr_reg;
     reg  [     POST_DW-1:0] w3_post_reg;
     wire [     POST_DW-1:0] w3_post_next;
-    wire [      LLR_DW-1:0] w3_ext_data;
-    wire [       LANES-1:0] w3_decision;
+
+    // Write phase, stage 4
+    reg                     w4_valid_reg;
+    wire                    w4_valid_next;
+    reg                     w4_ext_reg;
+    reg  [      WORD_W-1:0] w4_addr_reg;
+    reg  [LANES*POST_W-1:0] w4_post_reg;
+    wire [LANES*POST_W-1:0] w4_post_next;
+    wire [      LLR_DW-1:0] w4_ext_data;
+    wire [       LANES-1:0] w4_decision;
 
     // Load and copy
     reg                     ld1_valid_reg;
@@ -309,6 +317,7 @@ module srg_ldpc_dp #(
     assign w1_valid_next  = wr_valid & ~flush;
     assign w2_valid_next  = w1_valid_reg & ~flush;
     assign w3_valid_next  = w2_valid_reg & ~flush;
+    assign w4_valid_next  = w3_valid_reg & ~flush;
     assign ld1_valid_next = ld_valid & ~flush;
     assign ld2_valid_next = ld1_valid_reg & ~flush;
     assign cp1_valid_next = cp_valid & ~flush;
@@ -324,6 +333,7 @@ module srg_ldpc_dp #(
             w1_valid_reg  <= 1'b0;
             w2_valid_reg  <= 1'b0;
             w3_valid_reg  <= 1'b0;
+            w4_valid_reg  <= 1'b0;
             ld1_valid_reg <= 1'b0;
             ld2_valid_reg <= 1'b0;
             cp1_valid_reg <= 1'b0;
@@ -337,6 +347,7 @@ module srg_ldpc_dp #(
             w1_valid_reg  <= w1_valid_next;
             w2_valid_reg  <= w2_valid_next;
             w3_valid_reg  <= w3_valid_next;
+            w4_valid_reg  <= w4_valid_next;
             ld1_valid_reg <= ld1_valid_next;
             ld2_valid_reg <= ld2_valid_next;
             cp1_valid_reg <= cp1_valid_next;
@@ -703,20 +714,33 @@ module srg_ldpc_dp #(
         w3_post_reg    <= w3_post_next;
     end
 
-    // Extrinsic LLRs and decisions of the last use
+    generate
+        for (lane = 0; lane < LANES; lane = lane + 1) begin : g_w4_post
+            assign w4_post_next[lane*POST_W+:POST_W] = w3_post_reg[lane*ENTRY_W+:POST_W];
+        end
+    endgenerate
+
+    always @(posedge clk) begin
+        w4_ext_reg  <= w3_ext_reg;
+        w4_addr_reg <= w3_addr_reg;
+        w4_post_reg <= w4_post_next;
+    end
+
+    // Extrinsic LLRs and decisions of the last use, one cycle after the
+    // posterior write because the channel LLR is read from a registered address
     generate
         for (lane = 0; lane < LANES; lane = lane + 1) begin : g_ext
             wire signed [POST_W-1:0] post;
             wire signed [ LLR_W-1:0] lambda;
             wire signed [ SUM_W-1:0] diff;
 
-            assign post = w3_post_reg[lane*ENTRY_W+:POST_W];
+            assign post = w4_post_reg[lane*POST_W+:POST_W];
             assign lambda = xd_rd_data[lane*LLR_W+:LLR_W];
             assign diff = {{(SUM_W - POST_W) {post[POST_W-1]}}, post} - {{(SUM_W - LLR_W) {lambda[LLR_W-1]}}, lambda};
 
-            assign w3_ext_data[lane*LLR_W+:LLR_W] = (diff > MIN_MAX) ? MIN_MAX[LLR_W-1:0] :
+            assign w4_ext_data[lane*LLR_W+:LLR_W] = (diff > MIN_MAX) ? MIN_MAX[LLR_W-1:0] :
                                                     (diff < -MIN_MAX) ? -MIN_MAX[LLR_W-1:0] : diff[LLR_W-1:0];
-            assign w3_decision[lane] = post[POST_W-1];
+            assign w4_decision[lane] = post[POST_W-1];
         end
     endgenerate
 
@@ -759,13 +783,12 @@ module srg_ldpc_dp #(
     wire xd_rd_ext;
 
     assign xd_rd_issue = is_valid & is_rebuild & is_first_use;
-    assign xd_rd_ext   = w1_valid_reg & w2_ext_next;
+    assign xd_rd_ext   = w2_valid_reg & w2_ext_reg;
     assign xd_rd_en    = xd_rd_issue | xd_rd_ext | ld_valid;
-    assign xd_rd_addr  = ld_valid ? ld_addr :
-                         xd_rd_ext ? qbuf_rd_data[QB_ADDR_LSB+:WORD_W] : is_addr;
-    assign xd_wr_en    = w3_valid_reg & w3_ext_reg;
-    assign xd_wr_addr  = w3_addr_reg;
-    assign xd_wr_data  = w3_ext_data;
+    assign xd_rd_addr  = ld_valid ? ld_addr : xd_rd_ext ? w2_addr_reg : is_addr;
+    assign xd_wr_en    = w4_valid_reg & w4_ext_reg;
+    assign xd_wr_addr  = w4_addr_reg;
+    assign xd_wr_data  = w4_ext_data;
 
     // Decision memory ports
     wire       dec_dm_rd;
@@ -778,9 +801,9 @@ module srg_ldpc_dp #(
     assign dm_rd_en[1]                = eg_sel[1] | (dec_dm_rd & ctx);
     assign dm_rd_addr[0+:WORD_W]      = eg_sel[0] ? eg_dm_rd_addr : is_addr;
     assign dm_rd_addr[WORD_W+:WORD_W] = eg_sel[1] ? eg_dm_rd_addr : is_addr;
-    assign dm_wr_en                   = (w3_valid_reg & w3_ext_reg) | cp1_valid_reg;
-    assign dm_wr_addr                 = cp1_valid_reg ? cp1_addr_reg : w3_addr_reg;
-    assign dm_wr_data                 = cp1_valid_reg ? cp1_prev : w3_decision;
+    assign dm_wr_en                   = (w4_valid_reg & w4_ext_reg) | cp1_valid_reg;
+    assign dm_wr_addr                 = cp1_valid_reg ? cp1_addr_reg : w4_addr_reg;
+    assign dm_wr_data                 = cp1_valid_reg ? cp1_prev : w4_decision;
 
     assign eg_ctx_next                = eg_dm_rd_ctx;
     assign eg_data_next               = eg_ctx_reg ? dm_rd_data[LANES+:LANES] : dm_rd_data[0+:LANES];

@@ -89,8 +89,8 @@ module srg_ldpc_sched #(
     localparam FIFO_DEPTH = 8;
     localparam FIFO_PTR_W = 3;
     localparam FIFO_CNT_W = 4;
-    localparam GRP_DELAY = 6;
-    localparam W_TAIL = 3;
+    localparam GRP_DELAY = 7;
+    localparam W_TAIL = 4;
     localparam LD_TAIL = 2;
     localparam CP_TAIL = 1;
 
@@ -764,20 +764,60 @@ module srg_ldpc_sched #(
         end
     end
 
-    assign is_valid       = issue;
-    assign is_addr        = head_addr;
-    assign is_rot         = fifo_head[BF_ROT+:LANES_W];
-    assign is_edge        = head_edge;
-    assign is_first_use   = fifo_head[BF_FIRST];
-    assign is_last_use    = fifo_head[BF_LAST];
-    assign is_group_first = head_gfirst;
-    assign is_group_last  = head_glast;
-    assign is_rebuild     = head_rebuild;
-    assign is_iter        = ~head_rebuild & ~head_close;
-    assign is_fresh       = first_reg && head_sweep == 3'd1;
-    assign is_qptr        = qptr_reg;
-    assign is_esign_addr  = issue_esign;
-    assign is_row_addr    = issue_row;
+    // Register the issued block, so every datapath address leaves a flop
+    reg                    is_valid_reg;
+    reg [      WORD_W-1:0] is_addr_reg;
+    reg [     LANES_W-1:0] is_rot_reg;
+    reg [      EDGE_W-1:0] is_edge_reg;
+    reg                    is_first_use_reg;
+    reg                    is_last_use_reg;
+    reg                    is_group_first_reg;
+    reg                    is_group_last_reg;
+    reg                    is_rebuild_reg;
+    reg                    is_iter_reg;
+    reg                    is_fresh_reg;
+    reg [      QPTR_W-1:0] is_qptr_reg;
+    reg [ESIGN_ADDR_W-1:0] is_esign_addr_reg;
+    reg [  ROW_ADDR_W-1:0] is_row_addr_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n || dec_abort) begin
+            is_valid_reg <= 1'b0;
+        end else begin
+            is_valid_reg <= issue;
+        end
+    end
+
+    always @(posedge clk) begin
+        is_addr_reg        <= head_addr;
+        is_rot_reg         <= fifo_head[BF_ROT+:LANES_W];
+        is_edge_reg        <= head_edge;
+        is_first_use_reg   <= fifo_head[BF_FIRST];
+        is_last_use_reg    <= fifo_head[BF_LAST];
+        is_group_first_reg <= head_gfirst;
+        is_group_last_reg  <= head_glast;
+        is_rebuild_reg     <= head_rebuild;
+        is_iter_reg        <= ~head_rebuild & ~head_close;
+        is_fresh_reg       <= first_reg && head_sweep == 3'd1;
+        is_qptr_reg        <= qptr_reg;
+        is_esign_addr_reg  <= issue_esign;
+        is_row_addr_reg    <= issue_row;
+    end
+
+    assign is_valid       = is_valid_reg;
+    assign is_addr        = is_addr_reg;
+    assign is_rot         = is_rot_reg;
+    assign is_edge        = is_edge_reg;
+    assign is_first_use   = is_first_use_reg;
+    assign is_last_use    = is_last_use_reg;
+    assign is_group_first = is_group_first_reg;
+    assign is_group_last  = is_group_last_reg;
+    assign is_rebuild     = is_rebuild_reg;
+    assign is_iter        = is_iter_reg;
+    assign is_fresh       = is_fresh_reg;
+    assign is_qptr        = is_qptr_reg;
+    assign is_esign_addr  = is_esign_addr_reg;
+    assign is_row_addr    = is_row_addr_reg;
 
     // Scoreboard of posterior words with a write pending
     always @* begin

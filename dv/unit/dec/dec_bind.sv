@@ -12,7 +12,7 @@ bind srg_ldpc_sched srg_ldpc_chk #(
     .dec_busy    (dec_busy),
     .is_valid    (is_valid),
     .is_addr     (is_addr),
-    .is_writes   (head_writes),
+    .is_writes   (is_rebuild | is_iter),
     .is_qptr     (is_qptr),
     .rt_valid    (rt_valid),
     .rt_addr     (rt_addr),

@@ -90,6 +90,9 @@ module tb_dec;
     int                            fr_mu [0:1];
     int                            fr_sigma [0:1];
     bit                            fr_prev_pending [0:1];
+    bit                            fr_prepared [0:1];
+    int                            fr_model_stop [0:1];
+    int                            fr_model_iter [0:1];
 
     // Results
     int                            errors;
@@ -343,13 +346,39 @@ module tb_dec;
         fr_mu[ctx]           = mu;
         fr_sigma[ctx]        = sigma;
         fr_prev_pending[ctx] = 0;
+        fr_prepared[ctx]     = 0;
         frames++;
+    endtask
+
+    // Make the channel LLRs of the next pass, write them and run the model
+    task automatic frame_prepare(input int ctx);
+        int first;
+
+        first = fr_pass[ctx] == 1;
+        dec_dpi_lambda(ctx, first ? fr_kind[ctx] : fr_later_kind[ctx], fr_mu[ctx], fr_sigma[ctx]);
+        write_llrs(ctx);
+        if (!fr_prev_pending[ctx]) begin
+            fr_model_stop[ctx] = dec_dpi_pass(ctx, first, fr_inner[ctx]);
+            fr_model_iter[ctx] = dec_dpi_stop_iter(ctx);
+        end
+        fr_prepared[ctx] = 1;
+    endtask
+
+    // Run the prepared pass of a context
+    task automatic frame_run(input int ctx);
+        run_pass(ctx, fr_pass[ctx] == 1, fr_pass[ctx] == fr_outer[ctx], fr_inner[ctx]);
     endtask
 
     // Run the next pass of the frame in a context and compare the results
     task automatic frame_pass(input int ctx);
+        frame_prepare(ctx);
+        frame_run(ctx);
+        frame_check(ctx);
+    endtask
+
+    // Compare the results of the pass just run with the model
+    task automatic frame_check(input int ctx);
         int p;
-        int first;
         int final_pass;
         int iters;
         int model_stop;
@@ -360,19 +389,13 @@ module tb_dec;
         string what;
 
         p          = fr_pass[ctx];
-        first      = p == 1;
         final_pass = p == fr_outer[ctx];
         iters      = fr_inner[ctx];
         n          = dec_dpi_n(ctx);
         k          = dec_dpi_k(ctx);
-
-        dec_dpi_lambda(ctx, first ? fr_kind[ctx] : fr_later_kind[ctx], fr_mu[ctx], fr_sigma[ctx]);
-        write_llrs(ctx);
-        if (!fr_prev_pending[ctx]) begin
-            model_stop = dec_dpi_pass(ctx, first, iters);
-            model_iter = dec_dpi_stop_iter(ctx);
-        end
-        run_pass(ctx, first, final_pass, iters);
+        model_stop = fr_model_stop[ctx];
+        model_iter = fr_model_iter[ctx];
+        fr_prepared[ctx] = 0;
 
         if (fr_prev_pending[ctx]) begin
             cls  = CLASS_PREV;
@@ -482,6 +505,12 @@ module tb_dec;
         run_frame(ctx, outer, inner, LLR_NOISY, dec_dpi_random(3) == 0 ? LLR_RANDOM : LLR_NOISY, mu, sigma);
     endtask
 
+    // Start a frame with the noise settings of random_frame
+    task automatic random_frame_begin(input int ctx);
+        frame_begin(ctx, 1 + dec_dpi_random(4), 1 + dec_dpi_random(4), LLR_NOISY,
+                    dec_dpi_random(3) == 0 ? LLR_RANDOM : LLR_NOISY, 24 + dec_dpi_random(48), 12 + dec_dpi_random(32));
+    endtask
+
     // Tests
     task automatic test_smoke();
         random_code(0, 1);
@@ -538,6 +567,41 @@ module tb_dec;
                     frame_pass(0);
                 end
             end
+        end
+    endtask
+
+    // Write the next pass of one context while the other decodes
+    task automatic test_overlap();
+        int ctx;
+        int started;
+
+        random_code(0, 1 + dec_dpi_random(`SRG_ZDIV_MAX));
+        random_code(1, 1 + dec_dpi_random(`SRG_ZDIV_MAX));
+        frame_begin(0, 4, 1 + dec_dpi_random(4), LLR_RANDOM, LLR_RANDOM, 0, 0);
+        frame_begin(1, 3, 1 + dec_dpi_random(4), LLR_NOISY, LLR_NOISY, 32, 24);
+        started = 2;
+        ctx = 0;
+        while (fr_active[0] || fr_active[1]) begin
+            if (fr_active[ctx]) begin
+                if (!fr_prepared[ctx]) begin
+                    frame_prepare(ctx);
+                end
+                fork
+                    frame_run(ctx);
+                    begin
+                        if (fr_active[1-ctx] && !fr_prepared[1-ctx]) begin
+                            frame_prepare(1 - ctx);
+                        end
+                    end
+                join
+                frame_check(ctx);
+                if (!fr_active[ctx] && started < 10) begin
+                    random_code(ctx, 1 + dec_dpi_random(`SRG_ZDIV_MAX));
+                    random_frame_begin(ctx);
+                    started++;
+                end
+            end
+            ctx = 1 - ctx;
         end
     endtask
 
@@ -650,6 +714,7 @@ module tb_dec;
             "codeword": test_codeword();
             "alternate": test_alternate();
             "reuse": test_reuse();
+            "overlap": test_overlap();
             "abort": test_abort();
             "code": begin
                 if (!$value$plusargs("code=%s", path)) begin

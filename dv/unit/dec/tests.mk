@@ -7,10 +7,10 @@ DEC_REDUCED    := +define+SRG_REDUCED
 DEC_CASES      := dv/tests/cases
 
 # Tests of each build and simulator
-DEC_SIM_TESTS  := smoke zsweep stops codeword alternate reuse abort throughput \
+DEC_SIM_TESTS  := smoke zsweep stops codeword alternate overlap reuse abort throughput \
                   code-c1792_z224 code-r05_8192 code-n16384
 DEC_VL_TESTS   := smoke zsweep stops reuse throughput
-DEC_RSIM_TESTS := zsweep stops codeword alternate abort code-c1536_z256 code-r05_2048
+DEC_RSIM_TESTS := zsweep stops codeword alternate overlap abort code-c1536_z256 code-r05_2048
 DEC_RVL_TESTS  := zsweep stops
 
 DEC_TESTS := $(foreach test,$(DEC_SIM_TESTS),dec-$(test)-sim) \
