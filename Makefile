@@ -91,11 +91,13 @@ synth:
 	$(call syn_run,$(FULL_LIST),$(TOP),syn/srg.sdc,$(RAM_MACROS),build/synth)
 
 # Layout of the reduced build, not run in CI
+PNR_DIR := build/pnr
+
 pnr:
-	$(call syn_run,$(REDUCED_LIST),$(TOP),syn/srg.sdc,$(RAM_MACROS),build/pnr/synth)
+	$(call syn_run,$(REDUCED_LIST),$(TOP),syn/srg.sdc,$(RAM_MACROS),$(PNR_DIR)/synth)
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	    FLOW_VARIANT=reduced WORK_HOME=$(CURDIR)/build/pnr \
-	    SYNTH_NETLIST_FILES=$(CURDIR)/build/pnr/synth/$(TOP).v \
+	    WORK_HOME=$(CURDIR)/$(PNR_DIR) \
+	    SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_DIR)/synth/$(TOP).v \
 	    OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(NPROC)
 
 # Mutants

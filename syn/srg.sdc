@@ -1,4 +1,6 @@
 # Srirangam-FTN timing constraints
+#
+# syn/pnr.sdc repeats these for the layout flow, so change both.
 
 # Clock, 320 MHz
 set clock_period 3125

@@ -1,0 +1,33 @@
+# Layout settings for the reduced build on ASAP7
+
+export PLATFORM        = asap7
+export DESIGN_NAME     = srg_top
+export DESIGN_NICKNAME = srg_reduced
+
+# The netlist comes from synthesis through SYNTH_NETLIST_FILES, so no
+# sources are read here.
+export VERILOG_FILES   =
+export SDC_FILE        = $(dir $(DESIGN_CONFIG))pnr.sdc
+
+# Register file macros
+MACROS                 = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+# The kit has no layout of these macros, so the final merge leaves them as
+# abstracts.
+export GDS_ALLOW_EMPTY = fakeregfile_.*
+
+# Slow and fast corners
+export CORNERS         = WC BC
+export WC_LIB_FILES    = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+#
+# On a trial block with 16 of these macros, the detail router left spacing
+# faults and shorts on M4 at the macros' pin edges, and the final report
+# stopped at RCX-0577. Read 5_route_drc.rpt before trusting a layout.
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY    = 0.50
+export MACRO_PLACE_HALO = 5 5

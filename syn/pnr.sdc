@@ -1,0 +1,33 @@
+# Srirangam-FTN layout constraints, reduced build
+
+# Clock, 320 MHz
+set clock_period 3125
+create_clock -name clk -period $clock_period [get_ports clk]
+set_clock_uncertainty 60 [get_clocks clk]
+
+# Port budgets
+#
+# Logic outside the block is given 30 percent of the cycle before each input
+# and after each output. The minimum delays cover the hold margin of flops
+# that sit right at the ports on the other side.
+set input_max  [expr {0.30 * $clock_period}]
+set input_min  20
+set output_max [expr {0.30 * $clock_period}]
+set output_min 20
+
+set data_inputs [all_inputs -no_clocks]
+set data_outputs [all_outputs]
+
+set_input_delay -max $input_max -clock clk $data_inputs
+set_input_delay -min $input_min -clock clk $data_inputs
+set_output_delay -max $output_max -clock clk $data_outputs
+set_output_delay -min $output_min -clock clk $data_outputs
+
+# Drive and load at the ports
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 4 $data_outputs
+
+# Timing exceptions
+#
+# There are none. Reset is synchronous and is timed like any other input.
+# This file follows syn/srg.sdc, which synthesis reads, so change both.
