@@ -26,8 +26,8 @@ export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan
 #
 # On a trial block with 16 of these macros, the detail router left spacing
-# faults and shorts on M4 at the macros' pin edges, and the final report
-# stopped at RCX-0577. Read 5_route_drc.rpt before trusting a layout.
+# faults and shorts on M4 at the macros' pin edges, and parasitic extraction
+# in the final report refused the layout. Read 5_route_drc.rpt first.
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY    = 0.50
 export MACRO_PLACE_HALO = 5 5
