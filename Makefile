@@ -64,7 +64,7 @@ test:
 	@mkdir -p $(RESULTS_DIR)
 	@rm -f $(RESULTS_DIR)/*.result $(RESULTS_DIR)/*.log
 	@echo "running $(words $(TESTS)) tests on $(NPROC) jobs"
-	-@$(MAKE) --no-print-directory -k -j$(NPROC) $(addprefix result-,$(TESTS))
+	$(if $(TESTS),-@$(MAKE) --no-print-directory -k -j$(NPROC) $(addprefix result-,$(TESTS)))
 	@dv/summarize $(RESULTS_DIR) dv/known_issues.txt $(TESTS)
 
 result-%:
