@@ -92,7 +92,6 @@ module tb;
   bit sym_paced = 0;
   int pace_num = 10;
   int pace_den = 32;
-  bit sym_hold = 0;
   bit desc_hold = 0;
   bit bits_hold = 0;
   bit stat_hold = 0;
@@ -114,8 +113,6 @@ module tb;
   longint desc_taken = 0;
   longint desc_since_reset = 0;
   longint frames_filled = 0;
-  longint last_desc_cycle = -1;
-  longint stat_taken = 0;
 
   // Stop a test that runs past its cycle limit
   always @(posedge clk) begin
@@ -161,7 +158,7 @@ module tb;
     if (sym_paced && first_sample_cycle >= 0) credit = credit + pace_num;
     if (!sources_idle() && !(sym_tvalid && !sym_tready)) begin
       bit offer;
-      offer = sym_q.size() > 0 && !sym_hold;
+      offer = sym_q.size() > 0;
       if (sym_paced) offer = offer && credit >= pace_den;
       else offer = offer && ($urandom_range(99) >= sym_gap_pct);
       if (offer) begin
@@ -187,7 +184,6 @@ module tb;
       sb.admit(frame, cycle);
       desc_taken++;
       desc_since_reset++;
-      last_desc_cycle = cycle;
       $display("[%0d] frame %0d tag %04h %s admitted, expected result %0d", cycle, frame.id, frame.tag(),
                frame.name, frame.exp_result);
     end
@@ -207,10 +203,7 @@ module tb;
       if (bits_tvalid || stat_tvalid) sb.note_valid(cycle);
       if (stat_tvalid) sb.note_stat_valid(stat_tdata, cycle);
       if (bits_tvalid && bits_tready) sb.bits_word(bits_tdata, bits_tlast, cycle);
-      if (stat_tvalid && stat_tready) begin
-        stat_taken++;
-        sb.stat_word(stat_tdata, cycle);
-      end
+      if (stat_tvalid && stat_tready) sb.stat_word(stat_tdata, cycle);
     end
     bits_tready <= !bits_hold && ($urandom_range(99) >= bits_stall_pct);
     stat_tready <= !stat_hold && ($urandom_range(99) >= stat_stall_pct);
