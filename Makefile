@@ -48,13 +48,17 @@ lint: lint-full lint-reduced
 lint-full lint-reduced: lint-%:
 	@mkdir -p $(LINT_DIR)
 	@echo "lint $*: Verilator"
-	$(VERILATOR) --lint-only -Wall --top-module $(TOP) $(VL_WAIVERS) \
-	    -f rtl/srg_$*.f -f $(RAM_MODEL_LIST)
-	@echo "lint $*: slang"
+	@$(VERILATOR) --lint-only -Wall --top-module $(TOP) $(VL_WAIVERS) \
+	    -f rtl/srg_$*.f -f $(RAM_MODEL_LIST) > $(LINT_DIR)/verilator_$*.log 2>&1; \
+	    verilator_status=$$?; cat $(LINT_DIR)/verilator_$*.log; \
+	echo "lint $*: slang"; \
 	$(SLANG) -Wextra -Werror -f $(SLANG_WAIVERS) --top $(TOP) \
 	    -f rtl/srg_$*.f -f $(RAM_MODEL_LIST) > $(LINT_DIR)/slang_$*.log 2>&1; \
-	    status=$$?; cat $(LINT_DIR)/slang_$*.log; exit $$status
-	@echo "lint $*: clean"
+	    slang_status=$$?; cat $(LINT_DIR)/slang_$*.log; \
+	if [ $$verilator_status -ne 0 ] || [ $$slang_status -ne 0 ]; then \
+	    echo "lint $*: FAILED (Verilator $$verilator_status, slang $$slang_status)"; exit 1; \
+	fi; \
+	echo "lint $*: clean"
 
 # Tests
 #
