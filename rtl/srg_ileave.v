@@ -3,50 +3,50 @@
 `include "srg_defs.vh"
 
 module srg_ileave (
-    input  wire                                 clk,
-    input  wire                                 rst_n,
+    input wire clk,
+    input wire rst_n,
 
-    input  wire                                 eq_ctx,
-    input  wire [`SRG_HDR_W-1:0]                eq_hdr,
-    input  wire                                 xe_rd_en,
-    input  wire [`SRG_XC_ADDR_W-1:0]            xe_rd_addr,
-    output wire [`SRG_XC_DATA_W-1:0]            xe_rd_data,
-    input  wire                                 xe_wr_en,
-    input  wire [`SRG_XC_ADDR_W-1:0]            xe_wr_addr,
-    input  wire [`SRG_XC_DATA_W-1:0]            xe_wr_data,
+    input  wire                      eq_ctx,
+    input  wire [    `SRG_HDR_W-1:0] eq_hdr,
+    input  wire                      xe_rd_en,
+    input  wire [`SRG_XC_ADDR_W-1:0] xe_rd_addr,
+    output wire [`SRG_XC_DATA_W-1:0] xe_rd_data,
+    input  wire                      xe_wr_en,
+    input  wire [`SRG_XC_ADDR_W-1:0] xe_wr_addr,
+    input  wire [`SRG_XC_DATA_W-1:0] xe_wr_data,
 
-    input  wire                                 dec_ctx,
-    input  wire [`SRG_HDR_W-1:0]                dec_hdr,
-    input  wire                                 xd_rd_en,
-    input  wire [`SRG_DM_ADDR_W-1:0]            xd_rd_addr,
-    output wire [`SRG_LANES*`SRG_LLR_W-1:0]     xd_rd_data,
-    input  wire                                 xd_wr_en,
-    input  wire [`SRG_DM_ADDR_W-1:0]            xd_wr_addr,
-    input  wire [`SRG_LANES*`SRG_LLR_W-1:0]     xd_wr_data
+    input  wire                             dec_ctx,
+    input  wire [           `SRG_HDR_W-1:0] dec_hdr,
+    input  wire                             xd_rd_en,
+    input  wire [       `SRG_DM_ADDR_W-1:0] xd_rd_addr,
+    output wire [`SRG_LANES*`SRG_LLR_W-1:0] xd_rd_data,
+    input  wire                             xd_wr_en,
+    input  wire [       `SRG_DM_ADDR_W-1:0] xd_wr_addr,
+    input  wire [`SRG_LANES*`SRG_LLR_W-1:0] xd_wr_data
 );
 
-    localparam LLR_W       = `SRG_LLR_W;
-    localparam LANES       = `SRG_LANES;
-    localparam LANES_W     = LANES * LLR_W;
-    localparam WORD_LLRS   = `SRG_XC_LLRS;
-    localparam WORD_W      = `SRG_XC_DATA_W;
-    localparam ADDR_W      = `SRG_XC_ADDR_W;
-    localparam DM_ADDR_W   = `SRG_DM_ADDR_W;
-    localparam DEPTH       = `SRG_XC_WORDS;
-    localparam CTXS        = `SRG_CTXS;
-    localparam BANKS       = 4;
-    localparam BANK_LLRS   = 8;
-    localparam BANK_W      = BANK_LLRS * LLR_W;
-    localparam WIDE_LANES  = (LANES == WORD_LLRS);
+    localparam LLR_W = `SRG_LLR_W;
+    localparam LANES = `SRG_LANES;
+    localparam LANES_W = LANES * LLR_W;
+    localparam WORD_LLRS = `SRG_XC_LLRS;
+    localparam WORD_W = `SRG_XC_DATA_W;
+    localparam ADDR_W = `SRG_XC_ADDR_W;
+    localparam DM_ADDR_W = `SRG_DM_ADDR_W;
+    localparam DEPTH = `SRG_XC_WORDS;
+    localparam CTXS = `SRG_CTXS;
+    localparam BANKS = 4;
+    localparam BANK_LLRS = 8;
+    localparam BANK_W = BANK_LLRS * LLR_W;
+    localparam WIDE_LANES = (LANES == WORD_LLRS);
 
     // Reciprocal of Z/32 for the decoder address split
     //
     // floor(a * ceil(2^11 / zdiv) / 2^11) equals floor(a / zdiv) for every
     // a below 512 and zdiv from 1 to 8.
     localparam RECIP_SHIFT = 11;
-    localparam RECIP_W     = 12;
-    localparam PROD_W      = DM_ADDR_W + RECIP_SHIFT;
-    localparam SIZE_W      = 12;
+    localparam RECIP_W = 12;
+    localparam PROD_W = DM_ADDR_W + RECIP_SHIFT;
+    localparam SIZE_W = 12;
 
     function [RECIP_W-1:0] zdiv_recip;
         input [3:0] zdiv;
@@ -65,20 +65,20 @@ module srg_ileave (
     endfunction
 
     // Interleaver width, equalizer side
-    wire [1:0]                  eq_ilv;
+    wire [1:0] eq_ilv;
 
     assign eq_ilv = eq_hdr[`SRG_HDR_ILV];
 
     // Frame sizes, decoder side
-    wire [3:0]                  dec_zdiv;
-    wire [6:0]                  dec_nb;
-    wire [1:0]                  dec_ilv;
-    wire [1:0]                  dec_phase_mask;
-    wire [RECIP_W-1:0]          dec_recip;
-    wire [SIZE_W-1:0]           dec_col_words;
-    wire [SIZE_W-1:0]           dec_group_words;
-    wire [SIZE_W-1:0]           dec_group_words2;
-    wire [SIZE_W-1:0]           dec_group_words3;
+    wire [        3:0] dec_zdiv;
+    wire [        6:0] dec_nb;
+    wire [        1:0] dec_ilv;
+    wire [        1:0] dec_phase_mask;
+    wire [RECIP_W-1:0] dec_recip;
+    wire [ SIZE_W-1:0] dec_col_words;
+    wire [ SIZE_W-1:0] dec_group_words;
+    wire [ SIZE_W-1:0] dec_group_words2;
+    wire [ SIZE_W-1:0] dec_group_words3;
 
     assign dec_zdiv         = dec_hdr[`SRG_HDR_ZDIV];
     assign dec_nb           = dec_hdr[`SRG_HDR_NB];
@@ -91,12 +91,12 @@ module srg_ileave (
     assign dec_group_words3 = dec_group_words + dec_group_words2;
 
     // Split decoder addresses into a / (Z/32) and a mod (Z/32)
-    wire [PROD_W-1:0]           rd_product;
-    wire [PROD_W-1:0]           wr_product;
-    wire [DM_ADDR_W-1:0]        rd_quot;
-    wire [DM_ADDR_W-1:0]        wr_quot;
-    wire [DM_ADDR_W-1:0]        rd_rem;
-    wire [DM_ADDR_W-1:0]        wr_rem;
+    wire [   PROD_W-1:0] rd_product;
+    wire [   PROD_W-1:0] wr_product;
+    wire [DM_ADDR_W-1:0] rd_quot;
+    wire [DM_ADDR_W-1:0] wr_quot;
+    wire [DM_ADDR_W-1:0] rd_rem;
+    wire [DM_ADDR_W-1:0] wr_rem;
 
     assign rd_product = xd_rd_addr * dec_recip;
     assign wr_product = xd_wr_addr * dec_recip;
@@ -106,32 +106,32 @@ module srg_ileave (
     assign wr_rem     = xd_wr_addr - wr_quot * dec_zdiv;
 
     // Bank ports of each side, one entry per sub-bank
-    wire [BANKS-1:0]            eq_bank_wr_en;
-    wire [BANKS*BANK_W-1:0]     eq_bank_wr_data;
-    wire [BANKS-1:0]            dec_bank_rd_en;
-    wire [BANKS*ADDR_W-1:0]     dec_bank_rd_addr;
-    wire [BANKS-1:0]            dec_bank_wr_en;
-    wire [BANKS*ADDR_W-1:0]     dec_bank_wr_addr;
-    wire [BANKS*BANK_W-1:0]     dec_bank_wr_data;
+    wire [            BANKS-1:0] eq_bank_wr_en;
+    wire [     BANKS*BANK_W-1:0] eq_bank_wr_data;
+    wire [            BANKS-1:0] dec_bank_rd_en;
+    wire [     BANKS*ADDR_W-1:0] dec_bank_rd_addr;
+    wire [            BANKS-1:0] dec_bank_wr_en;
+    wire [     BANKS*ADDR_W-1:0] dec_bank_wr_addr;
+    wire [     BANKS*BANK_W-1:0] dec_bank_wr_data;
 
     // Read side state between the RAM read and the output register
-    reg                         eq_rd_valid_reg;
-    wire                        eq_rd_valid_next;
-    reg                         eq_rd_ctx_reg;
-    wire                        eq_rd_ctx_next;
-    reg                         dec_rd_valid_reg;
-    wire                        dec_rd_valid_next;
-    reg                         dec_rd_ctx_reg;
-    wire                        dec_rd_ctx_next;
-    reg  [WORD_W-1:0]           xe_rd_data_reg;
-    wire [WORD_W-1:0]           xe_rd_data_next;
-    reg  [LANES_W-1:0]          xd_rd_data_reg;
-    wire [LANES_W-1:0]          xd_rd_data_next;
+    reg                          eq_rd_valid_reg;
+    wire                         eq_rd_valid_next;
+    reg                          eq_rd_ctx_reg;
+    wire                         eq_rd_ctx_next;
+    reg                          dec_rd_valid_reg;
+    wire                         dec_rd_valid_next;
+    reg                          dec_rd_ctx_reg;
+    wire                         dec_rd_ctx_next;
+    reg  [           WORD_W-1:0] xe_rd_data_reg;
+    wire [           WORD_W-1:0] xe_rd_data_next;
+    reg  [          LANES_W-1:0] xd_rd_data_reg;
+    wire [          LANES_W-1:0] xd_rd_data_next;
 
     // RAM read data of the context each side reads
     wire [CTXS*BANKS*BANK_W-1:0] ram_rd_data;
-    wire [BANKS*BANK_W-1:0]      eq_bank_rd_data;
-    wire [BANKS*BANK_W-1:0]      dec_bank_rd_data;
+    wire [     BANKS*BANK_W-1:0] eq_bank_rd_data;
+    wire [     BANKS*BANK_W-1:0] dec_bank_rd_data;
 
     assign eq_bank_rd_data  = ram_rd_data[eq_rd_ctx_reg*BANKS*BANK_W+:BANKS*BANK_W];
     assign dec_bank_rd_data = ram_rd_data[dec_rd_ctx_reg*BANKS*BANK_W+:BANKS*BANK_W];
@@ -142,35 +142,35 @@ module srg_ileave (
             //
             // The column group of word a is the count of group sizes at or
             // below a, and it turns the sub-block order by 4/m per group.
-            wire [1:0]              eq_rd_group;
-            wire [1:0]              eq_wr_group;
-            wire [1:0]              eq_rd_rot;
-            wire [1:0]              eq_wr_rot;
-            reg  [1:0]              eq_rd_rot_reg;
-            wire [1:0]              eq_rd_rot_next;
+            wire [       1:0] eq_rd_group;
+            wire [       1:0] eq_wr_group;
+            wire [       1:0] eq_rd_rot;
+            wire [       1:0] eq_wr_rot;
+            reg  [       1:0] eq_rd_rot_reg;
+            wire [       1:0] eq_rd_rot_next;
 
-            wire [3:0]              eq_zdiv;
-            wire [6:0]              eq_nb;
-            wire [SIZE_W-1:0]       eq_col_words;
-            wire [SIZE_W-1:0]       eq_group_words;
-            wire [SIZE_W-1:0]       eq_group_words2;
-            wire [SIZE_W-1:0]       eq_group_words3;
-            wire [SIZE_W-1:0]       eq_rd_word;
-            wire [SIZE_W-1:0]       eq_wr_word;
+            wire [       3:0] eq_zdiv;
+            wire [       6:0] eq_nb;
+            wire [SIZE_W-1:0] eq_col_words;
+            wire [SIZE_W-1:0] eq_group_words;
+            wire [SIZE_W-1:0] eq_group_words2;
+            wire [SIZE_W-1:0] eq_group_words3;
+            wire [SIZE_W-1:0] eq_rd_word;
+            wire [SIZE_W-1:0] eq_wr_word;
 
-            assign eq_zdiv         = eq_hdr[`SRG_HDR_ZDIV];
-            assign eq_nb           = eq_hdr[`SRG_HDR_NB];
-            assign eq_col_words    = {{(SIZE_W - 7) {1'b0}}, eq_nb} >> eq_ilv;
-            assign eq_group_words  = eq_col_words * eq_zdiv;
+            assign eq_zdiv = eq_hdr[`SRG_HDR_ZDIV];
+            assign eq_nb = eq_hdr[`SRG_HDR_NB];
+            assign eq_col_words = {{(SIZE_W - 7) {1'b0}}, eq_nb} >> eq_ilv;
+            assign eq_group_words = eq_col_words * eq_zdiv;
             assign eq_group_words2 = eq_group_words << 1;
             assign eq_group_words3 = eq_group_words + eq_group_words2;
 
-            assign eq_rd_word  = {{(SIZE_W - ADDR_W) {1'b0}}, xe_rd_addr};
-            assign eq_wr_word  = {{(SIZE_W - ADDR_W) {1'b0}}, xe_wr_addr};
+            assign eq_rd_word = {{(SIZE_W - ADDR_W) {1'b0}}, xe_rd_addr};
+            assign eq_wr_word = {{(SIZE_W - ADDR_W) {1'b0}}, xe_wr_addr};
             assign eq_rd_group = {1'b0, eq_rd_word >= eq_group_words} + {1'b0, eq_rd_word >= eq_group_words2} + {1'b0, eq_rd_word >= eq_group_words3};
             assign eq_wr_group = {1'b0, eq_wr_word >= eq_group_words} + {1'b0, eq_wr_word >= eq_group_words2} + {1'b0, eq_wr_word >= eq_group_words3};
-            assign eq_rd_rot   = eq_rd_group << (2'd2 - eq_ilv);
-            assign eq_wr_rot   = eq_wr_group << (2'd2 - eq_ilv);
+            assign eq_rd_rot = eq_rd_group << (2'd2 - eq_ilv);
+            assign eq_wr_rot = eq_wr_group << (2'd2 - eq_ilv);
             assign eq_rd_rot_next = eq_rd_rot;
 
             always @(posedge clk) begin
@@ -188,7 +188,7 @@ module srg_ileave (
                 wire [1:0] wr_block;
                 wire [1:0] rd_source;
 
-                assign wr_block  = BANK_ID - eq_wr_rot;
+                assign wr_block = BANK_ID - eq_wr_rot;
                 assign rd_source = BANK_ID + eq_rd_rot_reg;
                 assign eq_bank_wr_en[bank] = xe_wr_en;
                 assign eq_bank_wr_data[bank*BANK_W+:BANK_W] = xe_wr_data[wr_block*BANK_W+:BANK_W];
@@ -196,24 +196,24 @@ module srg_ileave (
             end
 
             // Decoder word b k + q, with k = Z/32 and h = b mod m
-            wire [DM_ADDR_W-1:0]    rd_block_row;
-            wire [DM_ADDR_W-1:0]    wr_block_row;
-            wire [1:0]              rd_phase;
-            wire [1:0]              wr_phase;
-            wire [SIZE_W-1:0]       rd_base;
-            wire [SIZE_W-1:0]       wr_base;
-            reg  [1:0]              dec_rd_ilv_reg;
-            wire [1:0]              dec_rd_ilv_next;
-            reg  [1:0]              dec_rd_phase_reg;
-            wire [1:0]              dec_rd_phase_next;
+            wire [DM_ADDR_W-1:0] rd_block_row;
+            wire [DM_ADDR_W-1:0] wr_block_row;
+            wire [          1:0] rd_phase;
+            wire [          1:0] wr_phase;
+            wire [   SIZE_W-1:0] rd_base;
+            wire [   SIZE_W-1:0] wr_base;
+            reg  [          1:0] dec_rd_ilv_reg;
+            wire [          1:0] dec_rd_ilv_next;
+            reg  [          1:0] dec_rd_phase_reg;
+            wire [          1:0] dec_rd_phase_next;
 
             assign rd_block_row = rd_quot >> dec_ilv;
             assign wr_block_row = wr_quot >> dec_ilv;
-            assign rd_phase     = rd_quot[1:0] & dec_phase_mask;
-            assign wr_phase     = wr_quot[1:0] & dec_phase_mask;
-            assign rd_base      = rd_rem * dec_col_words + {{(SIZE_W - DM_ADDR_W) {1'b0}}, rd_block_row};
-            assign wr_base      = wr_rem * dec_col_words + {{(SIZE_W - DM_ADDR_W) {1'b0}}, wr_block_row};
-            assign dec_rd_ilv_next   = dec_ilv;
+            assign rd_phase = rd_quot[1:0] & dec_phase_mask;
+            assign wr_phase = wr_quot[1:0] & dec_phase_mask;
+            assign rd_base = rd_rem * dec_col_words + {{(SIZE_W - DM_ADDR_W) {1'b0}}, rd_block_row};
+            assign wr_base = wr_rem * dec_col_words + {{(SIZE_W - DM_ADDR_W) {1'b0}}, wr_block_row};
+            assign dec_rd_ilv_next = dec_ilv;
             assign dec_rd_phase_next = rd_phase;
 
             always @(posedge clk) begin
@@ -234,18 +234,18 @@ module srg_ileave (
             // sub-blocks sit turned by j 4/m, so sub-bank t serves the piece
             // j = (t / (4/m) - h) mod m.
             for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_dec_bank
-                localparam [1:0]    BANK_ID = bank;
-                wire [1:0]          rd_piece;
-                wire [1:0]          wr_piece;
-                reg  [SIZE_W-1:0]   rd_offset;
-                reg  [SIZE_W-1:0]   wr_offset;
-                wire [SIZE_W-1:0]   rd_addr;
-                wire [SIZE_W-1:0]   wr_addr;
-                reg  [BANK_W-1:0]   wr_data;
-                integer             slot;
-                integer             block;
-                integer             llr;
-                integer             lane;
+                localparam [1:0] BANK_ID = bank;
+                wire    [       1:0] rd_piece;
+                wire    [       1:0] wr_piece;
+                reg     [SIZE_W-1:0] rd_offset;
+                reg     [SIZE_W-1:0] wr_offset;
+                wire    [SIZE_W-1:0] rd_addr;
+                wire    [SIZE_W-1:0] wr_addr;
+                reg     [BANK_W-1:0] wr_data;
+                integer              slot;
+                integer              block;
+                integer              llr;
+                integer              lane;
 
                 assign rd_piece = ((BANK_ID >> (2'd2 - dec_ilv)) - rd_phase) & dec_phase_mask;
                 assign wr_piece = ((BANK_ID >> (2'd2 - dec_ilv)) - wr_phase) & dec_phase_mask;
@@ -280,24 +280,24 @@ module srg_ileave (
                         block = (bank - ({30'd0, wr_piece} << (2 - dec_ilv))) & 3;
                         llr = block * BANK_LLRS + slot - ({30'd0, wr_phase} << (5 - dec_ilv));
                         lane = (llr << dec_ilv) + {30'd0, wr_piece};
-                        wr_data[slot*LLR_W+:LLR_W] = xd_wr_data[(lane & (LANES - 1))*LLR_W+:LLR_W];
+                        wr_data[slot*LLR_W+:LLR_W] = xd_wr_data[(lane&(LANES-1))*LLR_W+:LLR_W];
                     end
                 end
             end
 
             // Spread the sub-banks over the lanes
-            reg [LANES_W-1:0]       rd_lanes;
-            integer                 rd_lane;
-            integer                 rd_llr;
-            integer                 rd_piece_of_lane;
-            integer                 rd_bank;
+            reg     [LANES_W-1:0] rd_lanes;
+            reg     [        4:0] rd_llr;
+            reg     [        1:0] rd_piece_of_lane;
+            reg     [        1:0] rd_bank;
+            integer               rd_lane;
 
             always @(*) begin
                 for (rd_lane = 0; rd_lane < LANES; rd_lane = rd_lane + 1) begin
-                    rd_piece_of_lane = rd_lane & ~(-1 << dec_rd_ilv_reg);
-                    rd_llr = (rd_lane >> dec_rd_ilv_reg) + ({30'd0, dec_rd_phase_reg} << (5 - dec_rd_ilv_reg));
-                    rd_bank = ((rd_llr >> 3) + (rd_piece_of_lane << (2 - dec_rd_ilv_reg))) & 3;
-                    rd_lanes[rd_lane*LLR_W+:LLR_W] = dec_bank_rd_data[(rd_bank * BANK_LLRS + (rd_llr & 7))*LLR_W+:LLR_W];
+                    rd_piece_of_lane = rd_lane[1:0] & ~(2'b11 << dec_rd_ilv_reg);
+                    rd_llr = (rd_lane[4:0] >> dec_rd_ilv_reg) + ({3'd0, dec_rd_phase_reg} << (3'd5 - {1'b0, dec_rd_ilv_reg}));
+                    rd_bank = rd_llr[4:3] + (rd_piece_of_lane << (2'd2 - dec_rd_ilv_reg));
+                    rd_lanes[rd_lane*LLR_W+:LLR_W] = dec_bank_rd_data[{rd_bank, rd_llr[2:0]}*LLR_W+:LLR_W];
                 end
             end
 
@@ -310,13 +310,13 @@ module srg_ileave (
             // Sub-bank g holds offsets (32/m) (g / (4/m)) + (4/m) u +
             // g mod (4/m) in slot u, so a decoder word is one whole sub-bank
             // word and lane p is slot p.
-            reg  [1:0]              eq_rd_ilv_reg;
-            wire [1:0]              eq_rd_ilv_next;
-            reg  [WORD_W-1:0]       eq_wr_scatter;
-            reg  [WORD_W-1:0]       eq_rd_gather;
-            integer                 eq_bank;
-            integer                 eq_slot;
-            integer                 eq_llr;
+            reg     [       1:0] eq_rd_ilv_reg;
+            wire    [       1:0] eq_rd_ilv_next;
+            reg     [WORD_W-1:0] eq_wr_scatter;
+            reg     [WORD_W-1:0] eq_rd_gather;
+            integer              eq_bank;
+            integer              eq_slot;
+            integer              eq_llr;
 
             assign eq_rd_ilv_next = eq_ilv;
 
@@ -352,23 +352,23 @@ module srg_ileave (
             assign xe_rd_data_next = eq_rd_gather;
 
             // Decoder word b k + q, with k = Z/8 and q = qq Z/32 + r
-            wire [DM_ADDR_W-1:0]    rd_block_row;
-            wire [DM_ADDR_W-1:0]    wr_block_row;
-            wire [1:0]              rd_quarter;
-            wire [1:0]              wr_quarter;
-            wire [1:0]              rd_bank;
-            wire [1:0]              wr_bank;
-            reg  [SIZE_W-1:0]       rd_offset;
-            reg  [SIZE_W-1:0]       wr_offset;
-            wire [SIZE_W-1:0]       rd_addr;
-            wire [SIZE_W-1:0]       wr_addr;
-            reg  [1:0]              dec_rd_bank_reg;
-            wire [1:0]              dec_rd_bank_next;
+            wire [DM_ADDR_W-1:0] rd_block_row;
+            wire [DM_ADDR_W-1:0] wr_block_row;
+            wire [          1:0] rd_quarter;
+            wire [          1:0] wr_quarter;
+            wire [          1:0] rd_bank;
+            wire [          1:0] wr_bank;
+            reg  [   SIZE_W-1:0] rd_offset;
+            reg  [   SIZE_W-1:0] wr_offset;
+            wire [   SIZE_W-1:0] rd_addr;
+            wire [   SIZE_W-1:0] wr_addr;
+            reg  [          1:0] dec_rd_bank_reg;
+            wire [          1:0] dec_rd_bank_next;
 
             assign rd_block_row = rd_quot >> ({1'b0, dec_ilv} + 3'd2);
             assign wr_block_row = wr_quot >> ({1'b0, dec_ilv} + 3'd2);
-            assign rd_quarter   = rd_quot[1:0];
-            assign wr_quarter   = wr_quot[1:0];
+            assign rd_quarter = rd_quot[1:0];
+            assign wr_quarter = wr_quot[1:0];
             assign rd_bank      = ((rd_quot[3:2] & dec_phase_mask) << (2'd2 - dec_ilv)) | (rd_quarter >> dec_ilv);
             assign wr_bank      = ((wr_quot[3:2] & dec_phase_mask) << (2'd2 - dec_ilv)) | (wr_quarter >> dec_ilv);
 
@@ -419,19 +419,19 @@ module srg_ileave (
     generate
         for (ctx = 0; ctx < CTXS; ctx = ctx + 1) begin : g_ctx
             for (sub = 0; sub < BANKS; sub = sub + 1) begin : g_sub
-                wire                eq_rd_sel;
-                wire                eq_wr_sel;
-                wire                ram_rd_en;
-                wire [ADDR_W-1:0]   ram_rd_addr;
-                wire                ram_wr_en;
-                wire [ADDR_W-1:0]   ram_wr_addr;
-                wire [BANK_W-1:0]   ram_wr_data;
+                wire              eq_rd_sel;
+                wire              eq_wr_sel;
+                wire              ram_rd_en;
+                wire [ADDR_W-1:0] ram_rd_addr;
+                wire              ram_wr_en;
+                wire [ADDR_W-1:0] ram_wr_addr;
+                wire [BANK_W-1:0] ram_wr_data;
 
-                assign eq_rd_sel   = xe_rd_en & (eq_ctx == ctx);
-                assign eq_wr_sel   = eq_bank_wr_en[sub] & (eq_ctx == ctx);
-                assign ram_rd_en   = eq_rd_sel | (dec_bank_rd_en[sub] & (dec_ctx == ctx));
+                assign eq_rd_sel = xe_rd_en & (eq_ctx == ctx);
+                assign eq_wr_sel = eq_bank_wr_en[sub] & (eq_ctx == ctx);
+                assign ram_rd_en = eq_rd_sel | (dec_bank_rd_en[sub] & (dec_ctx == ctx));
                 assign ram_rd_addr = eq_rd_sel ? xe_rd_addr : dec_bank_rd_addr[sub*ADDR_W+:ADDR_W];
-                assign ram_wr_en   = eq_wr_sel | (dec_bank_wr_en[sub] & (dec_ctx == ctx));
+                assign ram_wr_en = eq_wr_sel | (dec_bank_wr_en[sub] & (dec_ctx == ctx));
                 assign ram_wr_addr = eq_wr_sel ? xe_wr_addr : dec_bank_wr_addr[sub*ADDR_W+:ADDR_W];
                 assign ram_wr_data = eq_wr_sel ? eq_bank_wr_data[sub*BANK_W+:BANK_W] : dec_bank_wr_data[sub*BANK_W+:BANK_W];
 

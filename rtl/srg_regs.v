@@ -5,67 +5,67 @@
 module srg_regs #(
     parameter CNT_W = 32
 ) (
-    input  wire                         clk,
-    input  wire                         rst_n,
+    input wire clk,
+    input wire rst_n,
 
-    input  wire                         s_apb_psel,
-    input  wire                         s_apb_penable,
-    input  wire                         s_apb_pwrite,
-    input  wire [`SRG_APB_ADDR_W-1:0]   s_apb_paddr,
-    input  wire [31:0]                  s_apb_pwdata,
-    output reg  [31:0]                  s_apb_prdata,
-    output wire                         s_apb_pready,
-    output wire                         s_apb_pslverr,
-    output wire                         irq,
+    input  wire                       s_apb_psel,
+    input  wire                       s_apb_penable,
+    input  wire                       s_apb_pwrite,
+    input  wire [`SRG_APB_ADDR_W-1:0] s_apb_paddr,
+    input  wire [               31:0] s_apb_pwdata,
+    output reg  [               31:0] s_apb_prdata,
+    output wire                       s_apb_pready,
+    output wire                       s_apb_pslverr,
+    output wire                       irq,
 
-    output wire                         ctrl_enable,
-    output wire                         ctrl_flush,
-    output wire                         ctrl_abort,
-    output wire [3:0]                   code_valid,
-    output wire [3:0]                   isi_valid,
-    output wire [4*`SRG_HDR_W-1:0]      code_hdr_flat,
-    output wire [4*`SRG_TAPS_W-1:0]     isi_taps_flat,
+    output wire                     ctrl_enable,
+    output wire                     ctrl_flush,
+    output wire                     ctrl_abort,
+    output wire [              3:0] code_valid,
+    output wire [              3:0] isi_valid,
+    output wire [ 4*`SRG_HDR_W-1:0] code_hdr_flat,
+    output wire [4*`SRG_TAPS_W-1:0] isi_taps_flat,
 
-    input  wire                         prof_rd_en,
-    input  wire [1:0]                   prof_rd_sel,
-    input  wire [`SRG_ENT_ADDR_W-1:0]   prof_rd_addr,
-    output wire [`SRG_ENT_W-1:0]        prof_rd_data,
-    input  wire                         copy_busy,
-    input  wire [1:0]                   copy_code_sel,
+    input  wire                       prof_rd_en,
+    input  wire [                1:0] prof_rd_sel,
+    input  wire [`SRG_ENT_ADDR_W-1:0] prof_rd_addr,
+    output wire [     `SRG_ENT_W-1:0] prof_rd_data,
+    input  wire                       copy_busy,
+    input  wire [                1:0] copy_code_sel,
 
-    input  wire                         idle,
-    input  wire [`SRG_SLOTS-1:0]        slots_busy,
-    input  wire                         ev_admit,
-    input  wire                         ev_stat_valid,
-    input  wire [`SRG_RES_W-1:0]        ev_stat_result,
-    input  wire                         ev_stat_converged,
-    input  wire [5:0]                   ev_stat_iters
+    input wire                  idle,
+    input wire [`SRG_SLOTS-1:0] slots_busy,
+    input wire                  ev_admit,
+    input wire                  ev_stat_valid,
+    input wire [`SRG_RES_W-1:0] ev_stat_result,
+    input wire                  ev_stat_converged,
+    input wire [           5:0] ev_stat_iters
 );
 
-    localparam PROFILES    = 4;
-    localparam HDR_W       = `SRG_HDR_W;
-    localparam TAPS_W      = `SRG_TAPS_W;
-    localparam ENT_W       = `SRG_ENT_W;
-    localparam ENT_ADDR_W  = `SRG_ENT_ADDR_W;
-    localparam NENT_MAX    = `SRG_NENT_MAX;
-    localparam CHK_W       = `SRG_CHK_W;
-    localparam IRQ_W       = `SRG_IRQ_W;
-    localparam ADDR_W      = `SRG_APB_ADDR_W;
-    localparam SUM_W       = ((CNT_W > 6) ? CNT_W : 6) + 1;
+    localparam PROFILES = 4;
+    localparam HDR_W = `SRG_HDR_W;
+    localparam TAPS_W = `SRG_TAPS_W;
+    localparam ENT_W = `SRG_ENT_W;
+    localparam ENT_ADDR_W = `SRG_ENT_ADDR_W;
+    localparam NENT_MAX = `SRG_NENT_MAX;
+    localparam CHK_W = `SRG_CHK_W;
+    localparam IRQ_W = `SRG_IRQ_W;
+    localparam ADDR_W = `SRG_APB_ADDR_W;
+    localparam SUM_W = ((CNT_W > 6) ? CNT_W : 6) + 1;
 
     // Entry window: profile p at CODE_ENT + 0x400 p
     localparam [ADDR_W-1:0] ENT_BASE = `SRG_REG_CODE_ENT;
     localparam [2:0] ENT_BLOCK_FIRST = ENT_BASE[ADDR_W-1:10];
-    localparam [2:0] ENT_BLOCK_LAST  = ENT_BLOCK_FIRST + PROFILES - 1;
+    localparam [2:0] ENT_BLOCK_LAST = ENT_BLOCK_FIRST + PROFILES - 1;
 
     // APB phases
     //
     // The reset term keeps the unit silent if a bus drives it during reset,
     // so no register or entry write can land there.
-    wire                        apb_setup;
-    wire                        apb_access;
-    wire                        apb_write;
-    wire [ADDR_W-1:0]           addr_word;
+    wire              apb_setup;
+    wire              apb_access;
+    wire              apb_write;
+    wire [ADDR_W-1:0] addr_word;
 
     assign apb_setup  = s_apb_psel & ~s_apb_penable & rst_n;
     assign apb_access = s_apb_psel & s_apb_penable & rst_n;
@@ -73,53 +73,53 @@ module srg_regs #(
     assign addr_word  = {s_apb_paddr[ADDR_W-1:2], 2'b00};
 
     // Address decode
-    wire                        hit_id;
-    wire                        hit_ctrl;
-    wire                        hit_status;
-    wire                        hit_irq_status;
-    wire                        hit_irq_enable;
-    wire                        hit_prof_valid;
-    wire                        hit_check_err;
-    wire                        hit_cnt_admitted;
-    wire                        hit_cnt_decoded;
-    wire                        hit_cnt_converged;
-    wire                        hit_cnt_rejected;
-    wire                        hit_cnt_aborted;
-    wire                        hit_cnt_iters;
-    wire                        hit_code_hdr;
-    wire                        hit_isi_taps;
-    wire                        hit_ent;
-    wire                        hit_read_only;
-    wire                        hit_any;
-    wire [1:0]                  hdr_sel;
-    wire [1:0]                  taps_sel;
-    wire                        taps_high;
-    wire [2:0]                  ent_block;
-    wire [1:0]                  ent_sel;
-    wire [ENT_ADDR_W-1:0]       ent_index;
+    wire                  hit_id;
+    wire                  hit_ctrl;
+    wire                  hit_status;
+    wire                  hit_irq_status;
+    wire                  hit_irq_enable;
+    wire                  hit_prof_valid;
+    wire                  hit_check_err;
+    wire                  hit_cnt_admitted;
+    wire                  hit_cnt_decoded;
+    wire                  hit_cnt_converged;
+    wire                  hit_cnt_rejected;
+    wire                  hit_cnt_aborted;
+    wire                  hit_cnt_iters;
+    wire                  hit_code_hdr;
+    wire                  hit_isi_taps;
+    wire                  hit_ent;
+    wire                  hit_read_only;
+    wire                  hit_any;
+    wire [           1:0] hdr_sel;
+    wire [           1:0] taps_sel;
+    wire                  taps_high;
+    wire [           2:0] ent_block;
+    wire [           1:0] ent_sel;
+    wire [ENT_ADDR_W-1:0] ent_index;
 
-    assign hit_id            = (addr_word == `SRG_REG_ID);
-    assign hit_ctrl          = (addr_word == `SRG_REG_CTRL);
-    assign hit_status        = (addr_word == `SRG_REG_STATUS);
-    assign hit_irq_status    = (addr_word == `SRG_REG_IRQ_STATUS);
-    assign hit_irq_enable    = (addr_word == `SRG_REG_IRQ_ENABLE);
-    assign hit_prof_valid    = (addr_word == `SRG_REG_PROF_VALID);
-    assign hit_check_err     = (addr_word == `SRG_REG_CHECK_ERR);
-    assign hit_cnt_admitted  = (addr_word == `SRG_REG_CNT_ADMITTED);
-    assign hit_cnt_decoded   = (addr_word == `SRG_REG_CNT_DECODED);
+    assign hit_id = (addr_word == `SRG_REG_ID);
+    assign hit_ctrl = (addr_word == `SRG_REG_CTRL);
+    assign hit_status = (addr_word == `SRG_REG_STATUS);
+    assign hit_irq_status = (addr_word == `SRG_REG_IRQ_STATUS);
+    assign hit_irq_enable = (addr_word == `SRG_REG_IRQ_ENABLE);
+    assign hit_prof_valid = (addr_word == `SRG_REG_PROF_VALID);
+    assign hit_check_err = (addr_word == `SRG_REG_CHECK_ERR);
+    assign hit_cnt_admitted = (addr_word == `SRG_REG_CNT_ADMITTED);
+    assign hit_cnt_decoded = (addr_word == `SRG_REG_CNT_DECODED);
     assign hit_cnt_converged = (addr_word == `SRG_REG_CNT_CONVERGED);
-    assign hit_cnt_rejected  = (addr_word == `SRG_REG_CNT_REJECTED);
-    assign hit_cnt_aborted   = (addr_word == `SRG_REG_CNT_ABORTED);
-    assign hit_cnt_iters     = (addr_word == `SRG_REG_CNT_ITERS);
-    assign hit_code_hdr      = ((addr_word & 13'h1ff0) == `SRG_REG_CODE_HDR);
-    assign hit_isi_taps      = ((addr_word & 13'h1fe0) == `SRG_REG_ISI_TAPS);
-    assign ent_block         = addr_word[ADDR_W-1:10];
-    assign hit_ent           = (ent_block >= ENT_BLOCK_FIRST) & (ent_block <= ENT_BLOCK_LAST);
-    assign hdr_sel           = addr_word[3:2];
-    assign taps_sel          = addr_word[4:3];
-    assign taps_high         = addr_word[2];
-    assign ent_sel           = ent_block[1:0] - ENT_BLOCK_FIRST[1:0];
-    assign ent_index         = addr_word[9:2];
+    assign hit_cnt_rejected = (addr_word == `SRG_REG_CNT_REJECTED);
+    assign hit_cnt_aborted = (addr_word == `SRG_REG_CNT_ABORTED);
+    assign hit_cnt_iters = (addr_word == `SRG_REG_CNT_ITERS);
+    assign hit_code_hdr = ((addr_word & 13'h1ff0) == `SRG_REG_CODE_HDR);
+    assign hit_isi_taps = ((addr_word & 13'h1fe0) == `SRG_REG_ISI_TAPS);
+    assign ent_block = addr_word[ADDR_W-1:10];
+    assign hit_ent = (ent_block >= ENT_BLOCK_FIRST) & (ent_block <= ENT_BLOCK_LAST);
+    assign hdr_sel = addr_word[3:2];
+    assign taps_sel = addr_word[4:3];
+    assign taps_high = addr_word[2];
+    assign ent_sel = ent_block[1:0] - ENT_BLOCK_FIRST[1:0];
+    assign ent_index = addr_word[9:2];
 
     assign hit_read_only = hit_id | hit_status | hit_check_err;
     assign hit_any       = hit_read_only | hit_ctrl | hit_irq_status | hit_irq_enable | hit_prof_valid
@@ -127,95 +127,94 @@ module srg_regs #(
                          | hit_cnt_aborted | hit_cnt_iters | hit_code_hdr | hit_isi_taps | hit_ent;
 
     // Control, interrupt and validity registers
-    reg                         ctrl_enable_reg;
-    reg                         ctrl_enable_next;
-    reg                         ctrl_flush_reg;
-    reg                         ctrl_flush_next;
-    reg                         ctrl_abort_reg;
-    reg                         ctrl_abort_next;
-    reg  [IRQ_W-1:0]            irq_status_reg;
-    reg  [IRQ_W-1:0]            irq_status_next;
-    reg  [IRQ_W-1:0]            irq_enable_reg;
-    reg  [IRQ_W-1:0]            irq_enable_next;
-    reg  [3:0]                  code_valid_reg;
-    reg  [3:0]                  code_valid_next;
-    reg  [3:0]                  isi_valid_reg;
-    reg  [3:0]                  isi_valid_next;
-    reg  [CHK_W-1:0]            check_err_reg;
-    reg  [CHK_W-1:0]            check_err_next;
+    reg                            ctrl_enable_reg;
+    reg                            ctrl_enable_next;
+    reg                            ctrl_flush_reg;
+    reg                            ctrl_flush_next;
+    reg                            ctrl_abort_reg;
+    reg                            ctrl_abort_next;
+    reg  [              IRQ_W-1:0] irq_status_reg;
+    reg  [              IRQ_W-1:0] irq_status_next;
+    reg  [              IRQ_W-1:0] irq_enable_reg;
+    reg  [              IRQ_W-1:0] irq_enable_next;
+    reg  [                    3:0] code_valid_reg;
+    reg  [                    3:0] code_valid_next;
+    reg  [                    3:0] isi_valid_reg;
+    reg  [                    3:0] isi_valid_next;
+    reg  [              CHK_W-1:0] check_err_reg;
+    reg  [              CHK_W-1:0] check_err_next;
 
     // Profile contents, not reset
-    reg  [HDR_W-1:0]            code_hdr_reg[0:PROFILES-1];
-    reg  [TAPS_W-1:0]           isi_taps_reg[0:PROFILES-1];
+    reg  [              HDR_W-1:0] code_hdr_reg       [0:PROFILES-1];
+    reg  [             TAPS_W-1:0] isi_taps_reg       [0:PROFILES-1];
 
     // Validation of the profiles a PROF_VALID write sets
-    reg                         val_active_reg;
-    reg                         val_active_next;
-    reg                         val_sets_reg;
-    reg                         val_sets_next;
-    reg  [3:0]                  val_todo_reg;
-    reg  [3:0]                  val_todo_next;
-    reg  [3:0]                  val_pass_reg;
-    reg  [3:0]                  val_pass_next;
-    reg  [CHK_W-1:0]            val_err_reg;
-    reg  [CHK_W-1:0]            val_err_next;
-
+    reg                            val_active_reg;
+    reg                            val_active_next;
+    reg                            val_sets_reg;
+    reg                            val_sets_next;
+    reg  [                    3:0] val_todo_reg;
+    reg  [                    3:0] val_todo_next;
+    reg  [                    3:0] val_pass_reg;
+    reg  [                    3:0] val_pass_next;
+    reg  [              CHK_W-1:0] val_err_reg;
+    reg  [              CHK_W-1:0] val_err_next;
 
     // Entry read of an APB transfer, data valid in the next cycle
-    reg                         ent_rd_done_reg;
-    wire                        ent_rd_done_next;
+    reg                            ent_rd_done_reg;
+    wire                           ent_rd_done_next;
 
     // Copy port select, held for the read data
-    reg  [1:0]                  copy_sel_reg;
-    wire [1:0]                  copy_sel_next;
+    reg  [                    1:0] copy_sel_reg;
+    wire [                    1:0] copy_sel_next;
 
     // Event counters
-    reg  [CNT_W-1:0]            cnt_admitted_reg;
-    wire [CNT_W-1:0]            cnt_admitted_next;
-    reg  [CNT_W-1:0]            cnt_decoded_reg;
-    wire [CNT_W-1:0]            cnt_decoded_next;
-    reg  [CNT_W-1:0]            cnt_converged_reg;
-    wire [CNT_W-1:0]            cnt_converged_next;
-    reg  [CNT_W-1:0]            cnt_rejected_reg;
-    wire [CNT_W-1:0]            cnt_rejected_next;
-    reg  [CNT_W-1:0]            cnt_aborted_reg;
-    wire [CNT_W-1:0]            cnt_aborted_next;
-    reg  [CNT_W-1:0]            cnt_iters_reg;
-    wire [CNT_W-1:0]            cnt_iters_next;
+    reg  [              CNT_W-1:0] cnt_admitted_reg;
+    wire [              CNT_W-1:0] cnt_admitted_next;
+    reg  [              CNT_W-1:0] cnt_decoded_reg;
+    wire [              CNT_W-1:0] cnt_decoded_next;
+    reg  [              CNT_W-1:0] cnt_converged_reg;
+    wire [              CNT_W-1:0] cnt_converged_next;
+    reg  [              CNT_W-1:0] cnt_rejected_reg;
+    wire [              CNT_W-1:0] cnt_rejected_next;
+    reg  [              CNT_W-1:0] cnt_aborted_reg;
+    wire [              CNT_W-1:0] cnt_aborted_next;
+    reg  [              CNT_W-1:0] cnt_iters_reg;
+    wire [              CNT_W-1:0] cnt_iters_next;
 
     // Resident entry RAMs, one per profile
-    wire [PROFILES-1:0]         ram_en;
-    wire [PROFILES-1:0]         ram_we;
+    wire [           PROFILES-1:0] ram_en;
+    wire [           PROFILES-1:0] ram_we;
     wire [PROFILES*ENT_ADDR_W-1:0] ram_addr;
-    wire [PROFILES*ENT_W-1:0]   ram_rdata;
-    wire [ENT_W-1:0]            ent_wdata;
-    wire [ENT_W-1:0]            apb_ent_rdata;
-    wire [ENT_W-1:0]            walk_ent;
+    wire [     PROFILES*ENT_W-1:0] ram_rdata;
+    wire [              ENT_W-1:0] ent_wdata;
+    wire [              ENT_W-1:0] apb_ent_rdata;
+    wire [              ENT_W-1:0] walk_ent;
 
     // Profile of the entry transfer
-    wire                        ent_prof_valid;
-    wire                        ent_port_free;
-    wire                        ent_rd_issue;
-    wire                        ent_wr_issue;
-    wire                        ent_refused;
+    wire                           ent_prof_valid;
+    wire                           ent_port_free;
+    wire                           ent_rd_issue;
+    wire                           ent_wr_issue;
+    wire                           ent_refused;
 
     assign ent_prof_valid = code_valid_reg[ent_sel];
-    assign ent_port_free  = ~(prof_rd_en & (prof_rd_sel == ent_sel));
+    assign ent_port_free = ~(prof_rd_en & (prof_rd_sel == ent_sel));
     assign ent_rd_issue   = (apb_setup | (apb_access & ~ent_rd_done_reg)) & ~s_apb_pwrite & hit_ent & ent_port_free;
-    assign ent_wr_issue   = apb_write & hit_ent & ~ent_prof_valid & ent_port_free;
-    assign ent_refused    = apb_write & hit_ent & ent_prof_valid;
+    assign ent_wr_issue = apb_write & hit_ent & ~ent_prof_valid & ent_port_free;
+    assign ent_refused = apb_write & hit_ent & ent_prof_valid;
     assign ent_rd_done_next = ent_rd_issue;
-    assign ent_wdata      = s_apb_pwdata[ENT_W-1:0];
+    assign ent_wdata = s_apb_pwdata[ENT_W-1:0];
 
     // Profile check port
-    wire                        walk_rd_en;
-    wire [ENT_ADDR_W-1:0]       walk_rd_addr;
-    wire                        walk_busy;
-    wire [1:0]                  walk_sel;
-    wire                        walk_end;
-    wire [CHK_W-1:0]            walk_result;
-    wire                        walk_start;
-    wire [1:0]                  walk_start_sel;
+    wire                  walk_rd_en;
+    wire [ENT_ADDR_W-1:0] walk_rd_addr;
+    wire                  walk_busy;
+    wire [           1:0] walk_sel;
+    wire                  walk_end;
+    wire [     CHK_W-1:0] walk_result;
+    wire                  walk_start;
+    wire [           1:0] walk_start_sel;
 
     genvar prof;
     generate
@@ -231,10 +230,10 @@ module srg_regs #(
             // during a walk, so only an APB transfer ever waits here.
             assign copy_hit = prof_rd_en & (prof_rd_sel == prof);
             assign walk_hit = walk_rd_en & (walk_sel == prof);
-            assign apb_hit  = (ent_rd_issue | ent_wr_issue) & (ent_sel == prof);
+            assign apb_hit = (ent_rd_issue | ent_wr_issue) & (ent_sel == prof);
 
             assign ram_en[prof] = copy_hit | walk_hit | apb_hit;
-            assign ram_we[prof] = ~copy_hit & ~walk_hit & ent_wr_issue & (ent_sel == prof);
+            assign ram_we[prof] = apb_hit & s_apb_pwrite;
             assign ram_addr[prof*ENT_ADDR_W+:ENT_ADDR_W] = copy_hit ? prof_rd_addr : (walk_hit ? walk_rd_addr : ent_index);
 
             srg_ram_1p #(
@@ -281,28 +280,28 @@ module srg_regs #(
     // the write clears wait while a copy reads that profile, and for one
     // cycle after any admission, so a descriptor admitted with the write
     // still gets a whole profile.
-    wire                        pv_write;
-    wire [3:0]                  pv_clears;
-    wire [3:0]                  pv_todo;
-    wire                        pv_sets;
-    wire                        pv_copy_wait;
-    wire                        pv_finish;
-    wire [3:0]                  pv_pass_base;
-    wire [CHK_W-1:0]            pv_err_base;
-    wire [3:0]                  pv_pass;
-    wire [CHK_W-1:0]            pv_err;
+    wire             pv_write;
+    wire [      3:0] pv_clears;
+    wire [      3:0] pv_todo;
+    wire             pv_sets;
+    wire             pv_copy_wait;
+    wire             pv_finish;
+    wire [      3:0] pv_pass_base;
+    wire [CHK_W-1:0] pv_err_base;
+    wire [      3:0] pv_pass;
+    wire [CHK_W-1:0] pv_err;
 
-    assign pv_write      = apb_write & hit_prof_valid;
-    assign pv_clears     = code_valid_reg & ~s_apb_pwdata[3:0];
-    assign pv_todo       = val_active_reg ? val_todo_reg : (s_apb_pwdata[3:0] & ~code_valid_reg);
-    assign pv_sets       = val_active_reg ? val_sets_reg : (pv_todo != 4'd0);
-    assign pv_copy_wait  = (copy_busy & pv_clears[copy_code_sel]) | (ev_admit & (pv_clears != 4'd0));
-    assign pv_finish     = pv_write & (pv_todo == 4'd0) & ~walk_busy & ~pv_copy_wait;
-    assign pv_pass_base  = val_active_reg ? val_pass_reg : 4'd0;
-    assign pv_err_base   = val_active_reg ? val_err_reg : {CHK_W{1'b0}};
+    assign pv_write = apb_write & hit_prof_valid;
+    assign pv_clears = code_valid_reg & ~s_apb_pwdata[3:0];
+    assign pv_todo = val_active_reg ? val_todo_reg : (s_apb_pwdata[3:0] & ~code_valid_reg);
+    assign pv_sets = val_active_reg ? val_sets_reg : (pv_todo != 4'd0);
+    assign pv_copy_wait = (copy_busy & pv_clears[copy_code_sel]) | (ev_admit & (pv_clears != 4'd0));
+    assign pv_finish = pv_write & (pv_todo == 4'd0) & ~walk_busy & ~pv_copy_wait;
+    assign pv_pass_base = val_active_reg ? val_pass_reg : 4'd0;
+    assign pv_err_base = val_active_reg ? val_err_reg : {CHK_W{1'b0}};
     assign pv_pass       = pv_pass_base | ({3'b000, walk_end & (walk_result == {CHK_W{1'b0}})} << walk_sel);
-    assign pv_err        = pv_err_base | (walk_end ? walk_result : {CHK_W{1'b0}});
-    assign walk_start    = pv_write & ~walk_busy & (pv_todo != 4'd0);
+    assign pv_err = pv_err_base | (walk_end ? walk_result : {CHK_W{1'b0}});
+    assign walk_start = pv_write & ~walk_busy & (pv_todo != 4'd0);
     assign walk_start_sel = pv_todo[0] ? 2'd0 : (pv_todo[1] ? 2'd1 : (pv_todo[2] ? 2'd2 : 2'd3));
 
     always @(*) begin
@@ -317,8 +316,8 @@ module srg_regs #(
     end
 
     // APB handshake
-    reg                         apb_ready;
-    reg                         apb_error;
+    reg apb_ready;
+    reg apb_error;
 
     always @(*) begin
         apb_ready = apb_access;
@@ -405,14 +404,14 @@ module srg_regs #(
     end
 
     // Register writes
-    wire                        done_write;
-    wire [IRQ_W-1:0]            irq_set;
+    wire             done_write;
+    wire [IRQ_W-1:0] irq_set;
 
     assign done_write = apb_write & apb_ready & ~apb_error;
 
     assign irq_set[`SRG_IRQ_FRAME_DONE] = ev_stat_valid;
     assign irq_set[`SRG_IRQ_REJECT]     = ev_stat_valid & (ev_stat_result >= `SRG_RES_BAD_CODE) & (ev_stat_result <= `SRG_RES_LONG);
-    assign irq_set[`SRG_IRQ_EMPTY]      = ctrl_flush_reg & idle;
+    assign irq_set[`SRG_IRQ_EMPTY] = ctrl_flush_reg & idle;
 
     always @(*) begin
         ctrl_enable_next = ctrl_enable_reg;
@@ -451,11 +450,11 @@ module srg_regs #(
     end
 
     // Saturating counters, cleared by a write
-    wire                        count_decoded;
-    wire                        count_converged;
-    wire                        count_rejected;
-    wire                        count_aborted;
-    wire [5:0]                  count_iters;
+    wire       count_decoded;
+    wire       count_converged;
+    wire       count_rejected;
+    wire       count_aborted;
+    wire [5:0] count_iters;
 
     assign count_decoded   = ev_stat_valid & (ev_stat_result == `SRG_RES_DECODED);
     assign count_converged = count_decoded & ev_stat_converged;
@@ -465,9 +464,9 @@ module srg_regs #(
 
     function [CNT_W-1:0] count_step;
         input [CNT_W-1:0] count;
-        input [5:0]       step;
-        input             clear;
-        reg   [SUM_W-1:0] sum;
+        input [5:0] step;
+        input clear;
+        reg [SUM_W-1:0] sum;
         begin
             sum = (clear ? {SUM_W{1'b0}} : {{(SUM_W - CNT_W) {1'b0}}, count}) + {{(SUM_W - 6) {1'b0}}, step};
             if (sum[SUM_W-1:CNT_W] != {(SUM_W - CNT_W) {1'b0}}) begin
@@ -478,59 +477,69 @@ module srg_regs #(
         end
     endfunction
 
-    assign cnt_admitted_next  = count_step(cnt_admitted_reg, {5'd0, ev_admit}, done_write & hit_cnt_admitted);
-    assign cnt_decoded_next   = count_step(cnt_decoded_reg, {5'd0, count_decoded}, done_write & hit_cnt_decoded);
-    assign cnt_converged_next = count_step(cnt_converged_reg, {5'd0, count_converged}, done_write & hit_cnt_converged);
-    assign cnt_rejected_next  = count_step(cnt_rejected_reg, {5'd0, count_rejected}, done_write & hit_cnt_rejected);
-    assign cnt_aborted_next   = count_step(cnt_aborted_reg, {5'd0, count_aborted}, done_write & hit_cnt_aborted);
-    assign cnt_iters_next     = count_step(cnt_iters_reg, count_iters, done_write & hit_cnt_iters);
+    assign cnt_admitted_next = count_step(
+        cnt_admitted_reg, {5'd0, ev_admit}, done_write & hit_cnt_admitted
+    );
+    assign cnt_decoded_next = count_step(
+        cnt_decoded_reg, {5'd0, count_decoded}, done_write & hit_cnt_decoded
+    );
+    assign cnt_converged_next = count_step(
+        cnt_converged_reg, {5'd0, count_converged}, done_write & hit_cnt_converged
+    );
+    assign cnt_rejected_next = count_step(
+        cnt_rejected_reg, {5'd0, count_rejected}, done_write & hit_cnt_rejected
+    );
+    assign cnt_aborted_next = count_step(
+        cnt_aborted_reg, {5'd0, count_aborted}, done_write & hit_cnt_aborted
+    );
+    assign cnt_iters_next = count_step(cnt_iters_reg, count_iters, done_write & hit_cnt_iters);
 
     // Control state
     always @(posedge clk) begin
         if (!rst_n) begin
-            ctrl_enable_reg     <= 1'b0;
-            ctrl_flush_reg      <= 1'b0;
-            ctrl_abort_reg      <= 1'b0;
-            irq_status_reg      <= {IRQ_W{1'b0}};
-            irq_enable_reg      <= {IRQ_W{1'b0}};
-            code_valid_reg      <= 4'd0;
-            isi_valid_reg       <= 4'd0;
-            check_err_reg       <= {CHK_W{1'b0}};
-            val_active_reg      <= 1'b0;
-            val_sets_reg        <= 1'b0;
-            val_todo_reg        <= 4'd0;
-            val_pass_reg        <= 4'd0;
-            val_err_reg         <= {CHK_W{1'b0}};
-            ent_rd_done_reg     <= 1'b0;
-            copy_sel_reg        <= 2'd0;
-            cnt_admitted_reg    <= {CNT_W{1'b0}};
-            cnt_decoded_reg     <= {CNT_W{1'b0}};
-            cnt_converged_reg   <= {CNT_W{1'b0}};
-            cnt_rejected_reg    <= {CNT_W{1'b0}};
-            cnt_aborted_reg     <= {CNT_W{1'b0}};
-            cnt_iters_reg       <= {CNT_W{1'b0}};
+            ctrl_enable_reg   <= 1'b0;
+            ctrl_flush_reg    <= 1'b0;
+            ctrl_abort_reg    <= 1'b0;
+            irq_status_reg    <= {IRQ_W{1'b0}};
+            irq_enable_reg    <= {IRQ_W{1'b0}};
+            code_valid_reg    <= 4'd0;
+            isi_valid_reg     <= 4'd0;
+            check_err_reg     <= {CHK_W{1'b0}};
+            val_active_reg    <= 1'b0;
+            val_sets_reg      <= 1'b0;
+            val_todo_reg      <= 4'd0;
+            val_pass_reg      <= 4'd0;
+            val_err_reg       <= {CHK_W{1'b0}};
+            ent_rd_done_reg   <= 1'b0;
+            copy_sel_reg      <= 2'd0;
+            cnt_admitted_reg  <= {CNT_W{1'b0}};
+            cnt_decoded_reg   <= {CNT_W{1'b0}};
+            cnt_converged_reg <= {CNT_W{1'b0}};
+            cnt_rejected_reg  <= {CNT_W{1'b0}};
+            cnt_aborted_reg   <= {CNT_W{1'b0}};
+            cnt_iters_reg     <= {CNT_W{1'b0}};
         end else begin
-            ctrl_enable_reg     <= ctrl_enable_next;
-            ctrl_flush_reg      <= ctrl_flush_next;
-            ctrl_abort_reg      <= ctrl_abort_next;
-            irq_status_reg      <= irq_status_next;
-            irq_enable_reg      <= irq_enable_next;
-            code_valid_reg      <= code_valid_next;
-            isi_valid_reg       <= isi_valid_next;
-            check_err_reg       <= check_err_next;
-            val_active_reg      <= val_active_next;
-            val_sets_reg        <= val_sets_next;
-            val_todo_reg        <= val_todo_next;
-            val_pass_reg        <= val_pass_next;
-            val_err_reg         <= val_err_next;
-            ent_rd_done_reg     <= ent_rd_done_next;
-            copy_sel_reg        <= copy_sel_next;
-            cnt_admitted_reg    <= cnt_admitted_next;
-            cnt_decoded_reg     <= cnt_decoded_next;
-            cnt_converged_reg   <= cnt_converged_next;
-            cnt_rejected_reg    <= cnt_rejected_next;
-            cnt_aborted_reg     <= cnt_aborted_next;
-            cnt_iters_reg       <= cnt_iters_next;
+            ctrl_enable_reg   <= ctrl_enable_next;
+            ctrl_flush_reg    <= ctrl_flush_next;
+            ctrl_abort_reg    <= ctrl_abort_next;
+            irq_status_reg    <= irq_status_next;
+            irq_enable_reg    <= irq_enable_next;
+            code_valid_reg    <= code_valid_next;
+            isi_valid_reg     <= isi_valid_next;
+            check_err_reg     <= check_err_next;
+            val_active_reg    <= val_active_next;
+            val_sets_reg      <= val_sets_next;
+            val_todo_reg      <= val_todo_next;
+            val_pass_reg      <= val_pass_next;
+            val_err_reg       <= val_err_next;
+            ent_rd_done_reg   <= ent_rd_done_next;
+            copy_sel_reg      <= copy_sel_next;
+            cnt_admitted_reg  <= cnt_admitted_next;
+            cnt_decoded_reg   <= cnt_decoded_next;
+            cnt_converged_reg <= cnt_converged_next;
+            cnt_rejected_reg  <= cnt_rejected_next;
+            cnt_aborted_reg   <= cnt_aborted_next;
+            cnt_iters_reg     <= cnt_iters_next;
         end
     end
 

@@ -4,32 +4,32 @@
 
 module tb_ileave;
 
-    localparam int LLR_W     = `SRG_LLR_W;
-    localparam int LANES     = `SRG_LANES;
+    localparam int LLR_W = `SRG_LLR_W;
+    localparam int LANES = `SRG_LANES;
     localparam int WORD_LLRS = `SRG_XC_LLRS;
-    localparam int NMAX      = `SRG_NMAX;
-    localparam int ADDR_W    = `SRG_XC_ADDR_W;
+    localparam int NMAX = `SRG_NMAX;
+    localparam int ADDR_W = `SRG_XC_ADDR_W;
     localparam int DM_ADDR_W = `SRG_DM_ADDR_W;
     localparam longint WATCHDOG = 2000000;
 
-    logic                               clk = 1'b0;
-    logic                               rst_n = 1'b0;
-    logic                               eq_ctx = 1'b0;
-    logic [`SRG_HDR_W-1:0]              eq_hdr = '0;
-    logic                               xe_rd_en = 1'b0;
-    logic [`SRG_XC_ADDR_W-1:0]          xe_rd_addr = '0;
-    wire  [`SRG_XC_DATA_W-1:0]          xe_rd_data;
-    logic                               xe_wr_en = 1'b0;
-    logic [`SRG_XC_ADDR_W-1:0]          xe_wr_addr = '0;
-    logic [`SRG_XC_DATA_W-1:0]          xe_wr_data = '0;
-    logic                               dec_ctx = 1'b1;
-    logic [`SRG_HDR_W-1:0]              dec_hdr = '0;
-    logic                               xd_rd_en = 1'b0;
-    logic [`SRG_DM_ADDR_W-1:0]          xd_rd_addr = '0;
-    wire  [LANES*LLR_W-1:0]             xd_rd_data;
-    logic                               xd_wr_en = 1'b0;
-    logic [`SRG_DM_ADDR_W-1:0]          xd_wr_addr = '0;
-    logic [LANES*LLR_W-1:0]             xd_wr_data = '0;
+    logic                      clk = 1'b0;
+    logic                      rst_n = 1'b0;
+    logic                      eq_ctx = 1'b0;
+    logic [    `SRG_HDR_W-1:0] eq_hdr = '0;
+    logic                      xe_rd_en = 1'b0;
+    logic [`SRG_XC_ADDR_W-1:0] xe_rd_addr = '0;
+    wire  [`SRG_XC_DATA_W-1:0] xe_rd_data;
+    logic                      xe_wr_en = 1'b0;
+    logic [`SRG_XC_ADDR_W-1:0] xe_wr_addr = '0;
+    logic [`SRG_XC_DATA_W-1:0] xe_wr_data = '0;
+    logic                      dec_ctx = 1'b1;
+    logic [    `SRG_HDR_W-1:0] dec_hdr = '0;
+    logic                      xd_rd_en = 1'b0;
+    logic [`SRG_DM_ADDR_W-1:0] xd_rd_addr = '0;
+    wire  [   LANES*LLR_W-1:0] xd_rd_data;
+    logic                      xd_wr_en = 1'b0;
+    logic [`SRG_DM_ADDR_W-1:0] xd_wr_addr = '0;
+    logic [   LANES*LLR_W-1:0] xd_wr_data = '0;
 
     always #5 clk = ~clk;
 
@@ -70,16 +70,16 @@ module tb_ileave;
 
     // Frame of each context
     int ctx_zdiv[2];
-    int ctx_nb[2];
-    int ctx_ilv[2];
+    int ctx_nb  [2];
+    int ctx_ilv [2];
 
     function automatic logic [31:0] hdr_word(int zdiv, int nb, int ilv);
         logic [31:0] word;
         word = '0;
         word[`SRG_HDR_ZDIV] = zdiv[3:0];
-        word[`SRG_HDR_NB]   = nb[6:0];
-        word[`SRG_HDR_MB]   = 5'd1;
-        word[`SRG_HDR_ILV]  = ilv[1:0];
+        word[`SRG_HDR_NB] = nb[6:0];
+        word[`SRG_HDR_MB] = 5'd1;
+        word[`SRG_HDR_ILV] = ilv[1:0];
         word[`SRG_HDR_SCALE] = 5'd8;
         word[`SRG_HDR_NENT] = 9'd1;
         return word;
@@ -108,30 +108,30 @@ module tb_ileave;
     endfunction
 
     // Context of each side as the tasks see it, ahead of the driven ports
-    int side_eq_ctx = 0;
-    int side_dec_ctx = 1;
+    int                           side_eq_ctx = 0;
+    int                           side_dec_ctx = 1;
 
     // Expected contents of each context in transmitted order, -1 unknown
-    int model[2][NMAX];
+    int                           model            [2] [NMAX];
 
     // Reads in flight, checked two cycles after the request
-    logic                   eq_pipe_valid[3];
-    logic [WORD_LLRS*LLR_W-1:0] eq_pipe_data[3];
-    logic [WORD_LLRS-1:0]   eq_pipe_known[3];
-    logic                   dec_pipe_valid[3];
-    logic [LANES*LLR_W-1:0] dec_pipe_data[3];
-    logic [LANES-1:0]       dec_pipe_known[3];
-    string                  phase = "reset";
-    int                     checks = 0;
-    int                     errors = 0;
-    longint                 cycle = 0;
+    logic                         eq_pipe_valid    [3];
+    logic   [WORD_LLRS*LLR_W-1:0] eq_pipe_data     [3];
+    logic   [      WORD_LLRS-1:0] eq_pipe_known    [3];
+    logic                         dec_pipe_valid   [3];
+    logic   [    LANES*LLR_W-1:0] dec_pipe_data    [3];
+    logic   [          LANES-1:0] dec_pipe_known   [3];
+    string                        phase = "reset";
+    int                           checks = 0;
+    int                           errors = 0;
+    longint                       cycle = 0;
 
     // Sample each request at the clock edge, before writes land
     always @(posedge clk) begin
         logic [WORD_LLRS*LLR_W-1:0] eq_expect;
-        logic [WORD_LLRS-1:0]       eq_known;
-        logic [LANES*LLR_W-1:0]     dec_expect;
-        logic [LANES-1:0]           dec_known;
+        logic [      WORD_LLRS-1:0] eq_known;
+        logic [    LANES*LLR_W-1:0] dec_expect;
+        logic [          LANES-1:0] dec_known;
         int                         position;
         int                         value;
 
@@ -148,7 +148,9 @@ module tb_ileave;
                     if (xe_rd_data[r*LLR_W+:LLR_W] !== eq_pipe_data[1][r*LLR_W+:LLR_W]) begin
                         errors++;
                         if (errors < 20) begin
-                            $error("tb_ileave: %s, eq read ctx %0d llr %0d got %0d expected %0d", phase, eq_ctx, r, xe_rd_data[r*LLR_W+:LLR_W], eq_pipe_data[1][r*LLR_W+:LLR_W]);
+                            $error("tb_ileave: %s, eq read ctx %0d llr %0d got %0d expected %0d",
+                                   phase, eq_ctx, r, xe_rd_data[r*LLR_W+:LLR_W],
+                                   eq_pipe_data[1][r*LLR_W+:LLR_W]);
                         end
                     end
                 end
@@ -161,27 +163,29 @@ module tb_ileave;
                     if (xd_rd_data[p*LLR_W+:LLR_W] !== dec_pipe_data[1][p*LLR_W+:LLR_W]) begin
                         errors++;
                         if (errors < 20) begin
-                            $error("tb_ileave: %s, dec read ctx %0d lane %0d got %0d expected %0d", phase, dec_ctx, p, xd_rd_data[p*LLR_W+:LLR_W], dec_pipe_data[1][p*LLR_W+:LLR_W]);
+                            $error("tb_ileave: %s, dec read ctx %0d lane %0d got %0d expected %0d",
+                                   phase, dec_ctx, p, xd_rd_data[p*LLR_W+:LLR_W],
+                                   dec_pipe_data[1][p*LLR_W+:LLR_W]);
                         end
                     end
                 end
             end
         end
-        eq_pipe_valid[1]  = eq_pipe_valid[0];
-        eq_pipe_data[1]   = eq_pipe_data[0];
-        eq_pipe_known[1]  = eq_pipe_known[0];
+        eq_pipe_valid[1] = eq_pipe_valid[0];
+        eq_pipe_data[1] = eq_pipe_data[0];
+        eq_pipe_known[1] = eq_pipe_known[0];
         dec_pipe_valid[1] = dec_pipe_valid[0];
-        dec_pipe_data[1]  = dec_pipe_data[0];
+        dec_pipe_data[1] = dec_pipe_data[0];
         dec_pipe_known[1] = dec_pipe_known[0];
 
         // Expect the contents before this edge's writes
-        eq_expect  = '0;
-        eq_known   = '0;
+        eq_expect = '0;
+        eq_known = '0;
         dec_expect = '0;
-        dec_known  = '0;
+        dec_known = '0;
         if (rst_n && xe_rd_en) begin
             for (int r = 0; r < WORD_LLRS; r++) begin
-                value = model[eq_ctx][int'(xe_rd_addr) * WORD_LLRS + r];
+                value = model[eq_ctx][int'(xe_rd_addr)*WORD_LLRS+r];
                 eq_known[r] = (value >= 0);
                 eq_expect[r*LLR_W+:LLR_W] = value[LLR_W-1:0];
             end
@@ -204,7 +208,7 @@ module tb_ileave;
         // Apply this edge's writes
         if (rst_n && xe_wr_en) begin
             for (int r = 0; r < WORD_LLRS; r++) begin
-                model[eq_ctx][int'(xe_wr_addr) * WORD_LLRS + r] = int'(xe_wr_data[r*LLR_W+:LLR_W]);
+                model[eq_ctx][int'(xe_wr_addr)*WORD_LLRS+r] = int'(xe_wr_data[r*LLR_W+:LLR_W]);
             end
         end
         if (rst_n && xd_wr_en) begin
@@ -248,7 +252,8 @@ module tb_ileave;
     endfunction
 
     // Bind the frames to the contexts and forget their contents
-    task automatic load_frames(int eq_side, int zdiv0, int nb0, int ilv0, int zdiv1, int nb1, int ilv1);
+    task automatic load_frames(int eq_side, int zdiv0, int nb0, int ilv0, int zdiv1, int nb1,
+                               int ilv1);
         ctx_zdiv[0] = zdiv0;
         ctx_nb[0]   = nb0;
         ctx_ilv[0]  = ilv0;
@@ -271,8 +276,8 @@ module tb_ileave;
 
     // Both sides run a whole pass over their frames, one access a cycle with gaps
     task automatic sweep(bit eq_write, bit dec_write);
-        int eq_order[];
-        int dec_order[];
+        int eq_order  [];
+        int dec_order [];
         int eq_next;
         int dec_next;
         int eq_count;
@@ -381,8 +386,8 @@ module tb_ileave;
 
     // Frame shapes: every m and Z, the largest and smallest NB that m divides
     int shape_zdiv[$];
-    int shape_nb[$];
-    int shape_ilv[$];
+    int shape_nb  [$];
+    int shape_ilv [$];
 
     task automatic add_shape(int zdiv, int nb, int ilv);
         if (nb >= 2 && nb <= 64 && nb * zdiv * 32 <= NMAX && (nb % (1 << ilv)) == 0) begin
@@ -420,7 +425,8 @@ module tb_ileave;
                 add_shape(zdiv, 3 * (1 << ilv), ilv);
             end
         end
-        $display("tb_ileave: %0d lanes, N up to %0d, %0d frame shapes, seed %0d", LANES, NMAX, shape_zdiv.size(), seed);
+        $display("tb_ileave: %0d lanes, N up to %0d, %0d frame shapes, seed %0d", LANES, NMAX,
+                 shape_zdiv.size(), seed);
 
         repeat (4) @(posedge clk);
         rst_n <= 1'b1;
@@ -429,10 +435,12 @@ module tb_ileave;
         pairs = shape_zdiv.size();
         for (int i = 0; i < pairs; i++) begin
             other = (i * 7 + 5) % pairs;
-            run_pair(shape_zdiv[i], shape_nb[i], shape_ilv[i], shape_zdiv[other], shape_nb[other], shape_ilv[other]);
-            $display("tb_ileave: shape %0d of %0d (m %0d, Z %0d, NB %0d) with (m %0d, Z %0d, NB %0d), %0d checks, %0d errors",
-                     i + 1, pairs, 1 << shape_ilv[i], 32 * shape_zdiv[i], shape_nb[i],
-                     1 << shape_ilv[other], 32 * shape_zdiv[other], shape_nb[other], checks, errors);
+            run_pair(shape_zdiv[i], shape_nb[i], shape_ilv[i], shape_zdiv[other], shape_nb[other],
+                     shape_ilv[other]);
+            $display(
+                "tb_ileave: shape %0d of %0d (m %0d, Z %0d, NB %0d) with (m %0d, Z %0d, NB %0d), %0d checks, %0d errors",
+                i + 1, pairs, 1 << shape_ilv[i], 32 * shape_zdiv[i], shape_nb[i],
+                1 << shape_ilv[other], 32 * shape_zdiv[other], shape_nb[other], checks, errors);
         end
         repeat (4) @(posedge clk);
 

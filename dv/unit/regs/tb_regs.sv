@@ -4,60 +4,66 @@
 
 module tb_regs;
 
-    import "DPI-C" function void srg_dpi_build(input int isi_mem, input int nmax);
+    import "DPI-C" function void srg_dpi_build(
+        input int isi_mem,
+        input int nmax
+    );
     import "DPI-C" function void srg_dpi_code_hdr(input int hdr);
-    import "DPI-C" function void srg_dpi_code_ent(input int index, input int ent);
+    import "DPI-C" function void srg_dpi_code_ent(
+        input int index,
+        input int ent
+    );
     import "DPI-C" function int srg_dpi_code_check();
 
-    localparam int      SMALL_CNT_W  = 4;
-    localparam int      ENT_W        = `SRG_ENT_W;
-    localparam int      NENT_MAX     = `SRG_NENT_MAX;
-    localparam int      NMAX         = `SRG_NMAX;
-    localparam int      VALID_CYCLES = 300;
-    localparam longint  WATCHDOG     = 3000000;
+    localparam int SMALL_CNT_W = 4;
+    localparam int ENT_W = `SRG_ENT_W;
+    localparam int NENT_MAX = `SRG_NENT_MAX;
+    localparam int NMAX = `SRG_NMAX;
+    localparam int VALID_CYCLES = 300;
+    localparam longint WATCHDOG = 3000000;
 
-    logic                           clk = 1'b0;
-    logic                           rst_n = 1'b0;
+    logic                       clk = 1'b0;
+    logic                       rst_n = 1'b0;
 
     // APB, shared by both units, one select each
-    logic                           psel_main = 1'b0;
-    logic                           psel_small = 1'b0;
-    logic                           penable = 1'b0;
-    logic                           pwrite = 1'b0;
-    logic [`SRG_APB_ADDR_W-1:0]     paddr = '0;
-    logic [31:0]                    pwdata = '0;
-    wire  [31:0]                    prdata_main;
-    wire                            pready_main;
-    wire                            pslverr_main;
-    wire  [31:0]                    prdata_small;
-    wire                            pready_small;
-    wire                            pslverr_small;
-    logic                           use_small = 1'b0;
+    logic                       psel_main = 1'b0;
+    logic                       psel_small = 1'b0;
+    logic                       penable = 1'b0;
+    logic                       pwrite = 1'b0;
+    logic [`SRG_APB_ADDR_W-1:0] paddr = '0;
+    logic [               31:0] pwdata = '0;
+    wire  [               31:0] prdata_main;
+    wire                        pready_main;
+    wire                        pslverr_main;
+    wire  [               31:0] prdata_small;
+    wire                        pready_small;
+    wire                        pslverr_small;
+    logic                       use_small = 1'b0;
 
     // Unit outputs
-    wire                            irq;
-    wire                            ctrl_enable;
-    wire                            ctrl_flush;
-    wire                            ctrl_abort;
-    wire  [3:0]                     code_valid;
-    wire  [3:0]                     isi_valid;
-    wire  [4*`SRG_HDR_W-1:0]        code_hdr_flat;
-    wire  [4*`SRG_TAPS_W-1:0]       isi_taps_flat;
-    wire  [ENT_W-1:0]               prof_rd_data;
+    wire                        irq;
+    wire                        ctrl_enable;
+    wire                        ctrl_flush;
+    wire                        ctrl_abort;
+    wire  [                3:0] code_valid;
+    wire  [                3:0] isi_valid;
+    wire  [   4*`SRG_HDR_W-1:0] code_hdr_flat;
+    wire  [  4*`SRG_TAPS_W-1:0] isi_taps_flat;
+    wire  [          ENT_W-1:0] prof_rd_data;
 
     // Ingress side
-    logic                           prof_rd_en = 1'b0;
-    logic [1:0]                     prof_rd_sel = '0;
-    logic [`SRG_ENT_ADDR_W-1:0]     prof_rd_addr = '0;
-    logic                           copy_busy = 1'b0;
-    logic [1:0]                     copy_code_sel = '0;
-    logic                           idle = 1'b1;
-    logic [`SRG_SLOTS-1:0]          slots_busy = '0;
-    logic                           ev_admit = 1'b0;
-    logic                           ev_stat_valid = 1'b0;
-    logic [`SRG_RES_W-1:0]          ev_stat_result = '0;
-    logic                           ev_stat_converged = 1'b0;
-    logic [5:0]                     ev_stat_iters = '0;
+    logic                       prof_rd_en = 1'b0;
+    logic [                1:0] prof_rd_sel = '0;
+    logic [`SRG_ENT_ADDR_W-1:0] prof_rd_addr = '0;
+    logic                       copy_busy = 1'b0;
+    logic [                1:0] copy_code_sel = '0;
+    logic                       idle = 1'b1;
+    logic [     `SRG_SLOTS-1:0] slots_busy = '0;
+    logic                       ev_admit = 1'b0;
+    logic                       ev_stat_valid = 1'b0;
+    logic [     `SRG_RES_W-1:0] ev_stat_result = '0;
+    logic                       ev_stat_converged = 1'b0;
+    logic [                5:0] ev_stat_iters = '0;
 
     always #5 clk = ~clk;
 
@@ -96,15 +102,15 @@ module tb_regs;
     );
 
     // Narrow counters for the saturation test
-    wire                            small_irq;
-    wire                            small_ctrl_enable;
-    wire                            small_ctrl_flush;
-    wire                            small_ctrl_abort;
-    wire  [3:0]                     small_code_valid;
-    wire  [3:0]                     small_isi_valid;
-    wire  [4*`SRG_HDR_W-1:0]        small_code_hdr_flat;
-    wire  [4*`SRG_TAPS_W-1:0]       small_isi_taps_flat;
-    wire  [ENT_W-1:0]               small_prof_rd_data;
+    wire                     small_irq;
+    wire                     small_ctrl_enable;
+    wire                     small_ctrl_flush;
+    wire                     small_ctrl_abort;
+    wire [              3:0] small_code_valid;
+    wire [              3:0] small_isi_valid;
+    wire [ 4*`SRG_HDR_W-1:0] small_code_hdr_flat;
+    wire [4*`SRG_TAPS_W-1:0] small_isi_taps_flat;
+    wire [        ENT_W-1:0] small_prof_rd_data;
 
     srg_regs #(
         .CNT_W(SMALL_CNT_W)
@@ -221,27 +227,33 @@ module tb_regs;
         apb(1'b0, addr, 32'd0, data, err, waits);
     endtask
 
-    task automatic expect_read(input logic [12:0] addr, input logic [31:0] value, input string what);
+    task automatic expect_read(input logic [12:0] addr, input logic [31:0] value,
+                               input string what);
         logic [31:0] data;
         bit          err;
         read_reg(addr, data, err);
-        check(!err && data === value, $sformatf("%s: read 0x%03h gave 0x%08h err %0d, expected 0x%08h", what, addr, data, err, value));
+        check(!err && data === value, $sformatf(
+              "%s: read 0x%03h gave 0x%08h err %0d, expected 0x%08h", what, addr, data, err, value
+              ));
     endtask
 
-    task automatic expect_write(input logic [12:0] addr, input logic [31:0] value, input bit want_err, input string what);
+    task automatic expect_write(input logic [12:0] addr, input logic [31:0] value,
+                                input bit want_err, input string what);
         bit err;
         write_reg(addr, value, err);
-        check(err == want_err, $sformatf("%s: write 0x%03h got PSLVERR %0d, expected %0d", what, addr, err, want_err));
+        check(err == want_err, $sformatf(
+              "%s: write 0x%03h got PSLVERR %0d, expected %0d", what, addr, err, want_err));
     endtask
 
     // Copy port: the ingress copy reads one entry a cycle
-    logic [ENT_W-1:0] ent_model[4][NENT_MAX];
+    logic [ENT_W-1:0] ent_model               [4][NENT_MAX];
     logic             copy_check_valid = 1'b0;
     logic [ENT_W-1:0] copy_expect;
 
     always @(posedge clk) begin
         if (copy_check_valid) begin
-            check(prof_rd_data === copy_expect, $sformatf("copy read gave 0x%04h, expected 0x%04h", prof_rd_data, copy_expect));
+            check(prof_rd_data === copy_expect, $sformatf(
+                  "copy read gave 0x%04h, expected 0x%04h", prof_rd_data, copy_expect));
         end
         copy_check_valid <= prof_rd_en;
         copy_expect      <= ent_model[prof_rd_sel][prof_rd_addr];
@@ -287,9 +299,9 @@ module tb_regs;
     function automatic logic [14:0] ent_word(int col, int shift, bit last);
         logic [14:0] word;
         word = '0;
-        word[`SRG_ENT_COL]   = col[5:0];
+        word[`SRG_ENT_COL] = col[5:0];
         word[`SRG_ENT_SHIFT] = shift[7:0];
-        word[`SRG_ENT_LAST]  = last;
+        word[`SRG_ENT_LAST] = last;
         return word;
     endfunction
 
@@ -303,10 +315,10 @@ module tb_regs;
         int    col;
         int    extra;
 
-        words_max  = NMAX / 32;
-        code.zdiv  = rand_range(1, 8);
-        code.ilv   = rand_range(0, 2);
-        code.nb    = rand_range(1, 64 >> code.ilv) << code.ilv;
+        words_max = NMAX / 32;
+        code.zdiv = rand_range(1, 8);
+        code.ilv  = rand_range(0, 2);
+        code.nb   = rand_range(1, 64 >> code.ilv) << code.ilv;
         while (code.nb * code.zdiv > words_max || code.nb < 2) begin
             code.nb = rand_range(1, 64 >> code.ilv) << code.ilv;
             if (code.nb * code.zdiv > words_max) begin
@@ -370,17 +382,20 @@ module tb_regs;
     endtask
 
     // Set one code valid bit and compare the outcome with the expected mask
-    task automatic validate(input int prof, input code_t code, input int expect_mask, input string what);
+    task automatic validate(input int prof, input code_t code, input int expect_mask,
+                            input string what);
         logic [31:0] rdata;
         logic [31:0] prior;
         bit          err;
         int          waits;
         read_reg(`SRG_REG_PROF_VALID, prior, err);
         apb(1'b1, `SRG_REG_PROF_VALID, prior | (32'd1 << prof), rdata, err, waits);
-        check(err == (expect_mask != 0), $sformatf("%s: PSLVERR %0d for mask 0x%04h", what, err, expect_mask));
+        check(err == (expect_mask != 0), $sformatf(
+              "%s: PSLVERR %0d for mask 0x%04h", what, err, expect_mask));
         check(waits <= VALID_CYCLES, $sformatf("%s: validation took %0d cycles", what, waits));
         expect_read(`SRG_REG_CHECK_ERR, expect_mask, what);
-        expect_read(`SRG_REG_PROF_VALID, expect_mask == 0 ? (prior | (32'd1 << prof)) : prior, what);
+        expect_read(`SRG_REG_PROF_VALID, expect_mask == 0 ? (prior | (32'd1 << prof)) : prior,
+                    what);
     endtask
 
     task automatic invalidate(input int prof);
@@ -442,17 +457,18 @@ module tb_regs;
     // Reset with a transfer held on the bus
     task automatic test_reset();
         $display("tb_regs: reset with a transfer on the bus");
-        rst_n      <= 1'b0;
-        psel_main  <= 1'b1;
-        penable    <= 1'b1;
-        pwrite     <= 1'b1;
-        paddr      <= `SRG_REG_CTRL;
-        pwdata     <= 32'h7;
+        rst_n     <= 1'b0;
+        psel_main <= 1'b1;
+        penable   <= 1'b1;
+        pwrite    <= 1'b1;
+        paddr     <= `SRG_REG_CTRL;
+        pwdata    <= 32'h7;
         for (int i = 0; i < 6; i++) begin
             @(negedge clk);
             if (i > 0) begin
                 check(!pready_main && !pslverr_main, "unit answered APB during reset");
-                check(!irq && !ctrl_enable && !ctrl_abort && !ctrl_flush, "control outputs active during reset");
+                check(!irq && !ctrl_enable && !ctrl_abort && !ctrl_flush,
+                      "control outputs active during reset");
                 check(code_valid == 4'd0 && isi_valid == 4'd0, "profile valid during reset");
             end
         end
@@ -466,9 +482,19 @@ module tb_regs;
 
     // Reset values and access types
     task automatic test_map();
-        logic [12:0] unmapped[] = '{13'h01c, 13'h038, 13'h03c, 13'h050, 13'h05c, 13'h080, 13'h3fc, 13'h1400, 13'h1ffc};
+        logic [12:0] unmapped[] = '{
+            13'h01c,
+            13'h038,
+            13'h03c,
+            13'h050,
+            13'h05c,
+            13'h080,
+            13'h3fc,
+            13'h1400,
+            13'h1ffc
+        };
         logic [31:0] data;
-        bit          err;
+        bit err;
 
         $display("tb_regs: reset values and access types");
         idle       <= 1'b1;
@@ -501,7 +527,8 @@ module tb_regs;
         // Unmapped addresses
         foreach (unmapped[i]) begin
             read_reg(unmapped[i], data, err);
-            check(err && data == 32'd0, $sformatf("unmapped read 0x%04h gave 0x%08h err %0d", unmapped[i], data, err));
+            check(err && data == 32'd0, $sformatf(
+                  "unmapped read 0x%04h gave 0x%08h err %0d", unmapped[i], data, err));
             expect_write(unmapped[i], 32'hffff_ffff, 1'b1, "unmapped write");
         end
         expect_read(`SRG_REG_CTRL, 32'd0, "CTRL after unmapped writes");
@@ -518,17 +545,24 @@ module tb_regs;
         // Headers, taps and entries of invalid profiles are plain storage
         for (int p = 0; p < 4; p++) begin
             expect_write(`SRG_REG_CODE_HDR + 13'(4 * p), 32'h1234_5670 + p, 1'b0, "header write");
-            expect_write(`SRG_REG_ISI_TAPS + 13'(8 * p), 32'h0102_0304 * (p + 1), 1'b0, "taps low write");
-            expect_write(`SRG_REG_ISI_TAPS + 13'(8 * p + 4), 32'h1122_3344 + p, 1'b0, "taps high write");
-            expect_write(`SRG_REG_CODE_ENT + 13'(12'h400 * p + 4 * 255), 32'hffff_8000 | p, 1'b0, "entry write");
+            expect_write(`SRG_REG_ISI_TAPS + 13'(8 * p), 32'h0102_0304 * (p + 1), 1'b0,
+                         "taps low write");
+            expect_write(`SRG_REG_ISI_TAPS + 13'(8 * p + 4), 32'h1122_3344 + p, 1'b0,
+                         "taps high write");
+            expect_write(`SRG_REG_CODE_ENT + 13'(12'h400 * p + 4 * 255), 32'hffff_8000 | p, 1'b0,
+                         "entry write");
         end
         for (int p = 0; p < 4; p++) begin
             expect_read(`SRG_REG_CODE_HDR + 13'(4 * p), 32'h1234_5670 + p, "header readback");
-            expect_read(`SRG_REG_ISI_TAPS + 13'(8 * p), 32'h0102_0304 * (p + 1), "taps low readback");
-            expect_read(`SRG_REG_ISI_TAPS + 13'(8 * p + 4), 32'h1122_3344 + p, "taps high readback");
-            expect_read(`SRG_REG_CODE_ENT + 13'(12'h400 * p + 4 * 255), 32'h0000_0000 | p, "entry readback drops LAST");
+            expect_read(`SRG_REG_ISI_TAPS + 13'(8 * p), 32'h0102_0304 * (p + 1),
+                        "taps low readback");
+            expect_read(`SRG_REG_ISI_TAPS + 13'(8 * p + 4), 32'h1122_3344 + p,
+                        "taps high readback");
+            expect_read(`SRG_REG_CODE_ENT + 13'(12'h400 * p + 4 * 255), 32'h0000_0000 | p,
+                        "entry readback drops LAST");
             check(code_hdr_flat[32*p+:32] == 32'h1234_5670 + p, "header output");
-            check(isi_taps_flat[64*p+:64] == {32'h1122_3344 + p, 32'h0102_0304 * (p + 1)}, "taps output");
+            check(isi_taps_flat[64*p+:64] == {32'h1122_3344 + p, 32'h0102_0304 * (p + 1)},
+                  "taps output");
             ent_model[p][255] = 15'(p);
         end
     endtask
@@ -540,7 +574,8 @@ module tb_regs;
         pulses = abort_pulses;
         expect_write(`SRG_REG_CTRL, 32'h3, 1'b0, "CTRL enable and abort");
         repeat (3) @(posedge clk);
-        check(abort_pulses == pulses + 1, $sformatf("abort gave %0d pulses", abort_pulses - pulses));
+        check(abort_pulses == pulses + 1, $sformatf("abort gave %0d pulses", abort_pulses - pulses
+              ));
         check(ctrl_enable, "enable kept with abort");
         expect_read(`SRG_REG_CTRL, 32'h1, "ABORT reads 0");
 
@@ -595,7 +630,7 @@ module tb_regs;
                 ev_stat_valid  <= 1'b1;
                 ev_stat_result <= 3'd4;
                 @(posedge clk);
-                ev_stat_valid  <= 1'b0;
+                ev_stat_valid <= 1'b0;
                 count_rejected++;
             end
         join
@@ -655,7 +690,7 @@ module tb_regs;
         count_iters     = 0;
 
         // Saturation on the narrow instance
-        use_small = 1'b1;
+        use_small       = 1'b1;
         for (int i = 0; i < 6; i++) begin
             expect_write(`SRG_REG_CNT_ADMITTED + 13'(4 * i), 32'd0, 1'b0, "narrow counter clear");
         end
@@ -671,7 +706,7 @@ module tb_regs;
         expect_write(`SRG_REG_CNT_ITERS, 32'd0, 1'b0, "narrow CNT_ITERS clear");
         stat_event(0, 1'b0, 32);
         expect_read(`SRG_REG_CNT_ITERS, 32'hf, "narrow CNT_ITERS saturated by one large step");
-        use_small = 1'b0;
+        use_small       = 1'b0;
         count_admitted  = 0;
         count_decoded   = 0;
         count_converged = 0;
@@ -694,7 +729,7 @@ module tb_regs;
 
         $display("tb_regs: %0d random profiles against the model", rounds);
         for (int round = 0; round < rounds; round++) begin
-            code = legal_code();
+            code  = legal_code();
             flaws = round % 16;
 
             // Break the header or the list in one of several ways
@@ -705,13 +740,15 @@ module tb_regs;
                 4: code.nent = rand_range(0, 1) == 1 ? 0 : rand_range(257, 511);
                 5: code.ilv = 3;
                 6: code.scale = rand_range(0, 1) == 1 ? 0 : rand_range(17, 31);
-                7: code.ent[rand_range(0, code.nent - 1)][`SRG_ENT_COL] = 6'(rand_range(code.nb, 63));
-                8: code.ent[rand_range(0, code.nent - 1)][`SRG_ENT_SHIFT] = 8'(rand_range(code.zdiv * 32, 255 > code.zdiv * 32 ? 255 : code.zdiv * 32));
-                9: code.ent[code.nent - 1][`SRG_ENT_LAST] = 1'b0;
-                10: code.ent[rand_range(0, code.nent - 1)] = code.ent[rand_range(0, code.nent - 1)];
+                7: code.ent[rand_range(0, code.nent-1)][`SRG_ENT_COL] = 6'(rand_range(code.nb, 63));
+                8:
+                code.ent[rand_range(0, code.nent-1)][`SRG_ENT_SHIFT] =
+                    8'(rand_range(code.zdiv * 32, 255 > code.zdiv * 32 ? 255 : code.zdiv * 32));
+                9: code.ent[code.nent-1][`SRG_ENT_LAST] = 1'b0;
+                10: code.ent[rand_range(0, code.nent-1)] = code.ent[rand_range(0, code.nent-1)];
                 11: code.nent = rand_range(1, code.nent);
-                12: code.ent[rand_range(0, code.nent - 1)][`SRG_ENT_LAST] = 1'b1;
-                13: code.ent[rand_range(0, NENT_MAX - 1)] = 15'(rand32());
+                12: code.ent[rand_range(0, code.nent-1)][`SRG_ENT_LAST] = 1'b1;
+                13: code.ent[rand_range(0, NENT_MAX-1)] = 15'(rand32());
                 default: ;
             endcase
             mask = model_check(code);
@@ -722,7 +759,8 @@ module tb_regs;
             load_code(prof, code, NENT_MAX);
             validate(prof, code, mask, $sformatf("random profile %0d flaw %0d", round, flaws));
             if ((round + 1) % 16 == 0) begin
-                $display("tb_regs: %0d random profiles, %0d checks, %0d errors", round + 1, checks, errors);
+                $display("tb_regs: %0d random profiles, %0d checks, %0d errors", round + 1, checks,
+                         errors);
             end
         end
     endtask
@@ -742,26 +780,26 @@ module tb_regs;
             end
             code = base;
             case (bit_index)
-                `SRG_CHK_ZDIV:    code.zdiv = 9;
-                `SRG_CHK_NB:      code.nb = 65;
-                `SRG_CHK_MB:      code.mb = code.nb;
-                `SRG_CHK_NMAX:    begin
+                `SRG_CHK_ZDIV:   code.zdiv = 9;
+                `SRG_CHK_NB:     code.nb = 65;
+                `SRG_CHK_MB:     code.mb = code.nb;
+                `SRG_CHK_NMAX: begin
                     code.zdiv = 8;
-                    code.nb = 65;
+                    code.nb   = 65;
                 end
-                `SRG_CHK_NENT:    code.nent = 300;
-                `SRG_CHK_ILV:     code.ilv = 3;
-                `SRG_CHK_SCALE:   code.scale = 17;
-                `SRG_CHK_COL:     code.ent[0][`SRG_ENT_COL] = 6'(code.nb);
-                `SRG_CHK_SHIFT:   begin
+                `SRG_CHK_NENT:   code.nent = 300;
+                `SRG_CHK_ILV:    code.ilv = 3;
+                `SRG_CHK_SCALE:  code.scale = 17;
+                `SRG_CHK_COL:    code.ent[0][`SRG_ENT_COL] = 6'(code.nb);
+                `SRG_CHK_SHIFT: begin
                     code.zdiv = code.zdiv == 8 ? 7 : code.zdiv;
                     code.ent[0][`SRG_ENT_SHIFT] = 8'(code.zdiv * 32);
                 end
                 `SRG_CHK_ROW_DEG: begin
                     code.zdiv = 1;
-                    code.nb = 40;
-                    code.ilv = 0;
-                    code.mb = 2;
+                    code.nb   = 40;
+                    code.ilv  = 0;
+                    code.mb   = 2;
                     code.nent = 41;
                     for (int e = 0; e < 33; e++) begin
                         code.ent[e] = ent_word(e, 0, e == 32);
@@ -770,10 +808,10 @@ module tb_regs;
                         code.ent[e] = ent_word(e - 1, 0, e == 40);
                     end
                 end
-                `SRG_CHK_LAYERS:  code.mb = code.mb > 1 ? code.mb - 1 : 2;
-                `SRG_CHK_REPEAT:  code.ent[1][`SRG_ENT_COL] = code.ent[0][`SRG_ENT_COL];
-                `SRG_CHK_UNUSED:  code.nb = code.nb + (1 << code.ilv);
-                default: ;
+                `SRG_CHK_LAYERS: code.mb = code.mb > 1 ? code.mb - 1 : 2;
+                `SRG_CHK_REPEAT: code.ent[1][`SRG_ENT_COL] = code.ent[0][`SRG_ENT_COL];
+                `SRG_CHK_UNUSED: code.nb = code.nb + (1 << code.ilv);
+                default:         ;
             endcase
             if (bit_index == `SRG_CHK_REPEAT && code.ent[0][`SRG_ENT_LAST]) begin
                 code.ent[0][`SRG_ENT_LAST] = 1'b0;
@@ -781,7 +819,8 @@ module tb_regs;
             end
             mask = model_check(code);
             want = 1 << bit_index;
-            check((mask & want) == want, $sformatf("model mask 0x%04h lacks check %0d", mask, bit_index));
+            check((mask & want) == want, $sformatf(
+                  "model mask 0x%04h lacks check %0d", mask, bit_index));
             if (code_valid[1]) begin
                 invalidate(1);
             end
@@ -792,25 +831,27 @@ module tb_regs;
 
     // Case files written for the checks, each naming its expected mask
     task automatic test_case_files(input string list);
-        int          list_file;
-        int          file;
-        string       name;
-        string       line;
-        code_t       code;
-        int          words;
-        int          full_mask;
-        int          reduced_mask;
-        int          file_mask;
-        bit          have_expect;
-        int          want;
-        logic [31:0] word;
+        int           list_file;
+        int           file;
+        string        name;
+        string        line;
+        code_t        code;
+        int           words;
+        int           full_mask;
+        int           reduced_mask;
+        int           file_mask;
+        bit           have_expect;
+        int           want;
+        logic  [31:0] word;
 
         list_file = $fopen(list, "r");
         if (list_file == 0) begin
             check(1'b0, $sformatf("case list %s missing", list));
             return;
         end
-        while ($fgets(name, list_file) > 0) begin
+        while ($fgets(
+            name, list_file
+        ) > 0) begin
             name = name.substr(0, name.len() - 2);
             file = $fopen(name, "r");
             if (file == 0) begin
@@ -824,9 +865,16 @@ module tb_regs;
             for (int e = 0; e < NENT_MAX; e++) begin
                 code.ent[e] = '0;
             end
-            while ($fgets(line, file) > 0) begin
+            while ($fgets(
+                line, file
+            ) > 0) begin
                 if (line.len() >= 2 && line.substr(0, 1) == "//") begin
-                    if ($sscanf(line, "// expected CHECK_ERR full 0x%h reduced 0x%h", full_mask, reduced_mask) == 2) begin
+                    if ($sscanf(
+                            line,
+                            "// expected CHECK_ERR full 0x%h reduced 0x%h",
+                            full_mask,
+                            reduced_mask
+                        ) == 2) begin
                         have_expect = 1'b1;
 `ifdef SRG_REDUCED
                         file_mask = reduced_mask;
@@ -854,7 +902,8 @@ module tb_regs;
             $fclose(file);
             want = model_check(code);
             if (have_expect) begin
-                check(file_mask == want, $sformatf("%s: model mask 0x%04h, file says 0x%04h", name, want, file_mask));
+                check(file_mask == want, $sformatf(
+                      "%s: model mask 0x%04h, file says 0x%04h", name, want, file_mask));
             end
             if (code_valid[2]) begin
                 invalidate(2);
@@ -862,7 +911,8 @@ module tb_regs;
             load_code(2, code, NENT_MAX);
             validate(2, code, want, name);
             case_count++;
-            $display("tb_regs: case %s mask 0x%04h, %0d checks, %0d errors", name, want, checks, errors);
+            $display("tb_regs: case %s mask 0x%04h, %0d checks, %0d errors", name, want, checks,
+                     errors);
         end
         $fclose(list_file);
         check(case_count > 0, "no case file was read");
@@ -870,12 +920,12 @@ module tb_regs;
 
     // PROF_VALID against the ingress copy
     task automatic test_copy();
-        code_t       code;
-        logic [31:0] rdata;
-        logic [31:0] value;
-        bit          err;
-        int          waits;
-        int          read_waits;
+        code_t        code;
+        logic  [31:0] rdata;
+        logic  [31:0] value;
+        bit           err;
+        int           waits;
+        int           read_waits;
 
         $display("tb_regs: valid bits against the copy");
         for (int p = 0; p < 4; p++) begin
@@ -920,7 +970,12 @@ module tb_regs;
 
                 // An entry read of the profile under copy waits for the port
                 apb(1'b0, `SRG_REG_CODE_ENT + 13'h400 + 13'd80, 32'd0, rdata, err, read_waits);
-                check(!err && rdata == {17'd0, code.ent[20]}, $sformatf("entry read during copy gave 0x%08h err %0d, expected 0x%04h", rdata, err, code.ent[20]));
+                check(!err && rdata == {17'd0, code.ent[20]}, $sformatf(
+                      "entry read during copy gave 0x%08h err %0d, expected 0x%04h",
+                      rdata,
+                      err,
+                      code.ent[20]
+                      ));
                 check(read_waits > 0, "entry read during copy had no wait");
             end
         join
@@ -947,27 +1002,29 @@ module tb_regs;
         validate(1, code, model_check(code), "profile for refused writes");
         expect_write(`SRG_REG_CODE_HDR + 13'd4, 32'h0, 1'b1, "header write of valid profile");
         expect_read(`SRG_REG_CODE_HDR + 13'd4, hdr_word(code), "header kept");
-        expect_write(`SRG_REG_CODE_ENT + 13'h400 + 13'd8, 32'h7fff, 1'b1, "entry write of valid profile");
+        expect_write(`SRG_REG_CODE_ENT + 13'h400 + 13'd8, 32'h7fff, 1'b1,
+                     "entry write of valid profile");
         expect_read(`SRG_REG_CODE_ENT + 13'h400 + 13'd8, {17'd0, code.ent[2]}, "entry kept");
         expect_write(`SRG_REG_PROF_VALID, 32'h0202, 1'b0, "ISI 1 valid");
         expect_write(`SRG_REG_ISI_TAPS + 13'd8, 32'h0, 1'b1, "taps write of valid ISI profile");
-        expect_write(`SRG_REG_ISI_TAPS + 13'd12, 32'h0, 1'b1, "taps high write of valid ISI profile");
+        expect_write(`SRG_REG_ISI_TAPS + 13'd12, 32'h0, 1'b1,
+                     "taps high write of valid ISI profile");
         expect_write(`SRG_REG_ISI_TAPS + 13'd16, 32'h5, 1'b0, "taps write of invalid ISI profile");
         expect_write(`SRG_REG_PROF_VALID, 32'h0000, 1'b0, "clear all");
     endtask
 
     // Several profiles in one write
     task automatic test_multi();
-        code_t       good;
-        code_t       bad;
-        logic [31:0] rdata;
-        bit          err;
-        int          waits;
-        int          mask;
+        code_t        good;
+        code_t        bad;
+        logic  [31:0] rdata;
+        bit           err;
+        int           waits;
+        int           mask;
 
         $display("tb_regs: two profiles set by one write");
         good = legal_code();
-        bad  = legal_code();
+        bad = legal_code();
         bad.scale = 0;
         mask = model_check(bad);
         load_code(0, good, NENT_MAX);
@@ -986,10 +1043,10 @@ module tb_regs;
 
     // Longest list: 256 entries in one layer group
     task automatic test_longest();
-        code_t       code;
-        logic [31:0] rdata;
-        bit          err;
-        int          waits;
+        code_t        code;
+        logic  [31:0] rdata;
+        bit           err;
+        int           waits;
 
         $display("tb_regs: longest list");
         code.zdiv  = 1;
