@@ -383,7 +383,7 @@ module srg_loop (
     assign dec_iters         = dec_iters_reg;
     assign dec_abort         = dec_abort_reg;
 
-    // The end pulse of the cycle before an abort still goes out; egress
+    // The end pulse of the cycle before an abort still goes out, and egress
     // lets the abort win.
     assign lp_done_valid     = done_valid_reg;
     assign lp_done_slot      = done_slot_reg;

@@ -391,6 +391,7 @@ module tb_flow;
     int bits_stall_pct;
     int stat_stall_pct;
     bit bits_hold;
+    bit stat_hold;
     int slot_frame[SLOTS];
 
     function automatic int frame_s(logic [31:0] hdr);
@@ -889,6 +890,49 @@ module tb_flow;
         return (a_hdr[f][`SRG_HDR_NB] - a_hdr[f][`SRG_HDR_MB]) * a_hdr[f][`SRG_HDR_ZDIV];
     endfunction
 
+    // States met by aborts
+    localparam int AB_OWED     = 0;
+    localparam int AB_RECEIVE  = 1;
+    localparam int AB_WAIT     = 2;
+    localparam int AB_EQ       = 3;
+    localparam int AB_DEC      = 4;
+    localparam int AB_COPY     = 5;
+    localparam int AB_REJECTED = 6;
+    localparam int AB_COMMIT   = 7;
+    localparam int AB_STATES   = 8;
+
+    int abort_seen[AB_STATES];
+    bit ctx_held_q[2];
+
+    // Held contexts as they stood before this edge
+    always @(posedge clk) begin
+        ctx_held_q <= ctx_held;
+    end
+
+    function automatic void note_abort(int head);
+        int samp_frame;
+        samp_frame = frame_base + n_samp_sent;
+        for (int g = head; g < frame_base + n_accepted; g++) begin
+            if (g > samp_frame || (g == samp_frame && samp_ix == 0)) begin
+                abort_seen[AB_OWED]++;
+            end else if (g == samp_frame) begin
+                abort_seen[AB_RECEIVE]++;
+            end else if (a_result[g] != 0) begin
+                abort_seen[AB_REJECTED]++;
+            end else if (a_filled[g] && a_in_loop[g] && a_phase[g] == PH_NONE) begin
+                abort_seen[AB_EQ + (a_dec_pass[g] == a_eq_pass[g] ? 1 : 0)]++;
+            end else if (a_filled[g] && a_in_loop[g]) begin
+                abort_seen[AB_WAIT]++;
+            end
+        end
+        if (ctx_held_q[0] || ctx_held_q[1]) begin
+            abort_seen[AB_COPY]++;
+        end
+        if (out_presented || bits_tvalid || stat_tvalid) begin
+            abort_seen[AB_COMMIT]++;
+        end
+    endfunction
+
     // Output sinks and checks
     int           out_word;
     bit           out_presented;
@@ -930,6 +974,7 @@ module tb_flow;
 
             // Commit point of the head frame
             if (ctrl_abort) begin
+                note_abort(f);
                 for (int g = f; g < frame_base + n_accepted; g++) begin
                     if (!(g == f && (out_presented || bits_tvalid || stat_tvalid))) begin
                         a_aborted[g] = 1'b1;
@@ -993,7 +1038,7 @@ module tb_flow;
             end
 
             bits_tready <= !bits_hold && ($urandom_range(0, 99) >= bits_stall_pct);
-            stat_tready <= $urandom_range(0, 99) >= stat_stall_pct;
+            stat_tready <= !stat_hold && ($urandom_range(0, 99) >= stat_stall_pct);
         end
     end
 
@@ -1254,6 +1299,48 @@ module tb_flow;
             wait_drained(400000);
             check_idle();
         end
+
+        // Abort during a decision copy
+        set_profile(0, 8, `SRG_NMAX / 256, 1, 4);
+        code_valid = 4'hF;
+        for (int round = 0; round < 3; round++) begin
+            for (int i = 0; i < 3; i++) begin
+                add_frame(0, 0, LEN_EXACT, 0, 0, 1, 0, 1);
+            end
+            while (!lp_done_valid) begin
+                @(posedge clk);
+            end
+            wait_cycles($urandom_range(2, 20));
+            check(ctx_held[0] || ctx_held[1], "abort lands in a copy");
+            pulse_abort();
+            wait_drained(400000);
+            check_idle();
+        end
+
+        // Abort while a status word waits for ready
+        default_profiles();
+        code_valid = 4'b1110;
+        stat_hold  = 1'b1;
+        add_frame(0, 0, LEN_EXACT, 0, 0, 0, 0, 1);
+        add_frame(0, 0, LEN_SHORT, 0, 0, 0, 0, 1);
+        add_frame(1, 0, LEN_EXACT, 0, 0, 0, 0, 1);
+        while (!stat_tvalid || frame_base + n_samp_sent < n_frames) begin
+            @(posedge clk);
+        end
+        wait_cycles(5);
+        pulse_abort();
+        wait_cycles(5);
+        stat_hold = 1'b0;
+        wait_drained(400000);
+        check_idle();
+
+        // Report and require every state at an abort
+        $display("abort: states met by aborts: owed %0d, receiving %0d, waiting %0d, equalizer %0d, decoder %0d, copy %0d, rejected %0d, committed %0d",
+                 abort_seen[AB_OWED], abort_seen[AB_RECEIVE], abort_seen[AB_WAIT], abort_seen[AB_EQ], abort_seen[AB_DEC],
+                 abort_seen[AB_COPY], abort_seen[AB_REJECTED], abort_seen[AB_COMMIT]);
+        for (int k = 0; k < AB_STATES; k++) begin
+            check(abort_seen[k] > 0, $sformatf("no abort met state %0d", k));
+        end
     endtask
 
     task automatic test_abort_hold();
@@ -1368,6 +1455,7 @@ module tb_flow;
         n_frames       = 0;
         scramble       = 1'b0;
         bits_hold      = 1'b0;
+        stat_hold      = 1'b0;
         desc_gap_pct   = 10;
         samp_gap_pct   = 10;
         bits_stall_pct = 20;
