@@ -237,10 +237,12 @@ class Decoder:
 
 
 class Receiver:
-    def __init__(self, code_name, isi_name, mem=3, float_taps=True):
+    def __init__(self, code_name, isi_name, mem=3, float_taps=True, scale=None):
         self.code = Code(case_path(code_name, ".code"))
         if self.code.check(16384):
             raise SystemExit("illegal code profile")
+        if scale:
+            self.code.scale = scale
         self.gen = load_generator(case_path(code_name, ".gen"), self.code).astype(np.float32)
         self.taps = load_taps(case_path(isi_name, ".isi"), float_taps)[:mem + 1]
         self.mem = mem
@@ -298,8 +300,8 @@ class Receiver:
 
 
 def fer_batch(args):
-    code, isi, mem, float_taps, ebn0, outer, inner, nf, seed = args
-    rx = Receiver(code, isi, mem, float_taps)
+    code, isi, mem, float_taps, scale, ebn0, outer, inner, nf, seed = args
+    rx = Receiver(code, isi, mem, float_taps, scale)
     rng = np.random.default_rng(seed)
     var = rx.variance(ebn0)
     info, y = rx.frames(rng, nf, var)
@@ -310,10 +312,10 @@ def fer_batch(args):
 
 
 def cmd_fer(opts):
-    rx = Receiver(opts.code, opts.isi, opts.mem, not opts.int_taps)
-    print("code %s N %d K %d, taps %s (%s), memory %d, %d x %d iterations"
-          % (opts.code, rx.code.n, rx.code.k, opts.isi, "integer" if opts.int_taps else "float",
-             opts.mem, opts.outer, opts.inner))
+    rx = Receiver(opts.code, opts.isi, opts.mem, not opts.int_taps, opts.scale)
+    print("code %s N %d K %d, scale %d/16, taps %s (%s), memory %d, %d x %d iterations"
+          % (opts.code, rx.code.n, rx.code.k, rx.code.scale, opts.isi,
+             "integer" if opts.int_taps else "float", opts.mem, opts.outer, opts.inner))
     print("%8s %8s %8s %10s %10s %10s %8s" % ("Eb/N0", "frames", "errors", "FER", "BER",
                                               "converged", "iters"))
     sys.stdout.flush()
@@ -323,7 +325,7 @@ def cmd_fer(opts):
         batch = 0
         start = time.time()
         while frames < opts.frames and errors < opts.errors:
-            work = [(opts.code, opts.isi, opts.mem, not opts.int_taps, ebn0, opts.outer,
+            work = [(opts.code, opts.isi, opts.mem, not opts.int_taps, opts.scale, ebn0, opts.outer,
                      opts.inner, opts.batch, [opts.seed, point, batch + j])
                     for j in range(opts.jobs)]
             batch += opts.jobs
@@ -381,6 +383,7 @@ def main():
     p.add_argument("--jobs", type=int, default=os.cpu_count())
     p.add_argument("--seed", type=int, default=1)
     p.add_argument("--int-taps", action="store_true", help="channel and receiver use the 8-bit taps")
+    p.add_argument("--scale", type=int, help="normalization in sixteenths instead of the profile's")
     p.set_defaults(func=cmd_fer)
     p = sub.add_parser("check", help="CHECK_ERR mask of code profiles")
     p.add_argument("--mem", type=int, default=3, choices=(2, 3))
