@@ -136,6 +136,7 @@
     value[p] = 1'b0;
     apb_write(`SRG_REG_PROF_VALID, value);
     if (apb_last_wait > 300) sb.fail($sformatf("clearing code profile %0d waited %0d cycles", p, apb_last_wait));
+    $display("[%0d] code profile %0d cleared after %0d wait cycles", cycle, p, apb_last_wait);
     code_valid[p] = 1'b0;
   endtask
 

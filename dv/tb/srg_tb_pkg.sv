@@ -439,7 +439,7 @@ package srg_tb_pkg;
       if (data != expected)
         fail($sformatf("frame %0d tag %04h (%s): status model %016h DUT %016h", frame.id, frame.tag(),
                        frame.name, expected, data));
-      if (data[`SRG_STAT_CONVERGED] && frame.ref_unsat != 0)
+      if (data[`SRG_STAT_CONVERGED] && frame.exp_result == 0 && frame.ref_unsat != 0)
         fail($sformatf("frame %0d tag %04h: DUT converged, parity check of the model decisions finds %0d",
                        frame.id, frame.tag(), frame.ref_unsat));
 

@@ -119,6 +119,8 @@
     // Rewrite code profile 0 and ISI profile 0 while a frame on them is in flight
     held = file_frame("prof_c320_z32", 2, 0, 0, 8, 4);
     send_frame(held);
+    send_set("prof_c576_z96", 1, 1, 1, 4, 2, 4);
+    send_set("prof_c960_z192", 1, 2, 2, 4, 2, 2);
     wait_admitted(held);
     $display("[%0d] rewriting code profile 0 and ISI profile 0 under frame %0d", cycle, held.id);
     old_code = code_prof[0];

@@ -30,7 +30,7 @@ $(TB_FRAMES)/bad_codes.lst: $(wildcard $(TB_CASES)/bad_*.code)
 # $(call tb_set,NAME,CODE,ISI,EBN0,SEED,FRAMES,OPTIONS)
 define tb_set
 TB_SETS += $(TB_FRAMES)/$(1).sigma
-$(TB_FRAMES)/$(1).sigma: $(TB_BUILDER) $(TB_CASES)/$(2).code $(TB_CASES)/$(2).gen $(TB_CASES)/$(3).isi
+$(TB_FRAMES)/$(1).sigma: $(TB_BUILDER) $(TB_CASES)/$(2).code $(TB_CASES)/$(2).gen $(TB_CASES)/$(3).isi dv/tb/tests.mk
 	@mkdir -p $(TB_FRAMES)
 	$(TB_BUILDER) --code $(TB_CASES)/$(2).code --gen $(TB_CASES)/$(2).gen --isi $(TB_CASES)/$(3).isi \
 	    --ebn0 $(4) --seed $(5) --frames $(6) --mem 3 --out $(TB_FRAMES)/$(1) $(7)
@@ -43,8 +43,8 @@ $(eval $(call tb_set,main_t10240,t10240,ftn080_m3,3.3,102,3))
 $(eval $(call tb_set,main_r05_8192,r05_8192,ftn070_m3,3.5,103,3))
 $(eval $(call tb_set,reject_good,c640_z160,ftn080_m3,4,104,6))
 $(eval $(call tb_set,prof_c320_z32,c320_z32,ftn080_m3,4,105,3))
-$(eval $(call tb_set,prof_c576_z96,c576_z96,ftn070_m3,4,106,4))
-$(eval $(call tb_set,prof_c960_z192,c960_z192,ftn060_m3,4,107,2))
+$(eval $(call tb_set,prof_c576_z96,c576_z96,ftn070_m3,4,106,5))
+$(eval $(call tb_set,prof_c960_z192,c960_z192,ftn060_m3,4,107,3))
 $(eval $(call tb_set,abort,r05_2048,ftn070_m3,0,108,10))
 $(eval $(call tb_set,reset,c256_z64,ftn080_m3,4,109,5))
 $(foreach c,$(TB_SHORT_CODES),$(eval $(call tb_set,short_$(c),$(c),ftn080_m3,4,110,2)))
