@@ -65,7 +65,7 @@ module srg_acs_bwd (
                 assign next  = beta_reg[((4 * s + j) % STATES)*SM_W +: SM_W];
                 assign gamma = s_gamma[(4 * s + j)*BM_W +: BM_W];
 
-                assign candidate[j*SM_W +: SM_W] = next + gamma;
+                assign candidate[j*SM_W +: SM_W] = next + {{(SM_W-BM_W){1'b0}}, gamma};
             end
 
             srg_acs_pick u_pick (

@@ -72,7 +72,7 @@ module srg_acs_fwd (
                 assign prev  = alpha_reg[((s >> 2) + QUARTER * j)*SM_W +: SM_W];
                 assign gamma = s_gamma[(s + STATES * j)*BM_W +: BM_W];
 
-                assign candidate[j*SM_W +: SM_W] = prev + gamma;
+                assign candidate[j*SM_W +: SM_W] = prev + {{(SM_W-BM_W){1'b0}}, gamma};
             end
 
             srg_acs_pick u_pick (

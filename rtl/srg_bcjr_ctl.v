@@ -175,6 +175,7 @@ module srg_bcjr_ctl (
     wire                              fetch_engine;
     wire                              fetch_backward;
     wire [3:0]                        group;
+    wire [COUNT_W-1:0]                group_wide;
     wire                              has_window;
     wire [WIN_W-1:0]                  window_local;
     wire [WIN_W-1:0]                  window_count;
@@ -197,6 +198,7 @@ module srg_bcjr_ctl (
     assign fetch_engine   = fetch_stream[1];
     assign fetch_backward = fetch_stream[0];
     assign group          = cycle_reg[7:4];
+    assign group_wide     = {{(COUNT_W-4){1'b0}}, group};
 
     assign has_window    = !(fetch_backward && phase_reg == {WIN_W{1'b0}});
     assign window_local  = phase_reg - fetch_backward;
@@ -204,7 +206,7 @@ module srg_bcjr_ctl (
     assign window_global = (fetch_engine ? windows0 : {WIN_W{1'b0}}) + window_local;
     assign in_range      = has_window && (window_local < window_count);
     assign window_word   = {window_global, 3'b000};
-    assign fetch_word    = fetch_backward ? window_word + GROUPS - group : window_word + group - 1'b1;
+    assign fetch_word    = fetch_backward ? window_word + GROUPS - group_wide : window_word + group_wide - 1'b1;
     assign word_in_frame = (fetch_word < words_reg);
 
     // Engine 1 starts with a forward warm-up over the group before its first window
@@ -213,7 +215,7 @@ module srg_bcjr_ctl (
     assign fetch_window  = (group != 4'd0);
     assign fetch_first   = fetch_backward && (group == 4'd0) && (phase_reg <= windows0);
     assign fetch_bank    = fetch_backward ? !phase_reg[0] : phase_reg[0];
-    assign fetch_high    = fetch_backward ? GROUPS - group : group - 1'b1;
+    assign fetch_high    = fetch_backward ? 3'd0 - group[2:0] : group[2:0] - 3'd1;
 
     // Keep the a-priori word that engine 1 overwrites before engine 0 reads it
     assign fetch_copy    = fetch_backward && !fetch_engine && (group == 4'd0)

@@ -109,8 +109,8 @@ module srg_bmu (
                 assign symbol = class_reg[2*(k-1) +: 2];
             end
 
-            assign x_h_i   = h_i;
-            assign x_h_q   = h_q;
+            assign x_h_i   = {{(SUM_W-TAP_W){h_i[TAP_W-1]}}, h_i};
+            assign x_h_q   = {{(SUM_W-TAP_W){h_q[TAP_W-1]}}, h_q};
             assign x_i_h_i = symbol[0] ? -x_h_i : x_h_i;
             assign x_q_h_q = symbol[1] ? -x_h_q : x_h_q;
             assign x_q_h_i = symbol[1] ? -x_h_i : x_h_i;

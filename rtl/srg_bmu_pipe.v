@@ -84,7 +84,6 @@ module srg_bmu_pipe (
     endfunction
 
     genvar k;
-    genvar u;
     genvar i;
     genvar b;
 
@@ -199,6 +198,10 @@ module srg_bmu_pipe (
             wire signed [PRODUCT_W-1:0] qq;
             wire signed [PRODUCT_W-1:0] qi;
             wire signed [PRODUCT_W-1:0] iq;
+            wire signed [CORR_W-1:0]    ii_wide;
+            wire signed [CORR_W-1:0]    qq_wide;
+            wire signed [CORR_W-1:0]    qi_wide;
+            wire signed [CORR_W-1:0]    iq_wide;
             wire signed [CORR_W-1:0]    sum;
             wire signed [CORR_W-1:0]    difference;
 
@@ -207,9 +210,14 @@ module srg_bmu_pipe (
             assign qi = product_reg[(4*k+2)*PRODUCT_W +: PRODUCT_W];
             assign iq = product_reg[(4*k+3)*PRODUCT_W +: PRODUCT_W];
 
+            assign ii_wide = {{(CORR_W-PRODUCT_W){ii[PRODUCT_W-1]}}, ii};
+            assign qq_wide = {{(CORR_W-PRODUCT_W){qq[PRODUCT_W-1]}}, qq};
+            assign qi_wide = {{(CORR_W-PRODUCT_W){qi[PRODUCT_W-1]}}, qi};
+            assign iq_wide = {{(CORR_W-PRODUCT_W){iq[PRODUCT_W-1]}}, iq};
+
             // Add sigma c_I and sigma c_Q of both signs
-            assign sum        = ii + qq + qi - iq;
-            assign difference = ii + qq - qi + iq;
+            assign sum        = ii_wide + qq_wide + qi_wide - iq_wide;
+            assign difference = ii_wide + qq_wide - qi_wide + iq_wide;
 
             assign corr_next[(2*k+0)*CORR_W +: CORR_W] = sum;
             assign corr_next[(2*k+1)*CORR_W +: CORR_W] = difference;
@@ -244,16 +252,25 @@ module srg_bmu_pipe (
             wire signed [CORR_W-1:0]    difference;
             wire signed [CORR_W-1:0]    sum_less;
             wire signed [CORR_W-1:0]    difference_less;
+            wire signed [CORR_W-1:0]    term_0;
+            wire signed [CORR_W-1:0]    term_1;
+            wire signed [CORR_W-1:0]    term_2;
+            wire signed [CORR_W-1:0]    term_3;
 
             assign sum             = corr_reg[(2*k+0)*CORR_W +: CORR_W];
             assign difference      = corr_reg[(2*k+1)*CORR_W +: CORR_W];
-            assign sum_less        = sum - 1'b1;
-            assign difference_less = difference - 1'b1;
+            assign sum_less        = sum - {{(CORR_W-1){1'b0}}, 1'b1};
+            assign difference_less = difference - {{(CORR_W-1){1'b0}}, 1'b1};
 
-            assign term[(4*k+0)*TERM_W +: TERM_W] = sum >>> `SRG_CORR_SHIFT;
-            assign term[(4*k+1)*TERM_W +: TERM_W] = ~(difference_less >>> `SRG_CORR_SHIFT);
-            assign term[(4*k+2)*TERM_W +: TERM_W] = difference >>> `SRG_CORR_SHIFT;
-            assign term[(4*k+3)*TERM_W +: TERM_W] = ~(sum_less >>> `SRG_CORR_SHIFT);
+            assign term_0 = sum >>> `SRG_CORR_SHIFT;
+            assign term_1 = ~(difference_less >>> `SRG_CORR_SHIFT);
+            assign term_2 = difference >>> `SRG_CORR_SHIFT;
+            assign term_3 = ~(sum_less >>> `SRG_CORR_SHIFT);
+
+            assign term[(4*k+0)*TERM_W +: TERM_W] = term_0[TERM_W-1:0];
+            assign term[(4*k+1)*TERM_W +: TERM_W] = term_1[TERM_W-1:0];
+            assign term[(4*k+2)*TERM_W +: TERM_W] = term_2[TERM_W-1:0];
+            assign term[(4*k+3)*TERM_W +: TERM_W] = term_3[TERM_W-1:0];
         end
     endgenerate
 
@@ -267,15 +284,19 @@ module srg_bmu_pipe (
     // Add v and the terms of taps 0 and 1
     generate
         for (i = 0; i < PAIRS; i = i + 1) begin : g_low
-            wire signed [TERM_W-1:0]    term0;
-            wire signed [TERM_W-1:0]    term1;
-            wire signed [PAIR_W-1:0]    v_signed;
+            wire [TERM_W-1:0]           term0;
+            wire [TERM_W-1:0]           term1;
+            wire [PAIR_W-1:0]           term0_wide;
+            wire [PAIR_W-1:0]           term1_wide;
+            wire [PAIR_W-1:0]           v_wide;
 
-            assign term0    = term[(4*0+(i%4))*TERM_W +: TERM_W];
-            assign term1    = term[(4*1+(i/4))*TERM_W +: TERM_W];
-            assign v_signed = {{(PAIR_W-V_W){1'b0}}, v_reg};
+            assign term0      = term[(4*0+(i%4))*TERM_W +: TERM_W];
+            assign term1      = term[(4*1+(i/4))*TERM_W +: TERM_W];
+            assign term0_wide = {{(PAIR_W-TERM_W){term0[TERM_W-1]}}, term0};
+            assign term1_wide = {{(PAIR_W-TERM_W){term1[TERM_W-1]}}, term1};
+            assign v_wide     = {{(PAIR_W-V_W){1'b0}}, v_reg};
 
-            assign low_next[i*PAIR_W +: PAIR_W] = v_signed - term0 - term1;
+            assign low_next[i*PAIR_W +: PAIR_W] = v_wide - term0_wide - term1_wide;
         end
     endgenerate
 
@@ -283,19 +304,25 @@ module srg_bmu_pipe (
     generate
         for (i = 0; i < HIGHS; i = i + 1) begin : g_high
             if (HIGH_TAPS == 1) begin : g_one
-                wire signed [TERM_W-1:0]    term2;
+                wire [TERM_W-1:0]           term2;
+                wire [PAIR_W-1:0]           term2_wide;
 
-                assign term2 = term[(4*2+(i%4))*TERM_W +: TERM_W];
+                assign term2      = term[(4*2+(i%4))*TERM_W +: TERM_W];
+                assign term2_wide = {{(PAIR_W-TERM_W){term2[TERM_W-1]}}, term2};
 
-                assign high_next[i*PAIR_W +: PAIR_W] = -term2;
+                assign high_next[i*PAIR_W +: PAIR_W] = -term2_wide;
             end else begin : g_two
-                wire signed [TERM_W-1:0]    term2;
-                wire signed [TERM_W-1:0]    term3;
+                wire [TERM_W-1:0]           term2;
+                wire [TERM_W-1:0]           term3;
+                wire [PAIR_W-1:0]           term2_wide;
+                wire [PAIR_W-1:0]           term3_wide;
 
-                assign term2 = term[(4*2+(i%4))*TERM_W +: TERM_W];
-                assign term3 = term[(4*3+(i/4))*TERM_W +: TERM_W];
+                assign term2      = term[(4*2+(i%4))*TERM_W +: TERM_W];
+                assign term3      = term[(4*3+(i/4))*TERM_W +: TERM_W];
+                assign term2_wide = {{(PAIR_W-TERM_W){term2[TERM_W-1]}}, term2};
+                assign term3_wide = {{(PAIR_W-TERM_W){term3[TERM_W-1]}}, term3};
 
-                assign high_next[i*PAIR_W +: PAIR_W] = -term2 - term3;
+                assign high_next[i*PAIR_W +: PAIR_W] = -term2_wide - term3_wide;
             end
         end
     endgenerate
@@ -326,25 +353,31 @@ module srg_bmu_pipe (
         for (b = 0; b < BRANCHES; b = b + 1) begin : g_branch
             localparam CLASS = energy_class(b);
 
-            wire signed [PAIR_W-1:0]    low;
-            wire signed [PAIR_W-1:0]    high;
-            wire        [ENERGY_W-1:0]  branch_energy;
-            wire signed [METRIC_W-1:0]  metric;
+            wire [PAIR_W-1:0]           low;
+            wire [PAIR_W-1:0]           high;
+            wire [ENERGY_W-1:0]         branch_energy;
+            wire [METRIC_W-1:0]         low_wide;
+            wire [METRIC_W-1:0]         high_wide;
+            wire [METRIC_W-1:0]         energy_wide;
+            wire [METRIC_W-1:0]         metric;
             wire                        negative;
             wire                        saturated;
-            wire        [BM_W-1:0]      channel;
-            wire        [BM_W:0]        total;
+            wire [BM_W-1:0]             channel;
+            wire [BM_W:0]               total;
 
             assign low           = low_reg[(b%PAIRS)*PAIR_W +: PAIR_W];
             assign high          = high_reg[(b/PAIRS)*PAIR_W +: PAIR_W];
             assign branch_energy = energy[CLASS*ENERGY_W +: ENERGY_W];
-            assign metric        = low + high + $signed({1'b0, branch_energy});
+            assign low_wide      = {{(METRIC_W-PAIR_W){low[PAIR_W-1]}}, low};
+            assign high_wide     = {{(METRIC_W-PAIR_W){high[PAIR_W-1]}}, high};
+            assign energy_wide   = {{(METRIC_W-ENERGY_W){1'b0}}, branch_energy};
+            assign metric        = low_wide + high_wide + energy_wide;
 
             // Limit the channel metric, then add the penalty
             assign negative = metric[METRIC_W-1];
             assign saturated    = !negative && (|metric[METRIC_W-2:BM_W]);
             assign channel  = negative ? {BM_W{1'b0}} : metric[BM_W-1:0];
-            assign total    = channel + pen4_reg[(b%4)*PEN_W +: PEN_W];
+            assign total    = {1'b0, channel} + {{(BM_W+1-PEN_W){1'b0}}, pen4_reg[(b%4)*PEN_W +: PEN_W]};
 
             assign gamma_next[b*BM_W +: BM_W] = (saturated || total[BM_W]) ? `SRG_BM_MAX : total[BM_W-1:0];
         end

@@ -25,7 +25,6 @@ module srg_llr (
     localparam LLR_W     = `SRG_LLR_W;
     localparam LAMBDA_W  = SM_W + 2;
     localparam BIT_W     = LAMBDA_W + 1;
-    localparam EXT_W     = BIT_W + 1;
     localparam LEVELS    = 2 * `SRG_ISI_MEM;
     localparam WORD_W    = `SRG_EQ_TAG_WORD_W;
     localparam PRIOR_W   = 2 * LLR_W;

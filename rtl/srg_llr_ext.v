@@ -12,16 +12,16 @@ module srg_llr_ext (
     localparam BIT_W  = `SRG_SM_W + 3;
     localparam DIFF_W = BIT_W + 1;
 
-    wire signed [BIT_W-1:0]   llr_signed;
-    wire signed [LLR_W-1:0]   prior_signed;
+    wire signed [DIFF_W-1:0]  llr_wide;
+    wire signed [DIFF_W-1:0]  prior_twice;
     wire signed [DIFF_W-1:0]  difference;
     wire signed [DIFF_W-1:0]  half;
 
-    assign llr_signed   = llr;
-    assign prior_signed = prior;
+    assign llr_wide    = {llr[BIT_W-1], llr};
+    assign prior_twice = {{(DIFF_W-LLR_W-1){prior[LLR_W-1]}}, prior, 1'b0};
 
     // Subtract twice the a-priori LLR and halve
-    assign difference = llr_signed - (prior_signed <<< 1);
+    assign difference = llr_wide - prior_twice;
     assign half       = difference >>> 1;
 
     // Limit to the exchange range
