@@ -1,0 +1,263 @@
+// Equalizer checkers
+
+`include "srg_defs.vh"
+`include "srg_eq_tags.vh"
+
+// Pass handshake and memory port use
+module srg_eq_chk (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       eq_start,
+    input wire       eq_abort,
+    input wire       eq_done,
+    input wire       eq_busy,
+    input wire       eq_sym_rd_en,
+    input wire       xe_rd_en,
+    input wire       xe_wr_en,
+    input wire [1:0] pending
+);
+
+  start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) eq_start |-> !eq_busy)
+  else $error("eq_start while the equalizer is busy");
+
+  busy_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) eq_start && !eq_abort |=> eq_busy)
+  else $error("eq_busy low after eq_start");
+
+  busy_rise :
+  assert property (@(posedge clk) disable iff (!rst_n) !eq_busy ##1 eq_busy |-> $past(eq_start))
+  else $error("eq_busy rose without eq_start");
+
+  done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) eq_done |=> !eq_done)
+  else $error("eq_done longer than one cycle");
+
+  done_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) eq_done |-> eq_busy)
+  else $error("eq_done while idle");
+
+  idle_after_done :
+  assert property (@(posedge clk) disable iff (!rst_n) eq_done |=> !eq_busy)
+  else $error("eq_busy high after eq_done");
+
+  abort_no_done :
+  assert property (@(posedge clk) disable iff (!rst_n) eq_abort |-> !eq_done)
+  else $error("eq_done in the cycle of eq_abort");
+
+  idle_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) eq_abort |=> !eq_busy)
+  else $error("eq_busy high after eq_abort");
+
+  slot_read_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) eq_sym_rd_en |-> eq_busy)
+  else $error("slot RAM read while idle");
+
+  xe_read_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) xe_rd_en |-> eq_busy)
+  else $error("exchange context read while idle");
+
+  xe_write_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) xe_wr_en |-> eq_busy)
+  else $error("exchange context write while idle");
+
+  one_writer :
+  assert property (@(posedge clk) disable iff (!rst_n) !(pending[0] && pending[1]))
+  else $error("both engines write an extrinsic word in one cycle");
+
+endmodule
+
+// Alpha banks of one engine
+module srg_eq_alpha_chk (
+    input wire                        clk,
+    input wire                        rst_n,
+    input wire                        clear,
+    input wire                        store,
+    input wire                        store_bank,
+    input wire [`SRG_EQ_ADDR_W-1:0]   store_addr,
+    input wire                        rd_en,
+    input wire                        rd_bank
+);
+
+  // Track the bank of the last store of the pass
+  logic seen_reg;
+  logic last_bank_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      seen_reg <= 1'b0;
+    end else if (store) begin
+      seen_reg <= 1'b1;
+    end
+    if (store) begin
+      last_bank_reg <= store_bank;
+    end
+  end
+
+  bank_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) !(store && rd_en && store_bank == rd_bank))
+  else $error("alpha bank %0d written and read in one cycle", store_bank);
+
+  bank_swap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      store && seen_reg && store_addr == '0 |-> store_bank != last_bank_reg)
+  else $error("alpha window started in the bank of the previous window");
+
+  bank_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      store && seen_reg && store_addr != '0 |-> store_bank == last_bank_reg)
+  else $error("alpha bank changed inside a window");
+
+  store_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      store && seen_reg && store_addr != '0 |-> store_addr == $past(store_addr, 1) + 1'b1 || !$past(store, 1))
+  else $error("alpha stores out of order");
+
+endmodule
+
+// Spread and candidate gap of one recursion
+//
+// Metrics are read relative to state 0, which is exact while the spread is
+// below 2^(SM_W-1). A gap below 2^(SM_W-1) is what the wrapped compare needs.
+module srg_eq_spread_chk #(
+    parameter bit Backward = 1'b0
+) (
+    input wire                         clk,
+    input wire                         rst_n,
+    input wire                         check,
+    input wire [`SRG_EQ_ALPHA_W-1:0]   metrics,
+    input wire [`SRG_EQ_GAMMA_W-1:0]   gamma
+);
+
+  localparam int States = `SRG_STATES;
+  localparam int SmW = `SRG_SM_W;
+  localparam int BmW = `SRG_BM_W;
+  localparam int SpreadMax = `SRG_ISI_MEM * `SRG_BM_MAX;
+  localparam int GapMax = (`SRG_ISI_MEM + 1) * `SRG_BM_MAX;
+  localparam int Half = 1 << (SmW - 1);
+
+  int relative[States];
+  int spread;
+  int gap;
+
+  always_comb begin
+    int lowest;
+    int highest;
+    lowest  = 0;
+    highest = 0;
+    for (int s = 0; s < States; s++) begin
+      logic signed [SmW-1:0] difference;
+      difference  = metrics[s*SmW+:SmW] - metrics[0+:SmW];
+      relative[s] = int'(difference);
+      if (relative[s] < lowest) lowest = relative[s];
+      if (relative[s] > highest) highest = relative[s];
+    end
+    spread = highest - lowest;
+  end
+
+  // Compare the candidates of every state in true arithmetic
+  always_comb begin
+    gap = 0;
+    for (int s = 0; s < States; s++) begin
+      int candidate[4];
+      int lowest;
+      int highest;
+      for (int j = 0; j < 4; j++) begin
+        int source;
+        int branch;
+        if (Backward) begin
+          branch = 4 * s + j;
+          source = branch % States;
+        end else begin
+          branch = s + States * j;
+          source = branch >> 2;
+        end
+        candidate[j] = relative[source] + int'(gamma[branch*BmW+:BmW]);
+      end
+      lowest  = candidate[0];
+      highest = candidate[0];
+      for (int j = 1; j < 4; j++) begin
+        if (candidate[j] < lowest) lowest = candidate[j];
+        if (candidate[j] > highest) highest = candidate[j];
+      end
+      if (highest - lowest > gap) gap = highest - lowest;
+    end
+  end
+
+  spread_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) check |-> spread <= SpreadMax)
+  else $error("state metric spread %0d above %0d", spread, SpreadMax);
+
+  gap_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) check |-> gap <= GapMax && gap < Half)
+  else $error("candidate gap %0d above %0d", gap, GapMax);
+
+endmodule
+
+// Extrinsic output range
+module srg_eq_llr_chk (
+    input wire                         clk,
+    input wire                         rst_n,
+    input wire                         m_valid,
+    input wire [2*`SRG_LLR_W-1:0]      m_ext
+);
+
+  localparam int LlrW = `SRG_LLR_W;
+
+  ext_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_valid |-> $signed(m_ext[0+:LlrW]) >= -`SRG_LLR_MAX && $signed(m_ext[LlrW+:LlrW]) >= -`SRG_LLR_MAX)
+  else $error("extrinsic LLR below -%0d", `SRG_LLR_MAX);
+
+endmodule
+
+bind srg_bcjr_ctl srg_eq_chk u_eq_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .eq_start     (eq_start),
+    .eq_abort     (eq_abort),
+    .eq_done      (eq_done),
+    .eq_busy      (eq_busy),
+    .eq_sym_rd_en (eq_sym_rd_en),
+    .xe_rd_en     (xe_rd_en),
+    .xe_wr_en     (xe_wr_en),
+    .pending      (pending_reg)
+);
+
+bind srg_acs_fwd srg_eq_alpha_chk u_alpha_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .clear      (clear),
+    .store      (store),
+    .store_bank (store_bank),
+    .store_addr (store_addr),
+    .rd_en      (rd_en),
+    .rd_bank    (rd_bank)
+);
+
+bind srg_acs_fwd srg_eq_spread_chk #(
+    .Backward (1'b0)
+) u_spread_chk (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .check   (step),
+    .metrics (alpha_reg),
+    .gamma   (s_gamma)
+);
+
+bind srg_acs_bwd srg_eq_spread_chk #(
+    .Backward (1'b1)
+) u_spread_chk (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .check   (step),
+    .metrics (beta_reg),
+    .gamma   (s_gamma)
+);
+
+bind srg_llr srg_eq_llr_chk u_llr_chk (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .m_valid (m_valid),
+    .m_ext   (m_ext)
+);

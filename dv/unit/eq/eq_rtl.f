@@ -1,0 +1,10 @@
++incdir+rtl
+rtl/srg_acs_pick.v
+rtl/srg_bmu_pipe.v
+rtl/srg_bmu.v
+rtl/srg_acs_fwd.v
+rtl/srg_acs_bwd.v
+rtl/srg_llr_ext.v
+rtl/srg_llr.v
+rtl/srg_bcjr_ctl.v
+rtl/srg_eq.v

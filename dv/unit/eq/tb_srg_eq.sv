@@ -1,0 +1,399 @@
+// Equalizer unit testbench
+
+`include "srg_defs.vh"
+`include "srg_eq_tags.vh"
+
+
+
+module tb_srg_eq;
+
+  import "DPI-C" function void eq_dpi_seed(input int seed);
+  import "DPI-C" function int eq_dpi_random(input int lo, input int hi);
+  import "DPI-C" function void eq_dpi_frame(input int isi_mem, input int nmax, input int nsym,
+                                            input int sigma, input int samples,
+                                            input int with_prior);
+  import "DPI-C" function int eq_dpi_taps_word(input int high);
+  import "DPI-C" function int eq_dpi_sample(input int n);
+  import "DPI-C" function int eq_dpi_prior(input int j);
+  import "DPI-C" function int eq_dpi_symbol(input int n);
+  import "DPI-C" function void eq_dpi_run(input int with_prior);
+  import "DPI-C" function int eq_dpi_ext(input int j);
+
+  localparam int IsiMem = `SRG_ISI_MEM;
+  localparam int Nmax = `SRG_NMAX;
+  localparam int SymbolsMax = Nmax / 2;
+  localparam int Words = `SRG_XC_WORDS;
+  localparam int SlotW = `SRG_SLOT_DATA_W;
+  localparam int XcW = `SRG_XC_DATA_W;
+  localparam int LlrW = `SRG_LLR_W;
+  localparam int SlotLat = `SRG_SLOT_RD_LAT;
+  localparam int XcLat = `SRG_XC_RD_LAT;
+  localparam int TagW = `SRG_EQ_TAG_W;
+  localparam int BmW = `SRG_BM_W;
+  localparam int GammaW = `SRG_EQ_GAMMA_W;
+
+  localparam int SamplesRandom = 0;
+  localparam int SamplesRails = 1;
+  localparam int SamplesClean = 2;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  // Equalizer ports
+  logic                          eq_start = 1'b0;
+  logic                          eq_ctx = 1'b0;
+  logic                          eq_first_pass = 1'b1;
+  logic                          eq_abort = 1'b0;
+  wire                           eq_done;
+  wire                           eq_busy;
+  logic [`SRG_DESC_W-1:0]        eq_desc = '0;
+  logic [`SRG_HDR_W-1:0]         eq_hdr = '0;
+  logic [`SRG_TAPS_W-1:0]        eq_taps = '0;
+  wire                           eq_sym_rd_en;
+  wire  [`SRG_SLOT_ADDR_W-1:0]   eq_sym_rd_addr;
+  wire  [SlotW-1:0]              eq_sym_rd_data;
+  wire                           xe_rd_en;
+  wire  [`SRG_XC_ADDR_W-1:0]     xe_rd_addr;
+  wire  [XcW-1:0]                xe_rd_data;
+  wire                           xe_wr_en;
+  wire  [`SRG_XC_ADDR_W-1:0]     xe_wr_addr;
+  wire  [XcW-1:0]                xe_wr_data;
+
+  srg_eq dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .eq_start      (eq_start),
+      .eq_ctx        (eq_ctx),
+      .eq_first_pass (eq_first_pass),
+      .eq_abort      (eq_abort),
+      .eq_done       (eq_done),
+      .eq_busy       (eq_busy),
+      .eq_desc       (eq_desc),
+      .eq_hdr        (eq_hdr),
+      .eq_taps       (eq_taps),
+      .eq_sym_rd_en  (eq_sym_rd_en),
+      .eq_sym_rd_addr(eq_sym_rd_addr),
+      .eq_sym_rd_data(eq_sym_rd_data),
+      .xe_rd_en      (xe_rd_en),
+      .xe_rd_addr    (xe_rd_addr),
+      .xe_rd_data    (xe_rd_data),
+      .xe_wr_en      (xe_wr_en),
+      .xe_wr_addr    (xe_wr_addr),
+      .xe_wr_data    (xe_wr_data)
+  );
+
+  // Slot RAM of the frame
+  logic [SlotW-1:0] slot_mem[Words];
+  logic [SlotW-1:0] slot_pipe[SlotLat];
+
+  always @(posedge clk) begin
+    slot_pipe[0] <= eq_sym_rd_en ? slot_mem[eq_sym_rd_addr] : 'x;
+    for (int i = 1; i < SlotLat; i++) slot_pipe[i] <= slot_pipe[i-1];
+  end
+
+  assign eq_sym_rd_data = slot_pipe[SlotLat-1];
+
+  // Exchange context
+  logic [XcW-1:0] xe_mem[Words];
+  logic [XcW-1:0] xe_pipe[XcLat];
+  bit written[Words];
+  int write_count;
+  int read_after_write;
+  int double_write;
+  int write_outside;
+  int words_now;
+
+  always @(posedge clk) begin
+    xe_pipe[0] <= xe_rd_en ? xe_mem[xe_rd_addr] : 'x;
+    for (int i = 1; i < XcLat; i++) xe_pipe[i] <= xe_pipe[i-1];
+    if (xe_wr_en) begin
+      xe_mem[xe_wr_addr] <= xe_wr_data;
+      if (written[xe_wr_addr]) double_write++;
+      if (int'(xe_wr_addr) >= words_now) write_outside++;
+      written[xe_wr_addr] <= 1'b1;
+      write_count++;
+    end
+    if (xe_rd_en && written[xe_rd_addr]) read_after_write++;
+  end
+
+  assign xe_rd_data = xe_pipe[XcLat-1];
+
+  // Watch the forward metrics of the transmitted branch
+  logic [TagW-1:0] probe_tag[2];
+  bit probe_on = 1'b0;
+  int probe_checked;
+  int probe_saturated;
+  int probe_worst;
+
+  always @(posedge clk) begin
+    probe_tag[0] <= dut.u_bmu.m_tag[0*TagW+:TagW];
+    probe_tag[1] <= dut.u_bmu.m_tag[2*TagW+:TagW];
+    if (probe_on) begin
+      for (int e = 0; e < 2; e++) begin
+        if (probe_tag[e][`SRG_EQ_TAG_VALID]) begin
+          int n;
+          int branch;
+          int gamma;
+          n = int'(probe_tag[e][`SRG_EQ_TAG_WORD_LSB+:`SRG_EQ_TAG_WORD_W]) * 16
+              + int'(probe_tag[e][`SRG_EQ_TAG_OFFSET]);
+          branch = 0;
+          for (int k = 0; k <= IsiMem; k++) branch += eq_dpi_symbol(n - k) << (2 * k);
+          gamma = int'(dut.u_bmu.m_gamma[(2*e)*GammaW+branch*BmW+:BmW]);
+          probe_checked++;
+          if (gamma > probe_worst) probe_worst = gamma;
+          if (gamma >= `SRG_BM_MAX) probe_saturated++;
+        end
+      end
+    end
+  end
+
+  // Handshake watch
+  int done_count;
+
+  always @(posedge clk) begin
+    if (eq_done) done_count++;
+  end
+
+  int errors = 0;
+  int passes = 0;
+  int cycles_at_10240 = -1;
+
+  // Run one pass and compare every extrinsic LLR with the model
+  //
+  // The testbench drives and samples the ports at the falling edge, away
+  // from the edge the unit and the checkers use.
+  task automatic run_pass(input string name, input int nsym, input int sigma, input int samples,
+                          input bit later, input int abort_after);
+    int words;
+    int zdiv;
+    int nb;
+    int cycles;
+    int limit;
+    int mismatches;
+    bit done_seen;
+    logic [XcW-1:0] word;
+
+    words = nsym / 16;
+    zdiv = 1;
+    while (words / zdiv > 127 || words % zdiv != 0) zdiv++;
+    nb = words / zdiv;
+    eq_dpi_frame(IsiMem, Nmax, nsym, sigma, samples, int'(later));
+
+    for (int w = 0; w < Words; w++) begin
+      for (int i = 0; i < 16; i++) begin
+        slot_mem[w][16*i+:16] = (w < words) ? 16'(eq_dpi_sample(16 * w + i)) : 16'(eq_dpi_random(0, 65535));
+      end
+      for (int r = 0; r < 32; r++) begin
+        if (later && w < words) xe_mem[w][LlrW*r+:LlrW] = LlrW'(eq_dpi_prior(32 * w + r));
+        else xe_mem[w][LlrW*r+:LlrW] = LlrW'(eq_dpi_random(-32, 31));
+      end
+      written[w] = 1'b0;
+    end
+    eq_dpi_run(int'(later));
+
+    words_now = words;
+    write_count = 0;
+    read_after_write = 0;
+    double_write = 0;
+    write_outside = 0;
+    done_count = 0;
+    mismatches = 0;
+
+    repeat (eq_dpi_random(1, 7)) @(negedge clk);
+    eq_desc = '0;
+    eq_desc[`SRG_DESC_SCALE] = 8'(sigma);
+    eq_hdr = '0;
+    eq_hdr[`SRG_HDR_NB] = 7'(nb);
+    eq_hdr[`SRG_HDR_ZDIV] = 4'(zdiv);
+    eq_taps = {32'(eq_dpi_taps_word(1)), 32'(eq_dpi_taps_word(0))};
+    eq_first_pass = !later;
+    eq_ctx = 1'(eq_dpi_random(0, 1));
+    eq_start = 1'b1;
+    @(negedge clk);
+    eq_start = 1'b0;
+
+    cycles = 1;
+    limit = 20 * nsym + 2000;
+    done_seen = 1'b0;
+    while (!done_seen && cycles < limit) begin
+      if (abort_after >= 0 && cycles == abort_after) begin
+        eq_abort = 1'b1;
+        @(negedge clk);
+        eq_abort = 1'b0;
+        cycles++;
+        repeat (4) begin
+          if (eq_busy) begin
+            $error("%s: eq_busy still high after eq_abort", name);
+            errors++;
+          end
+          @(negedge clk);
+        end
+        repeat (3 * nsym + 500) begin
+          if (eq_done) begin
+            $error("%s: eq_done after eq_abort", name);
+            errors++;
+          end
+          @(negedge clk);
+        end
+        $display("tb_srg_eq: %s aborted after %0d cycles, unit idle", name, abort_after);
+        return;
+      end
+      if (eq_done) done_seen = 1'b1;
+      else begin
+        @(negedge clk);
+        cycles++;
+      end
+    end
+    if (!done_seen) begin
+      $error("%s: no eq_done within %0d cycles", name, limit);
+      errors++;
+      return;
+    end
+    @(negedge clk);
+    if (eq_busy) begin
+      $error("%s: eq_busy high after eq_done", name);
+      errors++;
+    end
+    repeat (40) @(negedge clk);
+    if (done_count != 1) begin
+      $error("%s: %0d eq_done pulses", name, done_count);
+      errors++;
+    end
+
+    if (write_count != words || double_write != 0 || write_outside != 0) begin
+      $error("%s: %0d word writes for %0d words, %0d repeated, %0d outside the frame", name,
+             write_count, words, double_write, write_outside);
+      errors++;
+    end
+    if (read_after_write != 0) begin
+      $error("%s: %0d a-priori reads of words already written in the pass", name,
+             read_after_write);
+      errors++;
+    end
+
+    // Compare every LLR
+    for (int j = 0; j < 2 * nsym; j++) begin
+      int model;
+      int got;
+      word = xe_mem[j/32];
+      model = eq_dpi_ext(j);
+      got = int'($signed(word[LlrW*(j%32)+:LlrW]));
+      if (model != got) begin
+        if (mismatches == 0) begin
+          $error("%s: first mismatch at symbol %0d bit %0d: model %0d, DUT %0d", name, j / 2,
+                 j % 2, model, got);
+        end
+        mismatches++;
+      end
+    end
+    if (mismatches != 0) begin
+      $error("%s: %0d of %0d LLRs differ", name, mismatches, 2 * nsym);
+      errors++;
+    end
+    passes++;
+    if (2 * nsym == 10240) cycles_at_10240 = cycles;
+    $display("tb_srg_eq: %s N=%0d windows=%0d %s pass, %0d cycles (0.4N = %0d), %0d mismatches",
+             name, 2 * nsym, (nsym + 127) / 128, later ? "later" : "first", cycles,
+             (4 * nsym) / 5, mismatches);
+  endtask
+
+  function automatic bit selected(input string test, input string name);
+    return test == "all" || test == name;
+  endfunction
+
+  string test;
+  int seed;
+
+  initial begin
+    if (!$value$plusargs("test=%s", test)) test = "all";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    eq_dpi_seed(seed);
+    $display("tb_srg_eq: ISI memory %0d, test %s, seed %0d", IsiMem, test, seed);
+
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(negedge clk);
+
+    // Normal frames
+    if (selected(test, "normal")) begin
+      if (SymbolsMax >= 5120) run_pass("normal_10240", 5120, 128, SamplesRandom, 0, -1);
+      run_pass("normal_2048", 1024, 200, SamplesRandom, 0, -1);
+      run_pass("normal_1536", 768, 60, SamplesRandom, 0, -1);
+    end
+
+    // Frames shorter than two windows and one-window frames
+    if (selected(test, "short")) begin
+      run_pass("short_320", 160, 90, SamplesRandom, 0, -1);
+      run_pass("short_384", 192, 90, SamplesRandom, 1, -1);
+      run_pass("short_448", 224, 150, SamplesRandom, 0, -1);
+      run_pass("one_window_256", 128, 100, SamplesRandom, 0, -1);
+      run_pass("one_window_192", 96, 100, SamplesRandom, 1, -1);
+      run_pass("one_window_64", 32, 255, SamplesRandom, 0, -1);
+      run_pass("one_window_64_later", 32, 40, SamplesRandom, 1, -1);
+    end
+
+    // Partial last windows
+    if (selected(test, "partial")) begin
+      run_pass("partial_32", 128 * 5 + 32, 110, SamplesRandom, 0, -1);
+      run_pass("partial_64", 128 * 6 + 64, 70, SamplesRandom, 0, -1);
+      run_pass("partial_96", 128 * 3 + 96, 180, SamplesRandom, 0, -1);
+    end
+
+    // Later passes with random a-priori LLRs
+    if (selected(test, "apriori")) begin
+      if (SymbolsMax >= 5120) run_pass("apriori_10240", 5120, 100, SamplesRandom, 1, -1);
+      run_pass("apriori_2048", 1024, 120, SamplesRandom, 1, -1);
+      run_pass("apriori_576", 288, 30, SamplesRandom, 1, -1);
+      run_pass("apriori_1088", 544, 250, SamplesRandom, 1, -1);
+    end
+
+    // Inputs at the rails with the largest noise scale
+    if (selected(test, "rails")) begin
+      run_pass("rails_1024", 512, 255, SamplesRails, 0, -1);
+      run_pass("rails_1024_later", 512, 255, SamplesRails, 1, -1);
+    end
+
+    // Clean frame at high SNR
+    if (selected(test, "clean")) begin
+      probe_checked = 0;
+      probe_saturated = 0;
+      probe_worst = 0;
+      probe_on = 1'b1;
+      run_pass("clean_2048", 1024, 255, SamplesClean, 0, -1);
+      probe_on = 1'b0;
+      $display("tb_srg_eq: clean frame, %0d transmitted branches checked, largest metric %0d, %0d at %0d",
+               probe_checked, probe_worst, probe_saturated, `SRG_BM_MAX);
+      if (probe_checked == 0 || probe_saturated != 0) begin
+        $error("clean_2048: %0d of %0d transmitted branch metrics saturated", probe_saturated,
+               probe_checked);
+        errors++;
+      end
+    end
+
+    // Abort once at a random cycle, then run a full pass
+    if (selected(test, "abort")) begin
+      run_pass("abort_1280", 640, 100, SamplesRandom, 1, eq_dpi_random(2, 580));
+      run_pass("after_abort_1280", 640, 100, SamplesRandom, 1, -1);
+      run_pass("after_abort_first", 224, 70, SamplesRandom, 0, -1);
+    end
+
+    if (cycles_at_10240 >= 0) begin
+      $display("tb_srg_eq: pass cycles at N = 10240: %0d (0.4N = 4096)", cycles_at_10240);
+      if (cycles_at_10240 > 4096) begin
+        $error("pass at N = 10240 takes %0d cycles, above 0.4N", cycles_at_10240);
+        errors++;
+      end
+    end
+    if (passes == 0) begin
+      $error("no pass ran for test %s", test);
+      errors++;
+    end
+    if (errors == 0) $display("tb_srg_eq: PASS, %0d passes compared", passes);
+    else $error("tb_srg_eq: FAIL, %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,39 @@
+# Equalizer unit tests
+
+EQ_SEED        ?= 1
+EQ_BUILD       := build/eq
+EQ_TB_FILES    := rtl/srg_ram_sim.f dv/unit/eq/eq_rtl.f dv/checkers/srg_eq_chk.sv dv/unit/eq/tb_srg_eq.sv
+EQ_REDUCED     := +define+SRG_REDUCED
+EQ_SIM_CFILES  := dv/unit/eq/eq_dpi.c dv/model/srg_model_eq.c
+
+# Verilator compiles C sources as C++, so the model is built as C beforehand
+EQ_MODEL_OBJ   := $(EQ_BUILD)/model/srg_model_eq.o
+EQ_VL_CFILES   := dv/unit/eq/eq_dpi.c $(EQ_MODEL_OBJ)
+
+$(EQ_MODEL_OBJ): dv/model/srg_model_eq.c dv/model/srg_model.h
+	mkdir -p $(@D)
+	$(CC) -std=c99 -O2 -c dv/model/srg_model_eq.c -o $@
+
+TESTS += eq-full-sim eq-full-vl eq-reduced-sim eq-reduced-vl
+
+.PHONY: test-eq-full-sim test-eq-full-vl test-eq-reduced-sim test-eq-reduced-vl formal-modulo
+
+test-eq-full-sim:
+	$(call sim_run,$(EQ_TB_FILES),$(EQ_SIM_CFILES),tb_srg_eq,$(EQ_SEED),$(EQ_BUILD)/full_sim,+test=all)
+
+test-eq-full-vl: $(EQ_MODEL_OBJ)
+	$(call vl_run,$(EQ_TB_FILES),$(EQ_VL_CFILES),tb_srg_eq,$(EQ_SEED),$(EQ_BUILD)/full_vl,+test=all)
+
+test-eq-reduced-sim:
+	$(call sim_run,$(EQ_REDUCED) $(EQ_TB_FILES),$(EQ_SIM_CFILES),tb_srg_eq,$(EQ_SEED),$(EQ_BUILD)/reduced_sim,+test=all)
+
+test-eq-reduced-vl: $(EQ_MODEL_OBJ)
+	$(call vl_run,$(EQ_REDUCED) $(EQ_TB_FILES),$(EQ_VL_CFILES),tb_srg_eq,$(EQ_SEED),$(EQ_BUILD)/reduced_vl,+test=all)
+
+# Modulo metric proofs, k-induction of depth 4 (see the .sby file)
+test-formal-modulo formal-modulo:
+	mkdir -p $(EQ_BUILD)/formal
+	cd dv/formal/modulo && for task in compare trellis_m1 trellis_m2; do \
+	    echo "formal-modulo: $$task"; \
+	    sby -f -d ../../../$(EQ_BUILD)/formal/$$task modulo.sby $$task || exit 1; \
+	done
