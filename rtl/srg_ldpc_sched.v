@@ -578,6 +578,8 @@ module srg_ldpc_sched #(
     assign f1_first_use = f1_layer0_reg | ~seen_reg[snap_col];
     assign f1_x         = {{(X_W - K_W) {1'b0}}, f1_group_reg} + {{(X_W - SHIFT_W) {1'b0}}, snap_shift};
 
+    // Columns seen in earlier layers of the sweep; every entry of layer 0 is a
+    // first use, so the set restarts there
     always @* begin
         seen_next = seen_reg;
         if (state_reg == ST_PREP) begin
@@ -893,6 +895,8 @@ module srg_ldpc_sched #(
         end
     end
 
+    // Drop the writes of sweeps issued after the satisfied one, so the stored
+    // decisions and the decision memory keep the stopping iteration
     assign wr_squash = halt_reg && wr_sweep_reg > halt_sweep_reg;
     assign wr_sweep_rebuild = wr_sweep_reg == 3'd0;
     assign wr_sweep_iter = ~wr_sweep_rebuild & ~(final_reg && wr_sweep_reg == sweep_close);
@@ -903,7 +907,11 @@ module srg_ldpc_sched #(
     assign wr_ext_en = wr_sweep_iter & (wr_sweep_reg == sweep_last_iter) & ~wr_squash;
     assign wr_msg_en = wr_sweep_iter;
 
-    // Syndrome of each checked sweep; a satisfied one ends the pass
+    // Check each sweep's syndrome; a satisfied one ends the pass
+    //
+    // The rebuild checks the previous pass's last decisions in the decision
+    // memory. The first iteration cannot do it, because with one iteration a
+    // pass it overwrites that memory with its own decisions.
     assign check_sweep = (gd_out_sweep == 3'd0) ? ~first_reg :
                          (gd_out_sweep == sweep_close && final_reg) ? 1'b1 :
                          (gd_out_sweep >= 3'd2);
