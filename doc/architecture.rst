@@ -127,13 +127,26 @@ Signal             Meaning
                    context's decision memory.
 ``dec_stop_prev``  The stopping iteration was the last one of the previous pass
                    (found by this pass's first iteration).
-``dec_stop_iter``  The stopping iteration within its pass, 1 to 4.
+``dec_stop_iter``  The stopping iteration within its pass, 1 to 4 (``I`` when
+                   ``dec_stop_prev`` is set).
 ``dec_unsat``      Unsatisfied checks of the last iteration, valid in a final
                    pass that did not stop.
 =================  ============================================================
 
 In a final pass that does not stop, the decisions of its last iteration are
-in the decision memory at ``dec_done``.
+in the decision memory at ``dec_done``. After a stop, only the information
+bits of the decision memory are guaranteed to hold the stopping decisions.
+
+The decoder checks the previous pass's last iteration during the rebuild
+sweep, not during the first iteration. With one iteration a pass, the first
+iteration overwrites the decision memory, so a check made there would report
+the wrong decisions. A pass that finds such a stop ends after its rebuild.
+
+``dec_busy`` is high from the cycle after ``dec_start`` through the cycle of
+``dec_done``, and a ``dec_start`` while busy is ignored. After ``dec_abort``
+the decoder is idle in the next cycle, and the aborted frame's context must
+start again with ``dec_first_pass``. Egress must not read the decision memory
+of the context being decoded, because the read port is shared.
 
 Memory ports
 ------------
@@ -184,7 +197,8 @@ Posterior           16,384 x (8 + 1)                      147,456
 Decision memories   2 x 16,384                            32,768
 Check rows          2 x 4,096 x 16                        131,072
 Edge signs          2 x 256 blocks x 256                  131,072
-Q buffer            64 x 32 x 8                           16,384
+Q buffer            64 x 303                              19,392
+Last-use flags      2 x 512                               1,024
 Resident profiles   4 x 256 x 16                          16,384
 Profile snapshots   3 x 256 x 16                          12,288
 Total                                                     1,470,464
