@@ -201,7 +201,7 @@ Q buffer            64 x 303                              19,392
 Last-use flags      2 x 512                               1,024
 Resident profiles   4 x 256 x 16                          16,384
 Profile snapshots   3 x 256 x 16                          12,288
-Total                                                     1,470,464
+Total                                                     1,474,496
 ==================  ====================================  ===========
 
 The limit is 1.5 Mbit, read as 1,500,000 bits.
