@@ -206,11 +206,16 @@
     $display("[%0d] ISI profile %0d (%s) valid", cycle, q, name);
   endtask
 
+  // Set reserved descriptor bits at random where a test asks for it
+  localparam bit [63:0] DESC_RESERVED = 64'hFFFF_FFFF_FFFF_FFFF ^ 64'h0000_0037_FF33_FFFF;
+  bit desc_reserved_noise = 0;
+
   // Make a frame on the current profiles
   function automatic srg_frame new_frame(string name, int code_id, int isi_id, int scale, int outer, int inner);
     srg_frame frame;
     frame = new(frames_made, name);
     frame.desc = make_desc(16'(16'hA000 + frames_made), code_id, isi_id, scale, outer, inner);
+    if (desc_reserved_noise) frame.desc = frame.desc | ({$urandom(), $urandom()} & DESC_RESERVED);
     frame.code = code_prof[code_id];
     frame.isi = isi_prof[isi_id];
     frames_made++;
@@ -252,9 +257,9 @@
     isi_valid_at_send[frame.id] = isi_valid;
     frame.expect_outcome(code_valid[frame.code_id()], isi_valid[frame.isi_id()]);
     desc_q.push_back(frame);
-    $display("[%0d] frame %0d tag %04h %s sent: N %0d, %0d samples, outer %0d, inner %0d", cycle, frame.id,
-             frame.tag(), frame.name, frame.code.n(), frame.sample.size(), frame.desc[`SRG_DESC_OUTER] + 1,
-             frame.inner_iters());
+    $display("[%0d] frame %0d tag %04h %s sent: descriptor %016h, N %0d, %0d samples, outer %0d, inner %0d", cycle,
+             frame.id, frame.tag(), frame.name, frame.desc, frame.code.n(), frame.sample.size(),
+             frame.desc[`SRG_DESC_OUTER] + 1, frame.inner_iters());
   endfunction
 
   // Queue samples first to last - 1 of a frame, with tlast on its final sample

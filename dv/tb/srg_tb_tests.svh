@@ -32,6 +32,7 @@
   task automatic test_main();
     setup_block('{"t10240", "r05_8192"}, '{isi_name[0], isi_name[1]});
     set_traffic(40, 50, 30, 40);
+    desc_reserved_noise = 1;
     for (int i = 0; i < 3; i++) begin
       send_set("main_t10240", 1, 0, 0, 3, 2, i);
       send_set("main_r05_8192", 1, 1, 1, 3, 2, i);
@@ -48,6 +49,7 @@
     int samples;
     setup_block('{"c640_z160"}, '{isi_name[0]});
     set_traffic(20, 30, 20, 20);
+    desc_reserved_noise = 1;
     samples = code_prof[0].samples();
     good = 0;
 
