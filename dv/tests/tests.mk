@@ -72,12 +72,15 @@ test-frames: $(FRAMES_BIN)
 	@echo "frames: passed"
 
 # Floating-point frame error rate of the throughput code, not run in CI
-FER_POINTS ?= 2.5 3.0 3.25 3.5 4.0 5.0
+FER_POINTS ?= 2.5 2.75 3.0 3.25 3.5 3.75 4.0 5.0 6.0
 FER_FRAMES ?= 1024
+FER_ERRORS ?= 100
+FER_JOBS   ?= $(shell nproc)
 frames-fer:
 	@mkdir -p $(FRAMES_DIR)/fer
 	@{ python3 dv/model/float_model.py fer --code t10240 --isi ftn080_m3 --ebn0 $(FER_POINTS) \
-	    --frames $(FER_FRAMES) --errors 100 2>&1; echo $$? > $(FRAMES_DIR)/fer/rc; } \
+	    --frames $(FER_FRAMES) --errors $(FER_ERRORS) --jobs $(FER_JOBS) 2>&1; \
+	    echo $$? > $(FRAMES_DIR)/fer/rc; } \
 	    | tee $(FRAMES_DIR)/fer/t10240_ftn080_m3.log
 	@exit $$(cat $(FRAMES_DIR)/fer/rc)
 
