@@ -1317,6 +1317,26 @@ module tb_flow;
             check_idle();
         end
 
+        // Abort while a filled frame waits for the busy equalizer
+        default_profiles();
+        eq_min_delay = 400;
+        eq_max_delay = 400;
+        begin
+            int first;
+            first = n_frames;
+            add_frame(0, 0, LEN_EXACT, 0, 0, 0, 0, 1);
+            add_frame(0, 1, LEN_EXACT, 0, 0, 0, 0, 1);
+            while (!(a_filled[first] && a_filled[first+1] && n_accepted >= 2)) begin
+                @(posedge clk);
+            end
+        end
+        wait_cycles(10);
+        pulse_abort();
+        eq_min_delay = 0;
+        eq_max_delay = 200;
+        wait_drained(400000);
+        check_idle();
+
         // Abort while a status word waits for ready
         default_profiles();
         code_valid = 4'b1110;
