@@ -453,6 +453,21 @@
     check_counters();
     apb_check(`SRG_REG_IRQ_STATUS, 32'h1, 32'h7, "IRQ_STATUS after one frame");
     if (!irq) sb.fail("irq low with FRAME_DONE set and enabled");
+
+    // Take a status word in the cycle that a W1C of FRAME_DONE completes
+    stat_hold = 1;
+    frame = file_frame("flush", 4, 0, 0, 1, 1);
+    send_frame(frame);
+    while (!stat_tvalid) @(posedge clk);
+    stat_with_apb <= 1'b1;
+    apb_write(`SRG_REG_IRQ_STATUS, 32'h1);
+    stat_with_apb <= 1'b0;
+    stat_hold = 0;
+    wait_done("status with W1C");
+    $display("[%0d] W1C completed at cycle %0d, status word taken at cycle %0d", cycle, apb_done_cycle,
+             frame.stat_cycle);
+    if (frame.stat_cycle != apb_done_cycle) sb.fail("status word and W1C did not meet in one cycle");
+    apb_check(`SRG_REG_IRQ_STATUS, 32'h1, 32'h7, "FRAME_DONE after a W1C met a status word");
   endtask
 
   // Measure rate and latency in the throughput case

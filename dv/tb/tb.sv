@@ -55,7 +55,7 @@ module tb;
       .m_axis_bits_tdata (bits_tdata),
       .m_axis_bits_tlast (bits_tlast),
       .m_axis_stat_tvalid(stat_tvalid),
-      .m_axis_stat_tready(stat_tready),
+      .m_axis_stat_tready(stat_tready_port),
       .m_axis_stat_tdata (stat_tdata),
       .s_apb_psel        (psel),
       .s_apb_penable     (penable),
@@ -95,6 +95,10 @@ module tb;
   bit desc_hold = 0;
   bit bits_hold = 0;
   bit stat_hold = 0;
+
+  // Take a held status word exactly when an APB access completes
+  logic stat_with_apb = 1'b0;
+  wire stat_tready_port = stat_tready || (stat_with_apb && psel && penable && pready);
 
   // Source queues, one entry a transfer
   typedef struct {
@@ -203,7 +207,7 @@ module tb;
       if (bits_tvalid || stat_tvalid) sb.note_valid(cycle);
       if (stat_tvalid) sb.note_stat_valid(stat_tdata, cycle);
       if (bits_tvalid && bits_tready) sb.bits_word(bits_tdata, bits_tlast, cycle);
-      if (stat_tvalid && stat_tready) sb.stat_word(stat_tdata, cycle);
+      if (stat_tvalid && stat_tready_port) sb.stat_word(stat_tdata, cycle);
     end
     bits_tready <= !bits_hold && ($urandom_range(99) >= bits_stall_pct);
     stat_tready <= !stat_hold && ($urandom_range(99) >= stat_stall_pct);
