@@ -285,8 +285,11 @@ package srg_tb_pkg;
         $error("frame %0d: model status %016h does not carry tag %04h and result 0", id, exp_stat, tag());
     endfunction
 
-    function int iters_counted();
-      return (int'(exp_stat[`SRG_STAT_OUTER]) - 1) * inner_iters() + int'(exp_stat[`SRG_STAT_INNER]);
+    // Replace the expectation by a rejection
+    function void reject_as(int result);
+      exp_result = result;
+      exp_bits.delete();
+      exp_stat = 64'(tag()) | (64'(result) << 16);
     endfunction
   endclass
 

@@ -140,6 +140,20 @@
     send_set("prof_c576_z96", 1, 0, 0, 2, 2, 2);
     wait_done("rewrite in flight");
 
+    // Clear a code profile while a descriptor naming it is offered
+    race_frame = file_frame("prof_c576_z96", 0, 0, 0, 2, 2);
+    race_frame.expect_outcome(1, 1);
+    send_samples(race_frame);
+    race_desc <= race_frame.desc;
+    race_write_done = 0;
+    race_armed <= 1'b1;
+    $display("[%0d] frame %0d tag %04h offered with a clear of code profile 0", cycle, race_frame.id,
+             race_frame.tag());
+    invalidate_code(0);
+    race_write_done = 1;
+    wait_done("clear at admission");
+    validate_code(0);
+
     // Check that writes to valid profiles are refused and change nothing
     apb_write(hdr_addr(0), 32'h0, 1);
     apb_check(hdr_addr(0), code_prof[0].hdr, '1, "CODE_HDR[0] after refused write");

@@ -47,9 +47,9 @@ module tb;
       .s_axis_sym_tready (sym_tready),
       .s_axis_sym_tdata  (sym_tdata),
       .s_axis_sym_tlast  (sym_tlast),
-      .s_axis_desc_tvalid(desc_tvalid),
+      .s_axis_desc_tvalid(desc_tvalid_port),
       .s_axis_desc_tready(desc_tready),
-      .s_axis_desc_tdata (desc_tdata),
+      .s_axis_desc_tdata (desc_tdata_port),
       .m_axis_bits_tvalid(bits_tvalid),
       .m_axis_bits_tready(bits_tready),
       .m_axis_bits_tdata (bits_tdata),
@@ -95,6 +95,16 @@ module tb;
   bit desc_hold = 0;
   bit bits_hold = 0;
   bit stat_hold = 0;
+
+  // Offer one descriptor from the first cycle of an APB access until it is taken
+  srg_frame race_frame;
+  logic race_armed = 1'b0;
+  logic race_held = 1'b0;
+  logic [`SRG_DESC_W-1:0] race_desc = '0;
+  bit race_write_done = 0;
+  wire race_offer = race_held || (race_armed && psel && penable);
+  wire desc_tvalid_port = desc_tvalid || race_offer;
+  wire [`SRG_DESC_W-1:0] desc_tdata_port = race_offer ? race_desc : desc_tdata;
 
   // Take a held status word exactly when an APB access completes
   logic stat_with_apb = 1'b0;
@@ -179,6 +189,13 @@ module tb;
 
   // Drive descriptors and hand admitted frames to the scoreboard
   always @(posedge clk) begin : desc_source
+    if (race_offer && desc_tready) begin
+      admit_race_frame();
+      race_held <= 1'b0;
+      race_armed <= 1'b0;
+    end else if (race_offer) begin
+      race_held <= 1'b1;
+    end
     if (sources_idle()) begin
       desc_tvalid <= 1'b0;
     end else if (desc_tvalid && desc_tready) begin
@@ -245,6 +262,23 @@ module tb;
       end
     end
   end
+
+  // Admit the descriptor offered with a PROF_VALID write that clears its code profile
+  //
+  // The profile is valid for the frame unless the write completed in an
+  // earlier cycle. A write completing in the admission cycle itself breaks
+  // the rule that it waits for the profile copy.
+  function automatic void admit_race_frame();
+    bit completing;
+    completing = psel && penable && pready;
+    if (completing) sb.fail($sformatf("cycle %0d: PROF_VALID clear completed in the cycle its profile was taken", cycle));
+    if (race_write_done && !completing) race_frame.reject_as(1);
+    sb.admit(race_frame, cycle);
+    desc_taken++;
+    desc_since_reset++;
+    $display("[%0d] frame %0d tag %04h %s admitted with the clear pending %0d, expected result %0d", cycle,
+             race_frame.id, race_frame.tag(), race_frame.name, !race_write_done, race_frame.exp_result);
+  endfunction
 
   // Check that admission saw the profiles the expectation was built from
   bit [3:0] code_valid_at_send[int];
