@@ -213,12 +213,12 @@
 
   // Abort frames in flight, filling and held at the output
   task automatic test_abort();
-    srg_frame frame[10];
+    srg_frame frame[13];
     int half;
 
     setup_block('{"r05_2048"}, '{isi_name[1]});
     set_traffic(10, 0, 0, 0);
-    for (int i = 0; i < 10; i++) frame[i] = file_frame("abort", i, 0, 0, 8, 4);
+    for (int i = 0; i < 13; i++) frame[i] = file_frame("abort", i, 0, 0, 8, 4);
 
     // Abort two frames in the loop and a third filling
     send_frame(frame[0]);
@@ -259,9 +259,24 @@
     send_frame(frame[8]);
     send_frame(frame[9]);
     wait_done("second abort");
+
+    // Abort under FLUSH, with one frame admitted before any of its samples
+    send_frame(frame[10]);
+    send_desc(frame[11]);
+    while (frame[11].admit_cycle < 0 || sym_q.size() != 0) @(posedge clk);
+    wait_cycles(20);
+    set_ctrl(1, 1);
+    send_desc(frame[12]);
+    abort_frames();
+    wait_cycles(50);
+    if (frame[12].admit_cycle >= 0) sb.fail("descriptor admitted while FLUSH was set");
+    send_samples(frame[11]);
+    send_samples(frame[12]);
+    set_ctrl(1, 0);
+    wait_done("abort under flush");
     wait_cycles(4);
     check_counters();
-    if (sb.cnt_aborted < 4) sb.fail($sformatf("only %0d frames aborted", sb.cnt_aborted));
+    if (sb.cnt_aborted < 6) sb.fail($sformatf("only %0d frames aborted", sb.cnt_aborted));
   endtask
 
   // Reset in mid-traffic and offer transfers right after it
