@@ -556,7 +556,9 @@ module srg_regs #(
         end
     end
 
-    assign irq         = |(irq_status_reg & irq_enable_reg);
+    // Drop the interrupt as soon as reset is asserted, before the
+    // synchronous reset reaches the status bits
+    assign irq         = rst_n & (|(irq_status_reg & irq_enable_reg));
     assign ctrl_enable = ctrl_enable_reg;
     assign ctrl_flush  = ctrl_flush_reg;
     assign ctrl_abort  = ctrl_abort_reg;

@@ -34,6 +34,48 @@ module srg_regs_chk #(
 
     localparam int WALK_CYCLES_MAX = `SRG_NENT_MAX + 2;
 
+    // Values of the previous cycle
+    logic                     prev_rst_n;
+    logic                     prev_psel_wait;
+    logic [`SRG_APB_ADDR_W:0] prev_request;
+    logic [             31:0] prev_pwdata;
+    logic [   `SRG_IRQ_W-1:0] prev_irq_set;
+    logic [   `SRG_IRQ_W-1:0] prev_irq_status;
+    logic                     prev_irq_clear;
+    logic [      6*CNT_W-1:0] prev_counters;
+    logic [              5:0] prev_counter_clears;
+    logic                     prev_abort;
+    logic [              3:0] prev_code_valid;
+    logic                     prev_pv_finish;
+    logic [              3:0] valid_rose;
+    logic                     reset_seen = 1'b0;
+    logic                     armed;
+
+    always @(posedge clk) begin
+        prev_rst_n          <= rst_n;
+        prev_psel_wait      <= rst_n && psel && penable && !pready;
+        prev_request        <= {pwrite, paddr};
+        prev_pwdata         <= pwdata;
+        prev_irq_set        <= irq_set;
+        prev_irq_status     <= irq_status;
+        prev_irq_clear      <= irq_clear_write;
+        prev_counters       <= counters;
+        prev_counter_clears <= counter_clears;
+        prev_abort          <= ctrl_abort;
+        prev_code_valid     <= code_valid;
+        prev_pv_finish      <= pv_finish;
+    end
+
+    // Compare with the previous cycle only once a reset cycle has filled it
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            reset_seen <= 1'b1;
+        end
+    end
+
+    assign armed      = reset_seen && prev_rst_n;
+    assign valid_rose = code_valid & ~prev_code_valid;
+
     // APB handshake
     a_ready_in_access :
     assert property (@(posedge clk) pready |-> (psel && penable && rst_n));
@@ -42,69 +84,53 @@ module srg_regs_chk #(
     assert property (@(posedge clk) pslverr |-> pready);
 
     a_ready_known :
-    assert property (@(posedge clk) disable iff (!rst_n) (psel && penable) |-> !$isunknown(
-        {pready, pslverr}
-    ));
+    assert property (@(posedge clk) (rst_n && psel && penable) |-> !$isunknown({pready, pslverr}));
 
     a_master_holds :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        (rst_n && psel && penable && !pready) |=> (psel && penable && $stable(
-        {pwrite, paddr, pwdata}
-    )));
+    assert property (@(posedge clk) (armed && rst_n && prev_psel_wait) |-> (psel && penable && {pwrite, paddr} == prev_request && pwdata == prev_pwdata));
 
-    // Interrupt status
+    // Interrupt output, low from the first cycle of reset
+    a_irq_reset :
+    assert property (@(posedge clk) !rst_n |-> !irq);
+
     a_irq_output :
-    assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status & irq_enable));
+    assert property (@(posedge clk) rst_n |-> (irq == |(irq_status & irq_enable)));
 
-    for (genvar bit_index = 0; bit_index < `SRG_IRQ_W; bit_index++) begin : g_irq
+    // Status bits: a set event wins, and only a written 1 clears
+    for (genvar index = 0; index < `SRG_IRQ_W; index++) begin : g_irq
         a_set_wins :
-        assert property (@(posedge clk) disable iff (!rst_n)
-            irq_set[bit_index] |=> irq_status[bit_index]);
+        assert property (@(posedge clk) (armed && prev_irq_set[index]) |-> irq_status[index]);
 
         a_clear_by_write :
-        assert property (@(posedge clk) disable iff (!rst_n) $fell(
-            irq_status[bit_index]
-        ) |-> $past(
-            irq_clear_write && pwdata[bit_index]
-        ));
+        assert property (@(posedge clk) (armed && prev_irq_status[index] && !irq_status[index]) |-> (prev_irq_clear && prev_pwdata[index]));
     end
 
     // Counters move only up unless a write clears them
     for (genvar counter = 0; counter < 6; counter++) begin : g_counter
         a_no_wrap :
-        assert property (@(posedge clk) disable iff (!rst_n)
-            !counter_clears[counter] |=> (counters[counter*CNT_W+:CNT_W] >= $past(
-            counters[counter*CNT_W+:CNT_W]
-        )));
+        assert property (@(posedge clk) (armed && !prev_counter_clears[counter]) |-> (counters[counter*CNT_W+:CNT_W] >= prev_counters[counter*CNT_W+:CNT_W]));
     end
 
     // Abort is a one-cycle pulse
     a_abort_pulse :
-    assert property (@(posedge clk) disable iff (!rst_n) ctrl_abort |=> !ctrl_abort);
+    assert property (@(posedge clk) (armed && prev_abort) |-> !ctrl_abort);
 
     // Valid bits rise only when a PROF_VALID write completes
-    for (genvar prof = 0; prof < 4; prof++) begin : g_valid
-        a_valid_rise :
-        assert property (@(posedge clk) disable iff (!rst_n) $rose(
-            code_valid[prof]
-        ) |-> $past(
-            pv_finish
-        ));
-    end
+    a_valid_rise :
+    assert property (@(posedge clk) (armed && valid_rose != 4'd0) |-> prev_pv_finish);
 
     // Entry RAM users: the copy reads a valid profile, the walk an invalid one
     a_copy_valid :
-    assert property (@(posedge clk) disable iff (!rst_n) prof_rd_en |-> code_valid[prof_rd_sel]);
+    assert property (@(posedge clk) (rst_n && prof_rd_en) |-> code_valid[prof_rd_sel]);
 
     a_copy_walk_apart :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        (prof_rd_en && walk_rd_en) |-> (prof_rd_sel != walk_sel));
+    assert property (@(posedge clk) (rst_n && prof_rd_en && walk_rd_en) |-> (prof_rd_sel != walk_sel));
 
     a_walk_apb_apart :
-    assert property (@(posedge clk) disable iff (!rst_n) !(walk_rd_en && apb_ent_access));
+    assert property (@(posedge clk) rst_n |-> !(walk_rd_en && apb_ent_access));
 
     a_walk_invalid :
-    assert property (@(posedge clk) disable iff (!rst_n) walk_busy |-> !code_valid[walk_sel]);
+    assert property (@(posedge clk) (rst_n && walk_busy) |-> !code_valid[walk_sel]);
 
     // A walk ends within the time of one full list
     int walk_cycles;
@@ -118,7 +144,7 @@ module srg_regs_chk #(
     end
 
     a_walk_time :
-    assert property (@(posedge clk) disable iff (!rst_n) walk_cycles <= WALK_CYCLES_MAX);
+    assert property (@(posedge clk) rst_n |-> (walk_cycles <= WALK_CYCLES_MAX));
 
 endmodule
 

@@ -641,6 +641,31 @@ module tb_regs;
         expect_write(`SRG_REG_IRQ_ENABLE, 32'h0, 1'b0, "mask all");
     endtask
 
+    // Reset in the middle of operation drops irq at once and clears state
+    task automatic test_reset_again();
+        $display("tb_regs: reset while irq is high");
+        expect_write(`SRG_REG_IRQ_ENABLE, 32'h1, 1'b0, "enable FRAME_DONE");
+        expect_write(`SRG_REG_CTRL, 32'h5, 1'b0, "enable and flush");
+        stat_event(0, 1'b0, 1);
+        @(negedge clk);
+        check(irq, "irq before reset");
+        @(posedge clk);
+        rst_n <= 1'b0;
+        @(negedge clk);
+        check(!irq, "irq high in the first cycle of reset");
+        @(posedge clk);
+        rst_n <= 1'b1;
+        @(negedge clk);
+        check(!irq && !ctrl_enable && !ctrl_flush && code_valid == 4'd0 && isi_valid == 4'd0,
+              "state after reset");
+        expect_read(`SRG_REG_IRQ_STATUS, 32'h0, "IRQ_STATUS after reset");
+        expect_read(`SRG_REG_IRQ_ENABLE, 32'h0, "IRQ_ENABLE after reset");
+        expect_read(`SRG_REG_PROF_VALID, 32'h0, "PROF_VALID after reset");
+        for (int i = 0; i < 6; i++) begin
+            expect_read(`SRG_REG_CNT_ADMITTED + 13'(4 * i), 32'd0, "counter after reset");
+        end
+    endtask
+
     // Counters: increments, clear by write, and the clearing cycle's event
     task automatic test_counters();
         logic [31:0] rdata;
@@ -1097,6 +1122,7 @@ module tb_regs;
             test_copy();
             test_multi();
             test_longest();
+            test_reset_again();
         end
         repeat (4) @(posedge clk);
 
