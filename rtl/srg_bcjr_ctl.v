@@ -46,8 +46,12 @@ module srg_bcjr_ctl (
     localparam PRIOR_W      = 2 * `SRG_LLR_W;
     localparam SLOT_W       = `SRG_SLOT_DATA_W;
     localparam XC_W         = `SRG_XC_DATA_W;
-    localparam RD_LAT       = `SRG_SLOT_RD_LAT;
+    localparam SLOT_LAT     = `SRG_SLOT_RD_LAT;
+    localparam XC_LAT       = `SRG_XC_RD_LAT;
+    localparam RD_LAT       = (SLOT_LAT > XC_LAT) ? SLOT_LAT : XC_LAT;
     localparam FETCH_DEPTH  = RD_LAT + 1;
+    localparam SYM_HOLD     = 1 + RD_LAT - SLOT_LAT;
+    localparam XE_HOLD      = 1 + RD_LAT - XC_LAT;
     localparam COUNT_W      = 11;
     localparam WIN_W        = 8;
     localparam CYCLE_W      = 8;
@@ -223,26 +227,37 @@ module srg_bcjr_ctl (
     assign fetch_capture = !fetch_backward && fetch_engine && (phase_reg == {WIN_W{1'b0}}) && (group == 4'd1);
 
     // Register the read requests
-    reg                               sym_rd_en_reg;
-    reg                               xe_rd_en_reg;
-    reg  [WORD_W-1:0]                 rd_addr_reg;
+    //
+    // The port with the shorter read latency is asked later, so the sample
+    // and a-priori words arrive in the same cycle.
+    localparam REQUEST_W = 1 + WORD_W;
+
+    wire [REQUEST_W-1:0]              sym_request;
+    wire [REQUEST_W-1:0]              xe_request;
+    wire [SYM_HOLD*REQUEST_W-1:0]     sym_request_wide;
+    wire [XE_HOLD*REQUEST_W-1:0]      xe_request_wide;
+    reg  [SYM_HOLD*REQUEST_W-1:0]     sym_request_reg;
+    reg  [XE_HOLD*REQUEST_W-1:0]      xe_request_reg;
+
+    assign sym_request      = {fetch_word[WORD_W-1:0], fetch_slot && fetch_valid};
+    assign xe_request       = {fetch_word[WORD_W-1:0], fetch_slot && fetch_valid && !first_pass_reg && !fetch_copy};
+    assign sym_request_wide = sym_request;
+    assign xe_request_wide  = xe_request;
 
     always @(posedge clk) begin
-        if (!rst_n) begin
-            sym_rd_en_reg <= 1'b0;
-            xe_rd_en_reg  <= 1'b0;
-            rd_addr_reg   <= {WORD_W{1'b0}};
+        if (!rst_n || eq_abort) begin
+            sym_request_reg <= {(SYM_HOLD*REQUEST_W){1'b0}};
+            xe_request_reg  <= {(XE_HOLD*REQUEST_W){1'b0}};
         end else begin
-            sym_rd_en_reg <= fetch_slot && fetch_valid && !eq_abort;
-            xe_rd_en_reg  <= fetch_slot && fetch_valid && !first_pass_reg && !fetch_copy && !eq_abort;
-            rd_addr_reg   <= fetch_word[WORD_W-1:0];
+            sym_request_reg <= (sym_request_reg << REQUEST_W) | sym_request_wide;
+            xe_request_reg  <= (xe_request_reg << REQUEST_W) | xe_request_wide;
         end
     end
 
-    assign eq_sym_rd_en   = sym_rd_en_reg;
-    assign eq_sym_rd_addr = rd_addr_reg;
-    assign xe_rd_en       = xe_rd_en_reg;
-    assign xe_rd_addr     = rd_addr_reg;
+    assign eq_sym_rd_en   = sym_request_reg[(SYM_HOLD-1)*REQUEST_W];
+    assign eq_sym_rd_addr = sym_request_reg[(SYM_HOLD-1)*REQUEST_W+1 +: WORD_W];
+    assign xe_rd_en       = xe_request_reg[(XE_HOLD-1)*REQUEST_W];
+    assign xe_rd_addr     = xe_request_reg[(XE_HOLD-1)*REQUEST_W+1 +: WORD_W];
 
     // Carry the group information to the cycle the data arrives
     localparam FETCH_W = 5 + INFO_W;

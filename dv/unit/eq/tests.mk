@@ -31,7 +31,7 @@ test-eq-reduced-vl: $(EQ_MODEL_OBJ)
 	$(call vl_run,$(EQ_REDUCED) $(EQ_TB_FILES),$(EQ_VL_CFILES),tb_srg_eq,$(EQ_SEED),$(EQ_BUILD)/reduced_vl,+test=all)
 
 # Modulo metric proofs, k-induction of depth 4 (see the .sby file)
-test-formal-modulo formal-modulo:
+formal-modulo:
 	mkdir -p $(EQ_BUILD)/formal
 	cd dv/formal/modulo && for task in compare trellis_m1 trellis_m2; do \
 	    echo "formal-modulo: $$task"; \
