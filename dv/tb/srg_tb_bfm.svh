@@ -222,10 +222,17 @@
     return frame;
   endfunction
 
+  // Name the frame sets of the build
+`ifdef SRG_REDUCED
+  localparam string SET_SUFFIX = "_m2";
+`else
+  localparam string SET_SUFFIX = "";
+`endif
+
   // Read samples from the frame builder's files
   function automatic void read_samples(srg_frame frame, string prefix, int index);
     bit [31:0] words[$];
-    if (!read_hex_words($sformatf("%s/%s_%0d.sym", frames_dir, prefix, index), words))
+    if (!read_hex_words($sformatf("%s/%s%s_%0d.sym", frames_dir, prefix, SET_SUFFIX, index), words))
       sb.fail($sformatf("no samples for %s_%0d", prefix, index));
     foreach (words[i]) frame.sample.push_back(words[i][15:0]);
   endfunction
@@ -233,7 +240,7 @@
   // Read the noise scale of a set, two hex digits
   function automatic int read_sigma(string prefix);
     bit [31:0] words[$];
-    if (!read_hex_words($sformatf("%s/%s.sigma", frames_dir, prefix), words) || words.size() != 1) begin
+    if (!read_hex_words($sformatf("%s/%s%s.sigma", frames_dir, prefix, SET_SUFFIX), words) || words.size() != 1) begin
       sb.fail($sformatf("no noise scale for %s", prefix));
       return 0;
     end

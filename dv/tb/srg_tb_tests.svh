@@ -146,7 +146,7 @@
     send_samples(race_frame);
     race_desc <= race_frame.desc;
     race_write_done = 0;
-    race_armed <= 1'b1;
+    race_requests <= race_requests + 1;
     $display("[%0d] frame %0d tag %04h offered with a clear of code profile 0", cycle, race_frame.id,
              race_frame.tag());
     invalidate_code(0);

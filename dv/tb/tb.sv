@@ -40,6 +40,21 @@ module tb;
   wire                        pslverr;
   wire                        irq;
 
+  // Offer one descriptor from the first cycle of an APB access until it is taken
+  srg_frame race_frame;
+  int race_requests = 0;
+  int race_served = 0;
+  logic race_held = 1'b0;
+  logic [`SRG_DESC_W-1:0] race_desc = '0;
+  bit race_write_done = 0;
+  wire race_offer = (race_requests != race_served) && (race_held || (psel && penable));
+  wire desc_tvalid_port = desc_tvalid || race_offer;
+  wire [`SRG_DESC_W-1:0] desc_tdata_port = race_offer ? race_desc : desc_tdata;
+
+  // Take a held status word exactly when an APB access completes
+  logic stat_with_apb = 1'b0;
+  wire stat_tready_port = stat_tready || (stat_with_apb && psel && penable && pready);
+
   srg_top u_dut (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -95,20 +110,6 @@ module tb;
   bit desc_hold = 0;
   bit bits_hold = 0;
   bit stat_hold = 0;
-
-  // Offer one descriptor from the first cycle of an APB access until it is taken
-  srg_frame race_frame;
-  logic race_armed = 1'b0;
-  logic race_held = 1'b0;
-  logic [`SRG_DESC_W-1:0] race_desc = '0;
-  bit race_write_done = 0;
-  wire race_offer = race_held || (race_armed && psel && penable);
-  wire desc_tvalid_port = desc_tvalid || race_offer;
-  wire [`SRG_DESC_W-1:0] desc_tdata_port = race_offer ? race_desc : desc_tdata;
-
-  // Take a held status word exactly when an APB access completes
-  logic stat_with_apb = 1'b0;
-  wire stat_tready_port = stat_tready || (stat_with_apb && psel && penable && pready);
 
   // Source queues, one entry a transfer
   typedef struct {
@@ -192,7 +193,7 @@ module tb;
     if (race_offer && desc_tready) begin
       admit_race_frame();
       race_held <= 1'b0;
-      race_armed <= 1'b0;
+      race_served <= race_requests;
     end else if (race_offer) begin
       race_held <= 1'b1;
     end

@@ -9,13 +9,18 @@ TB_CFILES   := $(filter-out %_cli.c,$(wildcard dv/model/srg_model_*.c)) dv/model
 TB_SEED     ?= 1
 TB_TESTS    := smoke main reject profiles abort reset short rails early flush throughput
 
+# Reduced build: the tests whose codes fit N = 2048, on sets built for ISI memory 2
+TB_RED_FILES := rtl/srg_reduced_sim.f dv/tb/tb.f
+TB_RED_TESTS := smoke reject profiles abort reset short rails early flush
+TB_RED_CODES := r05_2048 c64_z32 c192_z96 c256_z64 c320_z32 c576_z96 c640_z160 c960_z192
+
 # TB_RANDOM_INIT=1 starts the design's registers at random values from the seed
 TB_RANDOM_INIT ?= 0
 TB_SIM_INIT := $(if $(filter 1,$(TB_RANDOM_INIT)),srg_top)
 
-TESTS += $(addprefix tb-,$(TB_TESTS)) tb-smoke-vl
+TESTS += $(addprefix tb-,$(TB_TESTS)) tb-smoke-vl $(addsuffix -reduced,$(addprefix tb-,$(TB_RED_TESTS)))
 
-.PHONY: $(addprefix test-tb-,$(TB_TESTS)) test-tb-smoke-vl
+.PHONY: $(addprefix test-tb-,$(TB_TESTS)) test-tb-smoke-vl $(addsuffix -reduced,$(addprefix test-tb-,$(TB_RED_TESTS)))
 
 $(TB_BUILDER): dv/model/srg_frames.c
 	@mkdir -p $(TB_DIR)
@@ -27,33 +32,40 @@ $(TB_FRAMES)/bad_codes.lst: $(wildcard $(TB_CASES)/bad_*.code)
 
 # Frame sets, seeds fixed here
 #
-# $(call tb_set,NAME,CODE,ISI,EBN0,SEED,FRAMES,OPTIONS)
-define tb_set
+# A set whose code fits the reduced build is also made for ISI memory 2, with
+# the matching taps and the suffix _m2.
+#
+# $(call tb_set_one,NAME,CODE,ISI,EBN0,SEED,FRAMES,OPTIONS,MEM)
+define tb_set_one
 TB_SETS += $(TB_FRAMES)/$(1).sigma
 $(TB_FRAMES)/$(1).sigma: $(TB_BUILDER) $(TB_CASES)/$(2).code $(TB_CASES)/$(2).gen $(TB_CASES)/$(3).isi dv/tb/tests.mk
 	@mkdir -p $(TB_FRAMES)
 	$(TB_BUILDER) --code $(TB_CASES)/$(2).code --gen $(TB_CASES)/$(2).gen --isi $(TB_CASES)/$(3).isi \
-	    --ebn0 $(4) --seed $(5) --frames $(6) --mem 3 --out $(TB_FRAMES)/$(1) $(7)
+	    --ebn0 $(4) --seed $(5) --frames $(6) --mem $(8) --out $(TB_FRAMES)/$(1) $(7)
 endef
+
+# $(call tb_set,NAME,CODE,ISI,EBN0,SEED,FRAMES,OPTIONS)
+tb_set = $(eval $(call tb_set_one,$(1),$(2),$(3),$(4),$(5),$(6),$(7),3)) \
+    $(if $(filter $(2),$(TB_RED_CODES)),$(eval $(call tb_set_one,$(1)_m2,$(2),$(subst _m3,_m2,$(3)),$(4),$(5),$(6),$(7),2)))
 
 TB_SHORT_CODES := c64_z32 c192_z96 c256_z64 c320_z32 c576_z96 c640_z160 c960_z192
 
-$(eval $(call tb_set,smoke,c256_z64,ftn080_m3,4,101,1))
-$(eval $(call tb_set,main_t10240,t10240,ftn080_m3,3.3,102,3))
-$(eval $(call tb_set,main_r05_8192,r05_8192,ftn070_m3,3.5,103,3))
-$(eval $(call tb_set,reject_good,c640_z160,ftn080_m3,4,104,6))
-$(eval $(call tb_set,prof_c320_z32,c320_z32,ftn080_m3,4,105,3))
-$(eval $(call tb_set,prof_c576_z96,c576_z96,ftn070_m3,4,106,5))
-$(eval $(call tb_set,prof_c960_z192,c960_z192,ftn060_m3,4,107,3))
-$(eval $(call tb_set,abort,r05_2048,ftn070_m3,0,108,13))
-$(eval $(call tb_set,reset,c256_z64,ftn080_m3,4,109,5))
-$(foreach c,$(TB_SHORT_CODES),$(eval $(call tb_set,short_$(c),$(c),ftn080_m3,4,110,2)))
-$(eval $(call tb_set,rails_r05_2048,r05_2048,ftn080_m3,3,111,2,--rails))
-$(eval $(call tb_set,rails_c640_z160,c640_z160,ftn060_m3,3,112,2,--rails))
-$(eval $(call tb_set,early_noisy,r05_2048,ftn080_m3,1,113,1))
-$(eval $(call tb_set,early_clean,r05_2048,ftn080_m3,1,114,1,--clean))
-$(eval $(call tb_set,flush,c256_z64,ftn080_m3,4,115,5))
-$(eval $(call tb_set,tput,t10240,ftn070_m3,1,116,5))
+$(call tb_set,smoke,c256_z64,ftn080_m3,4,101,1)
+$(call tb_set,main_t10240,t10240,ftn080_m3,3.3,102,3)
+$(call tb_set,main_r05_8192,r05_8192,ftn070_m3,3.5,103,3)
+$(call tb_set,reject_good,c640_z160,ftn080_m3,4,104,6)
+$(call tb_set,prof_c320_z32,c320_z32,ftn080_m3,4,105,3)
+$(call tb_set,prof_c576_z96,c576_z96,ftn070_m3,4,106,5)
+$(call tb_set,prof_c960_z192,c960_z192,ftn060_m3,4,107,3)
+$(call tb_set,abort,r05_2048,ftn070_m3,0,108,13)
+$(call tb_set,reset,c256_z64,ftn080_m3,4,109,5)
+$(foreach c,$(TB_SHORT_CODES),$(call tb_set,short_$(c),$(c),ftn080_m3,4,110,2))
+$(call tb_set,rails_r05_2048,r05_2048,ftn080_m3,3,111,2,--rails)
+$(call tb_set,rails_c640_z160,c640_z160,ftn060_m3,3,112,2,--rails)
+$(call tb_set,early_noisy,r05_2048,ftn080_m3,1,113,1)
+$(call tb_set,early_clean,r05_2048,ftn080_m3,1,114,1,--clean)
+$(call tb_set,flush,c256_z64,ftn080_m3,4,115,5)
+$(call tb_set,tput,t10240,ftn070_m3,1,116,5)
 
 tb-frames: $(TB_SETS) $(TB_FRAMES)/bad_codes.lst
 
@@ -80,6 +92,17 @@ endef
 $(foreach t,$(TB_TESTS),$(eval $(call tb_test,$(t))))
 
 $(addprefix test-tb-,$(TB_TESTS)): SIM_RANDOM_INIT = $(TB_SIM_INIT)
+
+define tb_red_test
+test-tb-$(1)-reduced: tb-frames
+	@echo "tb-$(1)-reduced: running"
+	$$(call sim_run,$(TB_RED_FILES),$(TB_CFILES),tb,$(TB_SEED),$(TB_DIR)/$(1)_reduced,+test=$(1) \
+	    +frames=$(TB_FRAMES) +cases=$(TB_CASES) +max_cycles=$(TB_CYCLES_$(1)))
+endef
+
+$(foreach t,$(TB_RED_TESTS),$(eval $(call tb_red_test,$(t))))
+
+$(addsuffix -reduced,$(addprefix test-tb-,$(TB_RED_TESTS))): SIM_RANDOM_INIT = $(TB_SIM_INIT)
 
 test-tb-smoke-vl: tb-frames
 	@echo "tb-smoke-vl: running"
