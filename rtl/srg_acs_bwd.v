@@ -4,24 +4,24 @@
 `include "srg_eq_tags.vh"
 
 module srg_acs_bwd (
-    input  wire                                  clk,
-    input  wire                                  rst_n,
+    input wire clk,
+    input wire rst_n,
 
-    input  wire [`SRG_EQ_TAG_W-1:0]              s_tag,
-    input  wire [`SRG_EQ_GAMMA_W-1:0]            s_gamma,
+    input wire [  `SRG_EQ_TAG_W-1:0] s_tag,
+    input wire [`SRG_EQ_GAMMA_W-1:0] s_gamma,
 
-    output wire                                  rd_en,
-    output wire                                  rd_bank,
-    output wire [`SRG_EQ_ADDR_W-1:0]             rd_addr,
+    output wire                      rd_en,
+    output wire                      rd_bank,
+    output wire [`SRG_EQ_ADDR_W-1:0] rd_addr,
 
-    output wire [`SRG_EQ_TAG_W-1:0]              m_tag,
-    output wire [`SRG_EQ_ALPHA_W-1:0]            m_beta
+    output wire [  `SRG_EQ_TAG_W-1:0] m_tag,
+    output wire [`SRG_EQ_ALPHA_W-1:0] m_beta
 );
 
-    localparam STATES  = `SRG_STATES;
-    localparam SM_W    = `SRG_SM_W;
-    localparam BM_W    = `SRG_BM_W;
-    localparam TAG_W   = `SRG_EQ_TAG_W;
+    localparam STATES = `SRG_STATES;
+    localparam SM_W = `SRG_SM_W;
+    localparam BM_W = `SRG_BM_W;
+    localparam TAG_W = `SRG_EQ_TAG_W;
     localparam ALPHA_W = `SRG_EQ_ALPHA_W;
 
     genvar s;
@@ -33,7 +33,7 @@ module srg_acs_bwd (
     assign rd_addr = s_tag[`SRG_EQ_TAG_ADDR];
 
     // Align the tag with the branch metrics
-    reg  [TAG_W-1:0]                  tag_reg;
+    reg [TAG_W-1:0] tag_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -43,38 +43,38 @@ module srg_acs_bwd (
         end
     end
 
-    wire                              step;
+    wire step;
 
     assign step = tag_reg[`SRG_EQ_TAG_VALID];
 
     // Add, compare and select
-    reg  [ALPHA_W-1:0]                beta_reg;
-    wire [ALPHA_W-1:0]                beta_step;
-    wire [ALPHA_W-1:0]                beta_next;
+    reg  [ALPHA_W-1:0] beta_reg;
+    wire [ALPHA_W-1:0] beta_step;
+    wire [ALPHA_W-1:0] beta_next;
 
     generate
         for (s = 0; s < STATES; s = s + 1) begin : g_state
-            wire [4*SM_W-1:0]   candidate;
-            wire [3:0]          pick;
-            wire [SM_W-1:0]     best;
+            wire [4*SM_W-1:0] candidate;
+            wire [       3:0] pick;
+            wire [  SM_W-1:0] best;
 
             for (j = 0; j < 4; j = j + 1) begin : g_candidate
                 wire [SM_W-1:0] next;
                 wire [BM_W-1:0] gamma;
 
-                assign next  = beta_reg[((4 * s + j) % STATES)*SM_W +: SM_W];
-                assign gamma = s_gamma[(4 * s + j)*BM_W +: BM_W];
+                assign next = beta_reg[((4*s+j)%STATES)*SM_W+:SM_W];
+                assign gamma = s_gamma[(4*s+j)*BM_W+:BM_W];
 
-                assign candidate[j*SM_W +: SM_W] = next + {{(SM_W-BM_W){1'b0}}, gamma};
+                assign candidate[j*SM_W+:SM_W] = next + {{(SM_W - BM_W) {1'b0}}, gamma};
             end
 
             srg_acs_pick u_pick (
-                .candidate (candidate),
-                .pick      (pick),
-                .best      (best)
+                .candidate(candidate),
+                .pick     (pick),
+                .best     (best)
             );
 
-            assign beta_step[s*SM_W +: SM_W] = best;
+            assign beta_step[s*SM_W+:SM_W] = best;
         end
     endgenerate
 

@@ -4,34 +4,34 @@
 `include "srg_eq_tags.vh"
 
 module srg_acs_fwd (
-    input  wire                                  clk,
-    input  wire                                  rst_n,
+    input wire clk,
+    input wire rst_n,
 
-    input  wire                                  clear,
+    input wire clear,
 
-    input  wire [`SRG_EQ_TAG_W-1:0]              s_tag,
-    input  wire [`SRG_EQ_GAMMA_W-1:0]            s_gamma,
+    input wire [  `SRG_EQ_TAG_W-1:0] s_tag,
+    input wire [`SRG_EQ_GAMMA_W-1:0] s_gamma,
 
-    input  wire                                  rd_en,
-    input  wire                                  rd_bank,
-    input  wire [`SRG_EQ_ADDR_W-1:0]             rd_addr,
-    output wire [`SRG_EQ_ALPHA_W-1:0]            rd_alpha
+    input  wire                       rd_en,
+    input  wire                       rd_bank,
+    input  wire [ `SRG_EQ_ADDR_W-1:0] rd_addr,
+    output wire [`SRG_EQ_ALPHA_W-1:0] rd_alpha
 );
 
-    localparam STATES  = `SRG_STATES;
+    localparam STATES = `SRG_STATES;
     localparam QUARTER = STATES / 4;
-    localparam SM_W    = `SRG_SM_W;
-    localparam BM_W    = `SRG_BM_W;
-    localparam TAG_W   = `SRG_EQ_TAG_W;
+    localparam SM_W = `SRG_SM_W;
+    localparam BM_W = `SRG_BM_W;
+    localparam TAG_W = `SRG_EQ_TAG_W;
     localparam ALPHA_W = `SRG_EQ_ALPHA_W;
-    localparam ADDR_W  = `SRG_EQ_ADDR_W;
-    localparam DEPTH   = `SRG_WIN;
+    localparam ADDR_W = `SRG_EQ_ADDR_W;
+    localparam DEPTH = `SRG_WIN;
 
     genvar s;
     genvar j;
 
     // Align the tag with the branch metrics
-    reg  [TAG_W-1:0]                  tag_reg;
+    reg [TAG_W-1:0] tag_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -41,10 +41,10 @@ module srg_acs_fwd (
         end
     end
 
-    wire                              step;
-    wire                              store;
-    wire                              store_bank;
-    wire [ADDR_W-1:0]                 store_addr;
+    wire              step;
+    wire              store;
+    wire              store_bank;
+    wire [ADDR_W-1:0] store_addr;
 
     assign step       = tag_reg[`SRG_EQ_TAG_VALID];
     assign store      = step && tag_reg[`SRG_EQ_TAG_WINDOW];
@@ -55,33 +55,33 @@ module srg_acs_fwd (
     //
     // Metrics wrap modulo 2^SM_W. Each state compares its four candidates
     // pairwise by the sign of the wrapped difference and selects one-hot.
-    reg  [ALPHA_W-1:0]                alpha_reg;
-    wire [ALPHA_W-1:0]                alpha_step;
-    wire [ALPHA_W-1:0]                alpha_next;
+    reg  [ALPHA_W-1:0] alpha_reg;
+    wire [ALPHA_W-1:0] alpha_step;
+    wire [ALPHA_W-1:0] alpha_next;
 
     generate
         for (s = 0; s < STATES; s = s + 1) begin : g_state
-            wire [4*SM_W-1:0]   candidate;
-            wire [3:0]          pick;
-            wire [SM_W-1:0]     best;
+            wire [4*SM_W-1:0] candidate;
+            wire [       3:0] pick;
+            wire [  SM_W-1:0] best;
 
             for (j = 0; j < 4; j = j + 1) begin : g_candidate
                 wire [SM_W-1:0] prev;
                 wire [BM_W-1:0] gamma;
 
-                assign prev  = alpha_reg[((s >> 2) + QUARTER * j)*SM_W +: SM_W];
-                assign gamma = s_gamma[(s + STATES * j)*BM_W +: BM_W];
+                assign prev = alpha_reg[((s>>2)+QUARTER*j)*SM_W+:SM_W];
+                assign gamma = s_gamma[(s+STATES*j)*BM_W+:BM_W];
 
-                assign candidate[j*SM_W +: SM_W] = prev + {{(SM_W-BM_W){1'b0}}, gamma};
+                assign candidate[j*SM_W+:SM_W] = prev + {{(SM_W - BM_W) {1'b0}}, gamma};
             end
 
             srg_acs_pick u_pick (
-                .candidate (candidate),
-                .pick      (pick),
-                .best      (best)
+                .candidate(candidate),
+                .pick     (pick),
+                .best     (best)
             );
 
-            assign alpha_step[s*SM_W +: SM_W] = best;
+            assign alpha_step[s*SM_W+:SM_W] = best;
         end
     endgenerate
 
@@ -95,8 +95,8 @@ module srg_acs_fwd (
     //
     // The forward recursion writes one bank while the backward recursion
     // reads the other. Each bank is used by one side at a time.
-    reg                               rd_bank_reg;
-    wire [2*ALPHA_W-1:0]              bank_rdata;
+    reg                  rd_bank_reg;
+    wire [2*ALPHA_W-1:0] bank_rdata;
 
     always @(posedge clk) begin
         if (rd_en) begin
@@ -106,28 +106,28 @@ module srg_acs_fwd (
 
     generate
         for (j = 0; j < 2; j = j + 1) begin : g_bank
-            wire                write;
-            wire                read;
-            wire [ADDR_W-1:0]   addr;
+            wire              write;
+            wire              read;
+            wire [ADDR_W-1:0] addr;
 
             assign write = store && (store_bank == j);
             assign read  = rd_en && (rd_bank == j);
             assign addr  = write ? store_addr : rd_addr;
 
             srg_ram_1p #(
-                .DEPTH (DEPTH),
-                .WIDTH (ALPHA_W)
+                .DEPTH(DEPTH),
+                .WIDTH(ALPHA_W)
             ) u_ram (
-                .clk   (clk),
-                .en    (write || read),
-                .we    (write),
-                .addr  (addr),
-                .wdata (alpha_reg),
-                .rdata (bank_rdata[j*ALPHA_W +: ALPHA_W])
+                .clk  (clk),
+                .en   (write || read),
+                .we   (write),
+                .addr (addr),
+                .wdata(alpha_reg),
+                .rdata(bank_rdata[j*ALPHA_W+:ALPHA_W])
             );
         end
     endgenerate
 
-    assign rd_alpha = rd_bank_reg ? bank_rdata[ALPHA_W +: ALPHA_W] : bank_rdata[0 +: ALPHA_W];
+    assign rd_alpha = rd_bank_reg ? bank_rdata[ALPHA_W+:ALPHA_W] : bank_rdata[0+:ALPHA_W];
 
 endmodule

@@ -3,9 +3,9 @@
 `include "srg_defs.vh"
 
 module srg_acs_pick (
-    input  wire [4*`SRG_SM_W-1:0]  candidate,
-    output wire [3:0]              pick,
-    output wire [`SRG_SM_W-1:0]    best
+    input  wire [4*`SRG_SM_W-1:0] candidate,
+    output wire [            3:0] pick,
+    output wire [  `SRG_SM_W-1:0] best
 );
 
     localparam SM_W = `SRG_SM_W;
@@ -15,10 +15,10 @@ module srg_acs_pick (
     wire [SM_W-1:0] c2;
     wire [SM_W-1:0] c3;
 
-    assign c0 = candidate[0*SM_W +: SM_W];
-    assign c1 = candidate[1*SM_W +: SM_W];
-    assign c2 = candidate[2*SM_W +: SM_W];
-    assign c3 = candidate[3*SM_W +: SM_W];
+    assign c0 = candidate[0*SM_W+:SM_W];
+    assign c1 = candidate[1*SM_W+:SM_W];
+    assign c2 = candidate[2*SM_W+:SM_W];
+    assign c3 = candidate[3*SM_W+:SM_W];
 
     // Compare every pair by the sign of the wrapped difference
     wire [SM_W-1:0] d10;

@@ -4,116 +4,116 @@
 `include "srg_eq_tags.vh"
 
 module srg_bcjr_ctl (
-    input  wire                                          clk,
-    input  wire                                          rst_n,
+    input wire clk,
+    input wire rst_n,
 
-    input  wire                                          eq_start,
-    input  wire                                          eq_first_pass,
-    input  wire                                          eq_abort,
-    output wire                                          eq_done,
-    output wire                                          eq_busy,
-    input  wire [`SRG_HDR_W-1:0]                         eq_hdr,
+    input  wire                  eq_start,
+    input  wire                  eq_first_pass,
+    input  wire                  eq_abort,
+    output wire                  eq_done,
+    output wire                  eq_busy,
+    input  wire [`SRG_HDR_W-1:0] eq_hdr,
 
-    output wire                                          eq_sym_rd_en,
-    output wire [`SRG_SLOT_ADDR_W-1:0]                   eq_sym_rd_addr,
-    input  wire [`SRG_SLOT_DATA_W-1:0]                   eq_sym_rd_data,
+    output wire                        eq_sym_rd_en,
+    output wire [`SRG_SLOT_ADDR_W-1:0] eq_sym_rd_addr,
+    input  wire [`SRG_SLOT_DATA_W-1:0] eq_sym_rd_data,
 
-    output wire                                          xe_rd_en,
-    output wire [`SRG_XC_ADDR_W-1:0]                     xe_rd_addr,
-    input  wire [`SRG_XC_DATA_W-1:0]                     xe_rd_data,
-    output wire                                          xe_wr_en,
-    output wire [`SRG_XC_ADDR_W-1:0]                     xe_wr_addr,
-    output wire [`SRG_XC_DATA_W-1:0]                     xe_wr_data,
+    output wire                      xe_rd_en,
+    output wire [`SRG_XC_ADDR_W-1:0] xe_rd_addr,
+    input  wire [`SRG_XC_DATA_W-1:0] xe_rd_data,
+    output wire                      xe_wr_en,
+    output wire [`SRG_XC_ADDR_W-1:0] xe_wr_addr,
+    output wire [`SRG_XC_DATA_W-1:0] xe_wr_data,
 
-    output wire                                          table_start,
-    input  wire                                          table_done,
-    output wire                                          fwd_clear,
+    output wire table_start,
+    input  wire table_done,
+    output wire fwd_clear,
 
-    output wire [`SRG_EQ_STREAMS*`SRG_EQ_SAMPLE_W-1:0]   m_sample,
-    output wire [`SRG_EQ_STREAMS*2*`SRG_LLR_W-1:0]       m_prior,
-    output wire [`SRG_EQ_STREAMS*`SRG_EQ_TAG_W-1:0]      m_tag,
+    output wire [`SRG_EQ_STREAMS*`SRG_EQ_SAMPLE_W-1:0] m_sample,
+    output wire [    `SRG_EQ_STREAMS*2*`SRG_LLR_W-1:0] m_prior,
+    output wire [   `SRG_EQ_STREAMS*`SRG_EQ_TAG_W-1:0] m_tag,
 
-    input  wire [1:0]                                    llr_valid,
-    input  wire [2*`SRG_EQ_TAG_WORD_W-1:0]               llr_word,
-    input  wire [2*4-1:0]                                llr_offset,
-    input  wire [2*2*`SRG_LLR_W-1:0]                     llr_ext
+    input wire [                     1:0] llr_valid,
+    input wire [2*`SRG_EQ_TAG_WORD_W-1:0] llr_word,
+    input wire [                 2*4-1:0] llr_offset,
+    input wire [      2*2*`SRG_LLR_W-1:0] llr_ext
 );
 
-    localparam STREAMS      = `SRG_EQ_STREAMS;
-    localparam TAG_W        = `SRG_EQ_TAG_W;
-    localparam WORD_W       = `SRG_EQ_TAG_WORD_W;
-    localparam SAMPLE_W     = `SRG_EQ_SAMPLE_W;
-    localparam PRIOR_W      = 2 * `SRG_LLR_W;
-    localparam SLOT_W       = `SRG_SLOT_DATA_W;
-    localparam XC_W         = `SRG_XC_DATA_W;
-    localparam SLOT_LAT     = `SRG_SLOT_RD_LAT;
-    localparam XC_LAT       = `SRG_XC_RD_LAT;
-    localparam RD_LAT       = (SLOT_LAT > XC_LAT) ? SLOT_LAT : XC_LAT;
-    localparam FETCH_DEPTH  = RD_LAT + 1;
-    localparam SYM_HOLD     = 1 + RD_LAT - SLOT_LAT;
-    localparam XE_HOLD      = 1 + RD_LAT - XC_LAT;
-    localparam COUNT_W      = 11;
-    localparam WIN_W        = 8;
-    localparam CYCLE_W      = 8;
-    localparam PERIOD       = `SRG_WIN + `SRG_WARMUP;
-    localparam GROUPS       = `SRG_WIN / `SRG_SYMS_PER_WORD;
-    localparam INFO_W       = 7 + WORD_W;
+    localparam STREAMS = `SRG_EQ_STREAMS;
+    localparam TAG_W = `SRG_EQ_TAG_W;
+    localparam WORD_W = `SRG_EQ_TAG_WORD_W;
+    localparam SAMPLE_W = `SRG_EQ_SAMPLE_W;
+    localparam PRIOR_W = 2 * `SRG_LLR_W;
+    localparam SLOT_W = `SRG_SLOT_DATA_W;
+    localparam XC_W = `SRG_XC_DATA_W;
+    localparam SLOT_LAT = `SRG_SLOT_RD_LAT;
+    localparam XC_LAT = `SRG_XC_RD_LAT;
+    localparam RD_LAT = (SLOT_LAT > XC_LAT) ? SLOT_LAT : XC_LAT;
+    localparam FETCH_DEPTH = RD_LAT + 1;
+    localparam SYM_HOLD = 1 + RD_LAT - SLOT_LAT;
+    localparam XE_HOLD = 1 + RD_LAT - XC_LAT;
+    localparam COUNT_W = 11;
+    localparam WIN_W = 8;
+    localparam CYCLE_W = 8;
+    localparam PERIOD = `SRG_WIN + `SRG_WARMUP;
+    localparam GROUPS = `SRG_WIN / `SRG_SYMS_PER_WORD;
+    localparam INFO_W = 7 + WORD_W;
 
     // Pass states
-    localparam STATE_W      = 2;
-    localparam STATE_IDLE   = 2'd0;
-    localparam STATE_TABLE  = 2'd1;
-    localparam STATE_RUN    = 2'd2;
-    localparam STATE_DRAIN  = 2'd3;
+    localparam STATE_W = 2;
+    localparam STATE_IDLE = 2'd0;
+    localparam STATE_TABLE = 2'd1;
+    localparam STATE_RUN = 2'd2;
+    localparam STATE_DRAIN = 2'd3;
 
     // Fields of the group information
-    localparam INFO_VALID   = 0;
-    localparam INFO_WINDOW  = 1;
-    localparam INFO_FIRST   = 2;
-    localparam INFO_BANK    = 3;
-    localparam INFO_HIGH    = 4;
-    localparam INFO_WORD    = 7;
+    localparam INFO_VALID = 0;
+    localparam INFO_WINDOW = 1;
+    localparam INFO_FIRST = 2;
+    localparam INFO_BANK = 3;
+    localparam INFO_HIGH = 4;
+    localparam INFO_WORD = 7;
 
     genvar k;
 
     // Pass state
-    reg  [STATE_W-1:0]                state_reg;
-    reg  [STATE_W-1:0]                state_next;
-    reg                               first_pass_reg;
-    reg  [COUNT_W-1:0]                words_reg;
-    reg  [WIN_W-1:0]                  phase_reg;
-    reg  [CYCLE_W-1:0]                cycle_reg;
-    reg  [COUNT_W-1:0]                written_reg;
-    wire                              start;
-    wire                              running;
-    wire                              busy;
-    wire                              phase_end;
-    wire                              run_end;
-    wire [COUNT_W-1:0]                words_next;
-    wire [WIN_W-1:0]                  phase_next;
-    wire [CYCLE_W-1:0]                cycle_next;
-    wire [COUNT_W-1:0]                written_next;
-    wire                              write_any;
+    reg  [STATE_W-1:0] state_reg;
+    reg  [STATE_W-1:0] state_next;
+    reg                first_pass_reg;
+    reg  [COUNT_W-1:0] words_reg;
+    reg  [  WIN_W-1:0] phase_reg;
+    reg  [CYCLE_W-1:0] cycle_reg;
+    reg  [COUNT_W-1:0] written_reg;
+    wire               start;
+    wire               running;
+    wire               busy;
+    wire               phase_end;
+    wire               run_end;
+    wire [COUNT_W-1:0] words_next;
+    wire [  WIN_W-1:0] phase_next;
+    wire [CYCLE_W-1:0] cycle_next;
+    wire [COUNT_W-1:0] written_next;
+    wire               write_any;
 
     // Split the frame into windows
-    wire [COUNT_W-1:0]                windows_all;
-    wire [WIN_W-1:0]                  windows;
-    wire [WIN_W-1:0]                  windows0;
-    wire [WIN_W-1:0]                  windows1;
+    wire [COUNT_W-1:0] windows_all;
+    wire [  WIN_W-1:0] windows;
+    wire [  WIN_W-1:0] windows0;
+    wire [  WIN_W-1:0] windows1;
 
-    assign words_next  = eq_hdr[`SRG_HDR_NB] * eq_hdr[`SRG_HDR_ZDIV];
+    assign words_next = eq_hdr[`SRG_HDR_NB] * eq_hdr[`SRG_HDR_ZDIV];
     assign windows_all = (words_reg + (GROUPS - 1)) >> 3;
-    assign windows     = windows_all[WIN_W-1:0];
-    assign windows0    = (windows + 1'b1) >> 1;
-    assign windows1    = windows - windows0;
+    assign windows = windows_all[WIN_W-1:0];
+    assign windows0 = (windows + 1'b1) >> 1;
+    assign windows1 = windows - windows0;
 
-    assign start     = (state_reg == STATE_IDLE) && eq_start;
-    assign running   = (state_reg == STATE_RUN);
-    assign busy      = (state_reg != STATE_IDLE);
+    assign start = (state_reg == STATE_IDLE) && eq_start;
+    assign running = (state_reg == STATE_RUN);
+    assign busy = (state_reg != STATE_IDLE);
     assign phase_end = (cycle_reg == PERIOD - 1);
     assign run_end   = running && (phase_reg == windows0 + 1'b1) && (cycle_reg == `SRG_SYMS_PER_WORD - 1);
-    assign eq_done   = (state_reg == STATE_DRAIN) && (written_reg == words_reg) && !eq_abort;
-    assign eq_busy   = busy;
+    assign eq_done = (state_reg == STATE_DRAIN) && (written_reg == words_reg) && !eq_abort;
+    assign eq_busy = busy;
 
     always @(*) begin
         state_next = state_reg;
@@ -145,7 +145,7 @@ module srg_bcjr_ctl (
     end
 
     assign table_start = start && !eq_abort;
-    assign fwd_clear   = (state_reg == STATE_TABLE) && table_done;
+    assign fwd_clear = (state_reg == STATE_TABLE) && table_done;
 
     // Step the phase and cycle counters
     assign cycle_next = !running ? {CYCLE_W{1'b0}} : (phase_end ? {CYCLE_W{1'b0}} : cycle_reg + 1'b1);
@@ -174,52 +174,52 @@ module srg_bcjr_ctl (
     // Streams 0 to 3 are engine 0 forward, engine 0 backward, engine 1
     // forward and engine 1 backward. Each is served every 16 cycles and runs
     // behind the counters by its own fixed delay.
-    wire                              fetch_slot;
-    wire [1:0]                        fetch_stream;
-    wire                              fetch_engine;
-    wire                              fetch_backward;
-    wire [3:0]                        group;
-    wire [COUNT_W-1:0]                group_wide;
-    wire                              has_window;
-    wire [WIN_W-1:0]                  window_local;
-    wire [WIN_W-1:0]                  window_count;
-    wire [WIN_W-1:0]                  window_global;
-    wire                              in_range;
-    wire [COUNT_W-1:0]                window_word;
-    wire [COUNT_W-1:0]                fetch_word;
-    wire                              word_in_frame;
-    wire                              forward_ok;
-    wire                              fetch_valid;
-    wire                              fetch_window;
-    wire                              fetch_first;
-    wire                              fetch_bank;
-    wire [2:0]                        fetch_high;
-    wire                              fetch_copy;
-    wire                              fetch_capture;
+    wire               fetch_slot;
+    wire [        1:0] fetch_stream;
+    wire               fetch_engine;
+    wire               fetch_backward;
+    wire [        3:0] group;
+    wire [COUNT_W-1:0] group_wide;
+    wire               has_window;
+    wire [  WIN_W-1:0] window_local;
+    wire [  WIN_W-1:0] window_count;
+    wire [  WIN_W-1:0] window_global;
+    wire               in_range;
+    wire [COUNT_W-1:0] window_word;
+    wire [COUNT_W-1:0] fetch_word;
+    wire               word_in_frame;
+    wire               forward_ok;
+    wire               fetch_valid;
+    wire               fetch_window;
+    wire               fetch_first;
+    wire               fetch_bank;
+    wire [        2:0] fetch_high;
+    wire               fetch_copy;
+    wire               fetch_capture;
 
-    assign fetch_slot     = running && (cycle_reg[3:2] == 2'd0);
-    assign fetch_stream   = cycle_reg[1:0];
-    assign fetch_engine   = fetch_stream[1];
+    assign fetch_slot = running && (cycle_reg[3:2] == 2'd0);
+    assign fetch_stream = cycle_reg[1:0];
+    assign fetch_engine = fetch_stream[1];
     assign fetch_backward = fetch_stream[0];
-    assign group          = cycle_reg[7:4];
-    assign group_wide     = {{(COUNT_W-4){1'b0}}, group};
+    assign group = cycle_reg[7:4];
+    assign group_wide = {{(COUNT_W - 4) {1'b0}}, group};
 
-    assign has_window    = !(fetch_backward && phase_reg == {WIN_W{1'b0}});
-    assign window_local  = phase_reg - fetch_backward;
-    assign window_count  = fetch_engine ? windows1 : windows0;
+    assign has_window = !(fetch_backward && phase_reg == {WIN_W{1'b0}});
+    assign window_local = phase_reg - fetch_backward;
+    assign window_count = fetch_engine ? windows1 : windows0;
     assign window_global = (fetch_engine ? windows0 : {WIN_W{1'b0}}) + window_local;
-    assign in_range      = has_window && (window_local < window_count);
-    assign window_word   = {window_global, 3'b000};
+    assign in_range = has_window && (window_local < window_count);
+    assign window_word = {window_global, 3'b000};
     assign fetch_word    = fetch_backward ? window_word + GROUPS - group_wide : window_word + group_wide - 1'b1;
     assign word_in_frame = (fetch_word < words_reg);
 
     // Engine 1 starts with a forward warm-up over the group before its first window
-    assign forward_ok    = (group != 4'd0) || (fetch_engine && phase_reg == {WIN_W{1'b0}});
-    assign fetch_valid   = in_range && word_in_frame && (fetch_backward || forward_ok);
-    assign fetch_window  = (group != 4'd0);
-    assign fetch_first   = fetch_backward && (group == 4'd0) && (phase_reg <= windows0);
-    assign fetch_bank    = fetch_backward ? !phase_reg[0] : phase_reg[0];
-    assign fetch_high    = fetch_backward ? 3'd0 - group[2:0] : group[2:0] - 3'd1;
+    assign forward_ok = (group != 4'd0) || (fetch_engine && phase_reg == {WIN_W{1'b0}});
+    assign fetch_valid = in_range && word_in_frame && (fetch_backward || forward_ok);
+    assign fetch_window = (group != 4'd0);
+    assign fetch_first = fetch_backward && (group == 4'd0) && (phase_reg <= windows0);
+    assign fetch_bank = fetch_backward ? !phase_reg[0] : phase_reg[0];
+    assign fetch_high = fetch_backward ? 3'd0 - group[2:0] : group[2:0] - 3'd1;
 
     // Keep the a-priori word that engine 1 overwrites before engine 0 reads it
     assign fetch_copy    = fetch_backward && !fetch_engine && (group == 4'd0)
@@ -232,22 +232,24 @@ module srg_bcjr_ctl (
     // and a-priori words arrive in the same cycle.
     localparam REQUEST_W = 1 + WORD_W;
 
-    wire [REQUEST_W-1:0]              sym_request;
-    wire [REQUEST_W-1:0]              xe_request;
-    wire [SYM_HOLD*REQUEST_W-1:0]     sym_request_wide;
-    wire [XE_HOLD*REQUEST_W-1:0]      xe_request_wide;
-    reg  [SYM_HOLD*REQUEST_W-1:0]     sym_request_reg;
-    reg  [XE_HOLD*REQUEST_W-1:0]      xe_request_reg;
+    wire [         REQUEST_W-1:0] sym_request;
+    wire [         REQUEST_W-1:0] xe_request;
+    wire [SYM_HOLD*REQUEST_W-1:0] sym_request_wide;
+    wire [ XE_HOLD*REQUEST_W-1:0] xe_request_wide;
+    reg  [SYM_HOLD*REQUEST_W-1:0] sym_request_reg;
+    reg  [ XE_HOLD*REQUEST_W-1:0] xe_request_reg;
 
-    assign sym_request      = {fetch_word[WORD_W-1:0], fetch_slot && fetch_valid};
-    assign xe_request       = {fetch_word[WORD_W-1:0], fetch_slot && fetch_valid && !first_pass_reg && !fetch_copy};
+    assign sym_request = {fetch_word[WORD_W-1:0], fetch_slot && fetch_valid};
+    assign xe_request = {
+        fetch_word[WORD_W-1:0], fetch_slot && fetch_valid && !first_pass_reg && !fetch_copy
+    };
     assign sym_request_wide = sym_request;
-    assign xe_request_wide  = xe_request;
+    assign xe_request_wide = xe_request;
 
     always @(posedge clk) begin
         if (!rst_n || eq_abort) begin
-            sym_request_reg <= {(SYM_HOLD*REQUEST_W){1'b0}};
-            xe_request_reg  <= {(XE_HOLD*REQUEST_W){1'b0}};
+            sym_request_reg <= {(SYM_HOLD * REQUEST_W) {1'b0}};
+            xe_request_reg  <= {(XE_HOLD * REQUEST_W) {1'b0}};
         end else begin
             sym_request_reg <= (sym_request_reg << REQUEST_W) | sym_request_wide;
             xe_request_reg  <= (xe_request_reg << REQUEST_W) | xe_request_wide;
@@ -255,44 +257,46 @@ module srg_bcjr_ctl (
     end
 
     assign eq_sym_rd_en   = sym_request_reg[(SYM_HOLD-1)*REQUEST_W];
-    assign eq_sym_rd_addr = sym_request_reg[(SYM_HOLD-1)*REQUEST_W+1 +: WORD_W];
+    assign eq_sym_rd_addr = sym_request_reg[(SYM_HOLD-1)*REQUEST_W+1+:WORD_W];
     assign xe_rd_en       = xe_request_reg[(XE_HOLD-1)*REQUEST_W];
-    assign xe_rd_addr     = xe_request_reg[(XE_HOLD-1)*REQUEST_W+1 +: WORD_W];
+    assign xe_rd_addr     = xe_request_reg[(XE_HOLD-1)*REQUEST_W+1+:WORD_W];
 
     // Carry the group information to the cycle the data arrives
     localparam FETCH_W = 5 + INFO_W;
 
-    wire [FETCH_W-1:0]                fetch_info;
-    reg  [FETCH_DEPTH*FETCH_W-1:0]    fetch_reg;
-    wire [FETCH_DEPTH*FETCH_W-1:0]    fetch_next;
-    wire [FETCH_W-1:0]                arrive;
-    wire                              arrive_load;
-    wire [1:0]                        arrive_stream;
-    wire                              arrive_copy;
-    wire                              arrive_capture;
-    wire [INFO_W-1:0]                 arrive_info;
+    wire [            FETCH_W-1:0] fetch_info;
+    reg  [FETCH_DEPTH*FETCH_W-1:0] fetch_reg;
+    wire [FETCH_DEPTH*FETCH_W-1:0] fetch_next;
+    wire [            FETCH_W-1:0] arrive;
+    wire                           arrive_load;
+    wire [                    1:0] arrive_stream;
+    wire                           arrive_copy;
+    wire                           arrive_capture;
+    wire [             INFO_W-1:0] arrive_info;
 
-    assign fetch_info = {fetch_word[WORD_W-1:0],
-                         fetch_high,
-                         fetch_bank,
-                         fetch_first,
-                         fetch_window,
-                         fetch_valid,
-                         fetch_capture && fetch_valid,
-                         fetch_copy,
-                         fetch_stream,
-                         fetch_slot};
+    assign fetch_info = {
+        fetch_word[WORD_W-1:0],
+        fetch_high,
+        fetch_bank,
+        fetch_first,
+        fetch_window,
+        fetch_valid,
+        fetch_capture && fetch_valid,
+        fetch_copy,
+        fetch_stream,
+        fetch_slot
+    };
     assign fetch_next = {fetch_reg[(FETCH_DEPTH-1)*FETCH_W-1:0], fetch_info};
 
     always @(posedge clk) begin
         if (!rst_n || eq_abort) begin
-            fetch_reg <= {(FETCH_DEPTH*FETCH_W){1'b0}};
+            fetch_reg <= {(FETCH_DEPTH * FETCH_W) {1'b0}};
         end else begin
             fetch_reg <= fetch_next;
         end
     end
 
-    assign arrive         = fetch_reg[(FETCH_DEPTH-1)*FETCH_W +: FETCH_W];
+    assign arrive         = fetch_reg[(FETCH_DEPTH-1)*FETCH_W+:FETCH_W];
     assign arrive_load    = arrive[0];
     assign arrive_stream  = arrive[2:1];
     assign arrive_copy    = arrive[3];
@@ -300,7 +304,7 @@ module srg_bcjr_ctl (
     assign arrive_info    = arrive[FETCH_W-1:5];
 
     // Copy of the boundary a-priori word
-    reg  [XC_W-1:0]                   copy_reg;
+    reg [XC_W-1:0] copy_reg;
 
     always @(posedge clk) begin
         if (arrive_load && arrive_capture) begin
@@ -308,7 +312,7 @@ module srg_bcjr_ctl (
         end
     end
 
-    wire [XC_W-1:0]                   prior_word;
+    wire [XC_W-1:0] prior_word;
 
     assign prior_word = first_pass_reg ? {XC_W{1'b0}} : (arrive_copy ? copy_reg : xe_rd_data);
 
@@ -317,13 +321,13 @@ module srg_bcjr_ctl (
         for (k = 0; k < STREAMS; k = k + 1) begin : g_stream
             localparam DELAY = k + FETCH_DEPTH + 1;
 
-            reg  [SLOT_W-1:0]       word_reg;
-            reg  [XC_W-1:0]         prior_reg;
-            reg  [INFO_W-1:0]       info_reg;
-            wire                    load;
-            wire [INFO_W-1:0]       info_next;
-            wire [3:0]              step;
-            wire [3:0]              offset;
+            reg  [SLOT_W-1:0] word_reg;
+            reg  [  XC_W-1:0] prior_reg;
+            reg  [INFO_W-1:0] info_reg;
+            wire              load;
+            wire [INFO_W-1:0] info_next;
+            wire [       3:0] step;
+            wire [       3:0] offset;
 
             assign load      = arrive_load && (arrive_stream == k);
             assign info_next = !busy ? {INFO_W{1'b0}} : (load ? arrive_info : info_reg);
@@ -344,42 +348,42 @@ module srg_bcjr_ctl (
             end
 
             // Pick the sample of this cycle, in reverse for the backward streams
-            assign step   = cycle_reg[3:0] - DELAY;
+            assign step = cycle_reg[3:0] - DELAY;
             assign offset = (k % 2 == 1) ? ~step : step;
 
-            assign m_sample[k*SAMPLE_W +: SAMPLE_W] = word_reg[offset*SAMPLE_W +: SAMPLE_W];
-            assign m_prior[k*PRIOR_W +: PRIOR_W]    = prior_reg[offset*PRIOR_W +: PRIOR_W];
+            assign m_sample[k*SAMPLE_W+:SAMPLE_W] = word_reg[offset*SAMPLE_W+:SAMPLE_W];
+            assign m_prior[k*PRIOR_W+:PRIOR_W] = prior_reg[offset*PRIOR_W+:PRIOR_W];
 
-            assign m_tag[k*TAG_W + `SRG_EQ_TAG_VALID]                 = info_reg[INFO_VALID];
-            assign m_tag[k*TAG_W + `SRG_EQ_TAG_WINDOW]                = info_reg[INFO_WINDOW];
-            assign m_tag[k*TAG_W + `SRG_EQ_TAG_FIRST]                 = info_reg[INFO_FIRST] && (step == 4'd0);
-            assign m_tag[k*TAG_W + `SRG_EQ_TAG_BANK]                  = info_reg[INFO_BANK];
-            assign m_tag[k*TAG_W + 4 +: 4]                            = offset;
-            assign m_tag[k*TAG_W + 8 +: 3]                            = info_reg[INFO_HIGH +: 3];
-            assign m_tag[k*TAG_W + `SRG_EQ_TAG_WORD_LSB +: WORD_W]    = info_reg[INFO_WORD +: WORD_W];
+            assign m_tag[k*TAG_W+`SRG_EQ_TAG_VALID] = info_reg[INFO_VALID];
+            assign m_tag[k*TAG_W+`SRG_EQ_TAG_WINDOW] = info_reg[INFO_WINDOW];
+            assign m_tag[k*TAG_W+`SRG_EQ_TAG_FIRST] = info_reg[INFO_FIRST] && (step == 4'd0);
+            assign m_tag[k*TAG_W+`SRG_EQ_TAG_BANK] = info_reg[INFO_BANK];
+            assign m_tag[k*TAG_W+4+:4] = offset;
+            assign m_tag[k*TAG_W+8+:3] = info_reg[INFO_HIGH+:3];
+            assign m_tag[k*TAG_W+`SRG_EQ_TAG_WORD_LSB+:WORD_W] = info_reg[INFO_WORD+:WORD_W];
             assign m_tag[k*TAG_W + `SRG_EQ_TAG_PRIOR_LSB +: PRIOR_W]  = prior_reg[offset*PRIOR_W +: PRIOR_W];
         end
     endgenerate
 
     // Gather extrinsic LLRs into words and write them
-    reg  [2*XC_W-1:0]                 gather_reg;
-    reg  [1:0]                        pending_reg;
-    reg  [2*WORD_W-1:0]               pending_word_reg;
+    reg [  2*XC_W-1:0] gather_reg;
+    reg [         1:0] pending_reg;
+    reg [2*WORD_W-1:0] pending_word_reg;
 
     generate
         for (k = 0; k < 2; k = k + 1) begin : g_gather
-            wire                    take;
-            wire [3:0]              offset;
+            wire       take;
+            wire [3:0] offset;
 
             assign take   = llr_valid[k] && (running || state_reg == STATE_DRAIN);
-            assign offset = llr_offset[k*4 +: 4];
+            assign offset = llr_offset[k*4+:4];
 
             always @(posedge clk) begin
                 if (take) begin
-                    gather_reg[k*XC_W + offset*PRIOR_W +: PRIOR_W] <= llr_ext[k*PRIOR_W +: PRIOR_W];
+                    gather_reg[k*XC_W+offset*PRIOR_W+:PRIOR_W] <= llr_ext[k*PRIOR_W+:PRIOR_W];
                 end
                 if (take && offset == 4'd0) begin
-                    pending_word_reg[k*WORD_W +: WORD_W] <= llr_word[k*WORD_W +: WORD_W];
+                    pending_word_reg[k*WORD_W+:WORD_W] <= llr_word[k*WORD_W+:WORD_W];
                 end
             end
 
@@ -393,10 +397,10 @@ module srg_bcjr_ctl (
         end
     endgenerate
 
-    assign write_any  = pending_reg[0] || pending_reg[1];
-    assign xe_wr_en   = write_any;
+    assign write_any = pending_reg[0] || pending_reg[1];
+    assign xe_wr_en = write_any;
     assign xe_wr_addr = pending_reg[0] ? pending_word_reg[0 +: WORD_W] : pending_word_reg[WORD_W +: WORD_W];
-    assign xe_wr_data = pending_reg[0] ? gather_reg[0 +: XC_W] : gather_reg[XC_W +: XC_W];
+    assign xe_wr_data = pending_reg[0] ? gather_reg[0+:XC_W] : gather_reg[XC_W+:XC_W];
 
     // Count the written words
     assign written_next = start ? {COUNT_W{1'b0}} : written_reg + write_any;

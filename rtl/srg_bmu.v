@@ -4,48 +4,48 @@
 `include "srg_eq_tags.vh"
 
 module srg_bmu (
-    input  wire                                              clk,
-    input  wire                                              rst_n,
+    input wire clk,
+    input wire rst_n,
 
-    input  wire                                              table_start,
-    output wire                                              table_done,
-    input  wire [`SRG_SCALE_W-1:0]                           sigma,
-    input  wire [`SRG_TAPS_W-1:0]                            taps,
+    input  wire                    table_start,
+    output wire                    table_done,
+    input  wire [`SRG_SCALE_W-1:0] sigma,
+    input  wire [ `SRG_TAPS_W-1:0] taps,
 
-    input  wire [`SRG_EQ_STREAMS*`SRG_EQ_SAMPLE_W-1:0]       s_sample,
-    input  wire [`SRG_EQ_STREAMS*2*`SRG_LLR_W-1:0]           s_prior,
-    input  wire [`SRG_EQ_STREAMS*`SRG_EQ_TAG_W-1:0]          s_tag,
+    input wire [`SRG_EQ_STREAMS*`SRG_EQ_SAMPLE_W-1:0] s_sample,
+    input wire [    `SRG_EQ_STREAMS*2*`SRG_LLR_W-1:0] s_prior,
+    input wire [   `SRG_EQ_STREAMS*`SRG_EQ_TAG_W-1:0] s_tag,
 
-    output wire [`SRG_EQ_STREAMS*`SRG_EQ_TAG_W-1:0]          m_tag,
-    output wire [`SRG_EQ_STREAMS*`SRG_EQ_GAMMA_W-1:0]        m_gamma
+    output wire [  `SRG_EQ_STREAMS*`SRG_EQ_TAG_W-1:0] m_tag,
+    output wire [`SRG_EQ_STREAMS*`SRG_EQ_GAMMA_W-1:0] m_gamma
 );
 
-    localparam TAPS        = `SRG_TAPS;
-    localparam TAP_W       = `SRG_TAP_W;
-    localparam SCALED_W    = `SRG_EQ_SCALED_W;
-    localparam ENERGY_W    = `SRG_EQ_ENERGY_W;
-    localparam CLASSES     = `SRG_EQ_CLASSES;
-    localparam CLASS_W     = 2 * `SRG_ISI_MEM;
-    localparam STREAMS     = `SRG_EQ_STREAMS;
-    localparam SUM_W       = TAP_W + 4;
+    localparam TAPS = `SRG_TAPS;
+    localparam TAP_W = `SRG_TAP_W;
+    localparam SCALED_W = `SRG_EQ_SCALED_W;
+    localparam ENERGY_W = `SRG_EQ_ENERGY_W;
+    localparam CLASSES = `SRG_EQ_CLASSES;
+    localparam CLASS_W = 2 * `SRG_ISI_MEM;
+    localparam STREAMS = `SRG_EQ_STREAMS;
+    localparam SUM_W = TAP_W + 4;
     localparam MAGNITUDE_W = 2 * SUM_W - 2;
     localparam SCALED_MAG_W = MAGNITUDE_W + `SRG_SCALE_W;
-    localparam PRIOR_W     = 2 * `SRG_LLR_W;
-    localparam TAG_W       = `SRG_EQ_TAG_W;
-    localparam GAMMA_W     = `SRG_EQ_GAMMA_W;
+    localparam PRIOR_W = 2 * `SRG_LLR_W;
+    localparam TAG_W = `SRG_EQ_TAG_W;
+    localparam GAMMA_W = `SRG_EQ_GAMMA_W;
 
     genvar k;
     genvar s;
 
     // Scale the taps once a pass
-    reg  [`SRG_SCALE_W-1:0]               sigma_reg;
-    reg  [2*TAPS*SCALED_W-1:0]            scaled_taps_reg;
-    wire [2*TAPS*SCALED_W-1:0]            scaled_taps_next;
+    reg  [   `SRG_SCALE_W-1:0] sigma_reg;
+    reg  [2*TAPS*SCALED_W-1:0] scaled_taps_reg;
+    wire [2*TAPS*SCALED_W-1:0] scaled_taps_next;
 
     generate
         for (k = 0; k < 2 * TAPS; k = k + 1) begin : g_scale
-            wire signed [TAP_W-1:0]     tap;
-            wire signed [SCALED_W-1:0]  scaled;
+            wire signed [   TAP_W-1:0] tap;
+            wire signed [SCALED_W-1:0] scaled;
 
             assign tap    = taps[k*TAP_W +: TAP_W];
             assign scaled = $signed({1'b0, sigma}) * tap;
@@ -62,11 +62,11 @@ module srg_bmu (
     end
 
     // Step through the energy classes
-    reg                                   run_reg;
-    reg  [CLASS_W-1:0]                    class_reg;
-    wire                                  run_next;
-    wire [CLASS_W-1:0]                    class_next;
-    wire                                  class_last;
+    reg                run_reg;
+    reg  [CLASS_W-1:0] class_reg;
+    wire               run_next;
+    wire [CLASS_W-1:0] class_next;
+    wire               class_last;
 
     assign class_last = (class_reg == CLASSES - 1);
     assign run_next   = table_start || (run_reg && !class_last);
@@ -83,41 +83,41 @@ module srg_bmu (
     end
 
     // Sum the taps for u_0 = 0 and u_k from the class
-    wire [SUM_W-1:0]                      sum_i_next;
-    wire [SUM_W-1:0]                      sum_q_next;
-    wire [TAPS*SUM_W-1:0]                 part_i;
-    wire [TAPS*SUM_W-1:0]                 part_q;
+    wire [     SUM_W-1:0] sum_i_next;
+    wire [     SUM_W-1:0] sum_q_next;
+    wire [TAPS*SUM_W-1:0] part_i;
+    wire [TAPS*SUM_W-1:0] part_q;
 
     generate
         for (k = 0; k < TAPS; k = k + 1) begin : g_part
-            wire signed [TAP_W-1:0]     h_i;
-            wire signed [TAP_W-1:0]     h_q;
-            wire        [1:0]           symbol;
-            wire signed [SUM_W-1:0]     x_h_i;
-            wire signed [SUM_W-1:0]     x_h_q;
-            wire signed [SUM_W-1:0]     x_i_h_i;
-            wire signed [SUM_W-1:0]     x_q_h_q;
-            wire signed [SUM_W-1:0]     x_q_h_i;
-            wire signed [SUM_W-1:0]     x_i_h_q;
+            wire signed [TAP_W-1:0] h_i;
+            wire signed [TAP_W-1:0] h_q;
+            wire        [      1:0] symbol;
+            wire signed [SUM_W-1:0] x_h_i;
+            wire signed [SUM_W-1:0] x_h_q;
+            wire signed [SUM_W-1:0] x_i_h_i;
+            wire signed [SUM_W-1:0] x_q_h_q;
+            wire signed [SUM_W-1:0] x_q_h_i;
+            wire signed [SUM_W-1:0] x_i_h_q;
 
-            assign h_i = taps[2*k*TAP_W +: TAP_W];
-            assign h_q = taps[(2*k+1)*TAP_W +: TAP_W];
+            assign h_i = taps[2*k*TAP_W+:TAP_W];
+            assign h_q = taps[(2*k+1)*TAP_W+:TAP_W];
 
             if (k == 0) begin : g_first
                 assign symbol = 2'd0;
             end else begin : g_later
-                assign symbol = class_reg[2*(k-1) +: 2];
+                assign symbol = class_reg[2*(k-1)+:2];
             end
 
-            assign x_h_i   = {{(SUM_W-TAP_W){h_i[TAP_W-1]}}, h_i};
-            assign x_h_q   = {{(SUM_W-TAP_W){h_q[TAP_W-1]}}, h_q};
+            assign x_h_i = {{(SUM_W - TAP_W) {h_i[TAP_W-1]}}, h_i};
+            assign x_h_q = {{(SUM_W - TAP_W) {h_q[TAP_W-1]}}, h_q};
             assign x_i_h_i = symbol[0] ? -x_h_i : x_h_i;
             assign x_q_h_q = symbol[1] ? -x_h_q : x_h_q;
             assign x_q_h_i = symbol[1] ? -x_h_i : x_h_i;
             assign x_i_h_q = symbol[0] ? -x_h_q : x_h_q;
 
-            assign part_i[k*SUM_W +: SUM_W] = x_i_h_i - x_q_h_q;
-            assign part_q[k*SUM_W +: SUM_W] = x_q_h_i + x_i_h_q;
+            assign part_i[k*SUM_W+:SUM_W] = x_i_h_i - x_q_h_q;
+            assign part_q[k*SUM_W+:SUM_W] = x_q_h_i + x_i_h_q;
         end
 
         if (TAPS == 4) begin : g_sum4
@@ -126,17 +126,15 @@ module srg_bmu (
             assign sum_q_next = part_q[0 +: SUM_W] + part_q[SUM_W +: SUM_W]
                               + part_q[2*SUM_W +: SUM_W] + part_q[3*SUM_W +: SUM_W];
         end else begin : g_sum3
-            assign sum_i_next = part_i[0 +: SUM_W] + part_i[SUM_W +: SUM_W]
-                              + part_i[2*SUM_W +: SUM_W];
-            assign sum_q_next = part_q[0 +: SUM_W] + part_q[SUM_W +: SUM_W]
-                              + part_q[2*SUM_W +: SUM_W];
+            assign sum_i_next = part_i[0+:SUM_W] + part_i[SUM_W+:SUM_W] + part_i[2*SUM_W+:SUM_W];
+            assign sum_q_next = part_q[0+:SUM_W] + part_q[SUM_W+:SUM_W] + part_q[2*SUM_W+:SUM_W];
         end
     endgenerate
 
-    reg                                   sum_valid_reg;
-    reg  [CLASS_W-1:0]                    sum_class_reg;
-    reg  [SUM_W-1:0]                      sum_i_reg;
-    reg  [SUM_W-1:0]                      sum_q_reg;
+    reg               sum_valid_reg;
+    reg [CLASS_W-1:0] sum_class_reg;
+    reg [  SUM_W-1:0] sum_i_reg;
+    reg [  SUM_W-1:0] sum_q_reg;
 
     always @(posedge clk) begin
         sum_class_reg <= class_reg;
@@ -145,13 +143,13 @@ module srg_bmu (
     end
 
     // Square the sums
-    reg                                   mag_valid_reg;
-    reg  [CLASS_W-1:0]                    mag_class_reg;
-    reg  [MAGNITUDE_W-1:0]                mag_reg;
-    wire signed [SUM_W-1:0]               sum_i;
-    wire signed [SUM_W-1:0]               sum_q;
-    wire [MAGNITUDE_W-1:0]                square_i;
-    wire [MAGNITUDE_W-1:0]                square_q;
+    reg                           mag_valid_reg;
+    reg         [    CLASS_W-1:0] mag_class_reg;
+    reg         [MAGNITUDE_W-1:0] mag_reg;
+    wire signed [      SUM_W-1:0] sum_i;
+    wire signed [      SUM_W-1:0] sum_q;
+    wire        [MAGNITUDE_W-1:0] square_i;
+    wire        [MAGNITUDE_W-1:0] square_q;
 
     assign sum_i    = sum_i_reg;
     assign sum_q    = sum_q_reg;
@@ -174,8 +172,8 @@ module srg_bmu (
     end
 
     // Scale and store the energy
-    reg  [CLASSES*ENERGY_W-1:0]           energy_reg;
-    wire [SCALED_MAG_W-1:0]               scaled_mag;
+    reg  [CLASSES*ENERGY_W-1:0] energy_reg;
+    wire [    SCALED_MAG_W-1:0] scaled_mag;
 
     assign scaled_mag = mag_reg * sigma_reg;
 
@@ -183,7 +181,7 @@ module srg_bmu (
         for (k = 0; k < CLASSES; k = k + 1) begin : g_energy
             always @(posedge clk) begin
                 if (mag_valid_reg && mag_class_reg == k) begin
-                    energy_reg[k*ENERGY_W +: ENERGY_W] <= scaled_mag[`SRG_ENERGY_SHIFT +: ENERGY_W];
+                    energy_reg[k*ENERGY_W+:ENERGY_W] <= scaled_mag[`SRG_ENERGY_SHIFT+:ENERGY_W];
                 end
             end
         end
@@ -195,16 +193,16 @@ module srg_bmu (
     generate
         for (s = 0; s < STREAMS; s = s + 1) begin : g_pipe
             srg_bmu_pipe u_pipe (
-                .clk         (clk),
-                .rst_n       (rst_n),
-                .sigma       (sigma_reg),
-                .scaled_taps (scaled_taps_reg),
-                .energy      (energy_reg),
-                .s_sample    (s_sample[s*`SRG_EQ_SAMPLE_W +: `SRG_EQ_SAMPLE_W]),
-                .s_prior     (s_prior[s*PRIOR_W +: PRIOR_W]),
-                .s_tag       (s_tag[s*TAG_W +: TAG_W]),
-                .m_tag       (m_tag[s*TAG_W +: TAG_W]),
-                .m_gamma     (m_gamma[s*GAMMA_W +: GAMMA_W])
+                .clk        (clk),
+                .rst_n      (rst_n),
+                .sigma      (sigma_reg),
+                .scaled_taps(scaled_taps_reg),
+                .energy     (energy_reg),
+                .s_sample   (s_sample[s*`SRG_EQ_SAMPLE_W+:`SRG_EQ_SAMPLE_W]),
+                .s_prior    (s_prior[s*PRIOR_W+:PRIOR_W]),
+                .s_tag      (s_tag[s*TAG_W+:TAG_W]),
+                .m_tag      (m_tag[s*TAG_W+:TAG_W]),
+                .m_gamma    (m_gamma[s*GAMMA_W+:GAMMA_W])
             );
         end
     endgenerate

@@ -4,41 +4,41 @@
 `include "srg_eq_tags.vh"
 
 module srg_bmu_pipe (
-    input  wire                                              clk,
-    input  wire                                              rst_n,
+    input wire clk,
+    input wire rst_n,
 
-    input  wire [`SRG_SCALE_W-1:0]                           sigma,
-    input  wire [2*`SRG_TAPS*`SRG_EQ_SCALED_W-1:0]           scaled_taps,
-    input  wire [`SRG_EQ_CLASSES*`SRG_EQ_ENERGY_W-1:0]       energy,
+    input wire [                    `SRG_SCALE_W-1:0] sigma,
+    input wire [    2*`SRG_TAPS*`SRG_EQ_SCALED_W-1:0] scaled_taps,
+    input wire [`SRG_EQ_CLASSES*`SRG_EQ_ENERGY_W-1:0] energy,
 
-    input  wire [`SRG_EQ_SAMPLE_W-1:0]                       s_sample,
-    input  wire [2*`SRG_LLR_W-1:0]                           s_prior,
-    input  wire [`SRG_EQ_TAG_W-1:0]                          s_tag,
+    input wire [`SRG_EQ_SAMPLE_W-1:0] s_sample,
+    input wire [    2*`SRG_LLR_W-1:0] s_prior,
+    input wire [   `SRG_EQ_TAG_W-1:0] s_tag,
 
-    output wire [`SRG_EQ_TAG_W-1:0]                          m_tag,
-    output wire [`SRG_EQ_GAMMA_W-1:0]                        m_gamma
+    output wire [  `SRG_EQ_TAG_W-1:0] m_tag,
+    output wire [`SRG_EQ_GAMMA_W-1:0] m_gamma
 );
 
-    localparam TAPS       = `SRG_TAPS;
-    localparam BRANCHES   = `SRG_BRANCHES;
-    localparam SAMPLE_W   = `SRG_SAMPLE_W;
-    localparam SCALED_W   = `SRG_EQ_SCALED_W;
-    localparam ENERGY_W   = `SRG_EQ_ENERGY_W;
-    localparam LLR_W      = `SRG_LLR_W;
-    localparam BM_W       = `SRG_BM_W;
-    localparam TAG_W      = `SRG_EQ_TAG_W;
-    localparam PRODUCT_W  = SAMPLE_W + SCALED_W - 1;
-    localparam CORR_W     = PRODUCT_W + 2;
-    localparam TERM_W     = CORR_W - `SRG_CORR_SHIFT;
-    localparam SQUARE_W   = 2 * SAMPLE_W;
-    localparam POWER_W    = SQUARE_W + `SRG_SCALE_W;
-    localparam V_W        = POWER_W - `SRG_CORR_SHIFT;
-    localparam PEN_W      = LLR_W + 2;
-    localparam PAIR_W     = TERM_W + 3;
-    localparam PAIRS      = 16;
-    localparam HIGH_TAPS  = TAPS - 2;
-    localparam HIGHS      = 1 << (2 * HIGH_TAPS);
-    localparam METRIC_W   = PAIR_W + 2;
+    localparam TAPS = `SRG_TAPS;
+    localparam BRANCHES = `SRG_BRANCHES;
+    localparam SAMPLE_W = `SRG_SAMPLE_W;
+    localparam SCALED_W = `SRG_EQ_SCALED_W;
+    localparam ENERGY_W = `SRG_EQ_ENERGY_W;
+    localparam LLR_W = `SRG_LLR_W;
+    localparam BM_W = `SRG_BM_W;
+    localparam TAG_W = `SRG_EQ_TAG_W;
+    localparam PRODUCT_W = SAMPLE_W + SCALED_W - 1;
+    localparam CORR_W = PRODUCT_W + 2;
+    localparam TERM_W = CORR_W - `SRG_CORR_SHIFT;
+    localparam SQUARE_W = 2 * SAMPLE_W;
+    localparam POWER_W = SQUARE_W + `SRG_SCALE_W;
+    localparam V_W = POWER_W - `SRG_CORR_SHIFT;
+    localparam PEN_W = LLR_W + 2;
+    localparam PAIR_W = TERM_W + 3;
+    localparam PAIRS = 16;
+    localparam HIGH_TAPS = TAPS - 2;
+    localparam HIGHS = 1 << (2 * HIGH_TAPS);
+    localparam METRIC_W = PAIR_W + 2;
 
     // Rotate a symbol by a quarter turn
     function integer quarter_turn;
@@ -88,9 +88,9 @@ module srg_bmu_pipe (
     genvar b;
 
     // Stage 1: input registers
-    reg  [`SRG_EQ_SAMPLE_W-1:0]     sample_reg;
-    reg  [2*LLR_W-1:0]              prior_reg;
-    reg  [TAG_W-1:0]                tag1_reg;
+    reg [`SRG_EQ_SAMPLE_W-1:0] sample_reg;
+    reg [         2*LLR_W-1:0] prior_reg;
+    reg [           TAG_W-1:0] tag1_reg;
 
     always @(posedge clk) begin
         sample_reg <= s_sample;
@@ -105,10 +105,10 @@ module srg_bmu_pipe (
         end
     end
 
-    wire signed [SAMPLE_W-1:0]      y_i;
-    wire signed [SAMPLE_W-1:0]      y_q;
-    wire signed [LLR_W-1:0]         prior_i;
-    wire signed [LLR_W-1:0]         prior_q;
+    wire signed [SAMPLE_W-1:0] y_i;
+    wire signed [SAMPLE_W-1:0] y_q;
+    wire signed [   LLR_W-1:0] prior_i;
+    wire signed [   LLR_W-1:0] prior_q;
 
     assign y_i     = sample_reg[SAMPLE_W-1:0];
     assign y_q     = sample_reg[2*SAMPLE_W-1:SAMPLE_W];
@@ -116,59 +116,59 @@ module srg_bmu_pipe (
     assign prior_q = prior_reg[2*LLR_W-1:LLR_W];
 
     // Stage 2: products with the scaled taps
-    reg  [TAPS*4*PRODUCT_W-1:0]     product_reg;
-    reg  [SQUARE_W-1:0]             square_reg;
-    reg  [4*PEN_W-1:0]              pen2_reg;
-    reg  [TAG_W-1:0]                tag2_reg;
-    wire [TAPS*4*PRODUCT_W-1:0]     product_next;
-    wire [SQUARE_W-1:0]             square_next;
-    wire [4*PEN_W-1:0]              pen_next;
+    reg  [TAPS*4*PRODUCT_W-1:0] product_reg;
+    reg  [        SQUARE_W-1:0] square_reg;
+    reg  [         4*PEN_W-1:0] pen2_reg;
+    reg  [           TAG_W-1:0] tag2_reg;
+    wire [TAPS*4*PRODUCT_W-1:0] product_next;
+    wire [        SQUARE_W-1:0] square_next;
+    wire [         4*PEN_W-1:0] pen_next;
 
     generate
         for (k = 0; k < TAPS; k = k + 1) begin : g_product
-            wire signed [SCALED_W-1:0]  g_i;
-            wire signed [SCALED_W-1:0]  g_q;
+            wire signed [ SCALED_W-1:0] g_i;
+            wire signed [ SCALED_W-1:0] g_q;
             wire signed [PRODUCT_W-1:0] ii;
             wire signed [PRODUCT_W-1:0] qq;
             wire signed [PRODUCT_W-1:0] qi;
             wire signed [PRODUCT_W-1:0] iq;
 
-            assign g_i = scaled_taps[2*k*SCALED_W +: SCALED_W];
-            assign g_q = scaled_taps[(2*k+1)*SCALED_W +: SCALED_W];
-            assign ii  = y_i * g_i;
-            assign qq  = y_q * g_q;
-            assign qi  = y_q * g_i;
-            assign iq  = y_i * g_q;
+            assign g_i = scaled_taps[2*k*SCALED_W+:SCALED_W];
+            assign g_q = scaled_taps[(2*k+1)*SCALED_W+:SCALED_W];
+            assign ii = y_i * g_i;
+            assign qq = y_q * g_q;
+            assign qi = y_q * g_i;
+            assign iq = y_i * g_q;
 
-            assign product_next[(4*k+0)*PRODUCT_W +: PRODUCT_W] = ii;
-            assign product_next[(4*k+1)*PRODUCT_W +: PRODUCT_W] = qq;
-            assign product_next[(4*k+2)*PRODUCT_W +: PRODUCT_W] = qi;
-            assign product_next[(4*k+3)*PRODUCT_W +: PRODUCT_W] = iq;
+            assign product_next[(4*k+0)*PRODUCT_W+:PRODUCT_W] = ii;
+            assign product_next[(4*k+1)*PRODUCT_W+:PRODUCT_W] = qq;
+            assign product_next[(4*k+2)*PRODUCT_W+:PRODUCT_W] = qi;
+            assign product_next[(4*k+3)*PRODUCT_W+:PRODUCT_W] = iq;
         end
     endgenerate
 
-    wire [SQUARE_W-2:0]             square_i;
-    wire [SQUARE_W-2:0]             square_q;
+    wire [SQUARE_W-2:0] square_i;
+    wire [SQUARE_W-2:0] square_q;
 
     assign square_i    = y_i * y_i;
     assign square_q    = y_q * y_q;
     assign square_next = square_i + square_q;
 
     // Compute the a-priori penalty of each new symbol
-    wire [LLR_W:0]                  pen_i0;
-    wire [LLR_W:0]                  pen_i1;
-    wire [LLR_W:0]                  pen_q0;
-    wire [LLR_W:0]                  pen_q1;
+    wire [LLR_W:0] pen_i0;
+    wire [LLR_W:0] pen_i1;
+    wire [LLR_W:0] pen_q0;
+    wire [LLR_W:0] pen_q1;
 
-    assign pen_i0 = prior_i[LLR_W-1] ? -{prior_i[LLR_W-1], prior_i} : {(LLR_W+1){1'b0}};
-    assign pen_i1 = prior_i[LLR_W-1] ? {(LLR_W+1){1'b0}} : {prior_i[LLR_W-1], prior_i};
-    assign pen_q0 = prior_q[LLR_W-1] ? -{prior_q[LLR_W-1], prior_q} : {(LLR_W+1){1'b0}};
-    assign pen_q1 = prior_q[LLR_W-1] ? {(LLR_W+1){1'b0}} : {prior_q[LLR_W-1], prior_q};
+    assign pen_i0 = prior_i[LLR_W-1] ? -{prior_i[LLR_W-1], prior_i} : {(LLR_W + 1) {1'b0}};
+    assign pen_i1 = prior_i[LLR_W-1] ? {(LLR_W + 1) {1'b0}} : {prior_i[LLR_W-1], prior_i};
+    assign pen_q0 = prior_q[LLR_W-1] ? -{prior_q[LLR_W-1], prior_q} : {(LLR_W + 1) {1'b0}};
+    assign pen_q1 = prior_q[LLR_W-1] ? {(LLR_W + 1) {1'b0}} : {prior_q[LLR_W-1], prior_q};
 
-    assign pen_next[0*PEN_W +: PEN_W] = {pen_i0 + pen_q0, 1'b0};
-    assign pen_next[1*PEN_W +: PEN_W] = {pen_i1 + pen_q0, 1'b0};
-    assign pen_next[2*PEN_W +: PEN_W] = {pen_i0 + pen_q1, 1'b0};
-    assign pen_next[3*PEN_W +: PEN_W] = {pen_i1 + pen_q1, 1'b0};
+    assign pen_next[0*PEN_W+:PEN_W] = {pen_i0 + pen_q0, 1'b0};
+    assign pen_next[1*PEN_W+:PEN_W] = {pen_i1 + pen_q0, 1'b0};
+    assign pen_next[2*PEN_W+:PEN_W] = {pen_i0 + pen_q1, 1'b0};
+    assign pen_next[3*PEN_W+:PEN_W] = {pen_i1 + pen_q1, 1'b0};
 
     always @(posedge clk) begin
         product_reg <= product_next;
@@ -185,12 +185,12 @@ module srg_bmu_pipe (
     end
 
     // Stage 3: correlations and sample energy
-    reg  [TAPS*2*CORR_W-1:0]        corr_reg;
-    reg  [V_W-1:0]                  v_reg;
-    reg  [4*PEN_W-1:0]              pen3_reg;
-    reg  [TAG_W-1:0]                tag3_reg;
-    wire [TAPS*2*CORR_W-1:0]        corr_next;
-    wire [POWER_W-1:0]              power;
+    reg  [TAPS*2*CORR_W-1:0] corr_reg;
+    reg  [          V_W-1:0] v_reg;
+    reg  [      4*PEN_W-1:0] pen3_reg;
+    reg  [        TAG_W-1:0] tag3_reg;
+    wire [TAPS*2*CORR_W-1:0] corr_next;
+    wire [      POWER_W-1:0] power;
 
     generate
         for (k = 0; k < TAPS; k = k + 1) begin : g_corr
@@ -205,22 +205,22 @@ module srg_bmu_pipe (
             wire signed [CORR_W-1:0]    sum;
             wire signed [CORR_W-1:0]    difference;
 
-            assign ii = product_reg[(4*k+0)*PRODUCT_W +: PRODUCT_W];
-            assign qq = product_reg[(4*k+1)*PRODUCT_W +: PRODUCT_W];
-            assign qi = product_reg[(4*k+2)*PRODUCT_W +: PRODUCT_W];
-            assign iq = product_reg[(4*k+3)*PRODUCT_W +: PRODUCT_W];
+            assign ii = product_reg[(4*k+0)*PRODUCT_W+:PRODUCT_W];
+            assign qq = product_reg[(4*k+1)*PRODUCT_W+:PRODUCT_W];
+            assign qi = product_reg[(4*k+2)*PRODUCT_W+:PRODUCT_W];
+            assign iq = product_reg[(4*k+3)*PRODUCT_W+:PRODUCT_W];
 
-            assign ii_wide = {{(CORR_W-PRODUCT_W){ii[PRODUCT_W-1]}}, ii};
-            assign qq_wide = {{(CORR_W-PRODUCT_W){qq[PRODUCT_W-1]}}, qq};
-            assign qi_wide = {{(CORR_W-PRODUCT_W){qi[PRODUCT_W-1]}}, qi};
-            assign iq_wide = {{(CORR_W-PRODUCT_W){iq[PRODUCT_W-1]}}, iq};
+            assign ii_wide = {{(CORR_W - PRODUCT_W) {ii[PRODUCT_W-1]}}, ii};
+            assign qq_wide = {{(CORR_W - PRODUCT_W) {qq[PRODUCT_W-1]}}, qq};
+            assign qi_wide = {{(CORR_W - PRODUCT_W) {qi[PRODUCT_W-1]}}, qi};
+            assign iq_wide = {{(CORR_W - PRODUCT_W) {iq[PRODUCT_W-1]}}, iq};
 
             // Add sigma c_I and sigma c_Q of both signs
-            assign sum        = ii_wide + qq_wide + qi_wide - iq_wide;
+            assign sum = ii_wide + qq_wide + qi_wide - iq_wide;
             assign difference = ii_wide + qq_wide - qi_wide + iq_wide;
 
-            assign corr_next[(2*k+0)*CORR_W +: CORR_W] = sum;
-            assign corr_next[(2*k+1)*CORR_W +: CORR_W] = difference;
+            assign corr_next[(2*k+0)*CORR_W+:CORR_W] = sum;
+            assign corr_next[(2*k+1)*CORR_W+:CORR_W] = difference;
         end
     endgenerate
 
@@ -244,59 +244,59 @@ module srg_bmu_pipe (
     //
     // The negative terms are rounded as floor(-x / 1024), which is the
     // complement of floor((x - 1) / 1024).
-    wire [TAPS*4*TERM_W-1:0]        term;
+    wire [TAPS*4*TERM_W-1:0] term;
 
     generate
         for (k = 0; k < TAPS; k = k + 1) begin : g_term
-            wire signed [CORR_W-1:0]    sum;
-            wire signed [CORR_W-1:0]    difference;
-            wire signed [CORR_W-1:0]    sum_less;
-            wire signed [CORR_W-1:0]    difference_less;
-            wire signed [CORR_W-1:0]    term_0;
-            wire signed [CORR_W-1:0]    term_1;
-            wire signed [CORR_W-1:0]    term_2;
-            wire signed [CORR_W-1:0]    term_3;
+            wire signed [CORR_W-1:0] sum;
+            wire signed [CORR_W-1:0] difference;
+            wire signed [CORR_W-1:0] sum_less;
+            wire signed [CORR_W-1:0] difference_less;
+            wire signed [CORR_W-1:0] term_0;
+            wire signed [CORR_W-1:0] term_1;
+            wire signed [CORR_W-1:0] term_2;
+            wire signed [CORR_W-1:0] term_3;
 
-            assign sum             = corr_reg[(2*k+0)*CORR_W +: CORR_W];
-            assign difference      = corr_reg[(2*k+1)*CORR_W +: CORR_W];
-            assign sum_less        = sum - {{(CORR_W-1){1'b0}}, 1'b1};
-            assign difference_less = difference - {{(CORR_W-1){1'b0}}, 1'b1};
+            assign sum                          = corr_reg[(2*k+0)*CORR_W+:CORR_W];
+            assign difference                   = corr_reg[(2*k+1)*CORR_W+:CORR_W];
+            assign sum_less                     = sum - {{(CORR_W - 1) {1'b0}}, 1'b1};
+            assign difference_less              = difference - {{(CORR_W - 1) {1'b0}}, 1'b1};
 
-            assign term_0 = sum >>> `SRG_CORR_SHIFT;
-            assign term_1 = ~(difference_less >>> `SRG_CORR_SHIFT);
-            assign term_2 = difference >>> `SRG_CORR_SHIFT;
-            assign term_3 = ~(sum_less >>> `SRG_CORR_SHIFT);
+            assign term_0                       = sum >>> `SRG_CORR_SHIFT;
+            assign term_1                       = ~(difference_less >>> `SRG_CORR_SHIFT);
+            assign term_2                       = difference >>> `SRG_CORR_SHIFT;
+            assign term_3                       = ~(sum_less >>> `SRG_CORR_SHIFT);
 
-            assign term[(4*k+0)*TERM_W +: TERM_W] = term_0[TERM_W-1:0];
-            assign term[(4*k+1)*TERM_W +: TERM_W] = term_1[TERM_W-1:0];
-            assign term[(4*k+2)*TERM_W +: TERM_W] = term_2[TERM_W-1:0];
-            assign term[(4*k+3)*TERM_W +: TERM_W] = term_3[TERM_W-1:0];
+            assign term[(4*k+0)*TERM_W+:TERM_W] = term_0[TERM_W-1:0];
+            assign term[(4*k+1)*TERM_W+:TERM_W] = term_1[TERM_W-1:0];
+            assign term[(4*k+2)*TERM_W+:TERM_W] = term_2[TERM_W-1:0];
+            assign term[(4*k+3)*TERM_W+:TERM_W] = term_3[TERM_W-1:0];
         end
     endgenerate
 
-    reg  [PAIRS*PAIR_W-1:0]         low_reg;
-    reg  [HIGHS*PAIR_W-1:0]         high_reg;
-    reg  [4*PEN_W-1:0]              pen4_reg;
-    reg  [TAG_W-1:0]                tag4_reg;
-    wire [PAIRS*PAIR_W-1:0]         low_next;
-    wire [HIGHS*PAIR_W-1:0]         high_next;
+    reg  [PAIRS*PAIR_W-1:0] low_reg;
+    reg  [HIGHS*PAIR_W-1:0] high_reg;
+    reg  [     4*PEN_W-1:0] pen4_reg;
+    reg  [       TAG_W-1:0] tag4_reg;
+    wire [PAIRS*PAIR_W-1:0] low_next;
+    wire [HIGHS*PAIR_W-1:0] high_next;
 
     // Add v and the terms of taps 0 and 1
     generate
         for (i = 0; i < PAIRS; i = i + 1) begin : g_low
-            wire [TERM_W-1:0]           term0;
-            wire [TERM_W-1:0]           term1;
-            wire [PAIR_W-1:0]           term0_wide;
-            wire [PAIR_W-1:0]           term1_wide;
-            wire [PAIR_W-1:0]           v_wide;
+            wire [TERM_W-1:0] term0;
+            wire [TERM_W-1:0] term1;
+            wire [PAIR_W-1:0] term0_wide;
+            wire [PAIR_W-1:0] term1_wide;
+            wire [PAIR_W-1:0] v_wide;
 
-            assign term0      = term[(4*0+(i%4))*TERM_W +: TERM_W];
-            assign term1      = term[(4*1+(i/4))*TERM_W +: TERM_W];
-            assign term0_wide = {{(PAIR_W-TERM_W){term0[TERM_W-1]}}, term0};
-            assign term1_wide = {{(PAIR_W-TERM_W){term1[TERM_W-1]}}, term1};
-            assign v_wide     = {{(PAIR_W-V_W){1'b0}}, v_reg};
+            assign term0                      = term[(4*0+(i%4))*TERM_W+:TERM_W];
+            assign term1                      = term[(4*1+(i/4))*TERM_W+:TERM_W];
+            assign term0_wide                 = {{(PAIR_W - TERM_W) {term0[TERM_W-1]}}, term0};
+            assign term1_wide                 = {{(PAIR_W - TERM_W) {term1[TERM_W-1]}}, term1};
+            assign v_wide                     = {{(PAIR_W - V_W) {1'b0}}, v_reg};
 
-            assign low_next[i*PAIR_W +: PAIR_W] = v_wide - term0_wide - term1_wide;
+            assign low_next[i*PAIR_W+:PAIR_W] = v_wide - term0_wide - term1_wide;
         end
     endgenerate
 
@@ -304,25 +304,25 @@ module srg_bmu_pipe (
     generate
         for (i = 0; i < HIGHS; i = i + 1) begin : g_high
             if (HIGH_TAPS == 1) begin : g_one
-                wire [TERM_W-1:0]           term2;
-                wire [PAIR_W-1:0]           term2_wide;
+                wire [TERM_W-1:0] term2;
+                wire [PAIR_W-1:0] term2_wide;
 
-                assign term2      = term[(4*2+(i%4))*TERM_W +: TERM_W];
-                assign term2_wide = {{(PAIR_W-TERM_W){term2[TERM_W-1]}}, term2};
+                assign term2                       = term[(4*2+(i%4))*TERM_W+:TERM_W];
+                assign term2_wide                  = {{(PAIR_W - TERM_W) {term2[TERM_W-1]}}, term2};
 
-                assign high_next[i*PAIR_W +: PAIR_W] = -term2_wide;
+                assign high_next[i*PAIR_W+:PAIR_W] = -term2_wide;
             end else begin : g_two
-                wire [TERM_W-1:0]           term2;
-                wire [TERM_W-1:0]           term3;
-                wire [PAIR_W-1:0]           term2_wide;
-                wire [PAIR_W-1:0]           term3_wide;
+                wire [TERM_W-1:0] term2;
+                wire [TERM_W-1:0] term3;
+                wire [PAIR_W-1:0] term2_wide;
+                wire [PAIR_W-1:0] term3_wide;
 
-                assign term2      = term[(4*2+(i%4))*TERM_W +: TERM_W];
-                assign term3      = term[(4*3+(i/4))*TERM_W +: TERM_W];
-                assign term2_wide = {{(PAIR_W-TERM_W){term2[TERM_W-1]}}, term2};
-                assign term3_wide = {{(PAIR_W-TERM_W){term3[TERM_W-1]}}, term3};
+                assign term2                       = term[(4*2+(i%4))*TERM_W+:TERM_W];
+                assign term3                       = term[(4*3+(i/4))*TERM_W+:TERM_W];
+                assign term2_wide                  = {{(PAIR_W - TERM_W) {term2[TERM_W-1]}}, term2};
+                assign term3_wide                  = {{(PAIR_W - TERM_W) {term3[TERM_W-1]}}, term3};
 
-                assign high_next[i*PAIR_W +: PAIR_W] = -term2_wide - term3_wide;
+                assign high_next[i*PAIR_W+:PAIR_W] = -term2_wide - term3_wide;
             end
         end
     endgenerate
@@ -346,37 +346,37 @@ module srg_bmu_pipe (
     assign m_tag = tag4_reg;
 
     // Stage 5: branch metrics
-    reg  [`SRG_EQ_GAMMA_W-1:0]      gamma_reg;
-    wire [`SRG_EQ_GAMMA_W-1:0]      gamma_next;
+    reg  [`SRG_EQ_GAMMA_W-1:0] gamma_reg;
+    wire [`SRG_EQ_GAMMA_W-1:0] gamma_next;
 
     generate
         for (b = 0; b < BRANCHES; b = b + 1) begin : g_branch
             localparam CLASS = energy_class(b);
 
-            wire [PAIR_W-1:0]           low;
-            wire [PAIR_W-1:0]           high;
-            wire [ENERGY_W-1:0]         branch_energy;
-            wire [METRIC_W-1:0]         low_wide;
-            wire [METRIC_W-1:0]         high_wide;
-            wire [METRIC_W-1:0]         energy_wide;
-            wire [METRIC_W-1:0]         metric;
-            wire                        negative;
-            wire                        saturated;
-            wire [BM_W-1:0]             channel;
-            wire [BM_W:0]               total;
+            wire [  PAIR_W-1:0] low;
+            wire [  PAIR_W-1:0] high;
+            wire [ENERGY_W-1:0] branch_energy;
+            wire [METRIC_W-1:0] low_wide;
+            wire [METRIC_W-1:0] high_wide;
+            wire [METRIC_W-1:0] energy_wide;
+            wire [METRIC_W-1:0] metric;
+            wire                negative;
+            wire                saturated;
+            wire [    BM_W-1:0] channel;
+            wire [      BM_W:0] total;
 
-            assign low           = low_reg[(b%PAIRS)*PAIR_W +: PAIR_W];
-            assign high          = high_reg[(b/PAIRS)*PAIR_W +: PAIR_W];
-            assign branch_energy = energy[CLASS*ENERGY_W +: ENERGY_W];
-            assign low_wide      = {{(METRIC_W-PAIR_W){low[PAIR_W-1]}}, low};
-            assign high_wide     = {{(METRIC_W-PAIR_W){high[PAIR_W-1]}}, high};
-            assign energy_wide   = {{(METRIC_W-ENERGY_W){1'b0}}, branch_energy};
-            assign metric        = low_wide + high_wide + energy_wide;
+            assign low = low_reg[(b%PAIRS)*PAIR_W+:PAIR_W];
+            assign high = high_reg[(b/PAIRS)*PAIR_W+:PAIR_W];
+            assign branch_energy = energy[CLASS*ENERGY_W+:ENERGY_W];
+            assign low_wide = {{(METRIC_W - PAIR_W) {low[PAIR_W-1]}}, low};
+            assign high_wide = {{(METRIC_W - PAIR_W) {high[PAIR_W-1]}}, high};
+            assign energy_wide = {{(METRIC_W - ENERGY_W) {1'b0}}, branch_energy};
+            assign metric = low_wide + high_wide + energy_wide;
 
             // Limit the channel metric, then add the penalty
             assign negative = metric[METRIC_W-1];
-            assign saturated    = !negative && (|metric[METRIC_W-2:BM_W]);
-            assign channel  = negative ? {BM_W{1'b0}} : metric[BM_W-1:0];
+            assign saturated = !negative && (|metric[METRIC_W-2:BM_W]);
+            assign channel = negative ? {BM_W{1'b0}} : metric[BM_W-1:0];
             assign total    = {1'b0, channel} + {{(BM_W+1-PEN_W){1'b0}}, pen4_reg[(b%4)*PEN_W +: PEN_W]};
 
             assign gamma_next[b*BM_W +: BM_W] = (saturated || total[BM_W]) ? `SRG_BM_MAX : total[BM_W-1:0];

@@ -4,185 +4,185 @@
 `include "srg_eq_tags.vh"
 
 module srg_eq (
-    input  wire                           clk,
-    input  wire                           rst_n,
+    input wire clk,
+    input wire rst_n,
 
-    input  wire                           eq_start,
-    input  wire                           eq_ctx,
-    input  wire                           eq_first_pass,
-    input  wire                           eq_abort,
-    output wire                           eq_done,
-    output wire                           eq_busy,
-    input  wire [`SRG_DESC_W-1:0]         eq_desc,
-    input  wire [`SRG_HDR_W-1:0]          eq_hdr,
-    input  wire [`SRG_TAPS_W-1:0]         eq_taps,
+    input  wire                   eq_start,
+    input  wire                   eq_ctx,
+    input  wire                   eq_first_pass,
+    input  wire                   eq_abort,
+    output wire                   eq_done,
+    output wire                   eq_busy,
+    input  wire [`SRG_DESC_W-1:0] eq_desc,
+    input  wire [ `SRG_HDR_W-1:0] eq_hdr,
+    input  wire [`SRG_TAPS_W-1:0] eq_taps,
 
-    output wire                           eq_sym_rd_en,
-    output wire [`SRG_SLOT_ADDR_W-1:0]    eq_sym_rd_addr,
-    input  wire [`SRG_SLOT_DATA_W-1:0]    eq_sym_rd_data,
+    output wire                        eq_sym_rd_en,
+    output wire [`SRG_SLOT_ADDR_W-1:0] eq_sym_rd_addr,
+    input  wire [`SRG_SLOT_DATA_W-1:0] eq_sym_rd_data,
 
-    output wire                           xe_rd_en,
-    output wire [`SRG_XC_ADDR_W-1:0]      xe_rd_addr,
-    input  wire [`SRG_XC_DATA_W-1:0]      xe_rd_data,
-    output wire                           xe_wr_en,
-    output wire [`SRG_XC_ADDR_W-1:0]      xe_wr_addr,
-    output wire [`SRG_XC_DATA_W-1:0]      xe_wr_data
+    output wire                      xe_rd_en,
+    output wire [`SRG_XC_ADDR_W-1:0] xe_rd_addr,
+    input  wire [`SRG_XC_DATA_W-1:0] xe_rd_data,
+    output wire                      xe_wr_en,
+    output wire [`SRG_XC_ADDR_W-1:0] xe_wr_addr,
+    output wire [`SRG_XC_DATA_W-1:0] xe_wr_data
 );
 
-    localparam TAG_W    = `SRG_EQ_TAG_W;
-    localparam GAMMA_W  = `SRG_EQ_GAMMA_W;
-    localparam ALPHA_W  = `SRG_EQ_ALPHA_W;
-    localparam ADDR_W   = `SRG_EQ_ADDR_W;
-    localparam WORD_W   = `SRG_EQ_TAG_WORD_W;
-    localparam PRIOR_W  = 2 * `SRG_LLR_W;
-    localparam STREAMS  = `SRG_EQ_STREAMS;
+    localparam TAG_W = `SRG_EQ_TAG_W;
+    localparam GAMMA_W = `SRG_EQ_GAMMA_W;
+    localparam ALPHA_W = `SRG_EQ_ALPHA_W;
+    localparam ADDR_W = `SRG_EQ_ADDR_W;
+    localparam WORD_W = `SRG_EQ_TAG_WORD_W;
+    localparam PRIOR_W = 2 * `SRG_LLR_W;
+    localparam STREAMS = `SRG_EQ_STREAMS;
 
     // Pass control and streams
-    wire                                  table_start;
-    wire                                  table_done;
-    wire                                  fwd_clear;
-    wire [STREAMS*`SRG_EQ_SAMPLE_W-1:0]   stream_sample;
-    wire [STREAMS*PRIOR_W-1:0]            stream_prior;
-    wire [STREAMS*TAG_W-1:0]              stream_tag;
-    wire [STREAMS*TAG_W-1:0]              metric_tag;
-    wire [STREAMS*GAMMA_W-1:0]            metric_gamma;
-    wire [1:0]                            llr_valid;
-    wire [2*WORD_W-1:0]                   llr_word;
-    wire [2*4-1:0]                        llr_offset;
-    wire [2*PRIOR_W-1:0]                  llr_ext;
+    wire                                table_start;
+    wire                                table_done;
+    wire                                fwd_clear;
+    wire [STREAMS*`SRG_EQ_SAMPLE_W-1:0] stream_sample;
+    wire [         STREAMS*PRIOR_W-1:0] stream_prior;
+    wire [           STREAMS*TAG_W-1:0] stream_tag;
+    wire [           STREAMS*TAG_W-1:0] metric_tag;
+    wire [         STREAMS*GAMMA_W-1:0] metric_gamma;
+    wire [                         1:0] llr_valid;
+    wire [                2*WORD_W-1:0] llr_word;
+    wire [                     2*4-1:0] llr_offset;
+    wire [               2*PRIOR_W-1:0] llr_ext;
 
     srg_bcjr_ctl u_ctl (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .eq_start       (eq_start),
-        .eq_first_pass  (eq_first_pass),
-        .eq_abort       (eq_abort),
-        .eq_done        (eq_done),
-        .eq_busy        (eq_busy),
-        .eq_hdr         (eq_hdr),
-        .eq_sym_rd_en   (eq_sym_rd_en),
-        .eq_sym_rd_addr (eq_sym_rd_addr),
-        .eq_sym_rd_data (eq_sym_rd_data),
-        .xe_rd_en       (xe_rd_en),
-        .xe_rd_addr     (xe_rd_addr),
-        .xe_rd_data     (xe_rd_data),
-        .xe_wr_en       (xe_wr_en),
-        .xe_wr_addr     (xe_wr_addr),
-        .xe_wr_data     (xe_wr_data),
-        .table_start    (table_start),
-        .table_done     (table_done),
-        .fwd_clear      (fwd_clear),
-        .m_sample       (stream_sample),
-        .m_prior        (stream_prior),
-        .m_tag          (stream_tag),
-        .llr_valid      (llr_valid),
-        .llr_word       (llr_word),
-        .llr_offset     (llr_offset),
-        .llr_ext        (llr_ext)
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .eq_start      (eq_start),
+        .eq_first_pass (eq_first_pass),
+        .eq_abort      (eq_abort),
+        .eq_done       (eq_done),
+        .eq_busy       (eq_busy),
+        .eq_hdr        (eq_hdr),
+        .eq_sym_rd_en  (eq_sym_rd_en),
+        .eq_sym_rd_addr(eq_sym_rd_addr),
+        .eq_sym_rd_data(eq_sym_rd_data),
+        .xe_rd_en      (xe_rd_en),
+        .xe_rd_addr    (xe_rd_addr),
+        .xe_rd_data    (xe_rd_data),
+        .xe_wr_en      (xe_wr_en),
+        .xe_wr_addr    (xe_wr_addr),
+        .xe_wr_data    (xe_wr_data),
+        .table_start   (table_start),
+        .table_done    (table_done),
+        .fwd_clear     (fwd_clear),
+        .m_sample      (stream_sample),
+        .m_prior       (stream_prior),
+        .m_tag         (stream_tag),
+        .llr_valid     (llr_valid),
+        .llr_word      (llr_word),
+        .llr_offset    (llr_offset),
+        .llr_ext       (llr_ext)
     );
 
     srg_bmu u_bmu (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .table_start    (table_start),
-        .table_done     (table_done),
-        .sigma          (eq_desc[`SRG_DESC_SCALE]),
-        .taps           (eq_taps),
-        .s_sample       (stream_sample),
-        .s_prior        (stream_prior),
-        .s_tag          (stream_tag),
-        .m_tag          (metric_tag),
-        .m_gamma        (metric_gamma)
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .table_start(table_start),
+        .table_done (table_done),
+        .sigma      (eq_desc[`SRG_DESC_SCALE]),
+        .taps       (eq_taps),
+        .s_sample   (stream_sample),
+        .s_prior    (stream_prior),
+        .s_tag      (stream_tag),
+        .m_tag      (metric_tag),
+        .m_gamma    (metric_gamma)
     );
 
     // Engine 0
-    wire                                  alpha0_rd_en;
-    wire                                  alpha0_rd_bank;
-    wire [ADDR_W-1:0]                     alpha0_rd_addr;
-    wire [ALPHA_W-1:0]                    alpha0_rd_data;
-    wire [TAG_W-1:0]                      beta0_tag;
-    wire [ALPHA_W-1:0]                    beta0;
+    wire               alpha0_rd_en;
+    wire               alpha0_rd_bank;
+    wire [ ADDR_W-1:0] alpha0_rd_addr;
+    wire [ALPHA_W-1:0] alpha0_rd_data;
+    wire [  TAG_W-1:0] beta0_tag;
+    wire [ALPHA_W-1:0] beta0;
 
     srg_acs_fwd u_fwd0 (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .clear          (fwd_clear),
-        .s_tag          (metric_tag[0*TAG_W +: TAG_W]),
-        .s_gamma        (metric_gamma[0*GAMMA_W +: GAMMA_W]),
-        .rd_en          (alpha0_rd_en),
-        .rd_bank        (alpha0_rd_bank),
-        .rd_addr        (alpha0_rd_addr),
-        .rd_alpha       (alpha0_rd_data)
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .clear   (fwd_clear),
+        .s_tag   (metric_tag[0*TAG_W+:TAG_W]),
+        .s_gamma (metric_gamma[0*GAMMA_W+:GAMMA_W]),
+        .rd_en   (alpha0_rd_en),
+        .rd_bank (alpha0_rd_bank),
+        .rd_addr (alpha0_rd_addr),
+        .rd_alpha(alpha0_rd_data)
     );
 
     srg_acs_bwd u_bwd0 (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .s_tag          (metric_tag[1*TAG_W +: TAG_W]),
-        .s_gamma        (metric_gamma[1*GAMMA_W +: GAMMA_W]),
-        .rd_en          (alpha0_rd_en),
-        .rd_bank        (alpha0_rd_bank),
-        .rd_addr        (alpha0_rd_addr),
-        .m_tag          (beta0_tag),
-        .m_beta         (beta0)
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .s_tag  (metric_tag[1*TAG_W+:TAG_W]),
+        .s_gamma(metric_gamma[1*GAMMA_W+:GAMMA_W]),
+        .rd_en  (alpha0_rd_en),
+        .rd_bank(alpha0_rd_bank),
+        .rd_addr(alpha0_rd_addr),
+        .m_tag  (beta0_tag),
+        .m_beta (beta0)
     );
 
     srg_llr u_llr0 (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .s_tag          (beta0_tag),
-        .s_alpha        (alpha0_rd_data),
-        .s_beta         (beta0),
-        .s_gamma        (metric_gamma[1*GAMMA_W +: GAMMA_W]),
-        .m_valid        (llr_valid[0]),
-        .m_word         (llr_word[0*WORD_W +: WORD_W]),
-        .m_offset       (llr_offset[0*4 +: 4]),
-        .m_ext          (llr_ext[0*PRIOR_W +: PRIOR_W])
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .s_tag   (beta0_tag),
+        .s_alpha (alpha0_rd_data),
+        .s_beta  (beta0),
+        .s_gamma (metric_gamma[1*GAMMA_W+:GAMMA_W]),
+        .m_valid (llr_valid[0]),
+        .m_word  (llr_word[0*WORD_W+:WORD_W]),
+        .m_offset(llr_offset[0*4+:4]),
+        .m_ext   (llr_ext[0*PRIOR_W+:PRIOR_W])
     );
 
     // Engine 1
-    wire                                  alpha1_rd_en;
-    wire                                  alpha1_rd_bank;
-    wire [ADDR_W-1:0]                     alpha1_rd_addr;
-    wire [ALPHA_W-1:0]                    alpha1_rd_data;
-    wire [TAG_W-1:0]                      beta1_tag;
-    wire [ALPHA_W-1:0]                    beta1;
+    wire               alpha1_rd_en;
+    wire               alpha1_rd_bank;
+    wire [ ADDR_W-1:0] alpha1_rd_addr;
+    wire [ALPHA_W-1:0] alpha1_rd_data;
+    wire [  TAG_W-1:0] beta1_tag;
+    wire [ALPHA_W-1:0] beta1;
 
     srg_acs_fwd u_fwd1 (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .clear          (fwd_clear),
-        .s_tag          (metric_tag[2*TAG_W +: TAG_W]),
-        .s_gamma        (metric_gamma[2*GAMMA_W +: GAMMA_W]),
-        .rd_en          (alpha1_rd_en),
-        .rd_bank        (alpha1_rd_bank),
-        .rd_addr        (alpha1_rd_addr),
-        .rd_alpha       (alpha1_rd_data)
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .clear   (fwd_clear),
+        .s_tag   (metric_tag[2*TAG_W+:TAG_W]),
+        .s_gamma (metric_gamma[2*GAMMA_W+:GAMMA_W]),
+        .rd_en   (alpha1_rd_en),
+        .rd_bank (alpha1_rd_bank),
+        .rd_addr (alpha1_rd_addr),
+        .rd_alpha(alpha1_rd_data)
     );
 
     srg_acs_bwd u_bwd1 (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .s_tag          (metric_tag[3*TAG_W +: TAG_W]),
-        .s_gamma        (metric_gamma[3*GAMMA_W +: GAMMA_W]),
-        .rd_en          (alpha1_rd_en),
-        .rd_bank        (alpha1_rd_bank),
-        .rd_addr        (alpha1_rd_addr),
-        .m_tag          (beta1_tag),
-        .m_beta         (beta1)
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .s_tag  (metric_tag[3*TAG_W+:TAG_W]),
+        .s_gamma(metric_gamma[3*GAMMA_W+:GAMMA_W]),
+        .rd_en  (alpha1_rd_en),
+        .rd_bank(alpha1_rd_bank),
+        .rd_addr(alpha1_rd_addr),
+        .m_tag  (beta1_tag),
+        .m_beta (beta1)
     );
 
     srg_llr u_llr1 (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .s_tag          (beta1_tag),
-        .s_alpha        (alpha1_rd_data),
-        .s_beta         (beta1),
-        .s_gamma        (metric_gamma[3*GAMMA_W +: GAMMA_W]),
-        .m_valid        (llr_valid[1]),
-        .m_word         (llr_word[1*WORD_W +: WORD_W]),
-        .m_offset       (llr_offset[1*4 +: 4]),
-        .m_ext          (llr_ext[1*PRIOR_W +: PRIOR_W])
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .s_tag   (beta1_tag),
+        .s_alpha (alpha1_rd_data),
+        .s_beta  (beta1),
+        .s_gamma (metric_gamma[3*GAMMA_W+:GAMMA_W]),
+        .m_valid (llr_valid[1]),
+        .m_word  (llr_word[1*WORD_W+:WORD_W]),
+        .m_offset(llr_offset[1*4+:4]),
+        .m_ext   (llr_ext[1*PRIOR_W+:PRIOR_W])
     );
 
 endmodule

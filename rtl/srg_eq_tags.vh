@@ -4,27 +4,27 @@
 `define SRG_EQ_TAGS_VH
 
 // Fields of the tag that travels with each sample
-`define SRG_EQ_TAG_VALID     0
-`define SRG_EQ_TAG_WINDOW    1
-`define SRG_EQ_TAG_FIRST     2
-`define SRG_EQ_TAG_BANK      3
-`define SRG_EQ_TAG_OFFSET    7:4
-`define SRG_EQ_TAG_HIGH      10:8
-`define SRG_EQ_TAG_ADDR      10:4
-`define SRG_EQ_TAG_WORD_LSB  11
-`define SRG_EQ_TAG_WORD_W    (`SRG_XC_ADDR_W)
+`define SRG_EQ_TAG_VALID 0
+`define SRG_EQ_TAG_WINDOW 1
+`define SRG_EQ_TAG_FIRST 2
+`define SRG_EQ_TAG_BANK 3
+`define SRG_EQ_TAG_OFFSET 7:4
+`define SRG_EQ_TAG_HIGH 10:8
+`define SRG_EQ_TAG_ADDR 10:4
+`define SRG_EQ_TAG_WORD_LSB 11
+`define SRG_EQ_TAG_WORD_W (`SRG_XC_ADDR_W)
 `define SRG_EQ_TAG_PRIOR_LSB (`SRG_EQ_TAG_WORD_LSB + `SRG_EQ_TAG_WORD_W)
-`define SRG_EQ_TAG_PRIOR_W   (2 * `SRG_LLR_W)
-`define SRG_EQ_TAG_W         (`SRG_EQ_TAG_PRIOR_LSB + `SRG_EQ_TAG_PRIOR_W)
+`define SRG_EQ_TAG_PRIOR_W (2 * `SRG_LLR_W)
+`define SRG_EQ_TAG_W (`SRG_EQ_TAG_PRIOR_LSB + `SRG_EQ_TAG_PRIOR_W)
 
 // Widths inside the equalizer
-`define SRG_EQ_STREAMS       4
-`define SRG_EQ_SAMPLE_W      (2 * `SRG_SAMPLE_W)
-`define SRG_EQ_ENERGY_W      17
-`define SRG_EQ_CLASSES       (1 << (2 * `SRG_ISI_MEM))
-`define SRG_EQ_SCALED_W      16
-`define SRG_EQ_ALPHA_W       (`SRG_STATES * `SRG_SM_W)
-`define SRG_EQ_GAMMA_W       (`SRG_BRANCHES * `SRG_BM_W)
-`define SRG_EQ_ADDR_W        (`SRG_WIN_LOG2)
+`define SRG_EQ_STREAMS 4
+`define SRG_EQ_SAMPLE_W (2 * `SRG_SAMPLE_W)
+`define SRG_EQ_ENERGY_W 17
+`define SRG_EQ_CLASSES (1 << (2 * `SRG_ISI_MEM))
+`define SRG_EQ_SCALED_W 16
+`define SRG_EQ_ALPHA_W (`SRG_STATES * `SRG_SM_W)
+`define SRG_EQ_GAMMA_W (`SRG_BRANCHES * `SRG_BM_W)
+`define SRG_EQ_ADDR_W (`SRG_WIN_LOG2)
 
 `endif

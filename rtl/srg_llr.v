@@ -4,33 +4,33 @@
 `include "srg_eq_tags.vh"
 
 module srg_llr (
-    input  wire                                  clk,
-    input  wire                                  rst_n,
+    input wire clk,
+    input wire rst_n,
 
-    input  wire [`SRG_EQ_TAG_W-1:0]              s_tag,
-    input  wire [`SRG_EQ_ALPHA_W-1:0]            s_alpha,
-    input  wire [`SRG_EQ_ALPHA_W-1:0]            s_beta,
-    input  wire [`SRG_EQ_GAMMA_W-1:0]            s_gamma,
+    input wire [  `SRG_EQ_TAG_W-1:0] s_tag,
+    input wire [`SRG_EQ_ALPHA_W-1:0] s_alpha,
+    input wire [`SRG_EQ_ALPHA_W-1:0] s_beta,
+    input wire [`SRG_EQ_GAMMA_W-1:0] s_gamma,
 
-    output wire                                  m_valid,
-    output wire [`SRG_EQ_TAG_WORD_W-1:0]         m_word,
-    output wire [3:0]                            m_offset,
-    output wire [2*`SRG_LLR_W-1:0]               m_ext
+    output wire                          m_valid,
+    output wire [`SRG_EQ_TAG_WORD_W-1:0] m_word,
+    output wire [                   3:0] m_offset,
+    output wire [      2*`SRG_LLR_W-1:0] m_ext
 );
 
-    localparam STATES    = `SRG_STATES;
-    localparam BRANCHES  = `SRG_BRANCHES;
-    localparam SM_W      = `SRG_SM_W;
-    localparam BM_W      = `SRG_BM_W;
-    localparam LLR_W     = `SRG_LLR_W;
-    localparam LAMBDA_W  = SM_W + 2;
-    localparam BIT_W     = LAMBDA_W + 1;
-    localparam LEVELS    = 2 * `SRG_ISI_MEM;
-    localparam WORD_W    = `SRG_EQ_TAG_WORD_W;
-    localparam PRIOR_W   = 2 * LLR_W;
-    localparam CARRY_W   = 1 + WORD_W + 4 + PRIOR_W;
-    localparam DELAY     = 3 + LEVELS / 2;
-    localparam NODES     = 2 * STATES;
+    localparam STATES = `SRG_STATES;
+    localparam BRANCHES = `SRG_BRANCHES;
+    localparam SM_W = `SRG_SM_W;
+    localparam BM_W = `SRG_BM_W;
+    localparam LLR_W = `SRG_LLR_W;
+    localparam LAMBDA_W = SM_W + 2;
+    localparam BIT_W = LAMBDA_W + 1;
+    localparam LEVELS = 2 * `SRG_ISI_MEM;
+    localparam WORD_W = `SRG_EQ_TAG_WORD_W;
+    localparam PRIOR_W = 2 * LLR_W;
+    localparam CARRY_W = 1 + WORD_W + 4 + PRIOR_W;
+    localparam DELAY = 3 + LEVELS / 2;
+    localparam NODES = 2 * STATES;
 
     // Height of a node of the minimum tree above the leaves
     function integer node_height;
@@ -50,19 +50,21 @@ module srg_llr (
     genvar n;
 
     // Carry the step's fields down the pipeline
-    wire [CARRY_W-1:0]                carry_in;
-    reg  [DELAY*CARRY_W-1:0]          carry_reg;
-    wire [DELAY*CARRY_W-1:0]          carry_next;
+    wire [      CARRY_W-1:0] carry_in;
+    reg  [DELAY*CARRY_W-1:0] carry_reg;
+    wire [DELAY*CARRY_W-1:0] carry_next;
 
-    assign carry_in   = {s_tag[`SRG_EQ_TAG_PRIOR_LSB +: PRIOR_W],
-                         s_tag[`SRG_EQ_TAG_OFFSET],
-                         s_tag[`SRG_EQ_TAG_WORD_LSB +: WORD_W],
-                         s_tag[`SRG_EQ_TAG_VALID] && s_tag[`SRG_EQ_TAG_WINDOW]};
+    assign carry_in = {
+        s_tag[`SRG_EQ_TAG_PRIOR_LSB+:PRIOR_W],
+        s_tag[`SRG_EQ_TAG_OFFSET],
+        s_tag[`SRG_EQ_TAG_WORD_LSB+:WORD_W],
+        s_tag[`SRG_EQ_TAG_VALID] && s_tag[`SRG_EQ_TAG_WINDOW]
+    };
     assign carry_next = {carry_reg[(DELAY-1)*CARRY_W-1:0], carry_in};
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            carry_reg <= {(DELAY*CARRY_W){1'b0}};
+            carry_reg <= {(DELAY * CARRY_W) {1'b0}};
         end else begin
             carry_reg <= carry_next;
         end
@@ -72,24 +74,24 @@ module srg_llr (
     //
     // Both metrics are taken relative to state 0, which removes their
     // modulo wrap and adds the same offset to every branch.
-    reg  [BRANCHES*LAMBDA_W-1:0]      lambda_reg;
-    wire [BRANCHES*LAMBDA_W-1:0]      lambda_next;
+    reg  [BRANCHES*LAMBDA_W-1:0] lambda_reg;
+    wire [BRANCHES*LAMBDA_W-1:0] lambda_next;
 
     generate
         for (b = 0; b < BRANCHES; b = b + 1) begin : g_branch
-            wire        [SM_W-1:0]      alpha_rel;
-            wire        [SM_W-1:0]      beta_rel;
-            wire signed [LAMBDA_W-1:0]  alpha_ext;
-            wire signed [LAMBDA_W-1:0]  beta_ext;
-            wire signed [LAMBDA_W-1:0]  gamma_ext;
+            wire        [    SM_W-1:0] alpha_rel;
+            wire        [    SM_W-1:0] beta_rel;
+            wire signed [LAMBDA_W-1:0] alpha_ext;
+            wire signed [LAMBDA_W-1:0] beta_ext;
+            wire signed [LAMBDA_W-1:0] gamma_ext;
 
-            assign alpha_rel = s_alpha[(b >> 2)*SM_W +: SM_W] - s_alpha[0 +: SM_W];
-            assign beta_rel  = s_beta[(b % STATES)*SM_W +: SM_W] - s_beta[0 +: SM_W];
-            assign alpha_ext = {{(LAMBDA_W-SM_W){alpha_rel[SM_W-1]}}, alpha_rel};
-            assign beta_ext  = {{(LAMBDA_W-SM_W){beta_rel[SM_W-1]}}, beta_rel};
-            assign gamma_ext = {{(LAMBDA_W-BM_W){1'b0}}, s_gamma[b*BM_W +: BM_W]};
+            assign alpha_rel = s_alpha[(b>>2)*SM_W+:SM_W] - s_alpha[0+:SM_W];
+            assign beta_rel = s_beta[(b%STATES)*SM_W+:SM_W] - s_beta[0+:SM_W];
+            assign alpha_ext = {{(LAMBDA_W - SM_W) {alpha_rel[SM_W-1]}}, alpha_rel};
+            assign beta_ext = {{(LAMBDA_W - SM_W) {beta_rel[SM_W-1]}}, beta_rel};
+            assign gamma_ext = {{(LAMBDA_W - BM_W) {1'b0}}, s_gamma[b*BM_W+:BM_W]};
 
-            assign lambda_next[b*LAMBDA_W +: LAMBDA_W] = alpha_ext + beta_ext + gamma_ext;
+            assign lambda_next[b*LAMBDA_W+:LAMBDA_W] = alpha_ext + beta_ext + gamma_ext;
         end
     endgenerate
 
@@ -101,59 +103,59 @@ module srg_llr (
     //
     // Heap order, leaves at STATES .. 2 STATES - 1. Every second level is
     // registered.
-    wire [4*LAMBDA_W-1:0]             root;
+    wire [4*LAMBDA_W-1:0] root;
 
     generate
         for (u = 0; u < 4; u = u + 1) begin : g_tree
-            wire [NODES*LAMBDA_W-1:0]   node;
+            wire [NODES*LAMBDA_W-1:0] node;
 
             for (n = STATES; n < NODES; n = n + 1) begin : g_leaf
-                assign node[n*LAMBDA_W +: LAMBDA_W] = lambda_reg[(u + 4 * (n - STATES))*LAMBDA_W +: LAMBDA_W];
+                assign node[n*LAMBDA_W+:LAMBDA_W] = lambda_reg[(u+4*(n-STATES))*LAMBDA_W+:LAMBDA_W];
             end
 
             for (n = 1; n < STATES; n = n + 1) begin : g_node
-                wire signed [LAMBDA_W-1:0]  left;
-                wire signed [LAMBDA_W-1:0]  right;
-                wire        [LAMBDA_W-1:0]  lower;
+                wire signed [LAMBDA_W-1:0] left;
+                wire signed [LAMBDA_W-1:0] right;
+                wire        [LAMBDA_W-1:0] lower;
 
-                assign left  = node[(2*n)*LAMBDA_W +: LAMBDA_W];
-                assign right = node[(2*n+1)*LAMBDA_W +: LAMBDA_W];
+                assign left  = node[(2*n)*LAMBDA_W+:LAMBDA_W];
+                assign right = node[(2*n+1)*LAMBDA_W+:LAMBDA_W];
                 assign lower = (right < left) ? right : left;
 
                 if (node_height(n) % 2 == 0) begin : g_reg
-                    reg [LAMBDA_W-1:0]  lower_reg;
+                    reg [LAMBDA_W-1:0] lower_reg;
 
                     always @(posedge clk) begin
                         lower_reg <= lower;
                     end
 
-                    assign node[n*LAMBDA_W +: LAMBDA_W] = lower_reg;
+                    assign node[n*LAMBDA_W+:LAMBDA_W] = lower_reg;
                 end else begin : g_wire
-                    assign node[n*LAMBDA_W +: LAMBDA_W] = lower;
+                    assign node[n*LAMBDA_W+:LAMBDA_W] = lower;
                 end
             end
 
-            assign node[0 +: LAMBDA_W] = {LAMBDA_W{1'b0}};
-            assign root[u*LAMBDA_W +: LAMBDA_W] = node[LAMBDA_W +: LAMBDA_W];
+            assign node[0+:LAMBDA_W] = {LAMBDA_W{1'b0}};
+            assign root[u*LAMBDA_W+:LAMBDA_W] = node[LAMBDA_W+:LAMBDA_W];
         end
     endgenerate
 
     // Combine the symbol minima into bit LLRs
-    wire signed [LAMBDA_W-1:0]        min_u0;
-    wire signed [LAMBDA_W-1:0]        min_u1;
-    wire signed [LAMBDA_W-1:0]        min_u2;
-    wire signed [LAMBDA_W-1:0]        min_u3;
-    wire signed [LAMBDA_W-1:0]        min_i0;
-    wire signed [LAMBDA_W-1:0]        min_i1;
-    wire signed [LAMBDA_W-1:0]        min_q0;
-    wire signed [LAMBDA_W-1:0]        min_q1;
-    reg  signed [BIT_W-1:0]           llr_i_reg;
-    reg  signed [BIT_W-1:0]           llr_q_reg;
+    wire signed [LAMBDA_W-1:0] min_u0;
+    wire signed [LAMBDA_W-1:0] min_u1;
+    wire signed [LAMBDA_W-1:0] min_u2;
+    wire signed [LAMBDA_W-1:0] min_u3;
+    wire signed [LAMBDA_W-1:0] min_i0;
+    wire signed [LAMBDA_W-1:0] min_i1;
+    wire signed [LAMBDA_W-1:0] min_q0;
+    wire signed [LAMBDA_W-1:0] min_q1;
+    reg signed  [   BIT_W-1:0] llr_i_reg;
+    reg signed  [   BIT_W-1:0] llr_q_reg;
 
-    assign min_u0 = root[0*LAMBDA_W +: LAMBDA_W];
-    assign min_u1 = root[1*LAMBDA_W +: LAMBDA_W];
-    assign min_u2 = root[2*LAMBDA_W +: LAMBDA_W];
-    assign min_u3 = root[3*LAMBDA_W +: LAMBDA_W];
+    assign min_u0 = root[0*LAMBDA_W+:LAMBDA_W];
+    assign min_u1 = root[1*LAMBDA_W+:LAMBDA_W];
+    assign min_u2 = root[2*LAMBDA_W+:LAMBDA_W];
+    assign min_u3 = root[3*LAMBDA_W+:LAMBDA_W];
     assign min_i0 = (min_u2 < min_u0) ? min_u2 : min_u0;
     assign min_i1 = (min_u3 < min_u1) ? min_u3 : min_u1;
     assign min_q0 = (min_u1 < min_u0) ? min_u1 : min_u0;
@@ -165,39 +167,39 @@ module srg_llr (
     end
 
     // Remove the a-priori part and limit
-    wire [CARRY_W-1:0]                carry_llr;
-    wire signed [LLR_W-1:0]           prior_i;
-    wire signed [LLR_W-1:0]           prior_q;
-    wire [LLR_W-1:0]                  ext_i;
-    wire [LLR_W-1:0]                  ext_q;
-    reg  [2*LLR_W-1:0]                ext_reg;
+    wire        [CARRY_W-1:0] carry_llr;
+    wire signed [  LLR_W-1:0] prior_i;
+    wire signed [  LLR_W-1:0] prior_q;
+    wire        [  LLR_W-1:0] ext_i;
+    wire        [  LLR_W-1:0] ext_q;
+    reg         [2*LLR_W-1:0] ext_reg;
 
-    assign carry_llr = carry_reg[(DELAY-2)*CARRY_W +: CARRY_W];
-    assign prior_i   = carry_llr[CARRY_W-PRIOR_W +: LLR_W];
-    assign prior_q   = carry_llr[CARRY_W-LLR_W +: LLR_W];
+    assign carry_llr = carry_reg[(DELAY-2)*CARRY_W+:CARRY_W];
+    assign prior_i   = carry_llr[CARRY_W-PRIOR_W+:LLR_W];
+    assign prior_q   = carry_llr[CARRY_W-LLR_W+:LLR_W];
 
     srg_llr_ext u_ext_i (
-        .llr   (llr_i_reg),
-        .prior (prior_i),
-        .ext   (ext_i)
+        .llr  (llr_i_reg),
+        .prior(prior_i),
+        .ext  (ext_i)
     );
 
     srg_llr_ext u_ext_q (
-        .llr   (llr_q_reg),
-        .prior (prior_q),
-        .ext   (ext_q)
+        .llr  (llr_q_reg),
+        .prior(prior_q),
+        .ext  (ext_q)
     );
 
     always @(posedge clk) begin
         ext_reg <= {ext_q, ext_i};
     end
 
-    wire [CARRY_W-1:0]                carry_out;
+    wire [CARRY_W-1:0] carry_out;
 
-    assign carry_out = carry_reg[(DELAY-1)*CARRY_W +: CARRY_W];
+    assign carry_out = carry_reg[(DELAY-1)*CARRY_W+:CARRY_W];
     assign m_valid   = carry_out[0];
-    assign m_word    = carry_out[1 +: WORD_W];
-    assign m_offset  = carry_out[1 + WORD_W +: 4];
+    assign m_word    = carry_out[1+:WORD_W];
+    assign m_offset  = carry_out[1+WORD_W+:4];
     assign m_ext     = ext_reg;
 
 endmodule
