@@ -69,6 +69,15 @@ test-frames: $(FRAMES_BIN)
 	         echo "FAIL $$b: check $$bit not raised"; exit 1; fi; \
 	     echo "  ok $$b: check $$bit, CHECK_ERR full $$full reduced $$reduced"; \
 	 done
+	@echo "frames: Python profile checks against the builder's"
+	@for mem in 3 2; do \
+	     python3 dv/model/float_model.py check --mem $$mem $(FRAMES_CASES)/*.code > $(FRAMES_DIR)/test/check_py_$$mem.txt || exit 1; \
+	     for f in $(FRAMES_CASES)/*.code; do echo "$$($(FRAMES_BIN) --check $$f --mem $$mem) $$f"; done \
+	         > $(FRAMES_DIR)/test/check_c_$$mem.txt; \
+	     if ! diff $(FRAMES_DIR)/test/check_py_$$mem.txt $(FRAMES_DIR)/test/check_c_$$mem.txt; then \
+	         echo "FAIL Python and C profile checks differ for memory $$mem"; exit 1; fi; \
+	     echo "  ok memory $$mem: $$(grep -c . $(FRAMES_DIR)/test/check_c_$$mem.txt) profiles agree"; \
+	 done
 	@echo "frames: passed"
 
 # Floating-point frame error rate of the throughput code, not run in CI
