@@ -173,15 +173,41 @@ module srg_top (
     wire [`SRG_LANES-1:0]              eg_dm_rd_data;
 
     // Frame parameters of the slots in the equalizer and the decoder
-    wire [`SRG_DESC_W-1:0]             eq_desc;
-    wire [`SRG_HDR_W-1:0]              eq_hdr;
-    wire [`SRG_TAPS_W-1:0]             eq_taps;
-    wire [`SRG_HDR_W-1:0]              dec_hdr;
+    //
+    // Slot ids run 0 to 2, so id 3 selects slot 0 rather than reading past
+    // the end of the buses.
+    reg  [`SRG_DESC_W-1:0]             eq_desc;
+    reg  [`SRG_HDR_W-1:0]              eq_hdr;
+    reg  [`SRG_TAPS_W-1:0]             eq_taps;
+    reg  [`SRG_HDR_W-1:0]              dec_hdr;
 
-    assign eq_desc = slot_desc_flat[eq_slot*`SRG_DESC_W +: `SRG_DESC_W];
-    assign eq_hdr  = slot_hdr_flat[eq_slot*`SRG_HDR_W +: `SRG_HDR_W];
-    assign eq_taps = slot_taps_flat[eq_slot*`SRG_TAPS_W +: `SRG_TAPS_W];
-    assign dec_hdr = slot_hdr_flat[dec_slot*`SRG_HDR_W +: `SRG_HDR_W];
+    always @(*) begin
+        case (eq_slot)
+            2'd1: begin
+                eq_desc = slot_desc_flat[1*`SRG_DESC_W +: `SRG_DESC_W];
+                eq_hdr  = slot_hdr_flat[1*`SRG_HDR_W +: `SRG_HDR_W];
+                eq_taps = slot_taps_flat[1*`SRG_TAPS_W +: `SRG_TAPS_W];
+            end
+            2'd2: begin
+                eq_desc = slot_desc_flat[2*`SRG_DESC_W +: `SRG_DESC_W];
+                eq_hdr  = slot_hdr_flat[2*`SRG_HDR_W +: `SRG_HDR_W];
+                eq_taps = slot_taps_flat[2*`SRG_TAPS_W +: `SRG_TAPS_W];
+            end
+            default: begin
+                eq_desc = slot_desc_flat[0 +: `SRG_DESC_W];
+                eq_hdr  = slot_hdr_flat[0 +: `SRG_HDR_W];
+                eq_taps = slot_taps_flat[0 +: `SRG_TAPS_W];
+            end
+        endcase
+    end
+
+    always @(*) begin
+        case (dec_slot)
+            2'd1:    dec_hdr = slot_hdr_flat[1*`SRG_HDR_W +: `SRG_HDR_W];
+            2'd2:    dec_hdr = slot_hdr_flat[2*`SRG_HDR_W +: `SRG_HDR_W];
+            default: dec_hdr = slot_hdr_flat[0 +: `SRG_HDR_W];
+        endcase
+    end
 
     srg_regs u_regs (
         .clk               (clk),
