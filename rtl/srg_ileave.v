@@ -421,6 +421,8 @@ module srg_ileave (
             for (sub = 0; sub < BANKS; sub = sub + 1) begin : g_sub
                 wire              eq_rd_sel;
                 wire              eq_wr_sel;
+                wire              dec_rd_sel;
+                wire              dec_wr_sel;
                 wire              ram_rd_en;
                 wire [ADDR_W-1:0] ram_rd_addr;
                 wire              ram_wr_en;
@@ -429,9 +431,11 @@ module srg_ileave (
 
                 assign eq_rd_sel = xe_rd_en & (eq_ctx == ctx);
                 assign eq_wr_sel = eq_bank_wr_en[sub] & (eq_ctx == ctx);
-                assign ram_rd_en = eq_rd_sel | (dec_bank_rd_en[sub] & (dec_ctx == ctx));
+                assign dec_rd_sel = dec_bank_rd_en[sub] & (dec_ctx == ctx);
+                assign dec_wr_sel = dec_bank_wr_en[sub] & (dec_ctx == ctx);
+                assign ram_rd_en = eq_rd_sel | dec_rd_sel;
                 assign ram_rd_addr = eq_rd_sel ? xe_rd_addr : dec_bank_rd_addr[sub*ADDR_W+:ADDR_W];
-                assign ram_wr_en = eq_wr_sel | (dec_bank_wr_en[sub] & (dec_ctx == ctx));
+                assign ram_wr_en = eq_wr_sel | dec_wr_sel;
                 assign ram_wr_addr = eq_wr_sel ? xe_wr_addr : dec_bank_wr_addr[sub*ADDR_W+:ADDR_W];
                 assign ram_wr_data = eq_wr_sel ? eq_bank_wr_data[sub*BANK_W+:BANK_W] : dec_bank_wr_data[sub*BANK_W+:BANK_W];
 

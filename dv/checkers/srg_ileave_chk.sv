@@ -16,7 +16,11 @@ module srg_ileave_chk (
     input wire                      xd_rd_en,
     input wire [`SRG_DM_ADDR_W-1:0] xd_rd_addr,
     input wire                      xd_wr_en,
-    input wire [`SRG_DM_ADDR_W-1:0] xd_wr_addr
+    input wire [`SRG_DM_ADDR_W-1:0] xd_wr_addr,
+    input wire [               7:0] ram_eq_rd,
+    input wire [               7:0] ram_dec_rd,
+    input wire [               7:0] ram_eq_wr,
+    input wire [               7:0] ram_dec_wr
 );
 
     logic eq_active;
@@ -41,6 +45,15 @@ module srg_ileave_chk (
     a_ctx_exclusive :
     assert property (@(posedge clk) disable iff (!rst_n)
         (eq_active && dec_active) |-> (eq_ctx != dec_ctx));
+
+    // Check each sub-bank port serves one side at a time
+    for (genvar ram = 0; ram < 8; ram++) begin : g_ram
+        a_rd_one_side :
+        assert property (@(posedge clk) disable iff (!rst_n) !(ram_eq_rd[ram] && ram_dec_rd[ram]));
+
+        a_wr_one_side :
+        assert property (@(posedge clk) disable iff (!rst_n) !(ram_eq_wr[ram] && ram_dec_wr[ram]));
+    end
 
     // Check the header of an active side is a legal interleaver
     a_eq_ilv :
@@ -71,18 +84,58 @@ module srg_ileave_chk (
 endmodule
 
 bind srg_ileave srg_ileave_chk u_ileave_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .eq_ctx    (eq_ctx),
-    .eq_hdr    (eq_hdr),
-    .xe_rd_en  (xe_rd_en),
+    .clk(clk),
+    .rst_n(rst_n),
+    .eq_ctx(eq_ctx),
+    .eq_hdr(eq_hdr),
+    .xe_rd_en(xe_rd_en),
     .xe_rd_addr(xe_rd_addr),
-    .xe_wr_en  (xe_wr_en),
+    .xe_wr_en(xe_wr_en),
     .xe_wr_addr(xe_wr_addr),
-    .dec_ctx   (dec_ctx),
-    .dec_hdr   (dec_hdr),
-    .xd_rd_en  (xd_rd_en),
+    .dec_ctx(dec_ctx),
+    .dec_hdr(dec_hdr),
+    .xd_rd_en(xd_rd_en),
     .xd_rd_addr(xd_rd_addr),
-    .xd_wr_en  (xd_wr_en),
-    .xd_wr_addr(xd_wr_addr)
+    .xd_wr_en(xd_wr_en),
+    .xd_wr_addr(xd_wr_addr),
+    .ram_eq_rd({
+        g_ctx[1].g_sub[3].eq_rd_sel,
+        g_ctx[1].g_sub[2].eq_rd_sel,
+        g_ctx[1].g_sub[1].eq_rd_sel,
+        g_ctx[1].g_sub[0].eq_rd_sel,
+        g_ctx[0].g_sub[3].eq_rd_sel,
+        g_ctx[0].g_sub[2].eq_rd_sel,
+        g_ctx[0].g_sub[1].eq_rd_sel,
+        g_ctx[0].g_sub[0].eq_rd_sel
+    }),
+    .ram_dec_rd({
+        g_ctx[1].g_sub[3].dec_rd_sel,
+        g_ctx[1].g_sub[2].dec_rd_sel,
+        g_ctx[1].g_sub[1].dec_rd_sel,
+        g_ctx[1].g_sub[0].dec_rd_sel,
+        g_ctx[0].g_sub[3].dec_rd_sel,
+        g_ctx[0].g_sub[2].dec_rd_sel,
+        g_ctx[0].g_sub[1].dec_rd_sel,
+        g_ctx[0].g_sub[0].dec_rd_sel
+    }),
+    .ram_eq_wr({
+        g_ctx[1].g_sub[3].eq_wr_sel,
+        g_ctx[1].g_sub[2].eq_wr_sel,
+        g_ctx[1].g_sub[1].eq_wr_sel,
+        g_ctx[1].g_sub[0].eq_wr_sel,
+        g_ctx[0].g_sub[3].eq_wr_sel,
+        g_ctx[0].g_sub[2].eq_wr_sel,
+        g_ctx[0].g_sub[1].eq_wr_sel,
+        g_ctx[0].g_sub[0].eq_wr_sel
+    }),
+    .ram_dec_wr({
+        g_ctx[1].g_sub[3].dec_wr_sel,
+        g_ctx[1].g_sub[2].dec_wr_sel,
+        g_ctx[1].g_sub[1].dec_wr_sel,
+        g_ctx[1].g_sub[0].dec_wr_sel,
+        g_ctx[0].g_sub[3].dec_wr_sel,
+        g_ctx[0].g_sub[2].dec_wr_sel,
+        g_ctx[0].g_sub[1].dec_wr_sel,
+        g_ctx[0].g_sub[0].dec_wr_sel
+    })
 );

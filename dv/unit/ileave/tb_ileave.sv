@@ -123,6 +123,7 @@ module tb_ileave;
     logic   [          LANES-1:0] dec_pipe_known   [3];
     string                        phase = "reset";
     int                           checks = 0;
+    int                           collisions = 0;
     int                           errors = 0;
     longint                       cycle = 0;
 
@@ -204,6 +205,14 @@ module tb_ileave;
         dec_pipe_valid[0] = rst_n && xd_rd_en;
         dec_pipe_data[0]  = dec_expect;
         dec_pipe_known[0] = dec_known;
+
+        // Count reads that meet a write of the same word
+        if (rst_n && xe_rd_en && xe_wr_en && xe_rd_addr == xe_wr_addr) begin
+            collisions++;
+        end
+        if (rst_n && xd_rd_en && xd_wr_en && xd_rd_addr == xd_wr_addr) begin
+            collisions++;
+        end
 
         // Apply this edge's writes
         if (rst_n && xe_wr_en) begin
@@ -447,6 +456,10 @@ module tb_ileave;
         if (checks == 0) begin
             $error("tb_ileave: no read was checked");
         end
+        if (collisions == 0) begin
+            $error("tb_ileave: no read met a write of the same word");
+        end
+        $display("tb_ileave: %0d reads met a write of the same word", collisions);
         if (errors != 0) begin
             $error("tb_ileave: FAIL, %0d errors in %0d checks", errors, checks);
         end else begin
