@@ -153,7 +153,7 @@ class Trellis:
 # Full-frame max-log BCJR, costs in nats, LLRs positive for bit 0
 def equalize(trellis, y, var, apriori):
     nf, s = y.shape
-    nst, nbr = trellis.states, trellis.branches
+    nst = trellis.states
     a_i, a_q = apriori[:, 0::2], apriori[:, 1::2]
     pen = np.stack([np.maximum(0, -a_i) + np.maximum(0, -a_q),
                     np.maximum(0, a_i) + np.maximum(0, -a_q),
