@@ -14,14 +14,19 @@ module srg_acs_bwd (
     output wire                      rd_bank,
     output wire [`SRG_EQ_ADDR_W-1:0] rd_addr,
 
-    output wire [  `SRG_EQ_TAG_W-1:0] m_tag,
-    output wire [`SRG_EQ_ALPHA_W-1:0] m_beta
+    output wire                          m_valid,
+    output wire                          m_window,
+    output wire [`SRG_EQ_TAG_WORD_W-1:0] m_word,
+    output wire [                   3:0] m_offset,
+    output wire [      2*`SRG_LLR_W-1:0] m_prior,
+    output wire [   `SRG_EQ_ALPHA_W-1:0] m_beta
 );
 
     localparam STATES = `SRG_STATES;
     localparam SM_W = `SRG_SM_W;
     localparam BM_W = `SRG_BM_W;
-    localparam TAG_W = `SRG_EQ_TAG_W;
+    localparam WORD_W = `SRG_EQ_TAG_WORD_W;
+    localparam PRIOR_W = 2 * `SRG_LLR_W;
     localparam ALPHA_W = `SRG_EQ_ALPHA_W;
 
     genvar s;
@@ -32,20 +37,32 @@ module srg_acs_bwd (
     assign rd_bank = s_tag[`SRG_EQ_TAG_BANK];
     assign rd_addr = s_tag[`SRG_EQ_TAG_ADDR];
 
-    // Align the tag with the branch metrics
-    reg [TAG_W-1:0] tag_reg;
+    // Align the step fields with the branch metrics
+    reg               step_reg;
+    reg               window_reg;
+    reg [ WORD_W-1:0] word_reg;
+    reg [        3:0] offset_reg;
+    reg [PRIOR_W-1:0] prior_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            tag_reg <= {TAG_W{1'b0}};
+            step_reg   <= 1'b0;
+            window_reg <= 1'b0;
         end else begin
-            tag_reg <= s_tag;
+            step_reg   <= s_tag[`SRG_EQ_TAG_VALID];
+            window_reg <= s_tag[`SRG_EQ_TAG_WINDOW];
         end
+    end
+
+    always @(posedge clk) begin
+        word_reg   <= s_tag[`SRG_EQ_TAG_WORD_LSB+:WORD_W];
+        offset_reg <= s_tag[`SRG_EQ_TAG_OFFSET];
+        prior_reg  <= s_tag[`SRG_EQ_TAG_PRIOR_LSB+:PRIOR_W];
     end
 
     wire step;
 
-    assign step = tag_reg[`SRG_EQ_TAG_VALID];
+    assign step = step_reg;
 
     // Add, compare and select
     reg  [ALPHA_W-1:0] beta_reg;
@@ -55,7 +72,6 @@ module srg_acs_bwd (
     generate
         for (s = 0; s < STATES; s = s + 1) begin : g_state
             wire [4*SM_W-1:0] candidate;
-            wire [       3:0] pick;
             wire [  SM_W-1:0] best;
 
             for (j = 0; j < 4; j = j + 1) begin : g_candidate
@@ -70,7 +86,6 @@ module srg_acs_bwd (
 
             srg_acs_pick u_pick (
                 .candidate(candidate),
-                .pick     (pick),
                 .best     (best)
             );
 
@@ -88,7 +103,11 @@ module srg_acs_bwd (
         beta_reg <= beta_next;
     end
 
-    assign m_tag  = tag_reg;
-    assign m_beta = beta_reg;
+    assign m_valid  = step_reg;
+    assign m_window = window_reg;
+    assign m_word   = word_reg;
+    assign m_offset = offset_reg;
+    assign m_prior  = prior_reg;
+    assign m_beta   = beta_reg;
 
 endmodule

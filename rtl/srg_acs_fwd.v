@@ -9,7 +9,10 @@ module srg_acs_fwd (
 
     input wire clear,
 
-    input wire [  `SRG_EQ_TAG_W-1:0] s_tag,
+    input wire                       s_valid,
+    input wire                       s_window,
+    input wire                       s_bank,
+    input wire [ `SRG_EQ_ADDR_W-1:0] s_addr,
     input wire [`SRG_EQ_GAMMA_W-1:0] s_gamma,
 
     input  wire                       rd_en,
@@ -22,7 +25,6 @@ module srg_acs_fwd (
     localparam QUARTER = STATES / 4;
     localparam SM_W = `SRG_SM_W;
     localparam BM_W = `SRG_BM_W;
-    localparam TAG_W = `SRG_EQ_TAG_W;
     localparam ALPHA_W = `SRG_EQ_ALPHA_W;
     localparam ADDR_W = `SRG_EQ_ADDR_W;
     localparam DEPTH = `SRG_WIN;
@@ -30,14 +32,23 @@ module srg_acs_fwd (
     genvar s;
     genvar j;
 
-    // Align the tag with the branch metrics
-    reg [TAG_W-1:0] tag_reg;
+    // Align the step fields with the branch metrics
+    reg              step_reg;
+    reg              window_reg;
+    reg              bank_reg;
+    reg [ADDR_W-1:0] addr_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            tag_reg <= {TAG_W{1'b0}};
+            step_reg   <= 1'b0;
+            window_reg <= 1'b0;
+            bank_reg   <= 1'b0;
+            addr_reg   <= {ADDR_W{1'b0}};
         end else begin
-            tag_reg <= s_tag;
+            step_reg   <= s_valid;
+            window_reg <= s_window;
+            bank_reg   <= s_bank;
+            addr_reg   <= s_addr;
         end
     end
 
@@ -46,10 +57,10 @@ module srg_acs_fwd (
     wire              store_bank;
     wire [ADDR_W-1:0] store_addr;
 
-    assign step       = tag_reg[`SRG_EQ_TAG_VALID];
-    assign store      = step && tag_reg[`SRG_EQ_TAG_WINDOW];
-    assign store_bank = tag_reg[`SRG_EQ_TAG_BANK];
-    assign store_addr = tag_reg[`SRG_EQ_TAG_ADDR];
+    assign step       = step_reg;
+    assign store      = step_reg && window_reg;
+    assign store_bank = bank_reg;
+    assign store_addr = addr_reg;
 
     // Add, compare and select
     //
@@ -62,7 +73,6 @@ module srg_acs_fwd (
     generate
         for (s = 0; s < STATES; s = s + 1) begin : g_state
             wire [4*SM_W-1:0] candidate;
-            wire [       3:0] pick;
             wire [  SM_W-1:0] best;
 
             for (j = 0; j < 4; j = j + 1) begin : g_candidate
@@ -77,7 +87,6 @@ module srg_acs_fwd (
 
             srg_acs_pick u_pick (
                 .candidate(candidate),
-                .pick     (pick),
                 .best     (best)
             );
 

@@ -7,12 +7,13 @@ module srg_bcjr_ctl (
     input wire clk,
     input wire rst_n,
 
-    input  wire                  eq_start,
-    input  wire                  eq_first_pass,
-    input  wire                  eq_abort,
-    output wire                  eq_done,
-    output wire                  eq_busy,
-    input  wire [`SRG_HDR_W-1:0] eq_hdr,
+    input  wire                      eq_start,
+    input  wire                      eq_first_pass,
+    input  wire                      eq_abort,
+    output wire                      eq_done,
+    output wire                      eq_busy,
+    input  wire [  `SRG_EQ_NB_W-1:0] hdr_nb,
+    input  wire [`SRG_EQ_ZDIV_W-1:0] hdr_zdiv,
 
     output wire                        eq_sym_rd_en,
     output wire [`SRG_SLOT_ADDR_W-1:0] eq_sym_rd_addr,
@@ -52,8 +53,8 @@ module srg_bcjr_ctl (
     localparam FETCH_DEPTH = RD_LAT + 1;
     localparam SYM_HOLD = 1 + RD_LAT - SLOT_LAT;
     localparam XE_HOLD = 1 + RD_LAT - XC_LAT;
-    localparam COUNT_W = 11;
-    localparam WIN_W = 8;
+    localparam COUNT_W = `SRG_EQ_NB_W + `SRG_EQ_ZDIV_W;
+    localparam WIN_W = COUNT_W - 3;
     localparam CYCLE_W = 8;
     localparam PERIOD = `SRG_WIN + `SRG_WARMUP;
     localparam GROUPS = `SRG_WIN / `SRG_SYMS_PER_WORD;
@@ -96,14 +97,12 @@ module srg_bcjr_ctl (
     wire               write_any;
 
     // Split the frame into windows
-    wire [COUNT_W-1:0] windows_all;
     wire [  WIN_W-1:0] windows;
     wire [  WIN_W-1:0] windows0;
     wire [  WIN_W-1:0] windows1;
 
-    assign words_next = eq_hdr[`SRG_HDR_NB] * eq_hdr[`SRG_HDR_ZDIV];
-    assign windows_all = (words_reg + (GROUPS - 1)) >> 3;
-    assign windows = windows_all[WIN_W-1:0];
+    assign words_next = hdr_nb * hdr_zdiv;
+    assign windows = words_reg[COUNT_W-1:3] + {{(WIN_W - 1) {1'b0}}, |words_reg[2:0]};
     assign windows0 = (windows + 1'b1) >> 1;
     assign windows1 = windows - windows0;
 
@@ -234,8 +233,6 @@ module srg_bcjr_ctl (
 
     wire [         REQUEST_W-1:0] sym_request;
     wire [         REQUEST_W-1:0] xe_request;
-    wire [SYM_HOLD*REQUEST_W-1:0] sym_request_wide;
-    wire [ XE_HOLD*REQUEST_W-1:0] xe_request_wide;
     reg  [SYM_HOLD*REQUEST_W-1:0] sym_request_reg;
     reg  [ XE_HOLD*REQUEST_W-1:0] xe_request_reg;
 
@@ -243,18 +240,43 @@ module srg_bcjr_ctl (
     assign xe_request = {
         fetch_word[WORD_W-1:0], fetch_slot && fetch_valid && !first_pass_reg && !fetch_copy
     };
-    assign sym_request_wide = sym_request;
-    assign xe_request_wide = xe_request;
-
-    always @(posedge clk) begin
-        if (!rst_n || eq_abort) begin
-            sym_request_reg <= {(SYM_HOLD * REQUEST_W) {1'b0}};
-            xe_request_reg  <= {(XE_HOLD * REQUEST_W) {1'b0}};
-        end else begin
-            sym_request_reg <= (sym_request_reg << REQUEST_W) | sym_request_wide;
-            xe_request_reg  <= (xe_request_reg << REQUEST_W) | xe_request_wide;
+    generate
+        if (SYM_HOLD == 1) begin : g_sym_now
+            always @(posedge clk) begin
+                if (!rst_n || eq_abort) begin
+                    sym_request_reg <= {REQUEST_W{1'b0}};
+                end else begin
+                    sym_request_reg <= sym_request;
+                end
+            end
+        end else begin : g_sym_later
+            always @(posedge clk) begin
+                if (!rst_n || eq_abort) begin
+                    sym_request_reg <= {(SYM_HOLD * REQUEST_W) {1'b0}};
+                end else begin
+                    sym_request_reg <= {sym_request_reg[(SYM_HOLD-1)*REQUEST_W-1:0], sym_request};
+                end
+            end
         end
-    end
+
+        if (XE_HOLD == 1) begin : g_xe_now
+            always @(posedge clk) begin
+                if (!rst_n || eq_abort) begin
+                    xe_request_reg <= {REQUEST_W{1'b0}};
+                end else begin
+                    xe_request_reg <= xe_request;
+                end
+            end
+        end else begin : g_xe_later
+            always @(posedge clk) begin
+                if (!rst_n || eq_abort) begin
+                    xe_request_reg <= {(XE_HOLD * REQUEST_W) {1'b0}};
+                end else begin
+                    xe_request_reg <= {xe_request_reg[(XE_HOLD-1)*REQUEST_W-1:0], xe_request};
+                end
+            end
+        end
+    endgenerate
 
     assign eq_sym_rd_en   = sym_request_reg[(SYM_HOLD-1)*REQUEST_W];
     assign eq_sym_rd_addr = sym_request_reg[(SYM_HOLD-1)*REQUEST_W+1+:WORD_W];

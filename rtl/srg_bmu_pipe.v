@@ -243,34 +243,32 @@ module srg_bmu_pipe (
     // Stage 4: correlation terms and their pair sums
     //
     // The negative terms are rounded as floor(-x / 1024), which is the
-    // complement of floor((x - 1) / 1024).
+    // complement of floor((x - 1) / 1024). That is floor(x / 1024) less one
+    // exactly when the ten low bits of x are zero.
+    localparam SHIFT = `SRG_CORR_SHIFT;
+
     wire [TAPS*4*TERM_W-1:0] term;
 
     generate
         for (k = 0; k < TAPS; k = k + 1) begin : g_term
-            wire signed [CORR_W-1:0] sum;
-            wire signed [CORR_W-1:0] difference;
-            wire signed [CORR_W-1:0] sum_less;
-            wire signed [CORR_W-1:0] difference_less;
-            wire signed [CORR_W-1:0] term_0;
-            wire signed [CORR_W-1:0] term_1;
-            wire signed [CORR_W-1:0] term_2;
-            wire signed [CORR_W-1:0] term_3;
+            wire [CORR_W-1:0] sum;
+            wire [CORR_W-1:0] difference;
+            wire [TERM_W-1:0] sum_high;
+            wire [TERM_W-1:0] difference_high;
+            wire              sum_exact;
+            wire              difference_exact;
 
-            assign sum                          = corr_reg[(2*k+0)*CORR_W+:CORR_W];
-            assign difference                   = corr_reg[(2*k+1)*CORR_W+:CORR_W];
-            assign sum_less                     = sum - {{(CORR_W - 1) {1'b0}}, 1'b1};
-            assign difference_less              = difference - {{(CORR_W - 1) {1'b0}}, 1'b1};
+            assign sum = corr_reg[(2*k+0)*CORR_W+:CORR_W];
+            assign difference = corr_reg[(2*k+1)*CORR_W+:CORR_W];
+            assign sum_high = sum[CORR_W-1:SHIFT];
+            assign difference_high = difference[CORR_W-1:SHIFT];
+            assign sum_exact = (sum[SHIFT-1:0] == {SHIFT{1'b0}});
+            assign difference_exact = (difference[SHIFT-1:0] == {SHIFT{1'b0}});
 
-            assign term_0                       = sum >>> `SRG_CORR_SHIFT;
-            assign term_1                       = ~(difference_less >>> `SRG_CORR_SHIFT);
-            assign term_2                       = difference >>> `SRG_CORR_SHIFT;
-            assign term_3                       = ~(sum_less >>> `SRG_CORR_SHIFT);
-
-            assign term[(4*k+0)*TERM_W+:TERM_W] = term_0[TERM_W-1:0];
-            assign term[(4*k+1)*TERM_W+:TERM_W] = term_1[TERM_W-1:0];
-            assign term[(4*k+2)*TERM_W+:TERM_W] = term_2[TERM_W-1:0];
-            assign term[(4*k+3)*TERM_W+:TERM_W] = term_3[TERM_W-1:0];
+            assign term[(4*k+0)*TERM_W+:TERM_W] = sum_high;
+            assign term[(4*k+1)*TERM_W+:TERM_W] = ~(difference_high - {{(TERM_W - 1) {1'b0}}, difference_exact});
+            assign term[(4*k+2)*TERM_W+:TERM_W] = difference_high;
+            assign term[(4*k+3)*TERM_W+:TERM_W] = ~(sum_high -{{(TERM_W - 1) {1'b0}}, sum_exact});
         end
     endgenerate
 

@@ -59,7 +59,8 @@ module srg_eq (
         .eq_abort      (eq_abort),
         .eq_done       (eq_done),
         .eq_busy       (eq_busy),
-        .eq_hdr        (eq_hdr),
+        .hdr_nb        (eq_hdr[`SRG_HDR_NB]),
+        .hdr_zdiv      (eq_hdr[`SRG_HDR_ZDIV]),
         .eq_sym_rd_en  (eq_sym_rd_en),
         .eq_sym_rd_addr(eq_sym_rd_addr),
         .eq_sym_rd_data(eq_sym_rd_data),
@@ -100,14 +101,21 @@ module srg_eq (
     wire               alpha0_rd_bank;
     wire [ ADDR_W-1:0] alpha0_rd_addr;
     wire [ALPHA_W-1:0] alpha0_rd_data;
-    wire [  TAG_W-1:0] beta0_tag;
+    wire               beta0_valid;
+    wire               beta0_window;
+    wire [ WORD_W-1:0] beta0_word;
+    wire [        3:0] beta0_offset;
+    wire [PRIOR_W-1:0] beta0_prior;
     wire [ALPHA_W-1:0] beta0;
 
     srg_acs_fwd u_fwd0 (
         .clk     (clk),
         .rst_n   (rst_n),
         .clear   (fwd_clear),
-        .s_tag   (metric_tag[0*TAG_W+:TAG_W]),
+        .s_valid (metric_tag[0*TAG_W+`SRG_EQ_TAG_VALID]),
+        .s_window(metric_tag[0*TAG_W+`SRG_EQ_TAG_WINDOW]),
+        .s_bank  (metric_tag[0*TAG_W+`SRG_EQ_TAG_BANK]),
+        .s_addr  (metric_tag[0*TAG_W+`SRG_EQ_TAG_ADDR_LSB+:ADDR_W]),
         .s_gamma (metric_gamma[0*GAMMA_W+:GAMMA_W]),
         .rd_en   (alpha0_rd_en),
         .rd_bank (alpha0_rd_bank),
@@ -116,21 +124,29 @@ module srg_eq (
     );
 
     srg_acs_bwd u_bwd0 (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .s_tag  (metric_tag[1*TAG_W+:TAG_W]),
-        .s_gamma(metric_gamma[1*GAMMA_W+:GAMMA_W]),
-        .rd_en  (alpha0_rd_en),
-        .rd_bank(alpha0_rd_bank),
-        .rd_addr(alpha0_rd_addr),
-        .m_tag  (beta0_tag),
-        .m_beta (beta0)
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .s_tag   (metric_tag[1*TAG_W+:TAG_W]),
+        .s_gamma (metric_gamma[1*GAMMA_W+:GAMMA_W]),
+        .rd_en   (alpha0_rd_en),
+        .rd_bank (alpha0_rd_bank),
+        .rd_addr (alpha0_rd_addr),
+        .m_valid (beta0_valid),
+        .m_window(beta0_window),
+        .m_word  (beta0_word),
+        .m_offset(beta0_offset),
+        .m_prior (beta0_prior),
+        .m_beta  (beta0)
     );
 
     srg_llr u_llr0 (
         .clk     (clk),
         .rst_n   (rst_n),
-        .s_tag   (beta0_tag),
+        .s_valid (beta0_valid),
+        .s_window(beta0_window),
+        .s_word  (beta0_word),
+        .s_offset(beta0_offset),
+        .s_prior (beta0_prior),
         .s_alpha (alpha0_rd_data),
         .s_beta  (beta0),
         .s_gamma (metric_gamma[1*GAMMA_W+:GAMMA_W]),
@@ -145,14 +161,21 @@ module srg_eq (
     wire               alpha1_rd_bank;
     wire [ ADDR_W-1:0] alpha1_rd_addr;
     wire [ALPHA_W-1:0] alpha1_rd_data;
-    wire [  TAG_W-1:0] beta1_tag;
+    wire               beta1_valid;
+    wire               beta1_window;
+    wire [ WORD_W-1:0] beta1_word;
+    wire [        3:0] beta1_offset;
+    wire [PRIOR_W-1:0] beta1_prior;
     wire [ALPHA_W-1:0] beta1;
 
     srg_acs_fwd u_fwd1 (
         .clk     (clk),
         .rst_n   (rst_n),
         .clear   (fwd_clear),
-        .s_tag   (metric_tag[2*TAG_W+:TAG_W]),
+        .s_valid (metric_tag[2*TAG_W+`SRG_EQ_TAG_VALID]),
+        .s_window(metric_tag[2*TAG_W+`SRG_EQ_TAG_WINDOW]),
+        .s_bank  (metric_tag[2*TAG_W+`SRG_EQ_TAG_BANK]),
+        .s_addr  (metric_tag[2*TAG_W+`SRG_EQ_TAG_ADDR_LSB+:ADDR_W]),
         .s_gamma (metric_gamma[2*GAMMA_W+:GAMMA_W]),
         .rd_en   (alpha1_rd_en),
         .rd_bank (alpha1_rd_bank),
@@ -161,21 +184,29 @@ module srg_eq (
     );
 
     srg_acs_bwd u_bwd1 (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .s_tag  (metric_tag[3*TAG_W+:TAG_W]),
-        .s_gamma(metric_gamma[3*GAMMA_W+:GAMMA_W]),
-        .rd_en  (alpha1_rd_en),
-        .rd_bank(alpha1_rd_bank),
-        .rd_addr(alpha1_rd_addr),
-        .m_tag  (beta1_tag),
-        .m_beta (beta1)
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .s_tag   (metric_tag[3*TAG_W+:TAG_W]),
+        .s_gamma (metric_gamma[3*GAMMA_W+:GAMMA_W]),
+        .rd_en   (alpha1_rd_en),
+        .rd_bank (alpha1_rd_bank),
+        .rd_addr (alpha1_rd_addr),
+        .m_valid (beta1_valid),
+        .m_window(beta1_window),
+        .m_word  (beta1_word),
+        .m_offset(beta1_offset),
+        .m_prior (beta1_prior),
+        .m_beta  (beta1)
     );
 
     srg_llr u_llr1 (
         .clk     (clk),
         .rst_n   (rst_n),
-        .s_tag   (beta1_tag),
+        .s_valid (beta1_valid),
+        .s_window(beta1_window),
+        .s_word  (beta1_word),
+        .s_offset(beta1_offset),
+        .s_prior (beta1_prior),
         .s_alpha (alpha1_rd_data),
         .s_beta  (beta1),
         .s_gamma (metric_gamma[3*GAMMA_W+:GAMMA_W]),

@@ -11,11 +11,16 @@
 `define SRG_EQ_TAG_OFFSET 7:4
 `define SRG_EQ_TAG_HIGH 10:8
 `define SRG_EQ_TAG_ADDR 10:4
+`define SRG_EQ_TAG_ADDR_LSB 4
 `define SRG_EQ_TAG_WORD_LSB 11
 `define SRG_EQ_TAG_WORD_W (`SRG_XC_ADDR_W)
 `define SRG_EQ_TAG_PRIOR_LSB (`SRG_EQ_TAG_WORD_LSB + `SRG_EQ_TAG_WORD_W)
 `define SRG_EQ_TAG_PRIOR_W (2 * `SRG_LLR_W)
 `define SRG_EQ_TAG_W (`SRG_EQ_TAG_PRIOR_LSB + `SRG_EQ_TAG_PRIOR_W)
+
+// Widths of the code header fields NB and ZDIV
+`define SRG_EQ_NB_W 7
+`define SRG_EQ_ZDIV_W 4
 
 // Widths inside the equalizer
 `define SRG_EQ_STREAMS 4

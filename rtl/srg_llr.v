@@ -7,10 +7,14 @@ module srg_llr (
     input wire clk,
     input wire rst_n,
 
-    input wire [  `SRG_EQ_TAG_W-1:0] s_tag,
-    input wire [`SRG_EQ_ALPHA_W-1:0] s_alpha,
-    input wire [`SRG_EQ_ALPHA_W-1:0] s_beta,
-    input wire [`SRG_EQ_GAMMA_W-1:0] s_gamma,
+    input wire                          s_valid,
+    input wire                          s_window,
+    input wire [`SRG_EQ_TAG_WORD_W-1:0] s_word,
+    input wire [                   3:0] s_offset,
+    input wire [      2*`SRG_LLR_W-1:0] s_prior,
+    input wire [   `SRG_EQ_ALPHA_W-1:0] s_alpha,
+    input wire [   `SRG_EQ_ALPHA_W-1:0] s_beta,
+    input wire [   `SRG_EQ_GAMMA_W-1:0] s_gamma,
 
     output wire                          m_valid,
     output wire [`SRG_EQ_TAG_WORD_W-1:0] m_word,
@@ -28,7 +32,6 @@ module srg_llr (
     localparam LEVELS = 2 * `SRG_ISI_MEM;
     localparam WORD_W = `SRG_EQ_TAG_WORD_W;
     localparam PRIOR_W = 2 * LLR_W;
-    localparam CARRY_W = 1 + WORD_W + 4 + PRIOR_W;
     localparam DELAY = 3 + LEVELS / 2;
     localparam NODES = 2 * STATES;
 
@@ -50,24 +53,24 @@ module srg_llr (
     genvar n;
 
     // Carry the step's fields down the pipeline
-    wire [      CARRY_W-1:0] carry_in;
-    reg  [DELAY*CARRY_W-1:0] carry_reg;
-    wire [DELAY*CARRY_W-1:0] carry_next;
+    localparam STEP_W = 1 + WORD_W + 4;
 
-    assign carry_in = {
-        s_tag[`SRG_EQ_TAG_PRIOR_LSB+:PRIOR_W],
-        s_tag[`SRG_EQ_TAG_OFFSET],
-        s_tag[`SRG_EQ_TAG_WORD_LSB+:WORD_W],
-        s_tag[`SRG_EQ_TAG_VALID] && s_tag[`SRG_EQ_TAG_WINDOW]
-    };
-    assign carry_next = {carry_reg[(DELAY-1)*CARRY_W-1:0], carry_in};
+    wire [           STEP_W-1:0] step_in;
+    reg  [     DELAY*STEP_W-1:0] step_reg;
+    reg  [(DELAY-1)*PRIOR_W-1:0] prior_reg;
+
+    assign step_in = {s_offset, s_word, s_valid && s_window};
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            carry_reg <= {(DELAY * CARRY_W) {1'b0}};
+            step_reg <= {(DELAY * STEP_W) {1'b0}};
         end else begin
-            carry_reg <= carry_next;
+            step_reg <= {step_reg[(DELAY-1)*STEP_W-1:0], step_in};
         end
+    end
+
+    always @(posedge clk) begin
+        prior_reg <= {prior_reg[(DELAY-2)*PRIOR_W-1:0], s_prior};
     end
 
     // Sum alpha, gamma and beta of every branch
@@ -101,16 +104,16 @@ module srg_llr (
 
     // Minimum over the branches of each new symbol
     //
-    // Heap order, leaves at STATES .. 2 STATES - 1. Every second level is
-    // registered.
+    // Heap order from node 1, leaves at STATES .. 2 STATES - 1. Every second
+    // level is registered.
     wire [4*LAMBDA_W-1:0] root;
 
     generate
         for (u = 0; u < 4; u = u + 1) begin : g_tree
-            wire [NODES*LAMBDA_W-1:0] node;
+            wire [(NODES-1)*LAMBDA_W-1:0] node;
 
             for (n = STATES; n < NODES; n = n + 1) begin : g_leaf
-                assign node[n*LAMBDA_W+:LAMBDA_W] = lambda_reg[(u+4*(n-STATES))*LAMBDA_W+:LAMBDA_W];
+                assign node[(n-1)*LAMBDA_W+:LAMBDA_W] = lambda_reg[(u+4*(n-STATES))*LAMBDA_W+:LAMBDA_W];
             end
 
             for (n = 1; n < STATES; n = n + 1) begin : g_node
@@ -118,8 +121,8 @@ module srg_llr (
                 wire signed [LAMBDA_W-1:0] right;
                 wire        [LAMBDA_W-1:0] lower;
 
-                assign left  = node[(2*n)*LAMBDA_W+:LAMBDA_W];
-                assign right = node[(2*n+1)*LAMBDA_W+:LAMBDA_W];
+                assign left  = node[(2*n-1)*LAMBDA_W+:LAMBDA_W];
+                assign right = node[(2*n)*LAMBDA_W+:LAMBDA_W];
                 assign lower = (right < left) ? right : left;
 
                 if (node_height(n) % 2 == 0) begin : g_reg
@@ -129,14 +132,13 @@ module srg_llr (
                         lower_reg <= lower;
                     end
 
-                    assign node[n*LAMBDA_W+:LAMBDA_W] = lower_reg;
+                    assign node[(n-1)*LAMBDA_W+:LAMBDA_W] = lower_reg;
                 end else begin : g_wire
-                    assign node[n*LAMBDA_W+:LAMBDA_W] = lower;
+                    assign node[(n-1)*LAMBDA_W+:LAMBDA_W] = lower;
                 end
             end
 
-            assign node[0+:LAMBDA_W] = {LAMBDA_W{1'b0}};
-            assign root[u*LAMBDA_W+:LAMBDA_W] = node[LAMBDA_W+:LAMBDA_W];
+            assign root[u*LAMBDA_W+:LAMBDA_W] = node[0+:LAMBDA_W];
         end
     endgenerate
 
@@ -167,16 +169,16 @@ module srg_llr (
     end
 
     // Remove the a-priori part and limit
-    wire        [CARRY_W-1:0] carry_llr;
+    wire        [PRIOR_W-1:0] prior;
     wire signed [  LLR_W-1:0] prior_i;
     wire signed [  LLR_W-1:0] prior_q;
     wire        [  LLR_W-1:0] ext_i;
     wire        [  LLR_W-1:0] ext_q;
     reg         [2*LLR_W-1:0] ext_reg;
 
-    assign carry_llr = carry_reg[(DELAY-2)*CARRY_W+:CARRY_W];
-    assign prior_i   = carry_llr[CARRY_W-PRIOR_W+:LLR_W];
-    assign prior_q   = carry_llr[CARRY_W-LLR_W+:LLR_W];
+    assign prior   = prior_reg[(DELAY-2)*PRIOR_W+:PRIOR_W];
+    assign prior_i = prior[0+:LLR_W];
+    assign prior_q = prior[LLR_W+:LLR_W];
 
     srg_llr_ext u_ext_i (
         .llr  (llr_i_reg),
@@ -194,12 +196,12 @@ module srg_llr (
         ext_reg <= {ext_q, ext_i};
     end
 
-    wire [CARRY_W-1:0] carry_out;
+    wire [STEP_W-1:0] step_out;
 
-    assign carry_out = carry_reg[(DELAY-1)*CARRY_W+:CARRY_W];
-    assign m_valid   = carry_out[0];
-    assign m_word    = carry_out[1+:WORD_W];
-    assign m_offset  = carry_out[1+WORD_W+:4];
-    assign m_ext     = ext_reg;
+    assign step_out = step_reg[(DELAY-1)*STEP_W+:STEP_W];
+    assign m_valid  = step_out[0];
+    assign m_word   = step_out[1+:WORD_W];
+    assign m_offset = step_out[1+WORD_W+:4];
+    assign m_ext    = ext_reg;
 
 endmodule
