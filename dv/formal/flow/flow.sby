@@ -1,0 +1,56 @@
+# Frame flow proofs at the reduced size, smallest code (N = 64)
+#
+# egress_ind proves egress alone by k-induction and is the task that make
+# runs. safety and bound (PDR on all three units) and shallow (BMC to depth
+# 36) were not decided within 40 to 50 minutes on 8 cores and are kept for
+# longer runs.
+
+[tasks]
+safety
+shallow
+bound
+egress
+egress_ind
+
+[options]
+safety: mode prove
+shallow: mode bmc
+shallow: depth 36
+bound: mode prove
+egress: mode prove
+egress_ind: mode prove
+egress_ind: depth 3
+
+[engines]
+safety: abc pdr
+shallow: smtbmc bitwuzla
+bound: abc pdr
+egress: abc pdr
+egress_ind: smtbmc bitwuzla
+
+[script]
+safety: read_slang -D SRG_REDUCED -I . --top flow_formal srg_ingress.v srg_loop.v srg_egress.v srg_ram_free.v flow_formal.sv
+shallow: read_slang -D SRG_REDUCED -I . --top flow_formal srg_ingress.v srg_loop.v srg_egress.v srg_ram_free.v flow_formal.sv
+bound: read_slang -D SRG_REDUCED -D FLOW_BOUND=250 -I . --top flow_formal srg_ingress.v srg_loop.v srg_egress.v srg_ram_free.v flow_formal.sv
+egress: read_slang -D SRG_REDUCED -I . --top egress_formal srg_egress.v egress_formal.sv
+egress_ind: read_slang -D SRG_REDUCED -D EGRESS_INVARIANTS -I . --top egress_formal srg_egress.v egress_formal.sv
+setundef -undriven -anyseq
+safety: prep -top flow_formal
+shallow: prep -top flow_formal
+bound: prep -top flow_formal
+egress: prep -top egress_formal
+egress_ind: prep -top egress_formal
+flatten
+memory_map
+techmap
+opt -fast
+setundef -anyseq
+
+[files]
+../../../rtl/srg_defs.vh
+../../../rtl/srg_ingress.v
+../../../rtl/srg_loop.v
+../../../rtl/srg_egress.v
+srg_ram_free.v
+flow_formal.sv
+egress_formal.sv
