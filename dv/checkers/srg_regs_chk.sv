@@ -29,7 +29,10 @@ module srg_regs_chk #(
     input wire                       walk_busy,
     input wire [                1:0] walk_sel,
     input wire                       apb_ent_access,
-    input wire                       pv_finish
+    input wire                       pv_finish,
+    input wire [                3:0] ram_copy,
+    input wire [                3:0] ram_walk,
+    input wire [                3:0] ram_apb
 );
 
     localparam int WALK_CYCLES_MAX = `SRG_NENT_MAX + 2;
@@ -126,6 +129,13 @@ module srg_regs_chk #(
     a_copy_walk_apart :
     assert property (@(posedge clk) (rst_n && prof_rd_en && walk_rd_en) |-> (prof_rd_sel != walk_sel));
 
+    for (genvar prof = 0; prof < 4; prof++) begin : g_ram
+        a_one_user :
+        assert property (@(posedge clk) rst_n |-> $onehot0(
+            {ram_copy[prof], ram_walk[prof], ram_apb[prof]}
+        ));
+    end
+
     a_walk_apb_apart :
     assert property (@(posedge clk) rst_n |-> !(walk_rd_en && apb_ent_access));
 
@@ -189,5 +199,8 @@ bind srg_regs srg_regs_chk #(
     .walk_busy(walk_busy),
     .walk_sel(walk_sel),
     .apb_ent_access(ent_rd_issue | ent_wr_issue),
-    .pv_finish(pv_finish)
+    .pv_finish(pv_finish),
+    .ram_copy({g_prof[3].copy_hit, g_prof[2].copy_hit, g_prof[1].copy_hit, g_prof[0].copy_hit}),
+    .ram_walk({g_prof[3].walk_hit, g_prof[2].walk_hit, g_prof[1].walk_hit, g_prof[0].walk_hit}),
+    .ram_apb({g_prof[3].apb_hit, g_prof[2].apb_hit, g_prof[1].apb_hit, g_prof[0].apb_hit})
 );
