@@ -320,6 +320,7 @@ module tb_srg_eq;
     // Normal frames
     if (selected(test, "normal")) begin
       if (SymbolsMax >= 5120) run_pass("normal_10240", 5120, 128, SamplesRandom, 0, -1);
+      if (SymbolsMax >= 8192) run_pass("largest_16384", 8192, 150, SamplesRandom, 1, -1);
       run_pass("normal_2048", 1024, 200, SamplesRandom, 0, -1);
       run_pass("normal_1536", 768, 60, SamplesRandom, 0, -1);
     end

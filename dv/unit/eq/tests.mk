@@ -30,10 +30,10 @@ test-eq-reduced-sim:
 test-eq-reduced-vl: $(EQ_MODEL_OBJ)
 	$(call vl_run,$(EQ_REDUCED) $(EQ_TB_FILES),$(EQ_VL_CFILES),tb_srg_eq,$(EQ_SEED),$(EQ_BUILD)/reduced_vl,+test=all)
 
-# Modulo metric proofs, k-induction of depth 4 (see the .sby file)
+# Modulo metric proofs by k-induction, depths in the .sby file
 formal-modulo:
 	mkdir -p $(EQ_BUILD)/formal
-	cd dv/formal/modulo && for task in compare trellis_m1 trellis_m2; do \
+	cd dv/formal/modulo && for task in compare spread_m1 spread_m2 step_m1 step_m2; do \
 	    echo "formal-modulo: $$task"; \
 	    sby -f -d ../../../$(EQ_BUILD)/formal/$$task modulo.sby $$task || exit 1; \
 	done
