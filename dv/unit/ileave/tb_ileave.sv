@@ -429,9 +429,15 @@ module tb_ileave;
                     nb_max = 64;
                 end
                 nb_max = nb_max - nb_max % (1 << ilv);
-                add_shape(zdiv, nb_max, ilv);
-                add_shape(zdiv, (1 << ilv) < 2 ? 2 : (1 << ilv), ilv);
-                add_shape(zdiv, 3 * (1 << ilv), ilv);
+                if ($test$plusargs("all_shapes")) begin
+                    for (int nb = 1 << ilv; nb <= nb_max; nb += 1 << ilv) begin
+                        add_shape(zdiv, nb, ilv);
+                    end
+                end else begin
+                    add_shape(zdiv, nb_max, ilv);
+                    add_shape(zdiv, (1 << ilv) < 2 ? 2 : (1 << ilv), ilv);
+                    add_shape(zdiv, 3 * (1 << ilv), ilv);
+                end
             end
         end
         $display("tb_ileave: %0d lanes, N up to %0d, %0d frame shapes, seed %0d", LANES, NMAX,

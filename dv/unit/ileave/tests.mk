@@ -3,7 +3,8 @@
 ILEAVE_SEED    ?= 1
 ILEAVE_FILES   := rtl/srg_ram_sim.f rtl/srg_ileave.v dv/checkers/srg_ileave_chk.sv dv/unit/ileave/tb_ileave.sv
 ILEAVE_REDUCED := +define+SRG_REDUCED
-ILEAVE_TESTS   := ileave-full-sim ileave-full-vl ileave-reduced-sim ileave-reduced-vl
+ILEAVE_TESTS   := ileave-full-sim ileave-full-vl ileave-reduced-sim ileave-reduced-vl \
+                  ileave-shapes-sim ileave-shapes-vl ileave-shapes-reduced-sim
 
 TESTS += $(ILEAVE_TESTS)
 
@@ -22,3 +23,13 @@ test-ileave-reduced-sim:
 
 test-ileave-reduced-vl:
 	$(call vl_run,$(ILEAVE_REDUCED) $(ILEAVE_FILES),,tb_ileave,$(ILEAVE_SEED),build/unit/ileave/reduced_vl,)
+
+# Every legal interleaver shape of each build
+test-ileave-shapes-sim:
+	$(call sim_run,$(ILEAVE_FILES),,tb_ileave,$(ILEAVE_SEED),build/unit/ileave/shapes_sim,+all_shapes)
+
+test-ileave-shapes-vl:
+	$(call vl_run,$(ILEAVE_FILES),,tb_ileave,$(ILEAVE_SEED),build/unit/ileave/shapes_vl,+all_shapes)
+
+test-ileave-shapes-reduced-sim:
+	$(call sim_run,$(ILEAVE_REDUCED) $(ILEAVE_FILES),,tb_ileave,$(ILEAVE_SEED),build/unit/ileave/shapes_reduced_sim,+all_shapes)
