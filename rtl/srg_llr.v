@@ -32,7 +32,7 @@ module srg_llr (
     localparam LEVELS = 2 * `SRG_ISI_MEM;
     localparam WORD_W = `SRG_EQ_TAG_WORD_W;
     localparam PRIOR_W = 2 * LLR_W;
-    localparam DELAY = 3 + LEVELS / 2;
+    localparam DELAY = 2 + LEVELS / 2;
     localparam NODES = 2 * STATES;
 
     // Height of a node of the minimum tree above the leaves
@@ -77,8 +77,7 @@ module srg_llr (
     //
     // Both metrics are taken relative to state 0, which removes their
     // modulo wrap and adds the same offset to every branch.
-    reg  [BRANCHES*LAMBDA_W-1:0] lambda_reg;
-    wire [BRANCHES*LAMBDA_W-1:0] lambda_next;
+    wire [BRANCHES*LAMBDA_W-1:0] lambda;
 
     generate
         for (b = 0; b < BRANCHES; b = b + 1) begin : g_branch
@@ -94,18 +93,15 @@ module srg_llr (
             assign beta_ext = {{(LAMBDA_W - SM_W) {beta_rel[SM_W-1]}}, beta_rel};
             assign gamma_ext = {{(LAMBDA_W - BM_W) {1'b0}}, s_gamma[b*BM_W+:BM_W]};
 
-            assign lambda_next[b*LAMBDA_W+:LAMBDA_W] = alpha_ext + beta_ext + gamma_ext;
+            assign lambda[b*LAMBDA_W+:LAMBDA_W] = alpha_ext + beta_ext + gamma_ext;
         end
     endgenerate
 
-    always @(posedge clk) begin
-        lambda_reg <= lambda_next;
-    end
-
     // Minimum over the branches of each new symbol
     //
-    // Heap order from node 1, leaves at STATES .. 2 STATES - 1. Every second
-    // level is registered.
+    // Heap order from node 1, leaves at STATES .. 2 STATES - 1. The first
+    // level and every second level after it are registered, which keeps the
+    // register count at half the branches.
     wire [4*LAMBDA_W-1:0] root;
 
     generate
@@ -113,7 +109,7 @@ module srg_llr (
             wire [(NODES-1)*LAMBDA_W-1:0] node;
 
             for (n = STATES; n < NODES; n = n + 1) begin : g_leaf
-                assign node[(n-1)*LAMBDA_W+:LAMBDA_W] = lambda_reg[(u+4*(n-STATES))*LAMBDA_W+:LAMBDA_W];
+                assign node[(n-1)*LAMBDA_W+:LAMBDA_W] = lambda[(u+4*(n-STATES))*LAMBDA_W+:LAMBDA_W];
             end
 
             for (n = 1; n < STATES; n = n + 1) begin : g_node
@@ -125,7 +121,7 @@ module srg_llr (
                 assign right = node[(2*n)*LAMBDA_W+:LAMBDA_W];
                 assign lower = (right < left) ? right : left;
 
-                if (node_height(n) % 2 == 0) begin : g_reg
+                if (node_height(n) % 2 == 1) begin : g_reg
                     reg [LAMBDA_W-1:0] lower_reg;
 
                     always @(posedge clk) begin
