@@ -69,18 +69,19 @@ $(call tb_set,tput,t10240,ftn070_m3,1,116,5)
 
 tb-frames: $(TB_SETS) $(TB_FRAMES)/bad_codes.lst
 
-# One simulator run a test; the watchdog limit is per test
-TB_CYCLES_smoke      := 200000
-TB_CYCLES_main       := 3000000
-TB_CYCLES_reject     := 1000000
-TB_CYCLES_profiles   := 1000000
-TB_CYCLES_abort      := 2000000
-TB_CYCLES_reset      := 500000
-TB_CYCLES_short      := 1000000
-TB_CYCLES_rails      := 1000000
-TB_CYCLES_early      := 1000000
-TB_CYCLES_flush      := 500000
-TB_CYCLES_throughput := 2000000
+# One simulator run a test, with a watchdog limit of about four times the
+# cycles that the test takes on the full or reduced build
+TB_CYCLES_smoke      := 20000
+TB_CYCLES_main       := 300000
+TB_CYCLES_reject     := 60000
+TB_CYCLES_profiles   := 100000
+TB_CYCLES_abort      := 1000000
+TB_CYCLES_reset      := 30000
+TB_CYCLES_short      := 100000
+TB_CYCLES_rails      := 80000
+TB_CYCLES_early      := 200000
+TB_CYCLES_flush      := 40000
+TB_CYCLES_throughput := 450000
 
 define tb_test
 test-tb-$(1): tb-frames
