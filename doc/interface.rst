@@ -49,10 +49,12 @@ All streams follow AXI4-Stream. A transfer takes place in a cycle where
 Reset
 -----
 
-``rst_n`` is sampled on the rising edge of ``clk``. While it is low, and in
-the first cycle after it is sampled high, every ``tready`` and ``pready`` is
-low, every output ``tvalid`` and ``irq`` is low, and no transfer is
-accepted. A transfer that is offered in that first cycle is accepted later.
+``rst_n`` is sampled on the rising edge of ``clk``. While it is low, in the
+cycle in which it rises, and in the cycle after the edge that first samples
+it high, every ``tready`` and ``pready`` is low and no transfer is accepted.
+Output ``tvalid`` and ``irq`` are low from the first edge that samples
+``rst_n`` low. A transfer offered in the first cycles after reset is
+accepted later.
 
 Reset discards every frame, partial or admitted, clears the control,
 interrupt and counter registers, and marks every profile invalid. Profile

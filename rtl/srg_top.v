@@ -39,19 +39,31 @@ module srg_top (
     // Port gating after reset
     //
     // Inputs are masked as well as the ready outputs, so a unit never sees a
-    // handshake that the bus did not complete.
+    // handshake that the bus did not complete. The reset input gates the
+    // ports directly because the first cycle of a reset comes before any
+    // register has seen it. The two-stage enable keeps the ports closed in
+    // the cycle in which reset rises and in the cycle after the edge that
+    // samples it high.
+    reg                                accept_wait_reg;
     reg                                accept_en_reg;
+    wire                               accept_wait_next;
     wire                               accept_en_next;
+    wire                               accept_en;
 
-    assign accept_en_next = 1'b1;
+    assign accept_wait_next = 1'b1;
+    assign accept_en_next   = accept_wait_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            accept_en_reg <= 1'b0;
+            accept_wait_reg <= 1'b0;
+            accept_en_reg   <= 1'b0;
         end else begin
-            accept_en_reg <= accept_en_next;
+            accept_wait_reg <= accept_wait_next;
+            accept_en_reg   <= accept_en_next;
         end
     end
+
+    assign accept_en = accept_en_reg & rst_n;
 
     wire                               sym_tvalid;
     wire                               sym_tready;
@@ -60,12 +72,12 @@ module srg_top (
     wire                               apb_psel;
     wire                               apb_pready;
 
-    assign sym_tvalid         = s_axis_sym_tvalid & accept_en_reg;
-    assign s_axis_sym_tready  = sym_tready & accept_en_reg;
-    assign desc_tvalid        = s_axis_desc_tvalid & accept_en_reg;
-    assign s_axis_desc_tready = desc_tready & accept_en_reg;
-    assign apb_psel           = s_apb_psel & accept_en_reg;
-    assign s_apb_pready       = apb_pready & accept_en_reg;
+    assign sym_tvalid         = s_axis_sym_tvalid & accept_en;
+    assign s_axis_sym_tready  = sym_tready & accept_en;
+    assign desc_tvalid        = s_axis_desc_tvalid & accept_en;
+    assign s_axis_desc_tready = desc_tready & accept_en;
+    assign apb_psel           = s_apb_psel & accept_en;
+    assign s_apb_pready       = apb_pready & accept_en;
 
     // Control and profiles
     wire                               ctrl_enable;
