@@ -167,7 +167,8 @@ Offset     Name              Access  Description
 accepted descriptor. ``STATUS[6:4]`` has one bit per slot.
 
 Counters are 32 bits, saturate at 0xFFFFFFFF, and are cleared by a write of
-any value (access RC). ``CNT_ITERS`` adds ``(OUTER - 1) * I + INNER`` for each
+any value (access RC). An event in the cycle of the clearing write is
+counted, so the counter then reads 1. ``CNT_ITERS`` adds ``(OUTER - 1) * I + INNER`` for each
 decoded frame, where ``I`` is the frame's LDPC iterations per pass.
 
 Control
@@ -245,8 +246,13 @@ clear bit runs the checks below on a code profile, and the write completes
 (``PREADY`` high) when they end, within 300 cycles. The bits that pass are
 set. If any check fails, the failing profile stays invalid, ``CHECK_ERR``
 holds the failed checks and the write returns ``PSLVERR``. ``CHECK_ERR`` is
-written by every write that sets a code profile bit. ISI profiles have no
-checks.
+written only by a write that sets a clear code profile bit. When one write
+sets several code bits, the profiles are checked one after another (each
+within 300 cycles), ``CHECK_ERR`` gets the OR of the failing masks, and the
+profiles that pass are set. Every bit change of a ``PROF_VALID`` write takes
+effect when the write completes. ISI profiles have no checks, and clearing
+an ISI bit never waits, because the taps are copied in the cycle the
+descriptor is accepted.
 
 ====  ==========================================================
 Bit   Check that failed
