@@ -94,9 +94,9 @@ Windows and engines
 -------------------
 
 A frame of ``S`` symbols has ``W = ceil(S/128)`` windows. Window ``w`` covers
-symbols ``128w`` up to ``min(128w + 128, S) - 1``. Because ``N`` is a
-multiple of 64, ``S`` is a multiple of 32, and the last window holds 32, 64,
-96 or 128 symbols.
+symbols ``128w`` up to ``min(128w + 128, S) - 1``. ``N`` is a multiple of
+32, so ``S`` is a multiple of 16 and the last window holds 16 to 128
+symbols in steps of 16.
 
 Engine 0 takes windows ``0 .. W0-1`` with ``W0 = ceil(W/2)``, and engine 1
 takes the rest. A frame of one window uses engine 0 only.
