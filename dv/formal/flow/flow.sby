@@ -1,9 +1,11 @@
 # Frame flow proofs at the reduced size, smallest code (N = 64)
 #
-# egress_ind proves egress alone by k-induction and is the task that make
-# runs. safety and bound (PDR on all three units) and shallow (BMC to depth
-# 36) were not decided within 40 to 50 minutes on 8 cores and are kept for
-# longer runs.
+# egress_ind and loop_ind prove egress and the loop alone by k-induction,
+# with invariants that tie the harness shadows to the unit state, and are
+# the tasks that make runs. safety and bound (PDR on all three units), egress
+# and loop (PDR without the invariants) and shallow (BMC to depth 36) were
+# not decided in runs of 15 to 50 minutes on 8 cores and are kept for longer
+# runs.
 
 [tasks]
 safety
@@ -11,6 +13,8 @@ shallow
 bound
 egress
 egress_ind
+loop
+loop_ind
 
 [options]
 safety: mode prove
@@ -20,6 +24,9 @@ bound: mode prove
 egress: mode prove
 egress_ind: mode prove
 egress_ind: depth 3
+loop: mode prove
+loop_ind: mode prove
+loop_ind: depth 3
 
 [engines]
 safety: abc pdr
@@ -27,6 +34,8 @@ shallow: smtbmc bitwuzla
 bound: abc pdr
 egress: abc pdr
 egress_ind: smtbmc bitwuzla
+loop: abc pdr
+loop_ind: smtbmc bitwuzla
 
 [script]
 safety: read_slang -D SRG_REDUCED -I . --top flow_formal srg_ingress.v srg_loop.v srg_egress.v srg_ram_free.v flow_formal.sv
@@ -34,12 +43,16 @@ shallow: read_slang -D SRG_REDUCED -I . --top flow_formal srg_ingress.v srg_loop
 bound: read_slang -D SRG_REDUCED -D FLOW_BOUND=250 -I . --top flow_formal srg_ingress.v srg_loop.v srg_egress.v srg_ram_free.v flow_formal.sv
 egress: read_slang -D SRG_REDUCED -I . --top egress_formal srg_egress.v egress_formal.sv
 egress_ind: read_slang -D SRG_REDUCED -D EGRESS_INVARIANTS -I . --top egress_formal srg_egress.v egress_formal.sv
+loop: read_slang -D SRG_REDUCED -I . --top loop_formal srg_loop.v loop_formal.sv
+loop_ind: read_slang -D SRG_REDUCED -D LOOP_INVARIANTS -I . --top loop_formal srg_loop.v loop_formal.sv
 setundef -undriven -anyseq
 safety: prep -top flow_formal
 shallow: prep -top flow_formal
 bound: prep -top flow_formal
 egress: prep -top egress_formal
 egress_ind: prep -top egress_formal
+loop: prep -top loop_formal
+loop_ind: prep -top loop_formal
 flatten
 memory_map
 techmap
@@ -54,3 +67,4 @@ setundef -anyseq
 srg_ram_free.v
 flow_formal.sv
 egress_formal.sv
+loop_formal.sv

@@ -39,11 +39,15 @@ test-flow-copy-reduced:
 test-flow-random-reduced:
 	$(call sim_run,+define+SRG_REDUCED $(FLOW_FILES),,tb_flow,$(FLOW_SEED),build/unit/flow/random_reduced,+test=random)
 
-# Egress proof by k-induction at the reduced size (see dv/formal/flow)
-TESTS += flow-formal-egress
+# Egress and loop proofs by k-induction at the reduced size (see dv/formal/flow)
+TESTS += flow-formal-egress flow-formal-loop
 
-.PHONY: test-flow-formal-egress
+.PHONY: test-flow-formal-egress test-flow-formal-loop
 
 test-flow-formal-egress:
 	@echo "flow-formal-egress: k-induction, depth 3"
 	cd dv/formal/flow && sby -f -d $(abspath build/unit/flow/formal/egress_ind) flow.sby egress_ind
+
+test-flow-formal-loop:
+	@echo "flow-formal-loop: k-induction, depth 3"
+	cd dv/formal/flow && sby -f -d $(abspath build/unit/flow/formal/loop_ind) flow.sby loop_ind
