@@ -1,0 +1,279 @@
+#!/usr/bin/env python3
+"""Coverage report of the RTL from the Verilator runs"""
+
+import argparse
+import os
+import re
+import subprocess
+import sys
+from collections import defaultdict
+
+
+def fail(message):
+    print(f"coverage: FAIL: {message}")
+    return 1
+
+
+def parse_args():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--runs", required=True)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--exclude", required=True)
+    parser.add_argument("--min", type=float, required=True)
+    parser.add_argument("--rtl", nargs="+", required=True)
+    parser.add_argument("--tests", nargs="+", required=True)
+    parser.add_argument("--cover", required=True)
+    return parser.parse_args()
+
+
+def check_runs(runs, tests):
+    """Return the coverage files of the runs and the list of problems"""
+    files = []
+    problems = []
+    for test in tests:
+        result_path = os.path.join(runs, test, "result")
+        data_path = os.path.join(runs, test, "coverage.dat")
+        if not os.path.isfile(result_path):
+            problems.append(f"{test}: no result (not run or build failed)")
+            continue
+        with open(result_path) as handle:
+            verdict = handle.read().strip()
+        print(f"  {test:28s} {verdict}")
+        if not verdict.startswith("pass"):
+            problems.append(f"{test}: {verdict}")
+        if not os.path.isfile(data_path) or os.path.getsize(data_path) == 0:
+            problems.append(f"{test}: coverage.dat missing")
+        else:
+            files.append(data_path)
+    return files, problems
+
+
+def parse_points(path):
+    """Read a coverage.dat into a list of (fields, count)"""
+    points = []
+    pattern = re.compile(r"^C '(.*)' (\d+)$")
+    with open(path, encoding="utf-8", errors="surrogateescape") as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.rstrip("\n")
+            if not text or text.startswith("#"):
+                continue
+            match = pattern.match(text)
+            if not match:
+                raise ValueError(f"{path}:{number}: unparsed line: {text[:80]}")
+            fields = {}
+            for item in match.group(1).split("\x01"):
+                if not item:
+                    continue
+                key, _, value = item.partition("\x02")
+                fields[key] = value
+            for key in ("f", "l", "page"):
+                if key not in fields:
+                    raise ValueError(f"{path}:{number}: point without '{key}'")
+            points.append((fields, int(match.group(2))))
+    return points
+
+
+def span_lines(fields):
+    """Source lines that a line point stands for"""
+    lines = set()
+    span = fields.get("S") or fields["l"]
+    for part in span.split(","):
+        if not part:
+            continue
+        first, _, last = part.partition("-")
+        lines.update(range(int(first), int(last or first) + 1))
+    return lines
+
+
+def read_exclusions(path, rtl):
+    """Exclusions as {file: {line: reason}}, with the list of problems"""
+    exclusions = defaultdict(dict)
+    problems = []
+    if not os.path.isfile(path):
+        return exclusions, [f"exclusion file {path} missing"]
+    pattern = re.compile(r"^(\S+):(\d+)(?:-(\d+))?\s+(\S.*)$")
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            match = pattern.match(text)
+            if not match:
+                problems.append(f"{path}:{number}: not FILE:LINE[-LINE] REASON")
+                continue
+            name, first, last, reason = match.groups()
+            if name not in rtl:
+                problems.append(f"{path}:{number}: {name} is not a measured RTL file")
+                continue
+            for line in range(int(first), int(last or first) + 1):
+                exclusions[name][line] = reason
+    return exclusions, problems
+
+
+def ranges(lines):
+    """Compress sorted line numbers into 'a-b' ranges"""
+    out = []
+    lines = sorted(lines)
+    start = previous = None
+    for line in lines:
+        if start is None:
+            start = previous = line
+        elif line == previous + 1:
+            previous = line
+        else:
+            out.append(f"{start}" if start == previous else f"{start}-{previous}")
+            start = previous = line
+    if start is not None:
+        out.append(f"{start}" if start == previous else f"{start}-{previous}")
+    return out
+
+
+def main():
+    args = parse_args()
+    status = 0
+    rtl = [os.path.normpath(path) for path in args.rtl]
+
+    # Check the runs
+    print(f"coverage: {len(args.tests)} tests")
+    data_files, problems = check_runs(args.runs, args.tests)
+    for problem in problems:
+        status |= fail(problem)
+    if not data_files:
+        return fail("no coverage files to merge")
+
+    # Merge and annotate
+    merged = os.path.join(args.out, "merged.dat")
+    annotated = os.path.join(args.out, "annotated")
+    print(f"coverage: merging {len(data_files)} files into {merged}")
+    result = subprocess.run(["verilator_coverage", "--write", merged] + data_files)
+    if result.returncode != 0 or not os.path.isfile(merged):
+        return fail("verilator_coverage --write failed")
+    print(f"coverage: annotating into {annotated}")
+    result = subprocess.run(["verilator_coverage", "--annotate", annotated, merged],
+                            stdout=subprocess.DEVNULL)
+    if result.returncode != 0:
+        status |= fail("verilator_coverage --annotate failed")
+
+    try:
+        points = parse_points(merged)
+    except ValueError as error:
+        return fail(str(error))
+
+    exclusions, problems = read_exclusions(args.exclude, rtl)
+    for problem in problems:
+        status |= fail(problem)
+
+    # Sort the points by file and kind
+    #
+    # Every line and branch point marks the lines of its span. Branch points
+    # are the if and else arms and the case arms. A point counts once for all
+    # instances of its module, hit when any instance in any test reached it.
+    line_hits = defaultdict(lambda: defaultdict(int))
+    branch_hits = defaultdict(lambda: defaultdict(int))
+    user_hits = {}
+    cover_file = os.path.normpath(args.cover)
+    for fields, count in points:
+        name = os.path.normpath(fields["f"])
+        page = fields["page"]
+        comment = fields.get("o", "")
+        if page.startswith("v_user"):
+            if name == cover_file:
+                user_hits[comment] = user_hits.get(comment, 0) + count
+            continue
+        if name not in rtl:
+            continue
+        if not page.startswith(("v_line", "v_branch")):
+            status |= fail(f"{name}:{fields['l']}: point of unknown kind {page}")
+            continue
+        for line in span_lines(fields):
+            line_hits[name][line] += count
+        if page.startswith("v_branch") or comment == "case":
+            key = (int(fields["l"]), int(fields.get("n", 0)), comment, fields.get("S", ""))
+            branch_hits[name][key] += count
+
+    # Drop the excluded lines and the arms that lie on them. An exclusion
+    # that is reached or that names a line with no point fails.
+    excluded_lines = 0
+    excluded_branches = 0
+    for name, lines in exclusions.items():
+        for line, reason in sorted(lines.items()):
+            if line not in line_hits[name]:
+                status |= fail(f"exclusion {name}:{line} has no coverage point")
+                continue
+            if line_hits[name].pop(line) > 0:
+                status |= fail(f"exclusion {name}:{line} is reached ({reason})")
+            excluded_lines += 1
+        for key in list(branch_hits[name]):
+            if span_lines({"l": str(key[0]), "S": key[3]}) & set(lines):
+                if branch_hits[name].pop(key) > 0:
+                    status |= fail(f"exclusion {name}:{key[0]} {key[2]} arm is reached")
+                excluded_branches += 1
+
+    # Table
+    print()
+    print(f"{'file':28s} {'lines':>15s} {'branches':>15s}")
+    total_lines = [0, 0]
+    total_branches = [0, 0]
+    uncovered = []
+    for name in rtl:
+        lines = line_hits.get(name, {})
+        branches = branch_hits.get(name, {})
+        lines_hit = sum(1 for count in lines.values() if count > 0)
+        branches_hit = sum(1 for count in branches.values() if count > 0)
+        total_lines[0] += lines_hit
+        total_lines[1] += len(lines)
+        total_branches[0] += branches_hit
+        total_branches[1] += len(branches)
+
+        def cell(hit, total):
+            if total == 0:
+                return f"{'no points':>15s}"
+            return f"{hit:5d}/{total:<5d} {100.0 * hit / total:3.0f}%"
+
+        print(f"{os.path.basename(name):28s} {cell(lines_hit, len(lines))} {cell(branches_hit, len(branches))}")
+        missed_lines = [line for line, count in lines.items() if count == 0]
+        missed_branches = sorted(key for key, count in branches.items() if count == 0)
+        if missed_lines or missed_branches:
+            uncovered.append(f"{name}")
+            if missed_lines:
+                uncovered.append(f"  lines: {', '.join(ranges(missed_lines))}")
+            for line, column, comment, span in missed_branches:
+                uncovered.append(f"  {comment} arm at {line}:{column}, lines {span}")
+
+    line_percent = 100.0 * total_lines[0] / total_lines[1] if total_lines[1] else 0.0
+    branch_percent = 100.0 * total_branches[0] / total_branches[1] if total_branches[1] else 0.0
+    print(f"{'total':28s} {total_lines[0]:5d}/{total_lines[1]:<5d} {line_percent:3.1f}%"
+          f" {total_branches[0]:5d}/{total_branches[1]:<5d} {branch_percent:3.1f}%")
+    print(f"excluded: {excluded_lines} lines and {excluded_branches} branch points"
+          f" from {args.exclude}")
+
+    uncovered_path = os.path.join(args.out, "uncovered.txt")
+    with open(uncovered_path, "w") as handle:
+        handle.write("\n".join(uncovered) + "\n")
+    print(f"uncovered lines and branches: {uncovered_path}")
+
+    # Cover points
+    print()
+    if not user_hits:
+        status |= fail("no cover points in the merged data")
+    missed = []
+    for name in sorted(user_hits):
+        print(f"  {name:36s} {user_hits[name]}")
+        if user_hits[name] == 0:
+            missed.append(name)
+    print(f"cover points: {len(user_hits) - len(missed)} of {len(user_hits)} hit")
+    if missed:
+        print(f"cover points missed: {' '.join(missed)}")
+
+    # Thresholds
+    print()
+    if line_percent < args.min:
+        status |= fail(f"line coverage {line_percent:.1f}% is below {args.min:.0f}%")
+    if branch_percent < args.min:
+        status |= fail(f"branch coverage {branch_percent:.1f}% is below {args.min:.0f}%")
+    print("coverage: FAILED" if status else "coverage: passed")
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,133 @@
+# Coverage builds and runs
+#
+# This file is read after the Makefile by the coverage target's own make, so
+# every test list and file list of the other tests.mk files is defined. The
+# build and run lines follow vl_run in tools/tools.mk, and the coverage flags
+# come from there.
+
+# $(call cov_build,NAME,FILELIST,CFILES,TOP,EXTRA,JOBS)
+#
+# Builds $(COV_DIR)/NAME/obj/VTOP. Verilator's own make recompiles only what
+# changed, so a second run costs the verilation.
+#
+# Line coverage puts a counter in each element of the barrel rotator's level
+# array, and Verilator then reports the array as circular logic. The warning
+# is waived here only, because the builds without coverage do not raise it.
+COV_VL_WAIVERS := -Wno-UNOPTFLAT
+
+cov_build = mkdir -p $(COV_DIR)/$(1) && \
+	echo "coverage: building $(1) ($(4))" && \
+	start=$$(date +%s) && \
+	$(VERILATOR) --binary --timing --assert $(filter-out -j $(VL_JOBS),$(VL_FLAGS)) -j $(6) $(COV_VL_WAIVERS) $(5) \
+	    $(vl_coverage_build) --top-module $(4) -Mdir $(COV_DIR)/$(1)/obj -o V$(4) \
+	    $(call tool_files,$(2)) $(abspath $(3)) > $(COV_DIR)/$(1)/build.log 2>&1 || \
+	    { tail -n 60 $(COV_DIR)/$(1)/build.log; echo "coverage: build $(1) FAILED"; exit 1; } ; \
+	echo "coverage: built $(1) in $$(( $$(date +%s) - start )) s"
+
+# $(call cov_exec,TEST,BUILD,TOP,PLUSARGS,PASSLINE)
+#
+# A run passes when the binary exits with 0, its log has no error and has
+# the testbench's pass line, and it wrote its coverage file.
+cov_exec = rm -rf $(COV_RUNS)/$(1) && mkdir -p $(COV_RUNS)/$(1) && \
+	echo "coverage: $(1) started" && \
+	start=$$(date +%s); \
+	$(COV_DIR)/$(2)/obj/V$(3) +verilator+seed+$(COV_SEED) +verilator+rand+reset+2 \
+	    $(call vl_coverage_run,$(COV_RUNS)/$(1)) +seed=$(COV_SEED) $(4) > $(COV_RUNS)/$(1)/run.log 2>&1; \
+	status=$$?; seconds=$$(( $$(date +%s) - start )); \
+	verdict=pass; \
+	if [ $$status -ne 0 ]; then verdict="fail (exit $$status)"; \
+	elif grep -q '^%Error' $(COV_RUNS)/$(1)/run.log; then verdict="fail (error in log)"; \
+	elif ! grep -q '$(5)' $(COV_RUNS)/$(1)/run.log; then verdict="fail (no pass line)"; \
+	elif [ ! -s $(COV_RUNS)/$(1)/coverage.dat ]; then verdict="fail (no coverage.dat)"; \
+	fi; \
+	echo "$$verdict $$seconds" > $(COV_RUNS)/$(1)/result; \
+	echo "coverage: $(1) $$verdict in $$seconds s"; \
+	[ "$$verdict" = pass ] || { tail -n 20 $(COV_RUNS)/$(1)/run.log; exit 1; }
+
+# Builds of each testbench configuration
+COV_BUILDS :=
+
+# $(call cov_config,NAME,FILELIST,CFILES,TOP,EXTRA,JOBS,PREREQUISITES)
+define cov_config
+COV_BUILDS += $(1)
+.PHONY: cov-build-$(1)
+cov-build-$(1): $(7)
+	@$$(call cov_build,$(1),$(2),$(3),$(4),$(5),$(6))
+endef
+
+# $(call cov_test,TEST,BUILD,TOP,PLUSARGS,PASSLINE,PREREQUISITES)
+COV_TESTS :=
+
+define cov_test
+COV_TESTS += $(1)
+.PHONY: cov-run-$(1)
+cov-run-$(1): cov-build-$(2) $(6)
+	@$$(call cov_exec,$(1),$(2),$(3),$(4),$(5))
+endef
+
+# Top level, full build
+COV_TB_FILES := $(TB_FILES) dv/coverage/srg_cover.sv
+
+$(eval $(call cov_config,tb,$(COV_TB_FILES),$(TB_CFILES),tb,,$(COV_TB_JOBS)))
+$(foreach test,$(TB_TESTS),$(eval $(call cov_test,tb-$(test)-vl,tb,tb,+test=$(test) \
+    +frames=$(COV_TB_FRAMES) +cases=$(TB_CASES) +max_cycles=$(TB_CYCLES_$(test)),TEST $(test) PASS,coverage-tb-frames)))
+
+# Decoder
+$(eval $(call cov_config,dec,$(DEC_FILES),$(DEC_CFILES),tb_dec,-CFLAGS -I$(abspath dv/model),$(COV_UNIT_JOBS)))
+$(eval $(call cov_config,dec_reduced,$(DEC_REDUCED) $(DEC_FILES),$(DEC_CFILES),tb_dec,-CFLAGS -I$(abspath dv/model),$(COV_UNIT_JOBS)))
+$(foreach test,$(DEC_VL_TESTS),$(eval $(call cov_test,dec-$(test)-vl,dec,tb_dec,$(call dec_args,$(test)),all match the model)))
+$(foreach test,$(DEC_RVL_TESTS),$(eval $(call cov_test,dec-reduced-$(test)-vl,dec_reduced,tb_dec,$(call dec_args,$(test)),all match the model)))
+
+# Equalizer, with the C model built beforehand as in its own tests
+COV_EQ_MODEL_OBJ := $(COV_DIR)/eq_model/srg_model_eq.o
+COV_EQ_CFILES    := dv/unit/eq/eq_dpi.c $(COV_EQ_MODEL_OBJ)
+
+$(COV_EQ_MODEL_OBJ): dv/model/srg_model_eq.c dv/model/srg_model.h
+	mkdir -p $(@D)
+	$(CC) -std=c99 -O2 -c dv/model/srg_model_eq.c -o $@
+
+$(eval $(call cov_config,eq,$(EQ_TB_FILES),$(COV_EQ_CFILES),tb_srg_eq,,$(COV_UNIT_JOBS),$(COV_EQ_MODEL_OBJ)))
+$(eval $(call cov_config,eq_reduced,$(EQ_REDUCED) $(EQ_TB_FILES),$(COV_EQ_CFILES),tb_srg_eq,,$(COV_UNIT_JOBS),$(COV_EQ_MODEL_OBJ)))
+$(eval $(call cov_test,eq-full-vl,eq,tb_srg_eq,+test=all,tb_srg_eq: PASS))
+$(eval $(call cov_test,eq-reduced-vl,eq_reduced,tb_srg_eq,+test=all,tb_srg_eq: PASS))
+
+# Frame flow
+$(eval $(call cov_config,flow,$(FLOW_FILES),,tb_flow,$(FLOW_VL_FLAGS),$(COV_UNIT_JOBS)))
+$(foreach test,$(FLOW_VL_TESTS),$(eval $(call cov_test,flow-vl-$(test),flow,tb_flow,+test=$(test),tb_flow: PASS)))
+
+# Interleaver
+$(eval $(call cov_config,ileave,$(ILEAVE_FILES),,tb_ileave,,$(COV_UNIT_JOBS)))
+$(eval $(call cov_config,ileave_reduced,$(ILEAVE_REDUCED) $(ILEAVE_FILES),,tb_ileave,,$(COV_UNIT_JOBS)))
+$(eval $(call cov_test,ileave-full-vl,ileave,tb_ileave,,tb_ileave: PASS))
+$(eval $(call cov_test,ileave-shapes-vl,ileave,tb_ileave,+all_shapes,tb_ileave: PASS))
+$(eval $(call cov_test,ileave-reduced-vl,ileave_reduced,tb_ileave,,tb_ileave: PASS))
+
+# RAM wrappers
+$(eval $(call cov_config,ram_1p,$(RAM_TB_FILES) dv/unit/ram/tb_ram_1p.sv,,tb_ram_1p,,$(COV_UNIT_JOBS)))
+$(eval $(call cov_config,ram_1r1w,$(RAM_TB_FILES) dv/unit/ram/tb_ram_1r1w.sv,,tb_ram_1r1w,,$(COV_UNIT_JOBS)))
+$(eval $(call cov_test,unit_ram_1p_vl,ram_1p,tb_ram_1p,,^PASS))
+$(eval $(call cov_test,unit_ram_1r1w_vl,ram_1r1w,tb_ram_1r1w,,^PASS))
+
+# Register block, with the case list made as in its own tests
+COV_REGS_CASES := $(COV_DIR)/regs_cases.txt
+
+$(COV_REGS_CASES): $(wildcard dv/tests/cases/*.code)
+	@mkdir -p $(@D)
+	@test -n "$^" || { echo "coverage: no case files in dv/tests/cases"; exit 1; }
+	@for f in $^; do echo $$f; done > $@
+
+$(eval $(call cov_config,regs,$(REGS_FILES),$(REGS_CFILES),tb_regs,,$(COV_UNIT_JOBS)))
+$(eval $(call cov_config,regs_reduced,$(REGS_REDUCED) $(REGS_FILES),$(REGS_CFILES),tb_regs,,$(COV_UNIT_JOBS)))
+$(eval $(call cov_test,regs-vl,regs,tb_regs,,tb_regs: PASS))
+$(eval $(call cov_test,regs-check-vl,regs,tb_regs,+cases=$(COV_REGS_CASES),tb_regs: PASS,$(COV_REGS_CASES)))
+$(eval $(call cov_test,regs-reduced-vl,regs_reduced,tb_regs,,tb_regs: PASS))
+
+.PHONY: coverage-runs
+
+# The top-level build is asked for first because it is the longest
+coverage-runs: cov-build-tb $(addprefix cov-run-,$(COV_TESTS))
+
+.PHONY: coverage-list
+
+coverage-list:
+	@echo $(COV_TESTS)

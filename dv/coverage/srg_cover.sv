@@ -1,0 +1,213 @@
+// Srirangam-FTN cover points
+
+`include "srg_defs.vh"
+
+module srg_cover (
+    input wire                       clk,
+    input wire                       rst_n,
+
+    input wire                       s_axis_desc_tvalid,
+    input wire                       s_axis_desc_tready,
+    input wire [  `SRG_DESC_W-1:0]   s_axis_desc_tdata,
+    input wire                       m_axis_bits_tvalid,
+    input wire                       m_axis_bits_tready,
+    input wire                       m_axis_stat_tvalid,
+    input wire                       m_axis_stat_tready,
+    input wire                       s_apb_psel,
+    input wire                       s_apb_penable,
+    input wire                       s_apb_pready,
+
+    input wire                       ctrl_flush,
+    input wire                       ctrl_abort,
+    input wire                       idle,
+    input wire [   `SRG_SLOTS-1:0]   slots_busy,
+    input wire                       validating,
+    input wire [              2:0]   ctx0_state,
+    input wire [              2:0]   ctx1_state,
+
+    input wire                       in_admit_valid,
+    input wire [`SRG_SLOT_ID_W-1:0]  in_admit_slot,
+    input wire                       in_fill_valid,
+    input wire [`SRG_SLOT_ID_W-1:0]  in_fill_slot,
+    input wire                       in_rej_valid,
+    input wire [   `SRG_RES_W-1:0]   in_rej_result,
+    input wire                       lp_done_valid,
+    input wire [`SRG_SLOT_ID_W-1:0]  lp_done_slot,
+    input wire                       lp_done_converged,
+    input wire [              3:0]   lp_done_outer,
+    input wire [              2:0]   lp_done_inner,
+
+    input wire                       dec_done,
+    input wire                       dec_stop,
+    input wire                       dec_stop_prev,
+    input wire [              2:0]   dec_stop_iter
+);
+
+    localparam SLOTS   = `SRG_SLOTS;
+    localparam SEQ_W   = 8;
+    localparam [2:0] CTX_FREE = 3'd0;
+
+    // Admission order of each slot
+    //
+    // Slots are taken round robin, but the sequence number is kept here so
+    // the age test does not depend on that rule.
+    reg  [SEQ_W-1:0] admit_count_reg;
+    reg  [SEQ_W-1:0] slot_seq_reg [0:SLOTS-1];
+    reg  [SLOTS-1:0] in_loop_reg;
+    reg              idle_prev_reg;
+    reg              desc_fire_prev_reg;
+    reg  [      1:0] desc_code_prev_reg;
+
+    wire             desc_fire;
+    wire [      1:0] desc_code;
+
+    assign desc_fire = s_axis_desc_tvalid & s_axis_desc_tready;
+    assign desc_code = s_axis_desc_tdata[`SRG_DESC_CODE];
+
+    integer slot;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            admit_count_reg    <= {SEQ_W{1'b0}};
+            in_loop_reg        <= {SLOTS{1'b0}};
+            idle_prev_reg      <= 1'b0;
+            desc_fire_prev_reg <= 1'b0;
+            desc_code_prev_reg <= 2'd0;
+            for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+                slot_seq_reg[slot] <= {SEQ_W{1'b0}};
+            end
+        end else begin
+            idle_prev_reg      <= idle;
+            desc_fire_prev_reg <= desc_fire;
+            if (desc_fire) begin
+                desc_code_prev_reg <= desc_code;
+            end
+
+            if (in_admit_valid) begin
+                slot_seq_reg[in_admit_slot] <= admit_count_reg;
+                admit_count_reg             <= admit_count_reg + 1'b1;
+            end
+
+            // Track frames owned by the loop
+            if (ctrl_abort) begin
+                in_loop_reg <= {SLOTS{1'b0}};
+            end else begin
+                for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+                    if (in_fill_valid && in_fill_slot == slot[`SRG_SLOT_ID_W-1:0]) begin
+                        in_loop_reg[slot] <= 1'b1;
+                    end else if (lp_done_valid && lp_done_slot == slot[`SRG_SLOT_ID_W-1:0]) begin
+                        in_loop_reg[slot] <= 1'b0;
+                    end
+                end
+            end
+        end
+    end
+
+    // Older frame still in the loop when a frame ends
+    reg older_in_loop;
+    reg [SEQ_W-1:0] age;
+
+    always @(*) begin
+        older_in_loop = 1'b0;
+        for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+            age = slot_seq_reg[lp_done_slot] - slot_seq_reg[slot];
+            if (slot[`SRG_SLOT_ID_W-1:0] != lp_done_slot && in_loop_reg[slot] && age != 0 && !age[SEQ_W-1]) begin
+                older_in_loop = 1'b1;
+            end
+        end
+    end
+
+    wire [1:0] loop_frames;
+
+    assign loop_frames = {1'b0, in_loop_reg[0]} + {1'b0, in_loop_reg[1]} + {1'b0, in_loop_reg[2]};
+
+    // Rejections
+    cov_reject_bad_code: cover property (@(posedge clk) disable iff (!rst_n)
+        in_rej_valid && in_rej_result == `SRG_RES_BAD_CODE);
+    cov_reject_bad_isi: cover property (@(posedge clk) disable iff (!rst_n)
+        in_rej_valid && in_rej_result == `SRG_RES_BAD_ISI);
+    cov_reject_short: cover property (@(posedge clk) disable iff (!rst_n)
+        in_rej_valid && in_rej_result == `SRG_RES_SHORT);
+    cov_reject_long: cover property (@(posedge clk) disable iff (!rst_n)
+        in_rej_valid && in_rej_result == `SRG_RES_LONG);
+
+    // Convergence and stops
+    cov_converged_first_iteration: cover property (@(posedge clk) disable iff (!rst_n)
+        lp_done_valid && lp_done_converged && lp_done_outer == 4'd1 && lp_done_inner == 3'd1);
+    cov_stop_iteration_1: cover property (@(posedge clk) disable iff (!rst_n)
+        dec_done && dec_stop && !dec_stop_prev && dec_stop_iter == 3'd1);
+    cov_stop_iteration_2: cover property (@(posedge clk) disable iff (!rst_n)
+        dec_done && dec_stop && !dec_stop_prev && dec_stop_iter == 3'd2);
+    cov_stop_iteration_3: cover property (@(posedge clk) disable iff (!rst_n)
+        dec_done && dec_stop && !dec_stop_prev && dec_stop_iter == 3'd3);
+    cov_stop_iteration_4: cover property (@(posedge clk) disable iff (!rst_n)
+        dec_done && dec_stop && !dec_stop_prev && dec_stop_iter == 3'd4);
+    cov_stop_previous_pass: cover property (@(posedge clk) disable iff (!rst_n)
+        dec_done && dec_stop && dec_stop_prev);
+    cov_not_converged: cover property (@(posedge clk) disable iff (!rst_n)
+        lp_done_valid && !lp_done_converged);
+
+    // Abort and flush
+    cov_abort_two_in_loop: cover property (@(posedge clk) disable iff (!rst_n)
+        ctrl_abort && loop_frames >= 2'd2);
+    cov_abort_bits_held: cover property (@(posedge clk) disable iff (!rst_n)
+        ctrl_abort && m_axis_bits_tvalid && !m_axis_bits_tready);
+    cov_flush_idle: cover property (@(posedge clk) disable iff (!rst_n)
+        ctrl_flush && idle && !idle_prev_reg);
+
+    // Occupancy and ordering
+    cov_both_contexts: cover property (@(posedge clk) disable iff (!rst_n)
+        ctx0_state != CTX_FREE && ctx1_state != CTX_FREE);
+    cov_three_slots: cover property (@(posedge clk) disable iff (!rst_n)
+        &slots_busy);
+    cov_younger_ends_first: cover property (@(posedge clk) disable iff (!rst_n)
+        lp_done_valid && older_in_loop);
+    cov_back_to_back_codes: cover property (@(posedge clk) disable iff (!rst_n)
+        desc_fire && desc_fire_prev_reg && desc_code != desc_code_prev_reg);
+
+    // Backpressure and waits
+    cov_bits_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+        m_axis_bits_tvalid && !m_axis_bits_tready);
+    cov_stat_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+        m_axis_stat_tvalid && !m_axis_stat_tready);
+    cov_apb_wait_validation: cover property (@(posedge clk) disable iff (!rst_n)
+        s_apb_psel && s_apb_penable && !s_apb_pready && validating);
+
+endmodule
+
+bind srg_top srg_cover u_cover (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .s_axis_desc_tvalid(s_axis_desc_tvalid),
+    .s_axis_desc_tready(s_axis_desc_tready),
+    .s_axis_desc_tdata (s_axis_desc_tdata),
+    .m_axis_bits_tvalid(m_axis_bits_tvalid),
+    .m_axis_bits_tready(m_axis_bits_tready),
+    .m_axis_stat_tvalid(m_axis_stat_tvalid),
+    .m_axis_stat_tready(m_axis_stat_tready),
+    .s_apb_psel        (s_apb_psel),
+    .s_apb_penable     (s_apb_penable),
+    .s_apb_pready      (s_apb_pready),
+    .ctrl_flush        (ctrl_flush),
+    .ctrl_abort        (ctrl_abort),
+    .idle              (idle),
+    .slots_busy        (slots_busy),
+    .validating        (u_regs.val_active_reg),
+    .ctx0_state        (u_loop.ctx_state_reg[0]),
+    .ctx1_state        (u_loop.ctx_state_reg[1]),
+    .in_admit_valid    (in_admit_valid),
+    .in_admit_slot     (in_admit_slot),
+    .in_fill_valid     (in_fill_valid),
+    .in_fill_slot      (in_fill_slot),
+    .in_rej_valid      (in_rej_valid),
+    .in_rej_result     (in_rej_result),
+    .lp_done_valid     (lp_done_valid),
+    .lp_done_slot      (lp_done_slot),
+    .lp_done_converged (lp_done_converged),
+    .lp_done_outer     (lp_done_outer),
+    .lp_done_inner     (lp_done_inner),
+    .dec_done          (dec_done),
+    .dec_stop          (dec_stop),
+    .dec_stop_prev     (dec_stop_prev),
+    .dec_stop_iter     (dec_stop_iter)
+);
