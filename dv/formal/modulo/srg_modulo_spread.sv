@@ -63,21 +63,6 @@ module srg_modulo_spread #(
     end
   end
 
-  // Minimum over the states of each newest symbol
-  //
-  // It stays within 511 of the overall minimum, which makes the spread bound
-  // of memory 2 provable one step at a time.
-  logic signed [RelW-1:0] newest_min [4];
-
-  always_comb begin
-    for (int x = 0; x < 4; x++) begin
-      newest_min[x] = rel_reg[x];
-      for (int s = x + 4; s < States; s += 4) begin
-        if (rel_reg[s] < newest_min[x]) newest_min[x] = rel_reg[s];
-      end
-    end
-  end
-
   // Largest gap between a candidate and the minimum of its state
   logic signed [RelW-1:0] gap;
 
@@ -94,7 +79,6 @@ module srg_modulo_spread #(
     if (started_reg) begin
       assert (rel_reg[0] == '0);
       assert (highest - lowest <= SpreadMax);
-      for (int x = 0; x < 4; x++) assert (newest_min[x] - lowest <= `SRG_BM_MAX);
       assert (gap <= GapMax && gap < Half);
     end
   end

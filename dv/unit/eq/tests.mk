@@ -33,7 +33,7 @@ test-eq-reduced-vl: $(EQ_MODEL_OBJ)
 # Modulo metric proofs by k-induction, depths in the .sby file
 formal-modulo:
 	mkdir -p $(EQ_BUILD)/formal
-	cd dv/formal/modulo && for task in compare spread_m1 spread_m2 step_m1 step_m2; do \
+	cd dv/formal/modulo && for task in compare spread_m1 local_m2 row_m2 step_m1 step_m2; do \
 	    echo "formal-modulo: $$task"; \
 	    sby -f -d ../../../$(EQ_BUILD)/formal/$$task modulo.sby $$task || exit 1; \
 	done
