@@ -1,0 +1,315 @@
+// Ingress proof harness
+
+`include "srg_defs.vh"
+
+module ingress_formal (
+    input wire                   clk,
+
+    input wire                   env_sym_valid,
+    input wire                   env_sym_last,
+    input wire                   env_desc_valid,
+    input wire [1:0]             env_code,
+    input wire [1:0]             env_isi,
+    input wire                   env_release,
+    input wire                   ctrl_enable,
+    input wire                   ctrl_flush,
+    input wire                   ctrl_abort,
+    input wire [3:0]             code_valid,
+    input wire [3:0]             isi_valid,
+    input wire [`SRG_ENT_W-1:0]  prof_rd_data
+);
+
+    localparam SLOTS   = `SRG_SLOTS;
+    localparam SLOT_W  = `SRG_SLOT_ID_W;
+    localparam FRAME_S = 32;
+
+    // One reset cycle at the start
+    reg  started = 1'b0;
+    wire rst_n;
+
+    always @(posedge clk) begin
+        started <= 1'b1;
+    end
+
+    assign rst_n = started;
+
+    // Smallest code in every profile: 32 samples, one entry
+    localparam [31:0] HDR = {9'd1, 5'd16, 2'd0, 5'd1, 7'd2, 4'd1};
+
+    wire [4*`SRG_HDR_W-1:0]  code_hdr_flat;
+    wire [4*`SRG_TAPS_W-1:0] isi_taps_flat;
+
+    assign code_hdr_flat = {HDR, HDR, HDR, HDR};
+    assign isi_taps_flat = {4 * `SRG_TAPS_W{1'b0}};
+
+    // Sources that hold a word until it is taken
+    reg                      sym_tvalid;
+    reg                      sym_tlast;
+    reg                      desc_tvalid;
+    reg  [1:0]               desc_code;
+    reg  [1:0]               desc_isi;
+    wire                     sym_tready;
+    wire                     desc_tready;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            sym_tvalid  <= 1'b0;
+            desc_tvalid <= 1'b0;
+        end else begin
+            if (!sym_tvalid || sym_tready) begin
+                sym_tvalid <= env_sym_valid;
+                sym_tlast  <= env_sym_last;
+            end
+            if (!desc_tvalid || desc_tready) begin
+                desc_tvalid <= env_desc_valid;
+                desc_code   <= env_code;
+                desc_isi    <= env_isi;
+            end
+        end
+    end
+
+    // Slot releases from egress, in admission order, of slots egress owns
+    localparam [1:0] OWN_NONE    = 2'd0;
+    localparam [1:0] OWN_INGRESS = 2'd1;
+    localparam [1:0] OWN_OTHER   = 2'd2;
+
+    reg  [1:0]               slot_owner[0:3];
+    reg  [SLOT_W-1:0]        admit_ptr;
+    reg  [SLOT_W-1:0]        release_ptr;
+    wire                     eg_release_valid;
+
+    assign eg_release_valid = env_release & (slot_owner[release_ptr] == OWN_OTHER);
+
+    // Unit
+    wire                          prof_rd_en;
+    wire [1:0]                    prof_rd_sel;
+    wire [`SRG_ENT_ADDR_W-1:0]    prof_rd_addr;
+    wire                          copy_busy;
+    wire [1:0]                    copy_code_sel;
+    wire                          idle;
+    wire [SLOTS-1:0]              slots_busy;
+    wire                          ev_admit;
+    wire [SLOTS*`SRG_DESC_W-1:0]  slot_desc_flat;
+    wire [SLOTS*`SRG_HDR_W-1:0]   slot_hdr_flat;
+    wire [SLOTS*`SRG_TAPS_W-1:0]  slot_taps_flat;
+    wire                          in_admit_valid;
+    wire [SLOT_W-1:0]             in_admit_slot;
+    wire                          in_fill_valid;
+    wire [SLOT_W-1:0]             in_fill_slot;
+    wire                          in_rej_valid;
+    wire [SLOT_W-1:0]             in_rej_slot;
+    wire [`SRG_RES_W-1:0]         in_rej_result;
+    wire [`SRG_SLOT_DATA_W-1:0]   eq_sym_rd_data;
+    wire [`SRG_SLOT_DATA_W-1:0]   eg_slot_rd_data;
+    wire [`SRG_ENT_W-1:0]         snap_rd_data;
+    wire [`SRG_DESC_W-1:0]        desc_tdata;
+
+    assign desc_tdata = {42'd0, desc_isi, 2'd0, desc_code, 16'd0};
+
+    srg_ingress u_ingress (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .s_axis_sym_tvalid (sym_tvalid),
+        .s_axis_sym_tready (sym_tready),
+        .s_axis_sym_tdata  (16'd0),
+        .s_axis_sym_tlast  (sym_tlast),
+        .s_axis_desc_tvalid(desc_tvalid),
+        .s_axis_desc_tready(desc_tready),
+        .s_axis_desc_tdata (desc_tdata),
+        .ctrl_enable       (ctrl_enable),
+        .ctrl_flush        (ctrl_flush),
+        .ctrl_abort        (ctrl_abort),
+        .code_valid        (code_valid),
+        .isi_valid         (isi_valid),
+        .code_hdr_flat     (code_hdr_flat),
+        .isi_taps_flat     (isi_taps_flat),
+        .prof_rd_en        (prof_rd_en),
+        .prof_rd_sel       (prof_rd_sel),
+        .prof_rd_addr      (prof_rd_addr),
+        .prof_rd_data      (prof_rd_data),
+        .copy_busy         (copy_busy),
+        .copy_code_sel     (copy_code_sel),
+        .idle              (idle),
+        .slots_busy        (slots_busy),
+        .ev_admit          (ev_admit),
+        .slot_desc_flat    (slot_desc_flat),
+        .slot_hdr_flat     (slot_hdr_flat),
+        .slot_taps_flat    (slot_taps_flat),
+        .in_admit_valid    (in_admit_valid),
+        .in_admit_slot     (in_admit_slot),
+        .in_fill_valid     (in_fill_valid),
+        .in_fill_slot      (in_fill_slot),
+        .in_rej_valid      (in_rej_valid),
+        .in_rej_slot       (in_rej_slot),
+        .in_rej_result     (in_rej_result),
+        .eg_release_valid  (eg_release_valid),
+        .eg_release_slot   (release_ptr),
+        .eq_slot           (2'd0),
+        .eq_sym_rd_en      (1'b0),
+        .eq_sym_rd_addr    ({`SRG_SLOT_ADDR_W{1'b0}}),
+        .eq_sym_rd_data    (eq_sym_rd_data),
+        .eg_wr_slot        (2'd0),
+        .eg_rd_slot        (2'd0),
+        .eg_slot_wr_en     (1'b0),
+        .eg_slot_wr_addr   ({`SRG_SLOT_ADDR_W{1'b0}}),
+        .eg_slot_wr_data   ({`SRG_SLOT_DATA_W{1'b0}}),
+        .eg_slot_rd_en     (1'b0),
+        .eg_slot_rd_addr   ({`SRG_SLOT_ADDR_W{1'b0}}),
+        .eg_slot_rd_data   (eg_slot_rd_data),
+        .dec_slot          (2'd0),
+        .snap_rd_en        (1'b0),
+        .snap_rd_addr      ({`SRG_ENT_ADDR_W{1'b0}}),
+        .snap_rd_data      (snap_rd_data)
+    );
+
+    // Reference pairing of descriptors and sample frames
+    //
+    // Each accepted descriptor owes one sample frame, in order. The result
+    // that each frame must hand off is set when it becomes known.
+    localparam [2:0] EXP_NONE = 3'd7;
+    localparam [2:0] EXP_FILL = 3'd0;
+
+    reg  [SLOT_W-1:0]        owed_slot[0:3];
+    reg  [3:0]               owed_bad;
+    reg  [1:0]               owed_rd;
+    reg  [2:0]               owed_count;
+    reg  [4:0]               drop_count;
+    reg  [5:0]               sample_count;
+    reg                      owed_long;
+    reg  [2:0]               wanted   [0:3];
+    integer                  i;
+
+    wire                     desc_fire;
+    wire                     sym_fire;
+    wire                     desc_bad;
+    wire [SLOT_W-1:0]        head_slot;
+    wire                     head_store;
+    wire [1:0]               owed_tail;
+
+    assign owed_tail  = owed_rd + owed_count[1:0];
+
+    assign desc_fire  = desc_tvalid & desc_tready;
+    assign sym_fire   = sym_tvalid & sym_tready;
+    assign desc_bad   = ~code_valid[desc_code] | ~isi_valid[desc_isi];
+    assign head_slot  = owed_slot[owed_rd];
+    assign head_store = (drop_count == 0) & (owed_count != 0) & ~owed_bad[owed_rd] & ~owed_long;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            for (i = 0; i < 4; i = i + 1) begin
+                slot_owner[i] <= OWN_NONE;
+                wanted[i]     <= EXP_NONE;
+            end
+            admit_ptr    <= {SLOT_W{1'b0}};
+            release_ptr  <= {SLOT_W{1'b0}};
+            owed_rd      <= 2'd0;
+            owed_count   <= 3'd0;
+            drop_count   <= 5'd0;
+            sample_count <= 6'd0;
+            owed_long    <= 1'b0;
+        end else begin
+            // Hand-offs end the ingress ownership
+            if (in_fill_valid) begin
+                slot_owner[in_fill_slot] <= OWN_OTHER;
+                wanted[in_fill_slot]     <= EXP_NONE;
+            end
+            if (in_rej_valid) begin
+                slot_owner[in_rej_slot] <= OWN_OTHER;
+                wanted[in_rej_slot]     <= EXP_NONE;
+            end
+            if (eg_release_valid) begin
+                slot_owner[release_ptr] <= OWN_NONE;
+                release_ptr             <= (release_ptr == SLOTS - 1) ? {SLOT_W{1'b0}} : release_ptr + 1'b1;
+            end
+
+            // Samples of the oldest owed frame
+            if (sym_fire) begin
+                if (drop_count != 0) begin
+                    if (sym_tlast) begin
+                        drop_count <= drop_count - 1'b1;
+                    end
+                end else if (owed_bad[owed_rd] || owed_long) begin
+                    if (sym_tlast) begin
+                        owed_rd    <= owed_rd + 1'b1;
+                        owed_count <= owed_count - 1'b1;
+                        owed_long  <= 1'b0;
+                    end
+                end else begin
+                    sample_count <= sample_count + 1'b1;
+                    if (sym_tlast) begin
+                        owed_rd           <= owed_rd + 1'b1;
+                        owed_count        <= owed_count - 1'b1;
+                        sample_count      <= 6'd0;
+                        wanted[head_slot] <= (sample_count == FRAME_S - 1) ? EXP_FILL : `SRG_RES_SHORT;
+                    end else if (sample_count == FRAME_S - 1) begin
+                        owed_long         <= 1'b1;
+                        sample_count      <= 6'd0;
+                        wanted[head_slot] <= `SRG_RES_LONG;
+                    end
+                end
+            end
+
+            // Accepted descriptors
+            if (desc_fire) begin
+                slot_owner[admit_ptr]          <= OWN_INGRESS;
+                admit_ptr                      <= (admit_ptr == SLOTS - 1) ? {SLOT_W{1'b0}} : admit_ptr + 1'b1;
+                owed_slot[owed_tail]            <= admit_ptr;
+                owed_bad[owed_tail]             <= desc_bad;
+                owed_count                     <= owed_count + 1'b1 - (sym_fire && sym_tlast && drop_count == 0 && owed_count != 0);
+                if (desc_bad) begin
+                    wanted[admit_ptr] <= ~code_valid[desc_code] ? `SRG_RES_BAD_CODE : `SRG_RES_BAD_ISI;
+                end
+            end
+
+            // Abort: the owed frames are dropped, the slots go to egress
+            if (ctrl_abort) begin
+                drop_count   <= drop_count + owed_count;
+                owed_count   <= 3'd0;
+                owed_long    <= 1'b0;
+                sample_count <= 6'd0;
+                for (i = 0; i < 4; i = i + 1) begin
+                    wanted[i] <= EXP_NONE;
+                    if (slot_owner[i] == OWN_INGRESS) begin
+                        slot_owner[i] <= OWN_OTHER;
+                    end
+                end
+            end
+        end
+    end
+
+    // Hand-offs match the reference and come from the owner
+    always @(posedge clk) begin
+        if (rst_n) begin
+            assert (!in_admit_valid || (desc_fire && in_admit_slot == admit_ptr && slot_owner[admit_ptr] == OWN_NONE));
+            assert (!desc_fire || in_admit_valid);
+            assert (!in_fill_valid || (slot_owner[in_fill_slot] == OWN_INGRESS && wanted[in_fill_slot] == EXP_FILL));
+            assert (!in_rej_valid || (slot_owner[in_rej_slot] == OWN_INGRESS && wanted[in_rej_slot] == in_rej_result));
+            assert (!(in_fill_valid && in_rej_valid && in_fill_slot == in_rej_slot));
+            assert (slots_busy == {slot_owner[2] != OWN_NONE, slot_owner[1] != OWN_NONE, slot_owner[0] != OWN_NONE});
+            assert (!ctrl_abort || (!sym_tready && !desc_tready && !in_fill_valid && !in_rej_valid));
+            assert (idle == (slots_busy == 3'd0 && owed_count == 0 && drop_count == 0));
+        end
+    end
+
+    // Reachable hand-offs
+    reg aborted;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            aborted <= 1'b0;
+        end else if (ctrl_abort && owed_count != 0) begin
+            aborted <= 1'b1;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (rst_n) begin
+            cover (in_fill_valid);
+            cover (in_fill_valid && aborted);
+            cover (in_rej_valid && in_rej_result == `SRG_RES_BAD_ISI);
+            cover (in_rej_valid && in_rej_result == `SRG_RES_SHORT);
+            cover (in_rej_valid && in_rej_result == `SRG_RES_LONG);
+        end
+    end
+
+endmodule
