@@ -4,10 +4,10 @@
 # with invariants that tie the harness shadows to the unit state. ingress
 # proves ingress alone by PDR, and ingress_cover shows that its fills and
 # rejections are reachable. These are the tasks that make runs, except
-# ingress_cover. safety and bound (PDR on all three units), egress
-# and loop (PDR without the invariants) and shallow (BMC to depth 36) were
-# not decided in runs of 15 to 50 minutes on 8 cores and are kept for longer
-# runs.
+# ingress_cover. shallow checks all three units together by BMC and
+# passed to depth 36 in 52 minutes. safety and bound (PDR on all three
+# units), egress and loop (PDR without the invariants) were not decided in
+# runs of 15 to 50 minutes on 8 cores and are kept for longer runs.
 
 [tasks]
 safety
