@@ -37,27 +37,14 @@ module srg_bmu (
     genvar k;
     genvar s;
 
-    // Scale the taps once a pass
-    reg  [   `SRG_SCALE_W-1:0] sigma_reg;
-    reg  [2*TAPS*SCALED_W-1:0] scaled_taps_reg;
-    wire [2*TAPS*SCALED_W-1:0] scaled_taps_next;
-
-    generate
-        for (k = 0; k < 2 * TAPS; k = k + 1) begin : g_scale
-            wire signed [   TAP_W-1:0] tap;
-            wire signed [SCALED_W-1:0] scaled;
-
-            assign tap    = taps[k*TAP_W +: TAP_W];
-            assign scaled = $signed({1'b0, sigma}) * tap;
-
-            assign scaled_taps_next[k*SCALED_W +: SCALED_W] = scaled;
-        end
-    endgenerate
+    // Capture the scale and the taps of the pass
+    reg [`SRG_SCALE_W-1:0] sigma_reg;
+    reg [2*TAPS*TAP_W-1:0] taps_reg;
 
     always @(posedge clk) begin
         if (table_start) begin
-            sigma_reg       <= sigma;
-            scaled_taps_reg <= scaled_taps_next;
+            sigma_reg <= sigma;
+            taps_reg  <= taps[2*TAPS*TAP_W-1:0];
         end
     end
 
@@ -82,6 +69,31 @@ module srg_bmu (
         end
     end
 
+    // Scale the taps in the first cycle of the table
+    reg  [2*TAPS*SCALED_W-1:0] scaled_taps_reg;
+    wire [2*TAPS*SCALED_W-1:0] scaled_taps_next;
+    wire                       scale_load;
+
+    generate
+        for (k = 0; k < 2 * TAPS; k = k + 1) begin : g_scale
+            wire signed [   TAP_W-1:0] tap;
+            wire signed [SCALED_W-1:0] scaled;
+
+            assign tap    = taps_reg[k*TAP_W+:TAP_W];
+            assign scaled = $signed({1'b0, sigma_reg}) * tap;
+
+            assign scaled_taps_next[k*SCALED_W+:SCALED_W] = scaled;
+        end
+    endgenerate
+
+    assign scale_load = run_reg && (class_reg == {CLASS_W{1'b0}});
+
+    always @(posedge clk) begin
+        if (scale_load) begin
+            scaled_taps_reg <= scaled_taps_next;
+        end
+    end
+
     // Sum the taps for u_0 = 0 and u_k from the class
     wire [     SUM_W-1:0] sum_i_next;
     wire [     SUM_W-1:0] sum_q_next;
@@ -100,8 +112,8 @@ module srg_bmu (
             wire signed [SUM_W-1:0] x_q_h_i;
             wire signed [SUM_W-1:0] x_i_h_q;
 
-            assign h_i = taps[2*k*TAP_W+:TAP_W];
-            assign h_q = taps[(2*k+1)*TAP_W+:TAP_W];
+            assign h_i = taps_reg[2*k*TAP_W+:TAP_W];
+            assign h_q = taps_reg[(2*k+1)*TAP_W+:TAP_W];
 
             if (k == 0) begin : g_first
                 assign symbol = 2'd0;
