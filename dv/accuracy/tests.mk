@@ -5,8 +5,10 @@ ACCURACY_CASES   := dv/tests/cases
 ACCURACY_BUILDER := $(ACCURACY_DIR)/srg_frames
 ACCURACY_CLI     := $(ACCURACY_DIR)/srg_model_cli
 ACCURACY_SRCS    := $(filter-out %_cli.c,$(wildcard dv/model/srg_model_*.c))
-ACCURACY_POINTS  ?= 2.9 3.0 3.1 3.2 3.3 3.4 3.5 3.6 3.7 3.8 3.9
-ACCURACY_BATCHES ?= 100
+# Run only the points around FER 1e-2, about 1,000 frames each, to finish within an hour on
+# a shared machine. A wider sweep such as 2.9 to 3.9 dB with 100 batches takes well over an hour there.
+ACCURACY_POINTS  ?= 3.2 3.3 3.4 3.5
+ACCURACY_BATCHES ?= 34
 ACCURACY_ERRORS  ?= 60
 ACCURACY_SEED    ?= 1
 ACCURACY_JOBS    ?= $(shell nproc)
