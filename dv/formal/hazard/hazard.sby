@@ -1,0 +1,56 @@
+# Posterior read-after-write hazard, reduced build
+#
+# layout0 to layout3: bounded proofs from reset, one for each profile layout
+# of the harness, to the depth below.
+# witness1 to witness3: the same runs with one more assertion that fails
+# once two whole groups of the first layer are written back while a later
+# layer reads. Each must fail within the depth, to show the bound reaches
+# that point.
+# mutant: layout 0 on a scheduler copy without the scoreboard stall (see
+# formal-hazard-mutant in dv/formal/tests.mk), which must fail.
+
+[tasks]
+layout0 default proof
+layout1 default proof
+layout2 default proof
+layout3 default proof
+witness1 witness
+witness2 witness
+witness3 witness
+mutant
+
+[options]
+mode bmc
+depth 46
+
+[engines]
+abc bmc3
+
+[script]
+layout0: read_slang -D SRG_REDUCED -I . -G LAYOUT=0 --top hazard_formal srg_ldpc_rot.v srg_ldpc_dp.v srg_ldpc_sched.v srg_ram_keep.v hazard_formal.sv
+layout1: read_slang -D SRG_REDUCED -I . -G LAYOUT=1 --top hazard_formal srg_ldpc_rot.v srg_ldpc_dp.v srg_ldpc_sched.v srg_ram_keep.v hazard_formal.sv
+layout2: read_slang -D SRG_REDUCED -I . -G LAYOUT=2 --top hazard_formal srg_ldpc_rot.v srg_ldpc_dp.v srg_ldpc_sched.v srg_ram_keep.v hazard_formal.sv
+layout3: read_slang -D SRG_REDUCED -I . -G LAYOUT=3 --top hazard_formal srg_ldpc_rot.v srg_ldpc_dp.v srg_ldpc_sched.v srg_ram_keep.v hazard_formal.sv
+witness1: read_slang -D SRG_REDUCED -D HAZARD_WITNESS -I . -G LAYOUT=1 --top hazard_formal srg_ldpc_rot.v srg_ldpc_dp.v srg_ldpc_sched.v srg_ram_keep.v hazard_formal.sv
+witness2: read_slang -D SRG_REDUCED -D HAZARD_WITNESS -I . -G LAYOUT=2 --top hazard_formal srg_ldpc_rot.v srg_ldpc_dp.v srg_ldpc_sched.v srg_ram_keep.v hazard_formal.sv
+witness3: read_slang -D SRG_REDUCED -D HAZARD_WITNESS -I . -G LAYOUT=3 --top hazard_formal srg_ldpc_rot.v srg_ldpc_dp.v srg_ldpc_sched.v srg_ram_keep.v hazard_formal.sv
+mutant: read_slang -D SRG_REDUCED -I . -G LAYOUT=0 --top hazard_formal srg_ldpc_rot.v srg_ldpc_dp.v srg_ldpc_sched.v srg_ram_keep.v hazard_formal.sv
+setundef -undriven -anyconst w:scale0 w:scale1 w:watch
+setundef -undriven -anyseq
+prep -top hazard_formal
+cutpoint w:u_dp.grp_zero_reg w:u_dp.grp_unsat_reg
+flatten
+memory_map
+techmap
+opt -fast
+setundef -anyseq
+
+[files]
+../../../rtl/srg_defs.vh
+../../../rtl/srg_ldpc_rot.v
+../../../rtl/srg_ldpc_dp.v
+proof: ../../../rtl/srg_ldpc_sched.v
+witness: ../../../rtl/srg_ldpc_sched.v
+mutant: srg_ldpc_sched.v ../../../build/formal/hazard-mutant/srg_ldpc_sched.v
+srg_ram_keep.v
+hazard_formal.sv

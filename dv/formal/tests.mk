@@ -1,0 +1,111 @@
+# Formal proofs
+#
+# Every dv/formal/*/NAME.sby is a proof named NAME. Its default tasks run one
+# after another, each in build/formal/NAME/TASK, and a task counts only when
+# SymbiYosys reports PASS. FORMAL_TIMEOUT bounds each task in seconds, and a
+# task that runs out of time fails.
+
+FORMAL_DIR     := build/formal
+FORMAL_SBY     := $(sort $(wildcard dv/formal/*/*.sby))
+FORMAL_NAMES   := $(basename $(notdir $(FORMAL_SBY)))
+FORMAL_TIMEOUT ?= 1800
+
+.PHONY: formal formal-hazard-mutant $(addprefix formal-,$(FORMAL_NAMES)) $(addprefix formal-run-,$(FORMAL_NAMES))
+
+formal:
+	@mkdir -p $(FORMAL_DIR)
+	@rm -f $(FORMAL_DIR)/*/*.result
+	@echo "formal: $(words $(FORMAL_NAMES)) proofs: $(FORMAL_NAMES)"
+	-@$(MAKE) --no-print-directory -k $(addprefix formal-run-,$(FORMAL_NAMES))
+	@echo "formal: summary"
+	@status=0; \
+	for sby in $(FORMAL_SBY); do \
+	    name=$$(basename $$sby .sby); \
+	    tasks=$$(cd $$(dirname $$sby) && sby --dumpdefaults $$(basename $$sby)); \
+	    for task in $${tasks:-$$name}; do \
+	        result=$(FORMAL_DIR)/$$name/$$task.result; \
+	        if [ ! -f $$result ]; then \
+	            echo "  $$name/$$task: no result, FAIL"; status=1; continue; \
+	        fi; \
+	        line=$$(cat $$result); echo "  $$line"; \
+	        case "$$line" in *" PASS "*) ;; *) status=1 ;; esac; \
+	    done; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "formal: FAILED"; exit 1; fi; \
+	echo "formal: all proofs pass"
+
+# $(call formal_task,SBY,NAME,TASK[,EXPECTED])
+#
+# Runs one task and writes its line (name, engine, depth or induction,
+# result, time) to build/formal/NAME/TASK.result. The task succeeds when
+# the result is EXPECTED, PASS unless given.
+formal_task = \
+	work=$(CURDIR)/$(FORMAL_DIR)/$(2)/$(3); \
+	mkdir -p $(FORMAL_DIR)/$(2); \
+	echo "formal $(2)/$(3): started"; \
+	start=$$(date +%s); \
+	( cd $(dir $(1)) && timeout $(FORMAL_TIMEOUT) sby -f -d $$work $(notdir $(1)) \
+	    $(if $(filter $(2),$(3)),,$(3)) ) > $(FORMAL_DIR)/$(2)/$(3).log 2>&1; \
+	code=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	result=$$(awk 'NR == 1 { print $$1 }' $$work/status 2> /dev/null); \
+	if [ $$code -eq 124 ]; then result=TIMEOUT; fi; \
+	if [ -z "$$result" ]; then result=ERROR; fi; \
+	if [ "$$result" = PASS ] && [ $$code -ne 0 ]; then result=ERROR; fi; \
+	config=$$work/config.sby; \
+	engine=$$(awk '/^\[/ { section = $$0; next } section == "[engines]" && NF { print; exit }' $$config 2> /dev/null); \
+	mode=$$(awk '/^\[/ { section = $$0; next } section == "[options]" && $$1 == "mode" { print $$2 }' $$config 2> /dev/null); \
+	depth=$$(awk '/^\[/ { section = $$0; next } section == "[options]" && $$1 == "depth" { print $$2 }' $$config 2> /dev/null); \
+	case "$$mode" in \
+	    prove) case "$$engine" in smtbmc*) bound="induction, k=$${depth:-20}" ;; *) bound=induction ;; esac ;; \
+	    bmc) bound="depth $${depth:-20}" ;; \
+	    cover) bound="cover, depth $${depth:-20}" ;; \
+	    *) bound="mode $${mode:-unknown}" ;; \
+	esac; \
+	line="$(2)/$(3): $${engine:-no engine}, $$bound, $$result $$seconds s"; \
+	echo "$$line" > $(FORMAL_DIR)/$(2)/$(3).result; \
+	echo "formal $$line"; \
+	if [ "$$result" != $(or $(4),PASS) ]; then \
+	    echo "formal $(2)/$(3): expected $(or $(4),PASS), see $(FORMAL_DIR)/$(2)/$(3).log"; \
+	    tail -n 20 $(FORMAL_DIR)/$(2)/$(3).log; \
+	fi; \
+	[ "$$result" = $(or $(4),PASS) ]
+
+# One rule a proof, running its default tasks, or the proof itself when it
+# has no tasks. The formal target calls formal-run-NAME, so it runs the same
+# way where another fragment also defines formal-NAME.
+define formal_rules
+formal-$(2): formal-run-$(2)
+
+formal-run-$(2):
+	@rm -f $(FORMAL_DIR)/$(2)/*.result
+	@tasks=$$$$(cd $(dir $(1)) && sby --dumpdefaults $(notdir $(1))); \
+	if [ -z "$$$$tasks" ]; then tasks=$(2); fi; \
+	status=0; \
+	for task in $$$$tasks; do \
+	    if [ "$$$$task" = $(2) ]; then \
+	        ( $$(call formal_task,$(1),$(2),$(2)) ) || status=1; \
+	    else \
+	        ( $$(call formal_task,$(1),$(2),$$$$task) ) || status=1; \
+	    fi; \
+	done; \
+	exit $$$$status
+endef
+
+$(foreach sby,$(FORMAL_SBY),$(eval $(call formal_rules,$(sby),$(basename $(notdir $(sby))))))
+
+# Hazard proof against a planted bug
+#
+# A deliberate test bug: a copy of the scheduler in the build folder never
+# stalls on the scoreboard. The proof must fail on it with a counterexample.
+HAZARD_MUTANT_DIR := $(FORMAL_DIR)/hazard-mutant
+
+formal-hazard-mutant:
+	@mkdir -p $(HAZARD_MUTANT_DIR)
+	@sed 's/^\( *assign stall_sb *= *\)sb_reg\[head_addr\];/\11'"'"'b0;/' rtl/srg_ldpc_sched.v \
+	    > $(HAZARD_MUTANT_DIR)/srg_ldpc_sched.v
+	@if cmp -s rtl/srg_ldpc_sched.v $(HAZARD_MUTANT_DIR)/srg_ldpc_sched.v; then \
+	    echo "formal hazard-mutant: the stall line was not found, no mutant"; exit 1; \
+	fi
+	@echo "formal hazard-mutant: scoreboard stall removed in $(HAZARD_MUTANT_DIR)/srg_ldpc_sched.v"
+	@( $(call formal_task,dv/formal/hazard/hazard.sby,hazard-mutant,mutant,FAIL) )
