@@ -52,7 +52,9 @@ Reset
 ``rst_n`` is sampled on the rising edge of ``clk``. While it is low, in the
 cycle in which it rises, and in the cycle after the edge that first samples
 it high, every ``tready`` and ``pready`` is low and no transfer is accepted.
-Output ``tvalid`` and ``irq`` are low while ``rst_n`` is low. A transfer offered in the first cycles after reset is
+Output ``tvalid`` and ``irq`` are registered and are low from the first edge
+that samples ``rst_n`` low. The ready outputs are gated by ``rst_n`` directly,
+so they are low in the first cycle of a reset too. A transfer offered in the first cycles after reset is
 accepted later.
 
 Reset discards every frame, partial or admitted, clears the control,

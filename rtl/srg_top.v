@@ -79,19 +79,6 @@ module srg_top (
     assign apb_psel           = s_apb_psel & accept_en;
     assign s_apb_pready       = apb_pready & accept_en;
 
-    // Output gating in reset
-    wire                               bits_tvalid;
-    wire                               bits_tready;
-    wire                               stat_tvalid;
-    wire                               stat_tready;
-    wire                               irq_unit;
-
-    assign m_axis_bits_tvalid = bits_tvalid & rst_n;
-    assign bits_tready        = m_axis_bits_tready & rst_n;
-    assign m_axis_stat_tvalid = stat_tvalid & rst_n;
-    assign stat_tready        = m_axis_stat_tready & rst_n;
-    assign irq                = irq_unit & rst_n;
-
     // Control and profiles
     wire                               ctrl_enable;
     wire                               ctrl_flush;
@@ -245,7 +232,7 @@ module srg_top (
         .s_apb_prdata      (s_apb_prdata),
         .s_apb_pready      (apb_pready),
         .s_apb_pslverr     (s_apb_pslverr),
-        .irq               (irq_unit),
+        .irq               (irq),
         .ctrl_enable       (ctrl_enable),
         .ctrl_flush        (ctrl_flush),
         .ctrl_abort        (ctrl_abort),
@@ -365,12 +352,12 @@ module srg_top (
     srg_egress u_egress (
         .clk               (clk),
         .rst_n             (rst_n),
-        .m_axis_bits_tvalid(bits_tvalid),
-        .m_axis_bits_tready(bits_tready),
+        .m_axis_bits_tvalid(m_axis_bits_tvalid),
+        .m_axis_bits_tready(m_axis_bits_tready),
         .m_axis_bits_tdata (m_axis_bits_tdata),
         .m_axis_bits_tlast (m_axis_bits_tlast),
-        .m_axis_stat_tvalid(stat_tvalid),
-        .m_axis_stat_tready(stat_tready),
+        .m_axis_stat_tvalid(m_axis_stat_tvalid),
+        .m_axis_stat_tready(m_axis_stat_tready),
         .m_axis_stat_tdata (m_axis_stat_tdata),
         .ctrl_abort        (ctrl_abort),
         .slot_desc_flat    (slot_desc_flat),
