@@ -86,8 +86,8 @@ def span_lines(fields):
 
 
 def read_exclusions(path, rtl):
-    """Exclusions as {file: {line: reason}}, with the list of problems"""
-    exclusions = defaultdict(dict)
+    """Exclusions as a list of (file, first, last, reason), with the problems"""
+    exclusions = []
     problems = []
     if not os.path.isfile(path):
         return exclusions, [f"exclusion file {path} missing"]
@@ -105,8 +105,7 @@ def read_exclusions(path, rtl):
             if name not in rtl:
                 problems.append(f"{path}:{number}: {name} is not a measured RTL file")
                 continue
-            for line in range(int(first), int(last or first) + 1):
-                exclusions[name][line] = reason
+            exclusions.append((name, int(first), int(last or first), reason))
     return exclusions, problems
 
 
@@ -191,23 +190,27 @@ def main():
             key = (int(fields["l"]), int(fields.get("n", 0)), comment, fields.get("S", ""))
             branch_hits[name][key] += count
 
-    # Drop the excluded lines and the arms that lie on them. An exclusion
-    # that is reached or that names a line with no point fails.
+    # Drop the excluded lines and the arms that lie on them. An entry that a
+    # test reaches, or whose lines have no point, fails.
     excluded_lines = 0
     excluded_branches = 0
-    for name, lines in exclusions.items():
-        for line, reason in sorted(lines.items()):
-            if line not in line_hits[name]:
-                status |= fail(f"exclusion {name}:{line} has no coverage point")
-                continue
+    for name, first, last, reason in exclusions:
+        where = f"{name}:{first}" if first == last else f"{name}:{first}-{last}"
+        lines = set(range(first, last + 1))
+        found = False
+        for line in sorted(lines & set(line_hits[name])):
+            found = True
             if line_hits[name].pop(line) > 0:
-                status |= fail(f"exclusion {name}:{line} is reached ({reason})")
+                status |= fail(f"exclusion {where} reached at line {line} ({reason})")
             excluded_lines += 1
         for key in list(branch_hits[name]):
-            if span_lines({"l": str(key[0]), "S": key[3]}) & set(lines):
+            if span_lines({"l": str(key[0]), "S": key[3]}) & lines:
+                found = True
                 if branch_hits[name].pop(key) > 0:
-                    status |= fail(f"exclusion {name}:{key[0]} {key[2]} arm is reached")
+                    status |= fail(f"exclusion {where} reached at the {key[2]} arm of line {key[0]}")
                 excluded_branches += 1
+        if not found:
+            status |= fail(f"exclusion {where} has no coverage point")
 
     # Table
     print()

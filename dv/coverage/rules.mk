@@ -15,10 +15,15 @@
 # is waived here only, because the builds without coverage do not raise it.
 COV_VL_WAIVERS := -Wno-UNOPTFLAT
 
+# The C++ is compiled without optimization. The runs take seconds, and the
+# optimized build of the top level takes several times longer than all of
+# them together.
+COV_VL_OPT := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
 cov_build = mkdir -p $(COV_DIR)/$(1) && \
 	echo "coverage: building $(1) ($(4))" && \
 	start=$$(date +%s) && \
-	$(VERILATOR) --binary --timing --assert $(filter-out -j $(VL_JOBS),$(VL_FLAGS)) -j $(6) $(COV_VL_WAIVERS) $(5) \
+	$(VERILATOR) --binary --timing --assert $(filter-out -j $(VL_JOBS),$(VL_FLAGS)) -j $(6) $(COV_VL_WAIVERS) $(COV_VL_OPT) $(5) \
 	    $(vl_coverage_build) --top-module $(4) -Mdir $(COV_DIR)/$(1)/obj -o V$(4) \
 	    $(call tool_files,$(2)) $(abspath $(3)) > $(COV_DIR)/$(1)/build.log 2>&1 || \
 	    { tail -n 60 $(COV_DIR)/$(1)/build.log; echo "coverage: build $(1) FAILED"; exit 1; } ; \

@@ -9,8 +9,8 @@
 COV_DIR       := build/coverage
 COV_RUNS      := $(COV_DIR)/runs
 COV_MIN       ?= 90
-COV_JOBS      ?= 4
-COV_TB_JOBS   ?= 4
+COV_JOBS      ?= 5
+COV_TB_JOBS   ?= 2
 COV_UNIT_JOBS ?= 1
 COV_SEED      ?= 1
 COV_EXCLUDE   := dv/coverage/exclusions.txt
