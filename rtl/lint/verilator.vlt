@@ -7,3 +7,25 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_ram_1r1w.v" -match "*_addr_full*"
 
 // The pad bits of the last macro column are written as zero and never read
 lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_ram_1r1w.v" -match "*line_rd_data*"
+
+// APB byte-address bits [1:0] are ignored by the register map
+lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_regs.v" -match "*'s_apb_paddr'*"
+
+// The interleaver reads only ZDIV, NB and ILV of a header, drops the fraction of the reciprocal product and keeps the word address of each sum
+lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_ileave.v" -match "*'eq_hdr'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_ileave.v" -match "*'dec_hdr'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_ileave.v" -match "*_product'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_ileave.v" -match "*'rd_addr'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_ileave.v" -match "*'wr_addr'*"
+
+// The equalizer reads only the scale, NB and ZDIV, and its exchange port is already switched by eq_ctx in the decoder group
+lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_eq.v" -match "*eq_ctx*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_eq.v" -match "*eq_desc*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_eq.v" -match "*eq_hdr*"
+
+// The energy and sample power shifts drop the low product bits
+lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_bmu.v" -match "*scaled_mag*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_bmu_pipe.v" -match "*power*"
+
+// The reduced build ignores tap 3
+lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_bmu.v" -match "*taps*"
