@@ -3,6 +3,8 @@
 # Run as `gatesyn tools/synth.tcl`. The make function syn_run passes its
 # settings in the environment: SYN_TOP, SYN_FILES (sources and .f lists),
 # SYN_SDC, SYN_LIBS (macros last), SYN_DONT_USE, SYN_THREADS and SYN_OUT.
+# SYN_STAGES, where set, names a folder for the stage files that the
+# equivalence checker takes as hints.
 
 # Expand a file list
 #
@@ -99,7 +101,12 @@ set_design_rules -same_polarity
 read_sdc $env(SYN_SDC)
 
 # Build and report
-synthesize
+if {[info exists env(SYN_STAGES)] && $env(SYN_STAGES) ne ""} {
+    file mkdir $env(SYN_STAGES)
+    synthesize -stages $env(SYN_STAGES)
+} else {
+    synthesize
+}
 report_results > $out/results.txt
 report_checks -path_count 20 > $out/timing.txt
 report_checks -path_count 200 -format end > $out/endpoints.txt

@@ -7,6 +7,13 @@ SYNTH       ?= gatesyn
 EQUIV       ?= eqcheck
 PNR_EXE     ?= $(shell command -v laypnr)
 
+# Layout tool settings for the flow
+#
+# PNR_ALIGN_VIRTUAL_CLOCKS=1 has the latency of the virtual port clock
+# follow the clock tree at every step, so port delays count from the edge
+# that the registers see.
+PNR_FLOW_VARS ?= PNR_ALIGN_VIRTUAL_CLOCKS=1
+
 TOOLS_DIR   := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 
 # Expand a file list argument
@@ -91,11 +98,65 @@ SYN_THREADS     ?= $(shell nproc)
 # $(call syn_run,FILELIST,TOP,SDC,MACROS,BUILDDIR)
 #
 # FILELIST takes sources and .f lists, MACROS the names of the macros whose
-# Liberty files are read. Reports and the netlist go to BUILDDIR.
+# Liberty files are read. Reports and the netlist go to BUILDDIR. SYN_STAGES
+# names a folder for the stage files, the hints of the equivalence check.
 syn_run = mkdir -p $(5) && \
 	echo "syn_run: $(2) into $(5)" && \
 	SYN_TOP='$(2)' SYN_FILES='$(1)' SYN_SDC='$(3)' \
 	SYN_LIBS='$(SYN_CELL_LIBS) $(foreach macro,$(4),$(SYN_LIB_DIR)/$(macro).lib)' \
 	SYN_DONT_USE='$(SYN_DONT_USE)' SYN_THREADS='$(SYN_THREADS)' SYN_OUT='$(5)' \
+	SYN_STAGES='$(SYN_STAGES)' \
 	$(SYNTH) $(TOOLS_DIR)/synth.tcl > $(5)/synth.log 2>&1; \
 	status=$$?; tail -n 40 $(5)/synth.log; exit $$status
+
+# Equivalence check
+#
+# The checker proves NETLIST equal to a flat reference written from
+# FILELIST, with the macros of MACROS compared at their pins and the stage
+# files of synthesis as hints. It refuses inputs in its working folder and
+# paths through links, so the inputs are copied to BUILDDIR/in and it runs in
+# BUILDDIR. Only exit 0 is a pass. The job file, report and log stay in
+# BUILDDIR.
+EQ_THREADS      ?= 6
+EQ_WALL_S       ?= 3600
+
+# Read an x of the reference as a value that the netlist may choose
+#
+# The reference holds x where the RTL reads past the end of a three-entry
+# array (SV-276 in the synthesis log, kind x in ref_findings.txt), and
+# synthesis is free to pick any value there. Under free every such read
+# would count as a difference. The pass line of the report names this key.
+EQ_GOLDEN_X     ?= dont_care
+
+eq_empty :=
+eq_space := $(eq_empty) $(eq_empty)
+eq_comma := ,
+eq_list   = $(subst $(eq_space),$(eq_comma)$(eq_space),$(strip $(foreach word,$(1),'$(word)')))
+
+# $(call eq_run,FILELIST,TOP,NETLIST,MACROS,STAGES,BUILDDIR)
+eq_run = rm -rf $(6)/in && mkdir -p $(6)/in && \
+	echo "eq_run: $(3) against $(2)" && \
+	$(SYNTH) ref --top $(2) \
+	    $(foreach macro,$(4),--lib $(SYN_LIB_DIR)/$(macro).lib) \
+	    --findings $(6)/in/ref_findings.txt -o $(6)/in/ref.v \
+	    $(call tool_files,$(1)) > $(6)/ref.log 2>&1 || \
+	    { tail -n 40 $(6)/ref.log; exit 4; } ; \
+	cp $(3) $(6)/in/net.v && cp -r $(5) $(6)/in/stages && \
+	touch $(6)/in/ref.v.boxes && \
+	{ echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: '$(2)'"; \
+	  echo "verilog_design2_top: '$(2)'"; \
+	  echo "liberty_files: [$(call eq_list,$(SYN_CELL_LIBS) $(foreach macro,$(4),$(SYN_LIB_DIR)/$(macro).lib))]"; \
+	  echo "mode: replace"; \
+	  echo "golden_x: $(EQ_GOLDEN_X)"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['clk']"; \
+	  echo "hints: ['in/stages']"; \
+	  echo "threads: $(EQ_THREADS)"; \
+	  echo "budget_wall_s: $(EQ_WALL_S)"; \
+	  echo "report_json: report.json"; \
+	  echo "log_file: eqcheck.log"; } > $(6)/job.yaml && \
+	cd $(6) && $(EQUIV) --config job.yaml > run.log 2>&1; \
+	status=$$?; tail -n 30 run.log; echo "eq_run: exit $$status"; exit $$status
