@@ -31,7 +31,8 @@ help:
 	@echo "  elab      synthesis lint of $(TOP) with chip rules, no latches"
 	@echo "  mutants   run the enabled rows of dv/mutants/mutants.tsv"
 	@echo "  synth     full-size synthesis at the slow corner, reports in build/synth"
-	@echo "  pnr       reduced build through the layout flow (syn/config.mk)"
+	@echo "  pnr       reduced build through the layout flow (syn/config.mk) and the"
+	@echo "            equivalence check of the routed netlist, results in build/pnr"
 	@echo "  check-tools  report the tools that the targets need"
 	@echo "Tests: $(TESTS)"
 
@@ -95,14 +96,49 @@ synth:
 	$(call syn_run,$(FULL_LIST),$(TOP),syn/srg.sdc,$(RAM_MACROS),build/synth)
 
 # Layout of the reduced build, not run in CI
-PNR_DIR := build/pnr
+#
+# The flow starts from our own netlist and SDC, staged as its synthesis
+# results. The -o options keep make from staging them again, so a second
+# call such as `make pnr-layout PNR_STEP=route` goes on from the last step.
+PNR_DIR     := build/pnr
+PNR_CORES   ?= 6
+PNR_STEP    ?= finish
+PNR_RESULTS := $(CURDIR)/$(PNR_DIR)/results/asap7/srg_reduced/base
+PNR_FLOW     = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+    WORK_HOME=$(CURDIR)/$(PNR_DIR) \
+    SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_DIR)/synth/$(TOP).v \
+    OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) $(PNR_FLOW_VARS) \
+    -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
 
-pnr:
+.PHONY: pnr-synth pnr-layout pnr-eq
+
+pnr: pnr-synth
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory pnr-layout; status=$$?; \
+	echo "pnr: layout took $$(( $$(date +%s) - start )) s"; \
+	test $$status -eq 0 || exit $$status; \
+	start=$$(date +%s); \
+	$(MAKE) --no-print-directory pnr-eq; status=$$?; \
+	echo "pnr: equivalence check took $$(( $$(date +%s) - start )) s, exit $$status"; exit $$status
+
+pnr-synth: SYN_THREADS = $(PNR_CORES)
+pnr-synth: SYN_STAGES = $(PNR_DIR)/synth/stages
+pnr-synth:
 	$(call syn_run,$(REDUCED_LIST),$(TOP),syn/srg.sdc,$(RAM_MACROS),$(PNR_DIR)/synth)
-	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	    WORK_HOME=$(CURDIR)/$(PNR_DIR) \
-	    SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_DIR)/synth/$(TOP).v \
-	    OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(NPROC)
+	rm -rf $(addprefix $(PNR_DIR)/,results logs objects reports)
+	mkdir -p $(PNR_RESULTS)
+	cp $(PNR_DIR)/synth/$(TOP).v $(PNR_RESULTS)/1_2_yosys.v
+	cp syn/pnr.sdc $(PNR_RESULTS)/1_2_yosys.sdc
+
+pnr-layout:
+	$(PNR_FLOW) $(PNR_STEP)
+
+# Equivalence of the routed netlist with the RTL, macros at their pins
+PNR_EQ_DIR := $(PNR_DIR)/eq
+
+pnr-eq: EQ_THREADS = $(PNR_CORES)
+pnr-eq:
+	$(call eq_run,$(REDUCED_LIST),$(TOP),$(PNR_RESULTS)/6_final.v,$(RAM_MACROS),$(PNR_DIR)/synth/stages,$(PNR_EQ_DIR))
 
 # Mutants
 mutants:

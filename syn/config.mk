@@ -19,15 +19,25 @@ export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(ma
 export GDS_ALLOW_EMPTY = fakeregfile_.*
 
 # Slow and fast corners
+#
+# The steps repair at the slow corner, and the reports cover both.
+export CORNER          = WC
 export CORNERS         = WC BC
 export WC_LIB_FILES    = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
-#
-# On a trial block with 16 of these macros, the detail router left spacing
-# faults and shorts on M4 at the macros' pin edges, and parasitic extraction
-# in the final report refused the layout. Read 5_route_drc.rpt first.
-export CORE_UTILIZATION = 30
-export PLACE_DENSITY    = 0.50
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY    = 0.55
 export MACRO_PLACE_HALO = 5 5
+
+# Put the macro pins on the track grid
+#
+# Read 5_route_drc.rpt first when the router leaves faults at a macro.
+export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))macro_snap.tcl
+
+# Time the reset input from the clock tree on
+export PRE_CTS_TCL      = $(dir $(DESIGN_CONFIG))pnr_reset.tcl
+
+# Report setup and hold at each corner, and the routed nets
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))pnr_report.tcl

@@ -3,7 +3,16 @@
 # Clock, 320 MHz
 set clock_period 3125
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty 60 [get_clocks clk]
+
+# Port clock
+#
+# The ports are timed against a virtual clock of the same period, which the
+# flow gives the latency of the tree at the registers (tools/tools.mk), as
+# for neighbours on a tree like this one. Timed against the ideal edge at
+# the clock port instead, every input misses hold by the whole insertion
+# delay (some 500 ps) once the tree is built.
+create_clock -name clk_port -period $clock_period
+set_clock_uncertainty 60 [all_clocks]
 
 # Port budgets
 #
@@ -15,19 +24,27 @@ set input_min  20
 set output_max [expr {0.30 * $clock_period}]
 set output_min 20
 
+# Leave the reset input out until placement
+#
+# The reset net drives every control register and has no buffers until the
+# placement repair builds its tree. Timed before that, it fills the early
+# repairs with one unbuffered net, so syn/pnr_reset.tcl adds its delays
+# ahead of the clock tree and they hold from there to sign-off.
 set data_inputs [all_inputs -no_clocks]
+set data_inputs [delete_from_list $data_inputs [get_ports rst_n]]
 set data_outputs [all_outputs]
 
-set_input_delay -max $input_max -clock clk $data_inputs
-set_input_delay -min $input_min -clock clk $data_inputs
-set_output_delay -max $output_max -clock clk $data_outputs
-set_output_delay -min $output_min -clock clk $data_outputs
+set_input_delay -max $input_max -clock clk_port $data_inputs
+set_input_delay -min $input_min -clock clk_port $data_inputs
+set_output_delay -max $output_max -clock clk_port $data_outputs
+set_output_delay -min $output_min -clock clk_port $data_outputs
 
 # Drive and load at the ports
-set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 set_load 4 $data_outputs
 
 # Timing exceptions
 #
-# There are none. Reset is synchronous and is timed like any other input.
-# This file follows syn/srg.sdc, which synthesis reads, so change both.
+# There are none. Reset is synchronous and is timed like any other input
+# from the clock tree on. This file follows syn/srg.sdc, which synthesis
+# reads with ideal clocks, so change both.

@@ -1,0 +1,92 @@
+# Sign-off figures
+
+# Time each corner apart
+#
+# The flow's own summary merges the corners, so the worst and total slack of
+# each are summed here from the end report of its violating paths. A line of
+# that report that does not parse stops the step.
+proc pnr_report_slack {corner delay} {
+    set file_name $::env(REPORTS_DIR)/6_${corner}_${delay}_ends.rpt
+    report_checks -path_delay $delay -scenes $corner -group_path_count 1000000 \
+        -endpoint_path_count 1 -slack_max 0 -format end -digits 3 > $file_name
+    set handle [open $file_name r]
+    set total 0.0
+    set count 0
+    set in_table 0
+    while {[gets $handle line] >= 0} {
+        if {[regexp {^-{10,}} $line]} {
+            set in_table 1
+            continue
+        }
+
+        # Each path group ends its table with a blank line
+        if {[string trim $line] eq ""} {
+            set in_table 0
+            continue
+        }
+        if {!$in_table} {
+            continue
+        }
+        if {![regexp {\s(-?[0-9]+\.[0-9]+)\s+\(VIOLATED\)\s*$} $line -> slack]} {
+            close $handle
+            error "pnr_report: cannot read '$line' in $file_name"
+        }
+        set total [expr {$total + $slack}]
+        incr count
+    }
+    close $handle
+
+    # Take the worst over the path groups
+    set worst_name $::env(REPORTS_DIR)/6_${corner}_${delay}_worst.rpt
+    report_checks -path_delay $delay -scenes $corner -group_path_count 1 \
+        -format full_clock_expanded -digits 3 > $worst_name
+    set worst ""
+    set handle [open $worst_name r]
+    while {[gets $handle line] >= 0} {
+        if {[regexp {^\s*(-?[0-9.]+)\s+slack} $line -> value]
+            && ($worst eq "" || $value < $worst)} {
+            set worst $value
+        }
+    }
+    close $handle
+    if {$worst eq ""} {
+        error "pnr_report: no slack line in $worst_name"
+    }
+    return [list $worst $total $count]
+}
+
+set pnr_report_lines {}
+foreach corner $::env(CORNERS) {
+    foreach {delay kind} {max setup min hold} {
+        lassign [pnr_report_slack $corner $delay] worst total count
+        lappend pnr_report_lines [format "%-4s %-6s worst %9.3f ps  total %12.3f ps  failing ends %d" \
+            $corner $kind $worst $total $count]
+    }
+}
+
+# Count the routed nets
+#
+# A net needs wire where it joins two or more pins, ports counted.
+set nets_to_route 0
+set nets_routed 0
+foreach net [[ord::get_db_block] getNets] {
+    if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+        continue
+    }
+    set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+    if {$pins < 2} {
+        continue
+    }
+    incr nets_to_route
+    if {[$net getWire] ne "NULL"} {
+        incr nets_routed
+    }
+}
+lappend pnr_report_lines "nets routed $nets_routed of $nets_to_route"
+
+set handle [open $::env(REPORTS_DIR)/6_signoff.rpt w]
+foreach line $pnr_report_lines {
+    puts "pnr_report: $line"
+    puts $handle $line
+}
+close $handle
