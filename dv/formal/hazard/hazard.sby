@@ -1,11 +1,14 @@
 # Posterior read-after-write hazard, reduced build
 #
-# layout0 to layout3: bounded proofs from reset, one for each profile layout
-# of the harness, to the depth below.
+# layout0 to layout3: bounded proofs from reset to depth 46 (steps 0 to 45),
+# one for each profile layout of the harness. On layout 2 a first pass
+# writes back its first word at step 38, holds a second-layer read of word
+# 7 until that word is written back at step 42, reads it at step 44, and
+# has then written back two whole groups of the first layer.
 # witness1 to witness3: the same runs with one more assertion that fails
-# once two whole groups of the first layer are written back while a later
-# layer reads. Each must fail within the depth, to show the bound reaches
-# that point.
+# once two whole groups of the first layer are written back and a write-back
+# has overlapped a read of a later layer. Each must fail within the depth,
+# to show the bound reaches that point (witness2 fails at step 45).
 # mutant: layout 0 on a scheduler copy without the scoreboard stall (see
 # formal-hazard-mutant in dv/formal/tests.mk), which must fail.
 
