@@ -29,3 +29,19 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_bmu_pipe.v" -match "*power*"
 
 // The reduced build ignores tap 3
 lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_bmu.v" -match "*taps*"
+
+// Reserved descriptor bits are ignored, and the flow units read only the header and descriptor fields they need
+lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_ingress.v" -match "*'s_axis_desc_tdata'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_ingress.v" -match "*'desc_words'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_ingress.v" -match "*'desc_nent'*"
+
+// The reduced build snapshots only taps 0 to 2
+lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_ingress.v" -match "*'desc_taps'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_loop.v" -match "*'desc'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_egress.v" -match "*'head_desc'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_egress.v" -match "*'head_hdr'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_egress.v" -match "*'pend_hdr'*"
+
+// The last-block and last-group indices are computed at the width of the header fields and only their index bits are kept
+lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_egress.v" -match "*'pend_blocks'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_egress.v" -match "*'pend_k'*"
