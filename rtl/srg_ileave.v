@@ -69,26 +69,54 @@ module srg_ileave (
 
     assign eq_ilv = eq_hdr[`SRG_HDR_ILV];
 
-    // Frame sizes, decoder side
+    // Per-pass frame values, decoder side
+    //
+    // The header changes only when a pass starts, and every access comes at
+    // least a cycle later (a_dec_hdr_settled in the checker), so these take
+    // the header in every cycle and need no reset. This keeps the slot select
+    // out of the address arithmetic.
     wire [        3:0] dec_zdiv;
     wire [        6:0] dec_nb;
     wire [        1:0] dec_ilv;
-    wire [        1:0] dec_phase_mask;
-    wire [RECIP_W-1:0] dec_recip;
-    wire [ SIZE_W-1:0] dec_col_words;
-    wire [ SIZE_W-1:0] dec_group_words;
-    wire [ SIZE_W-1:0] dec_group_words2;
-    wire [ SIZE_W-1:0] dec_group_words3;
+    reg  [        3:0] dec_zdiv_reg;
+    wire [        3:0] dec_zdiv_next;
+    reg  [        1:0] dec_ilv_reg;
+    wire [        1:0] dec_ilv_next;
+    reg  [        1:0] dec_phase_mask_reg;
+    wire [        1:0] dec_phase_mask_next;
+    reg  [RECIP_W-1:0] dec_recip_reg;
+    wire [RECIP_W-1:0] dec_recip_next;
+    reg  [ SIZE_W-1:0] dec_col_words_reg;
+    wire [ SIZE_W-1:0] dec_col_words_next;
+    reg  [ SIZE_W-1:0] dec_group_words_reg;
+    wire [ SIZE_W-1:0] dec_group_words_next;
+    reg  [ SIZE_W-1:0] dec_group_words2_reg;
+    wire [ SIZE_W-1:0] dec_group_words2_next;
+    reg  [ SIZE_W-1:0] dec_group_words3_reg;
+    wire [ SIZE_W-1:0] dec_group_words3_next;
 
-    assign dec_zdiv         = dec_hdr[`SRG_HDR_ZDIV];
-    assign dec_nb           = dec_hdr[`SRG_HDR_NB];
-    assign dec_ilv          = dec_hdr[`SRG_HDR_ILV];
-    assign dec_phase_mask   = ~(2'b11 << dec_ilv);
-    assign dec_recip        = zdiv_recip(dec_zdiv);
-    assign dec_col_words    = {{(SIZE_W - 7) {1'b0}}, dec_nb} >> dec_ilv;
-    assign dec_group_words  = dec_col_words * dec_zdiv;
-    assign dec_group_words2 = dec_group_words << 1;
-    assign dec_group_words3 = dec_group_words + dec_group_words2;
+    assign dec_zdiv              = dec_hdr[`SRG_HDR_ZDIV];
+    assign dec_nb                = dec_hdr[`SRG_HDR_NB];
+    assign dec_ilv               = dec_hdr[`SRG_HDR_ILV];
+    assign dec_zdiv_next         = dec_zdiv;
+    assign dec_ilv_next          = dec_ilv;
+    assign dec_phase_mask_next   = ~(2'b11 << dec_ilv);
+    assign dec_recip_next        = zdiv_recip(dec_zdiv);
+    assign dec_col_words_next    = {{(SIZE_W - 7) {1'b0}}, dec_nb} >> dec_ilv;
+    assign dec_group_words_next  = dec_col_words_next * dec_zdiv;
+    assign dec_group_words2_next = dec_group_words_next << 1;
+    assign dec_group_words3_next = dec_group_words_next + dec_group_words2_next;
+
+    always @(posedge clk) begin
+        dec_zdiv_reg         <= dec_zdiv_next;
+        dec_ilv_reg          <= dec_ilv_next;
+        dec_phase_mask_reg   <= dec_phase_mask_next;
+        dec_recip_reg        <= dec_recip_next;
+        dec_col_words_reg    <= dec_col_words_next;
+        dec_group_words_reg  <= dec_group_words_next;
+        dec_group_words2_reg <= dec_group_words2_next;
+        dec_group_words3_reg <= dec_group_words3_next;
+    end
 
     // Split decoder addresses into a / (Z/32) and a mod (Z/32)
     wire [   PROD_W-1:0] rd_product;
@@ -98,12 +126,12 @@ module srg_ileave (
     wire [DM_ADDR_W-1:0] rd_rem;
     wire [DM_ADDR_W-1:0] wr_rem;
 
-    assign rd_product = xd_rd_addr * dec_recip;
-    assign wr_product = xd_wr_addr * dec_recip;
+    assign rd_product = xd_rd_addr * dec_recip_reg;
+    assign wr_product = xd_wr_addr * dec_recip_reg;
     assign rd_quot    = rd_product[PROD_W-1:RECIP_SHIFT];
     assign wr_quot    = wr_product[PROD_W-1:RECIP_SHIFT];
-    assign rd_rem     = xd_rd_addr - rd_quot * dec_zdiv;
-    assign wr_rem     = xd_wr_addr - wr_quot * dec_zdiv;
+    assign rd_rem     = xd_rd_addr - rd_quot * dec_zdiv_reg;
+    assign wr_rem     = xd_wr_addr - wr_quot * dec_zdiv_reg;
 
     // Bank ports of each side, one entry per sub-bank
     wire [            BANKS-1:0] eq_bank_wr_en;
@@ -207,13 +235,13 @@ module srg_ileave (
             reg  [          1:0] dec_rd_phase_reg;
             wire [          1:0] dec_rd_phase_next;
 
-            assign rd_block_row = rd_quot >> dec_ilv;
-            assign wr_block_row = wr_quot >> dec_ilv;
-            assign rd_phase = rd_quot[1:0] & dec_phase_mask;
-            assign wr_phase = wr_quot[1:0] & dec_phase_mask;
-            assign rd_base = rd_rem * dec_col_words + {{(SIZE_W - DM_ADDR_W) {1'b0}}, rd_block_row};
-            assign wr_base = wr_rem * dec_col_words + {{(SIZE_W - DM_ADDR_W) {1'b0}}, wr_block_row};
-            assign dec_rd_ilv_next = dec_ilv;
+            assign rd_block_row = rd_quot >> dec_ilv_reg;
+            assign wr_block_row = wr_quot >> dec_ilv_reg;
+            assign rd_phase = rd_quot[1:0] & dec_phase_mask_reg;
+            assign wr_phase = wr_quot[1:0] & dec_phase_mask_reg;
+            assign rd_base = rd_rem * dec_col_words_reg + {{(SIZE_W - DM_ADDR_W) {1'b0}}, rd_block_row};
+            assign wr_base = wr_rem * dec_col_words_reg + {{(SIZE_W - DM_ADDR_W) {1'b0}}, wr_block_row};
+            assign dec_rd_ilv_next = dec_ilv_reg;
             assign dec_rd_phase_next = rd_phase;
 
             always @(posedge clk) begin
@@ -247,22 +275,22 @@ module srg_ileave (
                 integer              llr;
                 integer              lane;
 
-                assign rd_piece = ((BANK_ID >> (2'd2 - dec_ilv)) - rd_phase) & dec_phase_mask;
-                assign wr_piece = ((BANK_ID >> (2'd2 - dec_ilv)) - wr_phase) & dec_phase_mask;
+                assign rd_piece = ((BANK_ID >> (2'd2 - dec_ilv_reg)) - rd_phase) & dec_phase_mask_reg;
+                assign wr_piece = ((BANK_ID >> (2'd2 - dec_ilv_reg)) - wr_phase) & dec_phase_mask_reg;
 
                 // Select the column group offset
                 always @(*) begin
                     case (rd_piece)
                         2'd0:    rd_offset = {SIZE_W{1'b0}};
-                        2'd1:    rd_offset = dec_group_words;
-                        2'd2:    rd_offset = dec_group_words2;
-                        default: rd_offset = dec_group_words3;
+                        2'd1:    rd_offset = dec_group_words_reg;
+                        2'd2:    rd_offset = dec_group_words2_reg;
+                        default: rd_offset = dec_group_words3_reg;
                     endcase
                     case (wr_piece)
                         2'd0:    wr_offset = {SIZE_W{1'b0}};
-                        2'd1:    wr_offset = dec_group_words;
-                        2'd2:    wr_offset = dec_group_words2;
-                        default: wr_offset = dec_group_words3;
+                        2'd1:    wr_offset = dec_group_words_reg;
+                        2'd2:    wr_offset = dec_group_words2_reg;
+                        default: wr_offset = dec_group_words3_reg;
                     endcase
                 end
 
@@ -277,9 +305,9 @@ module srg_ileave (
                 // Gather the lanes of one sub-bank
                 always @(*) begin
                     for (slot = 0; slot < BANK_LLRS; slot = slot + 1) begin
-                        block = (bank - ({30'd0, wr_piece} << (2 - dec_ilv))) & 3;
-                        llr = block * BANK_LLRS + slot - ({30'd0, wr_phase} << (5 - dec_ilv));
-                        lane = (llr << dec_ilv) + {30'd0, wr_piece};
+                        block = (bank - ({30'd0, wr_piece} << (2 - dec_ilv_reg))) & 3;
+                        llr = block * BANK_LLRS + slot - ({30'd0, wr_phase} << (5 - dec_ilv_reg));
+                        lane = (llr << dec_ilv_reg) + {30'd0, wr_piece};
                         wr_data[slot*LLR_W+:LLR_W] = xd_wr_data[(lane&(LANES-1))*LLR_W+:LLR_W];
                     end
                 end
@@ -365,31 +393,31 @@ module srg_ileave (
             reg  [          1:0] dec_rd_bank_reg;
             wire [          1:0] dec_rd_bank_next;
 
-            assign rd_block_row = rd_quot >> ({1'b0, dec_ilv} + 3'd2);
-            assign wr_block_row = wr_quot >> ({1'b0, dec_ilv} + 3'd2);
+            assign rd_block_row = rd_quot >> ({1'b0, dec_ilv_reg} + 3'd2);
+            assign wr_block_row = wr_quot >> ({1'b0, dec_ilv_reg} + 3'd2);
             assign rd_quarter = rd_quot[1:0];
             assign wr_quarter = wr_quot[1:0];
-            assign rd_bank      = ((rd_quot[3:2] & dec_phase_mask) << (2'd2 - dec_ilv)) | (rd_quarter >> dec_ilv);
-            assign wr_bank      = ((wr_quot[3:2] & dec_phase_mask) << (2'd2 - dec_ilv)) | (wr_quarter >> dec_ilv);
+            assign rd_bank      = ((rd_quot[3:2] & dec_phase_mask_reg) << (2'd2 - dec_ilv_reg)) | (rd_quarter >> dec_ilv_reg);
+            assign wr_bank      = ((wr_quot[3:2] & dec_phase_mask_reg) << (2'd2 - dec_ilv_reg)) | (wr_quarter >> dec_ilv_reg);
 
             // Select the column group offset
             always @(*) begin
-                case (rd_quarter & dec_phase_mask)
+                case (rd_quarter & dec_phase_mask_reg)
                     2'd0:    rd_offset = {SIZE_W{1'b0}};
-                    2'd1:    rd_offset = dec_group_words;
-                    2'd2:    rd_offset = dec_group_words2;
-                    default: rd_offset = dec_group_words3;
+                    2'd1:    rd_offset = dec_group_words_reg;
+                    2'd2:    rd_offset = dec_group_words2_reg;
+                    default: rd_offset = dec_group_words3_reg;
                 endcase
-                case (wr_quarter & dec_phase_mask)
+                case (wr_quarter & dec_phase_mask_reg)
                     2'd0:    wr_offset = {SIZE_W{1'b0}};
-                    2'd1:    wr_offset = dec_group_words;
-                    2'd2:    wr_offset = dec_group_words2;
-                    default: wr_offset = dec_group_words3;
+                    2'd1:    wr_offset = dec_group_words_reg;
+                    2'd2:    wr_offset = dec_group_words2_reg;
+                    default: wr_offset = dec_group_words3_reg;
                 endcase
             end
 
-            assign rd_addr          = rd_rem * dec_col_words + {{(SIZE_W - DM_ADDR_W) {1'b0}}, rd_block_row} + rd_offset;
-            assign wr_addr          = wr_rem * dec_col_words + {{(SIZE_W - DM_ADDR_W) {1'b0}}, wr_block_row} + wr_offset;
+            assign rd_addr          = rd_rem * dec_col_words_reg + {{(SIZE_W - DM_ADDR_W) {1'b0}}, rd_block_row} + rd_offset;
+            assign wr_addr          = wr_rem * dec_col_words_reg + {{(SIZE_W - DM_ADDR_W) {1'b0}}, wr_block_row} + wr_offset;
             assign dec_rd_bank_next = rd_bank;
 
             always @(posedge clk) begin

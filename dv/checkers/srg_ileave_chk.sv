@@ -64,6 +64,15 @@ module srg_ileave_chk (
     assert property (@(posedge clk) disable iff (!rst_n)
         dec_active |-> (dec_hdr[`SRG_HDR_ILV] != 2'd3));
 
+    // Check the decoder header has settled a cycle before an access
+    //
+    // The interleaver registers its decoder-side frame values from the
+    // header, so an access in the cycle in which the header changes would
+    // use the old frame.
+    a_dec_hdr_settled :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dec_active |-> $stable(dec_hdr));
+
     // Check addresses stay inside the frame
     a_xe_rd_range :
     assert property (@(posedge clk) disable iff (!rst_n)
