@@ -403,11 +403,36 @@ module srg_regs #(
         end
     end
 
-    // Register writes
-    wire             done_write;
+    // Register write strobes
+    //
+    // Build each strobe from the address and the handshake alone. These
+    // registers complete a write in its first access cycle and fail it only
+    // for a valid profile, so the PROF_VALID terms of apb_ready, which
+    // depend on the write data, stay off the counter and control paths.
+    wire             write_ctrl;
+    wire             write_irq_status;
+    wire             write_irq_enable;
+    wire             write_code_hdr;
+    wire             write_isi_taps;
+    wire             clear_cnt_admitted;
+    wire             clear_cnt_decoded;
+    wire             clear_cnt_converged;
+    wire             clear_cnt_rejected;
+    wire             clear_cnt_aborted;
+    wire             clear_cnt_iters;
     wire [IRQ_W-1:0] irq_set;
 
-    assign done_write = apb_write & apb_ready & ~apb_error;
+    assign write_ctrl          = apb_write & hit_ctrl;
+    assign write_irq_status    = apb_write & hit_irq_status;
+    assign write_irq_enable    = apb_write & hit_irq_enable;
+    assign write_code_hdr      = apb_write & hit_code_hdr & ~code_valid_reg[hdr_sel];
+    assign write_isi_taps      = apb_write & hit_isi_taps & ~isi_valid_reg[taps_sel];
+    assign clear_cnt_admitted  = apb_write & hit_cnt_admitted;
+    assign clear_cnt_decoded   = apb_write & hit_cnt_decoded;
+    assign clear_cnt_converged = apb_write & hit_cnt_converged;
+    assign clear_cnt_rejected  = apb_write & hit_cnt_rejected;
+    assign clear_cnt_aborted   = apb_write & hit_cnt_aborted;
+    assign clear_cnt_iters     = apb_write & hit_cnt_iters;
 
     assign irq_set[`SRG_IRQ_FRAME_DONE] = ev_stat_valid;
     assign irq_set[`SRG_IRQ_REJECT]     = ev_stat_valid & (ev_stat_result >= `SRG_RES_BAD_CODE) & (ev_stat_result <= `SRG_RES_LONG);
@@ -424,18 +449,18 @@ module srg_regs #(
         check_err_next   = check_err_reg;
 
         // Apply a control write
-        if (done_write & hit_ctrl) begin
+        if (write_ctrl) begin
             ctrl_enable_next = s_apb_pwdata[`SRG_CTRL_ENABLE];
             ctrl_flush_next  = s_apb_pwdata[`SRG_CTRL_FLUSH];
             ctrl_abort_next  = s_apb_pwdata[`SRG_CTRL_ABORT];
         end
 
         // Clear written status bits unless set again now
-        if (done_write & hit_irq_status) begin
+        if (write_irq_status) begin
             irq_status_next = (irq_status_reg & ~s_apb_pwdata[IRQ_W-1:0]) | irq_set;
         end
 
-        if (done_write & hit_irq_enable) begin
+        if (write_irq_enable) begin
             irq_enable_next = s_apb_pwdata[IRQ_W-1:0];
         end
 
@@ -465,10 +490,9 @@ module srg_regs #(
     function [CNT_W-1:0] count_step;
         input [CNT_W-1:0] count;
         input [5:0] step;
-        input clear;
         reg [SUM_W-1:0] sum;
         begin
-            sum = (clear ? {SUM_W{1'b0}} : {{(SUM_W - CNT_W) {1'b0}}, count}) + {{(SUM_W - 6) {1'b0}}, step};
+            sum = {{(SUM_W - CNT_W) {1'b0}}, count} + {{(SUM_W - 6) {1'b0}}, step};
             if (sum[SUM_W-1:CNT_W] != {(SUM_W - CNT_W) {1'b0}}) begin
                 count_step = {CNT_W{1'b1}};
             end else begin
@@ -477,22 +501,34 @@ module srg_regs #(
         end
     endfunction
 
-    assign cnt_admitted_next = count_step(
-        cnt_admitted_reg, {5'd0, ev_admit}, done_write & hit_cnt_admitted
+    // Select the cleared count last
+    //
+    // A clear still counts the event of its own cycle. The clear picks one
+    // of two sums that are ready early, so the APB inputs drive only the
+    // final multiplexer.
+    function [CNT_W-1:0] count_next;
+        input [CNT_W-1:0] count;
+        input [5:0] step;
+        input clear;
+        begin
+            if (clear) begin
+                count_next = count_step({CNT_W{1'b0}}, step);
+            end else begin
+                count_next = count_step(count, step);
+            end
+        end
+    endfunction
+
+    assign cnt_admitted_next = count_next(cnt_admitted_reg, {5'd0, ev_admit}, clear_cnt_admitted);
+    assign cnt_decoded_next = count_next(cnt_decoded_reg, {5'd0, count_decoded}, clear_cnt_decoded);
+    assign cnt_converged_next = count_next(
+        cnt_converged_reg, {5'd0, count_converged}, clear_cnt_converged
     );
-    assign cnt_decoded_next = count_step(
-        cnt_decoded_reg, {5'd0, count_decoded}, done_write & hit_cnt_decoded
+    assign cnt_rejected_next = count_next(
+        cnt_rejected_reg, {5'd0, count_rejected}, clear_cnt_rejected
     );
-    assign cnt_converged_next = count_step(
-        cnt_converged_reg, {5'd0, count_converged}, done_write & hit_cnt_converged
-    );
-    assign cnt_rejected_next = count_step(
-        cnt_rejected_reg, {5'd0, count_rejected}, done_write & hit_cnt_rejected
-    );
-    assign cnt_aborted_next = count_step(
-        cnt_aborted_reg, {5'd0, count_aborted}, done_write & hit_cnt_aborted
-    );
-    assign cnt_iters_next = count_step(cnt_iters_reg, count_iters, done_write & hit_cnt_iters);
+    assign cnt_aborted_next = count_next(cnt_aborted_reg, {5'd0, count_aborted}, clear_cnt_aborted);
+    assign cnt_iters_next = count_next(cnt_iters_reg, count_iters, clear_cnt_iters);
 
     // Control state
     always @(posedge clk) begin
@@ -545,13 +581,13 @@ module srg_regs #(
 
     // Profile contents, written only while the profile is invalid
     always @(posedge clk) begin
-        if (done_write & hit_code_hdr) begin
+        if (write_code_hdr) begin
             code_hdr_reg[hdr_sel] <= s_apb_pwdata;
         end
-        if (done_write & hit_isi_taps & ~taps_high) begin
+        if (write_isi_taps & ~taps_high) begin
             isi_taps_reg[taps_sel][31:0] <= s_apb_pwdata;
         end
-        if (done_write & hit_isi_taps & taps_high) begin
+        if (write_isi_taps & taps_high) begin
             isi_taps_reg[taps_sel][TAPS_W-1:32] <= s_apb_pwdata;
         end
     end

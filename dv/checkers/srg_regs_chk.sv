@@ -108,6 +108,21 @@ module srg_regs_chk #(
         assert property (@(posedge clk) (armed && prev_irq_status[index] && !irq_status[index]) |-> (prev_irq_clear && prev_pwdata[index]));
     end
 
+    // Clear strobes follow exactly the writes that complete without error
+    logic                     write_done;
+    logic [`SRG_APB_ADDR_W-1:0] write_word;
+
+    assign write_done = rst_n && psel && penable && pwrite && pready && !pslverr;
+    assign write_word = {paddr[`SRG_APB_ADDR_W-1:2], 2'b00};
+
+    a_irq_clear_write :
+    assert property (@(posedge clk) irq_clear_write == (write_done && write_word == `SRG_REG_IRQ_STATUS));
+
+    for (genvar counter = 0; counter < 6; counter++) begin : g_clear
+        a_clear_write :
+        assert property (@(posedge clk) counter_clears[counter] == (write_done && write_word == `SRG_REG_CNT_ADMITTED + 13'(4 * counter)));
+    end
+
     // Counters move only up unless a write clears them
     for (genvar counter = 0; counter < 6; counter++) begin : g_counter
         a_no_wrap :
@@ -176,7 +191,7 @@ bind srg_regs srg_regs_chk #(
     .irq_status(irq_status_reg),
     .irq_enable(irq_enable_reg),
     .irq_set(irq_set),
-    .irq_clear_write(done_write & hit_irq_status),
+    .irq_clear_write(write_irq_status),
     .counters({
         cnt_iters_reg,
         cnt_aborted_reg,
@@ -186,12 +201,12 @@ bind srg_regs srg_regs_chk #(
         cnt_admitted_reg
     }),
     .counter_clears({
-        done_write & hit_cnt_iters,
-        done_write & hit_cnt_aborted,
-        done_write & hit_cnt_rejected,
-        done_write & hit_cnt_converged,
-        done_write & hit_cnt_decoded,
-        done_write & hit_cnt_admitted
+        clear_cnt_iters,
+        clear_cnt_aborted,
+        clear_cnt_rejected,
+        clear_cnt_converged,
+        clear_cnt_decoded,
+        clear_cnt_admitted
     }),
     .prof_rd_en(prof_rd_en),
     .prof_rd_sel(prof_rd_sel),
