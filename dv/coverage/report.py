@@ -271,9 +271,9 @@ def main():
     # Thresholds
     print()
     if line_percent < args.min:
-        status |= fail(f"line coverage {line_percent:.1f}% is below {args.min:.0f}%")
+        status |= fail(f"line coverage {line_percent:.1f}% is below {args.min:g}%")
     if branch_percent < args.min:
-        status |= fail(f"branch coverage {branch_percent:.1f}% is below {args.min:.0f}%")
+        status |= fail(f"branch coverage {branch_percent:.1f}% is below {args.min:g}%")
     print("coverage: FAILED" if status else "coverage: passed")
     return status
 
