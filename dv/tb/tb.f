@@ -2,6 +2,13 @@
 +incdir+dv/model
 +incdir+dv/tb
 dv/checkers/srg_port_chk.sv
+dv/checkers/srg_flow_chk.sv
+dv/checkers/srg_regs_chk.sv
+dv/checkers/srg_ileave_chk.sv
+dv/checkers/srg_ldpc_chk.sv
+dv/checkers/srg_eq_chk.sv
 dv/tb/srg_tb_pkg.sv
 dv/tb/tb.sv
 dv/tb/srg_tb_bind.sv
+dv/unit/flow/srg_top_flow_bind.sv
+dv/unit/dec/dec_bind.sv
