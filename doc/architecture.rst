@@ -102,7 +102,23 @@ Signal                    From        To           Meaning
 
 ``slot_desc_flat``, ``slot_hdr_flat`` and ``slot_taps_flat`` carry the
 snapshot of each slot's descriptor, code header and taps. They are stable
-while the slot is in use.
+while the slot is in use. Reserved descriptor bits read as zero, and
+``slot_taps_flat`` carries only the taps of the build (tap ``k`` I in bits
+``[16k+7:16k]`` and Q in ``[16k+15:16k+8]``).
+
+``in_admit`` and ``ev_admit`` pulse in the cycle of the descriptor
+handshake. A rejection for an invalid profile follows one or more cycles
+later, and a short or long rejection in the cycle after the sample that
+decides it. Rejections are sent one a cycle. ``copy_busy`` is high from the
+acceptance cycle to the end of the snapshot copy, with ``copy_code_sel``
+taken from the descriptor in that first cycle.
+
+In an abort cycle both ingress ready outputs are low and ingress sends no
+fill or rejection. An ``lp_done`` registered just before the abort can still
+appear, and egress ignores it. Descriptors also wait while three sample
+frames are owed, or while 13 or more sample frames of aborted frames are
+still to be dropped. Both happen only when slots are freed before their
+samples arrive.
 
 Pass control
 ------------
@@ -113,7 +129,18 @@ equalizer reads the frame's parameters from ``eq_desc``, ``eq_hdr`` and
 ``eq_taps``. It pulses ``eq_done`` when every extrinsic LLR of the pass is
 written. ``eq_busy`` is high from ``eq_start`` until the unit is idle again.
 ``eq_abort`` drops the pass, and the unit then returns to idle without
-``eq_done``.
+``eq_done``. ``eq_busy`` rises in the cycle after ``eq_start`` and falls in
+the cycle after ``eq_done``, which follows the last extrinsic word write by
+one cycle. A ``eq_start`` while busy is ignored. An abort in the cycle in
+which ``eq_done`` would pulse wins. A pass start decided in the cycle before
+an abort can appear in the abort cycle, and its abort pulse then follows one
+cycle later. ``srg_loop`` starts a pass only while the unit's busy output is
+low.
+
+The equalizer keeps an energy table of 64 entries (16 at reduced size)
+rather than 256, because a quarter turn of every symbol of a branch leaves
+its energy unchanged. It computes one entry a cycle, so the table is ready
+66 cycles after the pass starts.
 
 A decoder pass works in the same way with ``dec_start``, ``dec_done``,
 ``dec_busy`` and ``dec_abort``. ``dec_first_pass`` selects the load sweep and
@@ -172,7 +199,8 @@ Port                        Owner       User       Organization
                                                    ``k = Z / lanes``
 ==========================  ==========  =========  =========================================
 
-Slot RAM words hold 16 samples in ingress order. When a frame leaves the
+Ingress holds ``eg_slot_rd_data`` until the next egress read, and egress
+relies on this. Slot RAM words hold 16 samples in ingress order. When a frame leaves the
 loop, ``srg_egress`` copies its information bits at once from the decision
 memory into the frame's own slot RAM in natural order, bit ``i`` at word
 ``i / 256``, bit ``i mod 256``, and releases the context. It streams them
