@@ -186,7 +186,10 @@ bits. An aborted frame ends at once and sends a status word with result 5 in
 its turn. The samples still owed to aborted frames are dropped, each frame up
 to and including its ``tlast``, before any sample is stored for a later
 descriptor. Committed frames finish normally, so no word on an output is
-withdrawn or changed and no tag leaves twice. Descriptors accepted after the
+withdrawn or changed and no tag leaves twice. A frame committed no later than
+the cycle in which the ``CTRL`` write completes finishes normally, and a
+frame not committed two cycles after that is aborted. A frame committed in
+between may end either way. Descriptors accepted after the
 abort are not affected.
 
 Setting ``FLUSH`` stops the acceptance of descriptors. Admitted frames finish
