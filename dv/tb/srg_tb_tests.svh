@@ -348,7 +348,8 @@
 
   // Send short frames and partial windows
   task automatic test_short();
-    string codes[$] = '{"c64_z32", "c192_z96", "c256_z64", "c320_z32", "c576_z96", "c640_z160", "c960_z192"};
+    string codes[$] = '{"c64_z32", "c192_z96", "c256_z64", "c320_z32", "c576_z96", "c640_z160", "c960_z192",
+                        "c288_z96", "c480_z160"};
     string none[$];
     setup_block(none, '{isi_name[0], isi_name[1]});
     set_traffic(20, 20, 20, 20);

@@ -12,7 +12,7 @@ TB_TESTS    := smoke main reject profiles abort reset short rails early flush th
 # Reduced build: the tests whose codes fit N = 2048, on sets built for ISI memory 2
 TB_RED_FILES := rtl/srg_reduced_sim.f dv/tb/tb.f
 TB_RED_TESTS := smoke reject profiles abort reset short rails early flush
-TB_RED_CODES := r05_2048 c64_z32 c192_z96 c256_z64 c320_z32 c576_z96 c640_z160 c960_z192
+TB_RED_CODES := r05_2048 c64_z32 c192_z96 c256_z64 c320_z32 c576_z96 c640_z160 c960_z192 c288_z96 c480_z160
 
 # TB_RANDOM_INIT=1 starts the design's registers at random values from the seed
 TB_RANDOM_INIT ?= 0
@@ -48,7 +48,7 @@ endef
 tb_set = $(eval $(call tb_set_one,$(1),$(2),$(3),$(4),$(5),$(6),$(7),3)) \
     $(if $(filter $(2),$(TB_RED_CODES)),$(eval $(call tb_set_one,$(1)_m2,$(2),$(subst _m3,_m2,$(3)),$(4),$(5),$(6),$(7),2)))
 
-TB_SHORT_CODES := c64_z32 c192_z96 c256_z64 c320_z32 c576_z96 c640_z160 c960_z192
+TB_SHORT_CODES := c64_z32 c192_z96 c256_z64 c320_z32 c576_z96 c640_z160 c960_z192 c288_z96 c480_z160
 
 $(call tb_set,smoke,c256_z64,ftn080_m3,4,101,1)
 $(call tb_set,main_t10240,t10240,ftn080_m3,3.3,102,3)

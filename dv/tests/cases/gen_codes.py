@@ -88,8 +88,8 @@ def check_legal(code):
             assert 0 <= col < code.nb and 0 <= shift < code.z, code.name
         used.update(cols)
     assert used == set(range(code.nb)), code.name
-    # Frames hold S = N/2 symbols, a multiple of 32
-    assert code.n % 64 == 0, code.name
+    # Frames hold S = N/2 symbols, a multiple of 16
+    assert code.n % 32 == 0, code.name
 
 
 # Parity part: dual diagonal with a weight-3 first column (m_b >= 3),
@@ -321,6 +321,8 @@ def all_codes():
         ("c960_z192", 192, 5, 2, 1, 10, "four windows, last of 96"),
         ("c1536_z256", 256, 6, 2, 2, 12, "six full windows"),
         ("c1792_z224", 224, 8, 3, 4, 11, "seven full windows"),
+        ("c288_z96", 96, 3, 1, 1, 12, "two windows, last of 16"),
+        ("c480_z160", 160, 3, 1, 1, 12, "two windows, last of 112"),
     ]
     for name, z, nb, mb, m, scale, note in small:
         kb = nb - mb
