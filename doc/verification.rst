@@ -1,0 +1,143 @@
+Verification
+============
+
+The block is checked against one bit-exact reference model in C
+(``dv/model``), written from :doc:`algorithm` and :doc:`interface` without
+reference to the RTL. Every testbench takes its expected values from that
+model, from rules of the specification computed in the testbench, or from an
+independent formula (the interleaver). Nothing is compared with values read
+back from the design itself.
+
+You run the suite with ``make test``. Each test writes
+``build/results/NAME.log``, and the summary closes with the line
+``N passed, N failed``. Tests listed in ``dv/known_issues.txt`` are reported
+but do not fail the run. ``make test-NAME`` runs one test. Every testbench
+runs in the simulator, and the same testbenches also build in Verilator,
+which gives line and branch coverage.
+
+Reference model
+---------------
+
+=====================  ==========================================================
+File                   Contents
+=====================  ==========================================================
+``srg_model_code.c``   Header fields, profile checks, interleaver, file loaders
+``srg_model_eq.c``     Equalizer pass: branch metrics, windows, recursions, LLRs
+``srg_model_dec.c``    Layered min-sum pass with persistent compressed messages
+``srg_model_frame.c``  Outer loop, stop rule, status fields, information words
+``srg_dpi.c``          Scalar DPI-C layer for the SystemVerilog testbenches
+``srg_model_cli.c``    Command line, used by the accuracy run
+``srg_frames.c``       Frame builder: encoder, interleaver, QPSK, ISI, AWGN
+``float_model.py``     Floating-point full-frame receiver, NumPy
+=====================  ==========================================================
+
+``test-model`` checks the model against hand-worked cases (min-sum arithmetic
+over two layers and a rebuild, a memoryless equalizer, rounding of negative
+values), against an exhaustive search over every symbol sequence on short
+frames, and against codewords found by elimination on the parity matrix.
+``test-model_frames`` decodes the frame builder's frames and compares the
+bits with the transmitted information bits.
+
+Test inputs
+-----------
+
+``dv/tests/cases`` holds the code profiles, generators and tap sets that the
+project made, each with its generator script. Its README lists every code.
+Frames are built from fixed seeds at test time and are not committed.
+``dv/tests/fixtures`` is reserved for inputs taken from elsewhere and is empty.
+
+Tests
+-----
+
+=====================  ================================================================
+Tests                  What they check
+=====================  ================================================================
+``model*``, ``frames`` Reference model, frame builder, generated codes and illegal
+                       profiles
+``unit_ram_*``         RAM wrappers against a behavioural array, both simulators
+``regs-*``             Register map, access types, W1C, counters, interrupts, profile
+                       checks against the model's mask for every case profile
+``ileave-*``           Both interleaver directions over every legal frame shape, both
+                       contexts, same-word read and write
+``eq-*``               Equalizer passes against the model's ``srg_eq_pass``: short,
+                       partial, odd and largest frames, later passes with a-priori LLRs,
+                       rails at scale 255, clean frames, abort, both ISI memories
+``dec-*``              Decoder passes against the model's ``srg_dec_pass``: every
+                       ``Z``, 1 to 4 iterations, every stop class, two contexts,
+                       random start state, throughput code cycles
+``flow-*``             Ingress, loop and egress with behavioural stand-ins: pairing,
+                       rejections, snapshots, scheduling, decision copy, abort in every
+                       frame state, flush, reset
+``tb-*``               Whole block against the model through DPI-C, with random valid
+                       gaps and backpressure on every stream (list below)
+=====================  ================================================================
+
+Top-level tests, each also on the reduced build where its codes fit:
+
+=============  ====================================================================
+Test           Case
+=============  ====================================================================
+``smoke``      One small frame through the block
+``main``       Frames of the throughput code and the rate-1/2 code back to back
+``reject``     Every rejection reason, later frames unaffected
+``profiles``   Code and ISI profiles changed while a frame in flight uses one,
+               every illegal profile refused, writes to a valid profile refused
+``abort``      Abort with two frames in flight and a third filling, descriptors
+               ahead of their samples, a presented word held by backpressure
+``reset``      Reset in mid-traffic, then an APB access and a stream transfer
+               offered in the first cycle after reset
+``short``      Frames shorter than two windows, partial and odd last windows
+``rails``      Inputs saturated at the rails at noise scale 255
+``early``      A frame that converges on its first pass while an older frame
+               is still iterating
+``flush``      Flush, the empty interrupt, counters and interrupt status
+``throughput`` Throughput code at 4 by 2 iterations with no early stop, samples
+               every 3.2 cycles, pass cycles and latency measured
+=============  ====================================================================
+
+A converged frame is also checked for a zero syndrome by the testbench's own
+parity check over the profile. The top-level testbench binds every unit
+checker (``dv/checkers``), so their assertions run in the top-level tests as
+well.
+
+Formal proofs
+-------------
+
+``make formal`` runs every SymbiYosys proof in ``dv/formal``. Yosys takes
+only immediate or one-expression clocked assertions, so each property is also
+written as concurrent SVA in a bound checker that runs in simulation.
+
+===============  ============================================  =====================
+Proof            Property                                      Method
+===============  ============================================  =====================
+``modulo``       12-bit modulo compare equals the true compare k-induction, depth 2
+                 under the spread bound, spread bound of the
+                 recursion for memory 1 and 2, the RTL's
+                 compare-and-select picks the true minimum
+``flow``         Tags leave once and in order, slot and        k-induction, depth 3,
+                 context ownership, release order, pairing     and PDR
+                 of descriptors with sample frames
+``hazard``       No posterior word is read while a write to    bounded, see the .sby
+                 it is pending                                 file for the depth
+===============  ============================================  =====================
+
+The flow proofs take each unit alone, with the rules of its neighbours as
+assumptions. A proof of the three units together did not finish, and the
+bound on the time a tag takes to leave was not decided.
+
+Mutants
+-------
+
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
+the tree and runs the row's catching test there. The rows are deliberate test
+bugs, drawn once by ``dv/mutants/draw`` over the unit RTL, half in control
+logic. A build error or a wall-clock time-out is not a kill.
+
+Coverage and accuracy
+---------------------
+
+``make coverage`` runs the Verilator builds with coverage and reports line
+and branch figures of the unit RTL and the cover points of
+``dv/coverage/srg_cover.sv``. ``make accuracy`` compares the bit-exact model
+with the floating-point model on the throughput code. Neither runs in CI yet,
+because together they take longer than the CI budget.
