@@ -215,21 +215,5 @@ one write port). A wrapper maps an array of more than 4,096 bits onto ASAP7
 fakeram and fakeregfile macros and keeps a smaller one in flip-flops. Each
 wrapper has a simulation model.
 
-==================  ====================================  ===========
-Memory              Organization                          Bits
-==================  ====================================  ===========
-Slot RAMs           3 x 512 words x 256                   393,216
-Alpha windows       2 engines x 2 banks x 128 x 64 x 12   393,216
-Exchange contexts   2 x 16,384 x 6                        196,608
-Posterior           16,384 x (8 + 1)                      147,456
-Decision memories   2 x 16,384                            32,768
-Check rows          2 x 4,096 x 16                        131,072
-Edge signs          2 x 256 blocks x 256                  131,072
-Q buffer            64 x 303                              19,392
-Last-use flags      2 x 512                               1,024
-Resident profiles   4 x 256 x 16                          16,384
-Profile snapshots   3 x 256 x 16                          12,288
-Total                                                     1,474,496
-==================  ====================================  ===========
+The memories and their sizes at the full size are tabulated in the README.
 
-The limit is 1.5 Mbit, read as 1,500,000 bits.
