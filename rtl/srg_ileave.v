@@ -46,6 +46,8 @@ module srg_ileave (
     localparam RECIP_SHIFT = 11;
     localparam RECIP_W = 12;
     localparam PROD_W = DM_ADDR_W + RECIP_SHIFT;
+    localparam ZDIV_MAX = `SRG_ZDIV_MAX;
+    localparam REM_W = 3;
     localparam SIZE_W = 12;
 
     function [RECIP_W-1:0] zdiv_recip;
@@ -75,63 +77,80 @@ module srg_ileave (
     // least a cycle later (a_dec_hdr_settled in the checker), so these take
     // the header in every cycle and need no reset. This keeps the slot select
     // out of the address arithmetic.
-    wire [        3:0] dec_zdiv;
-    wire [        6:0] dec_nb;
-    wire [        1:0] dec_ilv;
-    reg  [        3:0] dec_zdiv_reg;
-    wire [        3:0] dec_zdiv_next;
-    reg  [        1:0] dec_ilv_reg;
-    wire [        1:0] dec_ilv_next;
-    reg  [        1:0] dec_phase_mask_reg;
-    wire [        1:0] dec_phase_mask_next;
-    reg  [RECIP_W-1:0] dec_recip_reg;
-    wire [RECIP_W-1:0] dec_recip_next;
-    reg  [ SIZE_W-1:0] dec_col_words_reg;
-    wire [ SIZE_W-1:0] dec_col_words_next;
-    reg  [ SIZE_W-1:0] dec_group_words_reg;
-    wire [ SIZE_W-1:0] dec_group_words_next;
-    reg  [ SIZE_W-1:0] dec_group_words2_reg;
-    wire [ SIZE_W-1:0] dec_group_words2_next;
-    reg  [ SIZE_W-1:0] dec_group_words3_reg;
-    wire [ SIZE_W-1:0] dec_group_words3_next;
+    wire [               3:0] dec_zdiv;
+    wire [               6:0] dec_nb;
+    wire [               1:0] dec_ilv;
+    reg  [         REM_W-1:0] dec_zdiv_low_reg;
+    wire [         REM_W-1:0] dec_zdiv_low_next;
+    reg  [       RECIP_W-1:0] dec_recip_reg;
+    wire [       RECIP_W-1:0] dec_recip_next;
+    reg  [               1:0] dec_ilv_reg;
+    wire [               1:0] dec_ilv_next;
+    reg  [               1:0] dec_phase_mask_reg;
+    wire [               1:0] dec_phase_mask_next;
+    wire [        SIZE_W-1:0] dec_col_words;
+    reg  [ZDIV_MAX*SIZE_W-1:0] dec_rem_words_reg;
+    reg  [ZDIV_MAX*SIZE_W-1:0] dec_rem_words_next;
+    reg  [        SIZE_W-1:0] dec_group_words_reg;
+    wire [        SIZE_W-1:0] dec_group_words_next;
+    reg  [        SIZE_W-1:0] dec_group_words2_reg;
+    wire [        SIZE_W-1:0] dec_group_words2_next;
+    reg  [        SIZE_W-1:0] dec_group_words3_reg;
+    wire [        SIZE_W-1:0] dec_group_words3_next;
 
     assign dec_zdiv              = dec_hdr[`SRG_HDR_ZDIV];
     assign dec_nb                = dec_hdr[`SRG_HDR_NB];
     assign dec_ilv               = dec_hdr[`SRG_HDR_ILV];
-    assign dec_zdiv_next         = dec_zdiv;
+    assign dec_zdiv_low_next     = dec_zdiv[REM_W-1:0];
+    assign dec_recip_next        = zdiv_recip(dec_zdiv);
     assign dec_ilv_next          = dec_ilv;
     assign dec_phase_mask_next   = ~(2'b11 << dec_ilv);
-    assign dec_recip_next        = zdiv_recip(dec_zdiv);
-    assign dec_col_words_next    = {{(SIZE_W - 7) {1'b0}}, dec_nb} >> dec_ilv;
-    assign dec_group_words_next  = dec_col_words_next * dec_zdiv;
+    assign dec_col_words         = {{(SIZE_W - 7) {1'b0}}, dec_nb} >> dec_ilv;
+    assign dec_group_words_next  = dec_col_words * dec_zdiv;
     assign dec_group_words2_next = dec_group_words_next << 1;
     assign dec_group_words3_next = dec_group_words_next + dec_group_words2_next;
 
+    // Tabulate the words of each possible remainder of the split
+    integer remainder;
+
+    always @(*) begin
+        for (remainder = 0; remainder < ZDIV_MAX; remainder = remainder + 1) begin
+            dec_rem_words_next[remainder*SIZE_W+:SIZE_W] = dec_col_words * remainder[REM_W-1:0];
+        end
+    end
+
     always @(posedge clk) begin
-        dec_zdiv_reg         <= dec_zdiv_next;
+        dec_zdiv_low_reg     <= dec_zdiv_low_next;
+        dec_recip_reg        <= dec_recip_next;
         dec_ilv_reg          <= dec_ilv_next;
         dec_phase_mask_reg   <= dec_phase_mask_next;
-        dec_recip_reg        <= dec_recip_next;
-        dec_col_words_reg    <= dec_col_words_next;
+        dec_rem_words_reg    <= dec_rem_words_next;
         dec_group_words_reg  <= dec_group_words_next;
         dec_group_words2_reg <= dec_group_words2_next;
         dec_group_words3_reg <= dec_group_words3_next;
     end
 
     // Split decoder addresses into a / (Z/32) and a mod (Z/32)
+    //
+    // The remainder is below 8, so it is taken modulo 8 from the low bits of
+    // the quotient alone.
     wire [   PROD_W-1:0] rd_product;
     wire [   PROD_W-1:0] wr_product;
     wire [DM_ADDR_W-1:0] rd_quot;
     wire [DM_ADDR_W-1:0] wr_quot;
-    wire [DM_ADDR_W-1:0] rd_rem;
-    wire [DM_ADDR_W-1:0] wr_rem;
+    wire [    REM_W-1:0] rd_rem;
+    wire [    REM_W-1:0] wr_rem;
+    wire [   SIZE_W-1:0] rd_rem_words;
+    wire [   SIZE_W-1:0] wr_rem_words;
 
     assign rd_product = xd_rd_addr * dec_recip_reg;
     assign wr_product = xd_wr_addr * dec_recip_reg;
     assign rd_quot    = rd_product[PROD_W-1:RECIP_SHIFT];
     assign wr_quot    = wr_product[PROD_W-1:RECIP_SHIFT];
-    assign rd_rem     = xd_rd_addr - rd_quot * dec_zdiv_reg;
-    assign wr_rem     = xd_wr_addr - wr_quot * dec_zdiv_reg;
+    assign rd_rem     = xd_rd_addr[REM_W-1:0] - rd_quot[REM_W-1:0] * dec_zdiv_low_reg;
+    assign wr_rem     = xd_wr_addr[REM_W-1:0] - wr_quot[REM_W-1:0] * dec_zdiv_low_reg;
+    assign rd_rem_words = dec_rem_words_reg[rd_rem*SIZE_W+:SIZE_W];
+    assign wr_rem_words = dec_rem_words_reg[wr_rem*SIZE_W+:SIZE_W];
 
     // Bank ports of each side, one entry per sub-bank
     wire [            BANKS-1:0] eq_bank_wr_en;
@@ -180,25 +199,42 @@ module srg_ileave (
             wire [       3:0] eq_zdiv;
             wire [       6:0] eq_nb;
             wire [SIZE_W-1:0] eq_col_words;
-            wire [SIZE_W-1:0] eq_group_words;
-            wire [SIZE_W-1:0] eq_group_words2;
-            wire [SIZE_W-1:0] eq_group_words3;
+            reg  [       1:0] eq_ilv_reg;
+            wire [       1:0] eq_ilv_next;
+            reg  [SIZE_W-1:0] eq_group_words_reg;
+            wire [SIZE_W-1:0] eq_group_words_next;
+            reg  [SIZE_W-1:0] eq_group_words2_reg;
+            wire [SIZE_W-1:0] eq_group_words2_next;
+            reg  [SIZE_W-1:0] eq_group_words3_reg;
+            wire [SIZE_W-1:0] eq_group_words3_next;
             wire [SIZE_W-1:0] eq_rd_word;
             wire [SIZE_W-1:0] eq_wr_word;
 
+            // Register the group sizes per pass
+            //
+            // Word 0 lies in group 0 of every frame, so an access to it may
+            // come with a new header (a_eq_hdr_settled in the checker).
             assign eq_zdiv = eq_hdr[`SRG_HDR_ZDIV];
             assign eq_nb = eq_hdr[`SRG_HDR_NB];
             assign eq_col_words = {{(SIZE_W - 7) {1'b0}}, eq_nb} >> eq_ilv;
-            assign eq_group_words = eq_col_words * eq_zdiv;
-            assign eq_group_words2 = eq_group_words << 1;
-            assign eq_group_words3 = eq_group_words + eq_group_words2;
+            assign eq_ilv_next = eq_ilv;
+            assign eq_group_words_next = eq_col_words * eq_zdiv;
+            assign eq_group_words2_next = eq_group_words_next << 1;
+            assign eq_group_words3_next = eq_group_words_next + eq_group_words2_next;
+
+            always @(posedge clk) begin
+                eq_ilv_reg          <= eq_ilv_next;
+                eq_group_words_reg  <= eq_group_words_next;
+                eq_group_words2_reg <= eq_group_words2_next;
+                eq_group_words3_reg <= eq_group_words3_next;
+            end
 
             assign eq_rd_word = {{(SIZE_W - ADDR_W) {1'b0}}, xe_rd_addr};
             assign eq_wr_word = {{(SIZE_W - ADDR_W) {1'b0}}, xe_wr_addr};
-            assign eq_rd_group = {1'b0, eq_rd_word >= eq_group_words} + {1'b0, eq_rd_word >= eq_group_words2} + {1'b0, eq_rd_word >= eq_group_words3};
-            assign eq_wr_group = {1'b0, eq_wr_word >= eq_group_words} + {1'b0, eq_wr_word >= eq_group_words2} + {1'b0, eq_wr_word >= eq_group_words3};
-            assign eq_rd_rot = eq_rd_group << (2'd2 - eq_ilv);
-            assign eq_wr_rot = eq_wr_group << (2'd2 - eq_ilv);
+            assign eq_rd_group = {1'b0, eq_rd_word >= eq_group_words_reg} + {1'b0, eq_rd_word >= eq_group_words2_reg} + {1'b0, eq_rd_word >= eq_group_words3_reg};
+            assign eq_wr_group = {1'b0, eq_wr_word >= eq_group_words_reg} + {1'b0, eq_wr_word >= eq_group_words2_reg} + {1'b0, eq_wr_word >= eq_group_words3_reg};
+            assign eq_rd_rot = eq_rd_group << (2'd2 - eq_ilv_reg);
+            assign eq_wr_rot = eq_wr_group << (2'd2 - eq_ilv_reg);
             assign eq_rd_rot_next = eq_rd_rot;
 
             always @(posedge clk) begin
@@ -239,8 +275,8 @@ module srg_ileave (
             assign wr_block_row = wr_quot >> dec_ilv_reg;
             assign rd_phase = rd_quot[1:0] & dec_phase_mask_reg;
             assign wr_phase = wr_quot[1:0] & dec_phase_mask_reg;
-            assign rd_base = rd_rem * dec_col_words_reg + {{(SIZE_W - DM_ADDR_W) {1'b0}}, rd_block_row};
-            assign wr_base = wr_rem * dec_col_words_reg + {{(SIZE_W - DM_ADDR_W) {1'b0}}, wr_block_row};
+            assign rd_base = rd_rem_words + {{(SIZE_W - DM_ADDR_W) {1'b0}}, rd_block_row};
+            assign wr_base = wr_rem_words + {{(SIZE_W - DM_ADDR_W) {1'b0}}, wr_block_row};
             assign dec_rd_ilv_next = dec_ilv_reg;
             assign dec_rd_phase_next = rd_phase;
 
@@ -269,7 +305,10 @@ module srg_ileave (
                 reg     [SIZE_W-1:0] wr_offset;
                 wire    [SIZE_W-1:0] rd_addr;
                 wire    [SIZE_W-1:0] wr_addr;
-                reg     [BANK_W-1:0] wr_data;
+                wire    [BANK_W-1:0] wr_data;
+                reg     [4*BANK_W-1:0] wr_data_of_phase;
+                reg     [       1:0] phase_piece;
+                integer              phase;
                 integer              slot;
                 integer              block;
                 integer              llr;
@@ -302,15 +341,23 @@ module srg_ileave (
                 assign dec_bank_wr_addr[bank*ADDR_W+:ADDR_W] = wr_addr[ADDR_W-1:0];
                 assign dec_bank_wr_data[bank*BANK_W+:BANK_W] = wr_data;
 
-                // Gather the lanes of one sub-bank
+                // Gather the lanes of one sub-bank for every phase
+                //
+                // The lane of each slot depends on the phase and the static
+                // width only, so the late phase picks among four ready words.
                 always @(*) begin
-                    for (slot = 0; slot < BANK_LLRS; slot = slot + 1) begin
-                        block = (bank - ({30'd0, wr_piece} << (2 - dec_ilv_reg))) & 3;
-                        llr = block * BANK_LLRS + slot - ({30'd0, wr_phase} << (5 - dec_ilv_reg));
-                        lane = (llr << dec_ilv_reg) + {30'd0, wr_piece};
-                        wr_data[slot*LLR_W+:LLR_W] = xd_wr_data[(lane&(LANES-1))*LLR_W+:LLR_W];
+                    for (phase = 0; phase < 4; phase = phase + 1) begin
+                        phase_piece = ((BANK_ID >> (2'd2 - dec_ilv_reg)) - phase[1:0]) & dec_phase_mask_reg;
+                        for (slot = 0; slot < BANK_LLRS; slot = slot + 1) begin
+                            block = (bank - ({30'd0, phase_piece} << (2 - dec_ilv_reg))) & 3;
+                            llr = block * BANK_LLRS + slot - (phase << (5 - dec_ilv_reg));
+                            lane = (llr << dec_ilv_reg) + {30'd0, phase_piece};
+                            wr_data_of_phase[(phase*BANK_LLRS+slot)*LLR_W+:LLR_W] = xd_wr_data[(lane&(LANES-1))*LLR_W+:LLR_W];
+                        end
                     end
                 end
+
+                assign wr_data = wr_data_of_phase[wr_phase*BANK_W+:BANK_W];
             end
 
             // Spread the sub-banks over the lanes
@@ -416,8 +463,8 @@ module srg_ileave (
                 endcase
             end
 
-            assign rd_addr          = rd_rem * dec_col_words_reg + {{(SIZE_W - DM_ADDR_W) {1'b0}}, rd_block_row} + rd_offset;
-            assign wr_addr          = wr_rem * dec_col_words_reg + {{(SIZE_W - DM_ADDR_W) {1'b0}}, wr_block_row} + wr_offset;
+            assign rd_addr          = rd_rem_words + {{(SIZE_W - DM_ADDR_W) {1'b0}}, rd_block_row} + rd_offset;
+            assign wr_addr          = wr_rem_words + {{(SIZE_W - DM_ADDR_W) {1'b0}}, wr_block_row} + wr_offset;
             assign dec_rd_bank_next = rd_bank;
 
             always @(posedge clk) begin

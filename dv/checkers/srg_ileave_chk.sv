@@ -73,6 +73,18 @@ module srg_ileave_chk (
     assert property (@(posedge clk) disable iff (!rst_n)
         dec_active |-> $stable(dec_hdr));
 
+    // Check the equalizer header has settled before an access past word 0
+    //
+    // The full build registers the column group sizes from the header. Word
+    // 0 sits in group 0 whatever the frame, so only it may come with a new
+    // header.
+    if (`SRG_LANES == `SRG_XC_LLRS) begin : g_eq_settled
+        a_eq_hdr_settled :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            (eq_active && !$stable(eq_hdr)) |->
+                ((!xe_rd_en || xe_rd_addr == '0) && (!xe_wr_en || xe_wr_addr == '0)));
+    end
+
     // Check addresses stay inside the frame
     a_xe_rd_range :
     assert property (@(posedge clk) disable iff (!rst_n)
