@@ -8,7 +8,7 @@ module srg_cover (
 
     input wire                       s_axis_desc_tvalid,
     input wire                       s_axis_desc_tready,
-    input wire [  `SRG_DESC_W-1:0]   s_axis_desc_tdata,
+    input wire [              1:0]   desc_code,
     input wire                       m_axis_bits_tvalid,
     input wire                       m_axis_bits_tready,
     input wire                       m_axis_stat_tvalid,
@@ -47,7 +47,7 @@ module srg_cover (
     localparam SEQ_W   = 8;
     localparam [2:0] CTX_FREE = 3'd0;
 
-    // Admission order of each slot
+    // Record the admission order of each slot
     //
     // Slots are taken round robin, but the sequence number is kept here so
     // the age test does not depend on that rule.
@@ -59,10 +59,8 @@ module srg_cover (
     reg  [      1:0] desc_code_prev_reg;
 
     wire             desc_fire;
-    wire [      1:0] desc_code;
 
     assign desc_fire = s_axis_desc_tvalid & s_axis_desc_tready;
-    assign desc_code = s_axis_desc_tdata[`SRG_DESC_CODE];
 
     integer slot;
 
@@ -103,20 +101,23 @@ module srg_cover (
         end
     end
 
-    // Older frame still in the loop when a frame ends
-    reg older_in_loop;
+    // Find an older frame still in the loop when a frame ends
+    reg             older_in_loop;
     reg [SEQ_W-1:0] age;
+    integer         other;
 
     always @(*) begin
         older_in_loop = 1'b0;
-        for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-            age = slot_seq_reg[lp_done_slot] - slot_seq_reg[slot];
-            if (slot[`SRG_SLOT_ID_W-1:0] != lp_done_slot && in_loop_reg[slot] && age != 0 && !age[SEQ_W-1]) begin
+        age           = {SEQ_W{1'b0}};
+        for (other = 0; other < SLOTS; other = other + 1) begin
+            age = slot_seq_reg[lp_done_slot] - slot_seq_reg[other];
+            if (other[`SRG_SLOT_ID_W-1:0] != lp_done_slot && in_loop_reg[other] && age != 0 && !age[SEQ_W-1]) begin
                 older_in_loop = 1'b1;
             end
         end
     end
 
+    // Count the frames in the loop
     wire [1:0] loop_frames;
 
     assign loop_frames = {1'b0, in_loop_reg[0]} + {1'b0, in_loop_reg[1]} + {1'b0, in_loop_reg[2]};
@@ -180,7 +181,7 @@ bind srg_top srg_cover u_cover (
     .rst_n             (rst_n),
     .s_axis_desc_tvalid(s_axis_desc_tvalid),
     .s_axis_desc_tready(s_axis_desc_tready),
-    .s_axis_desc_tdata (s_axis_desc_tdata),
+    .desc_code         (s_axis_desc_tdata[`SRG_DESC_CODE]),
     .m_axis_bits_tvalid(m_axis_bits_tvalid),
     .m_axis_bits_tready(m_axis_bits_tready),
     .m_axis_stat_tvalid(m_axis_stat_tvalid),
