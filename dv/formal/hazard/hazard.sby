@@ -8,9 +8,10 @@
 # witness1 to witness3: the same runs with one more assertion that fails
 # once two whole groups of the first layer are written back and a write-back
 # has overlapped a read of a later layer, to show whether the bound reaches
-# that point. witness2 fails at step 45. witness3 passes, because the
-# second layer of layout 3 waits on a word of the first layer's last group,
-# so its reads and the write-backs first overlap beyond this depth.
+# that point. witness2 fails at step 45. witness1 and witness3 pass,
+# because the second layer of layouts 1 and 3 first waits on a word of the
+# first layer's last group, so its reads and the write-backs first overlap
+# beyond this depth.
 # mutant: layout 0 on a scheduler copy without the scoreboard stall (see
 # formal-hazard-mutant in dv/formal/tests.mk), which must fail.
 
