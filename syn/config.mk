@@ -36,6 +36,9 @@ export MACRO_PLACE_HALO = 5 5
 # Read 5_route_drc.rpt first when the router leaves faults at a macro.
 export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))macro_snap.tcl
 
+# Enter the macro pins on M4 alone
+export PRE_DETAIL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))macro_pin_access.tcl
+
 # Time the reset input from the clock tree on
 export PRE_CTS_TCL      = $(dir $(DESIGN_CONFIG))pnr_reset.tcl
 

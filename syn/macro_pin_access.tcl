@@ -1,0 +1,63 @@
+# Macro pin access
+
+# Keep vias off the register file pins
+#
+# Each pin is a 24 nm stub that ends 24 nm short of the macro's own M4
+# supply rails. The M4 landing of a via on the pin reaches 11 nm past its
+# end, and the router left one spacing fault against those rails for each
+# such via (5,080 on M4 in the first try). Blocking the cut layers above and
+# below the pin column makes the router enter every pin on M4 from outside
+# the macro.
+set pin_access_outside 24
+set pin_access_inside 100
+set pin_access_count 0
+set block [ord::get_db_block]
+foreach inst [$block getInsts] {
+    if {![[$inst getMaster] isBlock]} {
+        continue
+    }
+
+    # Gather the pin column and its layer
+    set left ""
+    set pin_layer ""
+    foreach iterm [$inst getITerms] {
+        if {[[$iterm getMTerm] getSigType] ne "SIGNAL"} {
+            continue
+        }
+        set box [$iterm getBBox]
+        if {$left eq ""} {
+            lassign [list [$box xMin] [$box yMin] [$box xMax] [$box yMax]] left bottom right top
+            set pin_layer [[lindex [[lindex [[$iterm getMTerm] getMPins] 0] getGeometry] 0] getTechLayer]
+        } else {
+            set left [expr {min($left, [$box xMin])}]
+            set bottom [expr {min($bottom, [$box yMin])}]
+            set right [expr {max($right, [$box xMax])}]
+            set top [expr {max($top, [$box yMax])}]
+        }
+    }
+    if {$left eq ""} {
+        continue
+    }
+
+    # Widen the column into the macro
+    set dbu [$block getDbUnitsPerMicron]
+    set outside [expr {$pin_access_outside * $dbu / 1000}]
+    set inside [expr {$pin_access_inside * $dbu / 1000}]
+    if {$left == [[$inst getBBox] xMin]} {
+        set strip [list [expr {$left - $outside}] [expr {$bottom - $outside}] \
+            [expr {$right + $inside}] [expr {$top + $outside}]]
+    } else {
+        set strip [list [expr {$left - $inside}] [expr {$bottom - $outside}] \
+            [expr {$right + $outside}] [expr {$top + $outside}]]
+    }
+
+    # Block the cuts on both sides of the pin layer
+    foreach cut [list [$pin_layer getUpperLayer] [$pin_layer getLowerLayer]] {
+        if {$cut eq "NULL" || $cut eq ""} {
+            continue
+        }
+        odb::dbObstruction_create $block $cut {*}$strip
+    }
+    incr pin_access_count
+}
+puts "macro_pin_access: cuts blocked at the pins of $pin_access_count macros"
