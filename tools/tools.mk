@@ -9,10 +9,11 @@ PNR_EXE     ?= $(shell command -v laypnr)
 
 # Layout tool settings for the flow
 #
-# PNR_ALIGN_VIRTUAL_CLOCKS=1 has the latency of the virtual port clock
-# follow the clock tree at every step, so port delays count from the edge
-# that the registers see.
-PNR_FLOW_VARS ?= PNR_ALIGN_VIRTUAL_CLOCKS=1
+# The floorplan hook has the latency of the virtual port clock follow the
+# clock tree at every step, so port delays count from the edge that the
+# registers see. The flow erases environment variables that are not its
+# own, so the tool's PNR_ALIGN_VIRTUAL_CLOCKS=1 never reaches it.
+PNR_FLOW_VARS ?= POST_FLOORPLAN_TCL=$(abspath $(TOOLS_DIR))/pnr_floorplan.tcl
 
 TOOLS_DIR   := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 
