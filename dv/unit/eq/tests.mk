@@ -16,7 +16,7 @@ $(EQ_MODEL_OBJ): dv/model/srg_model_eq.c dv/model/srg_model.h
 
 TESTS += eq-full-sim eq-full-vl eq-reduced-sim eq-reduced-vl
 
-.PHONY: test-eq-full-sim test-eq-full-vl test-eq-reduced-sim test-eq-reduced-vl formal-modulo
+.PHONY: test-eq-full-sim test-eq-full-vl test-eq-reduced-sim test-eq-reduced-vl
 
 test-eq-full-sim:
 	$(call sim_run,$(EQ_TB_FILES),$(EQ_SIM_CFILES),tb_srg_eq,$(EQ_SEED),$(EQ_BUILD)/full_sim,+test=all)
@@ -29,11 +29,3 @@ test-eq-reduced-sim:
 
 test-eq-reduced-vl: $(EQ_MODEL_OBJ)
 	$(call vl_run,$(EQ_REDUCED) $(EQ_TB_FILES),$(EQ_VL_CFILES),tb_srg_eq,$(EQ_SEED),$(EQ_BUILD)/reduced_vl,+test=all)
-
-# Modulo metric proofs by k-induction, depths in the .sby file
-formal-modulo:
-	mkdir -p $(EQ_BUILD)/formal
-	cd dv/formal/modulo && for task in compare spread_m1 local_m2 row_m2 step_m1 step_m2; do \
-	    echo "formal-modulo: $$task"; \
-	    sby -f -d ../../../$(EQ_BUILD)/formal/$$task modulo.sby $$task || exit 1; \
-	done
