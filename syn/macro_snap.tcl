@@ -3,11 +3,10 @@
 # Snap each macro so that its pins sit on routing tracks
 #
 # The register file pins are 24 nm squares on M4 at the macro edge, three
-# tracks apart. The macro placer puts a macro on the row grid (270 nm), and
-# only one row in eight puts those pins on the M4 track grid (48 nm). Off
-# the grid, every pin needs an off-track jog, and the router leaves spacing
-# faults along the whole pin edge. The shift is under half a track, well
-# inside the placement halo.
+# tracks apart. The macro placer lines them up with the M4 tracks but not
+# with the M5 tracks above, so each macro is moved by under half a track to
+# put the pin centres on both. The shift stays well inside the halo. This
+# alone did not clear the router faults at the pins (macro_pin_access.tcl).
 proc macro_snap_grid {layer axis} {
     set grid [[ord::get_db_block] findTrackGrid $layer]
     if {$grid eq "NULL"} {
