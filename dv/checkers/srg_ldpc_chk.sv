@@ -99,3 +99,40 @@ module srg_ldpc_chk #(
     ));
 
 endmodule
+
+// Decoder datapath write checker
+module srg_ldpc_dp_chk (
+    input wire clk,
+    input wire rst_n,
+    input wire wr_valid,
+    input wire wr_post_en,
+    input wire wr_ext_en,
+    input wire ld_valid,
+    input wire cp_valid,
+    input wire post_wr_en,
+    input wire dm_wr_en
+);
+
+    // Check every posterior write comes from a write-phase beat or a load beat
+    a_post_write_issued :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        post_wr_en |-> $past(wr_valid && wr_post_en, 3) || $past(ld_valid, 2));
+
+    // Check every decision write comes from an extrinsic write beat or a copy beat
+    a_decision_write_issued :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dm_wr_en |-> $past(wr_valid && wr_ext_en, 4) || $past(cp_valid));
+
+endmodule
+
+bind srg_ldpc_dp srg_ldpc_dp_chk u_dp_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .wr_valid  (wr_valid),
+    .wr_post_en(wr_post_en),
+    .wr_ext_en (wr_ext_en),
+    .ld_valid  (ld_valid),
+    .cp_valid  (cp_valid),
+    .post_wr_en(post_wr_en),
+    .dm_wr_en  (dm_wr_en)
+);
