@@ -160,8 +160,10 @@ module tb_dec;
         end
     end
 
-    assign dec_hdr = hdr_mem[dec_ctx];
-    assign eq_hdr  = hdr_mem[eq_ctx];
+    // Select the headers element by element, because Verilator does not
+    // wake a continuous assign indexed into an array that a task writes.
+    assign dec_hdr = dec_ctx ? hdr_mem[1] : hdr_mem[0];
+    assign eq_hdr  = eq_ctx ? hdr_mem[1] : hdr_mem[0];
 
     // Load a code into a context
     task automatic set_code(input int ctx, input int hdr);
