@@ -338,3 +338,52 @@ module srg_egress_chk (
     else $error("egress: decoded frame with the copy queue full");
 
 endmodule
+
+// Egress copy range
+//
+// A copy moves the information bits of the frame, K = (NB - MB) Z, so its
+// decision reads stay below (NB - MB) Z / LANES words and its slot writes
+// below ceil(K / 256) words. Z is ZDIV times 32 bits.
+module srg_egress_copy_chk (
+    input wire                                clk,
+    input wire                                rst_n,
+    input wire [ `SRG_SLOTS*`SRG_HDR_W-1:0]   slot_hdr_flat,
+    input wire [    `SRG_SLOT_ID_W-1:0]       copy_slot,
+    input wire                                dm_rd_en,
+    input wire [     `SRG_DM_ADDR_W-1:0]      dm_rd_addr,
+    input wire                                slot_wr_en,
+    input wire [   `SRG_SLOT_ADDR_W-1:0]      slot_wr_addr
+);
+
+    localparam int WordsPerZdiv = 32 >> `SRG_LANES_LOG2;
+
+    // Size the information part of the frame being copied
+    wire [`SRG_HDR_W-1:0] hdr = slot_hdr_flat[copy_slot*`SRG_HDR_W+:`SRG_HDR_W];
+    int info_blocks;
+    int info_chunks;
+
+    assign info_blocks = int'(hdr[`SRG_HDR_NB]) - int'(hdr[`SRG_HDR_MB]);
+    assign info_chunks = info_blocks * int'(hdr[`SRG_HDR_ZDIV]);
+
+    a_copy_read_info :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dm_rd_en |-> int'(dm_rd_addr) < info_chunks * WordsPerZdiv)
+    else $error("egress: decision read %0d past the information words", dm_rd_addr);
+
+    a_copy_write_info :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        slot_wr_en |-> int'(slot_wr_addr) < (info_chunks + 7) / 8)
+    else $error("egress: slot write %0d past the information bits", slot_wr_addr);
+
+endmodule
+
+bind srg_egress srg_egress_copy_chk u_egress_copy_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .slot_hdr_flat(slot_hdr_flat),
+    .copy_slot    (copy_slot_reg),
+    .dm_rd_en     (eg_dm_rd_en),
+    .dm_rd_addr   (eg_dm_rd_addr),
+    .slot_wr_en   (eg_slot_wr_en),
+    .slot_wr_addr (eg_slot_wr_addr)
+);
