@@ -11,6 +11,7 @@ module srg_eq_chk (
     input wire       eq_abort,
     input wire       eq_done,
     input wire       eq_busy,
+    input wire       table_start,
     input wire       eq_sym_rd_en,
     input wire       xe_rd_en,
     input wire       xe_wr_en,
@@ -49,6 +50,10 @@ module srg_eq_chk (
   assert property (@(posedge clk) disable iff (!rst_n) eq_abort |=> !eq_busy)
   else $error("eq_busy high after eq_abort");
 
+  table_for_start :
+  assert property (@(posedge clk) disable iff (!rst_n) table_start |-> eq_start && !eq_busy)
+  else $error("energy table started without an accepted eq_start");
+
   slot_read_busy :
   assert property (@(posedge clk) disable iff (!rst_n) eq_sym_rd_en |-> eq_busy)
   else $error("slot RAM read while idle");
@@ -64,6 +69,38 @@ module srg_eq_chk (
   one_writer :
   assert property (@(posedge clk) disable iff (!rst_n) !(pending[0] && pending[1]))
   else $error("both engines write an extrinsic word in one cycle");
+
+endmodule
+
+// Energy table engine
+//
+// Every table start runs the engine through each energy class once, and the
+// engine is idle otherwise.
+module srg_eq_table_chk (
+    input wire clk,
+    input wire rst_n,
+    input wire table_start,
+    input wire run
+);
+
+  localparam int Classes = `SRG_EQ_CLASSES;
+
+  // Count the classes left in the table
+  int left;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      left <= 0;
+    end else if (table_start) begin
+      left <= Classes;
+    end else if (left != 0) begin
+      left <= left - 1;
+    end
+  end
+
+  table_run :
+  assert property (@(posedge clk) disable iff (!rst_n) run == (left != 0))
+  else $error("energy table engine run %0d with %0d classes left", run, left);
 
 endmodule
 
@@ -218,10 +255,18 @@ bind srg_bcjr_ctl srg_eq_chk u_eq_chk (
     .eq_abort     (eq_abort),
     .eq_done      (eq_done),
     .eq_busy      (eq_busy),
+    .table_start  (table_start),
     .eq_sym_rd_en (eq_sym_rd_en),
     .xe_rd_en     (xe_rd_en),
     .xe_wr_en     (xe_wr_en),
     .pending      (pending_reg)
+);
+
+bind srg_bmu srg_eq_table_chk u_table_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .table_start (table_start),
+    .run         (run_reg)
 );
 
 bind srg_acs_fwd srg_eq_alpha_chk u_alpha_chk (
