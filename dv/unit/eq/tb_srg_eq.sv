@@ -157,6 +157,9 @@ module tb_srg_eq;
     if (eq_done) done_count++;
   end
 
+  // Cycle of the pass at which eq_start is raised again, -1 for none
+  int busy_start_at = -1;
+
   int errors = 0;
   int passes = 0;
   int cycles_at_10240 = -1;
@@ -241,6 +244,22 @@ module tb_srg_eq;
         $display("tb_srg_eq: %s aborted after %0d cycles, unit idle", name, abort_after);
         return;
       end
+      // Raise eq_start again while the pass runs, which the unit must ignore.
+      // The checker's rule that eq_start comes only while idle is an
+      // environment rule, so it is held off for this one cycle.
+      if (cycles == busy_start_at && !eq_done) begin
+        if (!eq_busy) begin
+          $error("%s: eq_busy low at cycle %0d of the pass", name, cycles);
+          errors++;
+        end
+        $assertoff(0, dut.u_ctl.u_eq_chk.start_idle);
+        eq_start = 1'b1;
+        @(negedge clk);
+        eq_start = 1'b0;
+        $asserton(0, dut.u_ctl.u_eq_chk.start_idle);
+        cycles++;
+        $display("tb_srg_eq: %s eq_start raised at cycle %0d of the pass", name, busy_start_at);
+      end
       if (eq_done) done_seen = 1'b1;
       else begin
         @(negedge clk);
@@ -256,6 +275,14 @@ module tb_srg_eq;
     if (eq_busy) begin
       $error("%s: eq_busy high after eq_done", name);
       errors++;
+    end
+    repeat (40) begin
+      if (eq_busy && busy_start_at >= 0) begin
+        $error("%s: a second pass started after eq_done", name);
+        errors++;
+        break;
+      end
+      @(negedge clk);
     end
     repeat (40) @(negedge clk);
     if (done_count != 1) begin
@@ -379,6 +406,15 @@ module tb_srg_eq;
       run_pass("abort_1280", 640, 100, SamplesRandom, 1, eq_dpi_random(2, 580));
       run_pass("after_abort_1280", 640, 100, SamplesRandom, 1, -1);
       run_pass("after_abort_first", 224, 70, SamplesRandom, 0, -1);
+    end
+
+    // Start again while busy, early in the table and late in the run
+    if (selected(test, "busy_start")) begin
+      busy_start_at = 3;
+      run_pass("busy_start_table", 640, 100, SamplesRandom, 1, -1);
+      busy_start_at = eq_dpi_random(100, 450);
+      run_pass("busy_start_run", 640, 100, SamplesRandom, 0, -1);
+      busy_start_at = -1;
     end
 
     if (cycles_at_10240 >= 0) begin
