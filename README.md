@@ -86,9 +86,21 @@ the review of the plan.
 | Equalizer pass, N = 10,240 | at most 4,096 cycles | 3,110 | `make test-tb-throughput` |
 | Decoder pass, N = 10,240 (first, middle, final) | at most 4,096 cycles | 2,164, 2,746, 3,651 | `make test-dec-throughput-sim` |
 | Last sample to status word | at most 4.8 N = 49,152 cycles | 27,198 (2.66 N) | `make test-tb-throughput` |
+| Loss of the bit-exact model at FER 1e-2 | at most 0.2 dB | 0.073 dB (3.352 against 3.279 dB) | `make accuracy` |
+| SRAM at N = 16,384 | at most 1.5 Mbit | 1,472,192 bits | table below |
+| Line and branch coverage | at least 90% | 100% of 1,705 lines, 99.7% of 708 branches | `make coverage` |
+| Synthesis, full size, slow corner | 320 MHz | +163 ps worst slack before repair, 15 ps by the layout estimate | `make synth` |
+| Cells, full size | least area | 382,391 cells (52,000 registers), 104,847 um2 | `make synth` |
 
 The throughput case is the code `t10240` (N = 10,240, rate 0.8) at 4 outer
-by 2 inner iterations with no early stop.
+by 2 inner iterations with no early stop. The accuracy figure compares the
+two models on the same frames of `t10240` near FER 1e-2, with about 1,000
+frames a point. The two points that bracket 1e-2 hold only 7 and 5 frame
+errors, so the 95% ranges of the crossing points are open on one side and
+the figure rests on the point estimate (`dv/accuracy/results.rst`).
+Verilator counts line coverage by whole `always` blocks and gives
+continuous assigns no points, so the coverage figure overstates what was
+exercised.
 
 ## Memory
 
@@ -115,8 +127,22 @@ The specification's limit is 1.5 Mbit, read as 1,500,000 bits.
 
 ## Known issues and limits
 
-Open items are listed in [dv/known_issues.txt](dv/known_issues.txt) (failing
-tests) and below.
+Failing tests are listed in [dv/known_issues.txt](dv/known_issues.txt).
+Other open items:
+
+| Item | State |
+|---|---|
+| Posterior hazard proof (`make formal-hazard`) | Bounded to depth 46. Three of four profile layouts pass (8 to 26 minutes each), one was undecided after 25 minutes, so the proof fails and is not in CI. It is not inductive. |
+| Frame-flow proofs (`make formal-flow`) | Each of ingress, loop and egress is proved alone with its neighbours' rules as assumptions. A proof of the three together and the bound on the time a tag takes to leave were not decided. |
+| Latency outside the throughput case | Only the bound of `doc/interface.rst` is stated. At 8 by 4 iterations or for frames of a few windows the work exceeds 4.8 N. |
+| Decoder pass at N = 16,384 | The final pass takes 8,251 cycles, above 0.4 N (`make test-dec-code-n16384-sim`). The specification sets 0.4 N for the throughput case only. |
+| Pass timing from a random start | The longest decoder pass takes 3,648 cycles from an unknown start and 3,651 from a random one, so some state that affects timing is not reset. Outputs match the model in both. |
+| Energy table | Ready 66 cycles after a pass starts, not within 64 as planned (`make test-eq-full-sim`). The pass still meets 0.4 N. |
+| Timing margin | The decoder write path into the interleaver varied by about 270 ps between synthesis runs with unrelated changes, and `rst_n` to `s_apb_pslverr` meets the layout estimate by 15 ps. |
+| Area | Arrays of 4,096 bits or less stay in flip-flops by the wrapper rule. The resident profiles alone cost about 7,300 um2 that way. The four branch-metric pipelines are about 40% of the cells. |
+| Layout of the reduced build (`make pnr`) | See `syn/README.rst`. |
+| Coverage points | Stops at LDPC iterations 3 and 4 are not reached by the top-level tests (`make coverage`). |
+
 
 ## Repository
 
