@@ -6,9 +6,8 @@ no part in it and who saw only the requirements and the plan. Each worked
 concrete cases through the plan step by step and reported only faults that
 a case could show. A second review of the same kind followed. Every finding
 below was fixed in the plan and in this specification, and each has a test
-or run that covers it. The last column names the make target. A target
-listed in ``dv/known_issues.txt`` does not pass yet, and the README lists
-what is missing.
+or run that covers it. The last column names the make target, and every
+test named there passes.
 
 First review
 ------------
@@ -31,14 +30,14 @@ First review
      - Each context has its own decision memory (``N`` bits), written at
        each column's last use in a pass's last iteration and read by the
        next pass's first iteration and by the egress copy.
-     - ``test-tb-early``, ``test-dec-alternate``
+     - ``test-tb-early``, ``test-dec-alternate-sim``
    * - R2
      - A new frame's first iteration subtracted check messages left in its
        context by an earlier frame, or unknown values after reset.
      - high
      - A context is fresh when bound, and the first iteration of the first
        pass takes every old message as zero.
-     - ``test-dec-reuse`` (random initial state), ``test-tb-main``
+     - ``test-dec-reuse-sim`` (random initial state), ``test-tb-main``
    * - R3
      - Software rewrote a valid profile word by word, and a descriptor
        admitted halfway took a torn, unchecked profile (a layer of more
@@ -55,7 +54,7 @@ First review
      - A frame is committed once egress raises ``tvalid`` for its first bits
        word or its status word, and an abort ends only frames that are not
        committed.
-     - ``test-tb-abort``, ``test-flow-abort``
+     - ``test-tb-abort``, ``test-flow-abort``, ``test-flow-abort-hold``
    * - R5
      - Status within ``4.8 N`` cannot hold at 8 outer by 4 inner iterations
        (about 63,000 cycles against 49,152 at ``N = 10,240``) nor for
@@ -69,7 +68,7 @@ First review
        about 10,900 cycles a pass.
      - high
      - Sixteen samples a word and one register per equalizer stream.
-     - ``test-eq-pass-cycles``, ``test-tb-throughput``
+     - ``test-eq-full-sim`` (prints the pass cycles), ``test-tb-throughput``
    * - R7
      - A 9-bit modulo compare fails for candidates that differ by 256 or
        more, and the first proof goal admitted such differences.
@@ -77,7 +76,8 @@ First review
      - The proof goal is the spread plus one branch-metric range below half
        the modulo range. State metrics are 12 bits, and the alpha RAM is
        budgeted at 12 bits.
-     - ``formal-modulo``, ``test-eq-rails``
+     - ``make formal-modulo``, ``test-eq-full-sim`` (rails at scale 255),
+       ``test-tb-rails``
    * - R8
      - A two-level modulo compare tree in the radix-4 ACS takes about
        3.1 ns of the 3.125 ns period before wiring.
@@ -97,14 +97,14 @@ First review
        frames.
      - low
      - No check in the first iteration after a load.
-     - ``test-dec-codeword``, ``test-tb-main``
+     - ``test-dec-codeword-sim``, ``test-tb-main``
    * - R11
      - The column group of the sub-bank rotation was undefined. Read as the
        column itself, ``m = 2`` with ``Z = 256`` put both pieces of a decoder
        word in one sub-bank.
      - low
      - The column group is the interleaver column divided by ``Z / 32``.
-     - ``test-ileave-all``
+     - ``test-ileave-shapes-sim``, ``test-ileave-shapes-reduced-sim``
 
 Second review
 -------------
@@ -136,7 +136,7 @@ Second review
      - Branch metrics are costs that include the common sample energy
        before the limit, and a-priori LLRs enter as penalties, so only
        unlikely branches reach the limit.
-     - ``test-eq-clean``, ``test-tb-rails``
+     - ``test-eq-full-sim`` (clean frame), ``test-tb-rails``
    * - S3
      - A profile that lists a block column twice in one layer passed the
        checks. The second read of the column either waited forever for the
@@ -152,4 +152,4 @@ Second review
      - high
      - :doc:`algorithm` defines the metric once as ``sigma |2y - S|^2 / 4096``
        through its expansion, with the rounding point of each term.
-     - ``test-model``, ``test-eq-*``
+     - ``test-model``, ``test-eq-full-sim``, ``test-eq-reduced-sim``
