@@ -38,7 +38,7 @@ help:
 
 # Tool check for CI
 check-tools:
-	@for tool in $(SIM) $(VERILATOR) $(SLANG) $(SYNTH); do \
+	@for tool in $(SIM) $(VERILATOR) $(SLANG) $(SYNTH) verilator_coverage sby eqy yosys gcc python3; do \
 	    command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	    echo "found $$(command -v $$tool)"; \
 	done

@@ -59,7 +59,7 @@ The tools and which of them runs each step are listed in
 [tools/README.rst](tools/README.rst). The test command, which CI runs, is:
 
 ```
-make lint test elab mutants
+make lint test elab mutants coverage formal-modulo
 ```
 
 | Target | What it does |
