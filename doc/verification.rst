@@ -117,8 +117,8 @@ Proof            Property                                      Method
 ``flow``         Tags leave once and in order, slot and        k-induction, depth 3,
                  context ownership, release order, pairing     and PDR
                  of descriptors with sample frames
-``hazard``       No posterior word is read while a write to    bounded, see the .sby
-                 it is pending                                 file for the depth
+``hazard``       No posterior word is read while a write to    bounded, depth 46,
+                 it is pending                                 one task undecided
 ===============  ============================================  =====================
 
 The flow proofs take each unit alone, with the rules of its neighbours as
@@ -131,13 +131,22 @@ Mutants
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
 the tree and runs the row's catching test there. The rows are deliberate test
 bugs, drawn once by ``dv/mutants/draw`` over the unit RTL, half in control
-logic. A build error or a wall-clock time-out is not a kill.
+logic. A build error or a wall-clock time-out is not a kill. A row whose test
+passes counts as equivalent only if ``dv/mutants/equiv`` holds an equivalence
+proof of its faulted line. Of the 30 rows, 27 are killed, 2 are proved
+equivalent (ties in a minimum select) and 1 is waived with its reason in the
+table.
 
 Coverage and accuracy
 ---------------------
 
-``make coverage`` runs the Verilator builds with coverage and reports line
-and branch figures of the unit RTL and the cover points of
+``make coverage`` builds the unit and top-level testbenches in Verilator with
+coverage, runs them, and reports line and branch figures of the unit RTL
+against the 90% target, with every exclusion and its reason in
+``dv/coverage/exclusions.txt``. It also counts the cover points of
 ``dv/coverage/srg_cover.sv``. ``make accuracy`` compares the bit-exact model
-with the floating-point model on the throughput code. Neither runs in CI yet,
-because together they take longer than the CI budget.
+with the floating-point model on the throughput code and writes
+``dv/accuracy/results.rst``. It takes about half an hour and does not run in
+CI. CI runs ``make lint test elab mutants coverage formal-modulo``. The
+hazard and flow proofs of ``make formal`` take longer than CI allows, and the
+hazard proof has an undecided task.
