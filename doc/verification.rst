@@ -148,5 +148,5 @@ against the 90% target, with every exclusion and its reason in
 with the floating-point model on the throughput code and writes
 ``dv/accuracy/results.rst``. It takes about half an hour and does not run in
 CI. CI runs ``make lint test elab mutants coverage formal-modulo``. The
-hazard and flow proofs of ``make formal`` take longer than CI allows, and the
-hazard proof has an undecided task.
+flow proofs also run there as the tests ``flow-formal-*``. The hazard proof
+takes longer than CI allows and has an undecided task, so it stays out.
