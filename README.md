@@ -140,7 +140,9 @@ Other open items:
 | Energy table | Ready 66 cycles after a pass starts, not within 64 as planned (`make test-eq-full-sim`). The pass still meets 0.4 N. |
 | Timing margin | The decoder write path into the interleaver varied by about 270 ps between synthesis runs with unrelated changes, and `rst_n` to `s_apb_pslverr` meets the layout estimate by 15 ps. |
 | Area | Arrays of 4,096 bits or less stay in flip-flops by the wrapper rule. The resident profiles alone cost about 7,300 um2 that way. The four branch-metric pipelines are about 40% of the cells. |
-| Layout of the reduced build (`make pnr`) | See `syn/README.rst`. |
+| Layout of the reduced build (`make pnr`) | Every net routed with no router fault, setup met at WC (+47 ps) and BC. Hold is missed by 3.5 ps at WC (2 ends) and 21 ps at BC (562 ends) after two attempts. Figures and causes are in `syn/README.rst`. |
+| Equivalence of the routed netlist (`make pnr-eq`) | No answer after 29 minutes, so no result is claimed. |
+| Gate-level simulation | The synthesized netlist has not yet been run through a top-level test or started from unknown values. |
 | Coverage points | Stops at LDPC iterations 3 and 4 are not reached by the top-level tests (`make coverage`). |
 
 
