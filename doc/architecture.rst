@@ -169,6 +169,12 @@ sweep, not during the first iteration. With one iteration a pass, the first
 iteration overwrites the decision memory, so a check made there would report
 the wrong decisions. A pass that finds such a stop ends after its rebuild.
 
+The interleaver registers the per-pass values it derives from ``dec_hdr``
+and ``eq_hdr``, so a header must be stable for one cycle before the decoder
+side accesses a context, and an equalizer-side access in the cycle in which
+``eq_hdr`` changes must be to word 0. The bound checker of ``srg_ileave``
+asserts both.
+
 ``dec_busy`` is high from the cycle after ``dec_start`` through the cycle of
 ``dec_done``, and a ``dec_start`` while busy is ignored. After ``dec_abort``
 the decoder is idle in the next cycle, and the aborted frame's context must
