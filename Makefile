@@ -5,6 +5,11 @@ RESULTS_DIR := build/results
 
 TESTS :=
 
+# Files that several tests share, such as the frame builder and the frames.
+# They are made once before the tests run in parallel, so no two tests build
+# the same file at the same time.
+TEST_PREP :=
+
 include tools/tools.mk
 -include $(wildcard dv/*/tests.mk)
 -include $(wildcard dv/unit/*/tests.mk)
@@ -68,6 +73,8 @@ lint-full lint-reduced: lint-%:
 test:
 	@mkdir -p $(RESULTS_DIR)
 	@rm -f $(RESULTS_DIR)/*.result $(RESULTS_DIR)/*.log
+	$(if $(strip $(TEST_PREP)),@echo "preparing shared test inputs: $(TEST_PREP)")
+	$(if $(strip $(TEST_PREP)),@$(MAKE) --no-print-directory $(TEST_PREP))
 	@echo "running $(words $(TESTS)) tests on $(NPROC) jobs"
 	$(if $(TESTS),-@$(MAKE) --no-print-directory -k -j$(NPROC) $(addprefix result-,$(TESTS)))
 	@dv/summarize $(RESULTS_DIR) dv/known_issues.txt $(TESTS)

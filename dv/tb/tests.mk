@@ -111,3 +111,6 @@ test-tb-smoke-vl: tb-frames
 	    +frames=$(TB_FRAMES) +cases=$(TB_CASES) +max_cycles=$(TB_CYCLES_smoke))
 
 .PHONY: tb-frames
+
+# Make the frame builder and the frames once, before the tests run in parallel
+TEST_PREP += tb-frames

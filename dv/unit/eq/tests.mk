@@ -29,3 +29,6 @@ test-eq-reduced-sim:
 
 test-eq-reduced-vl: $(EQ_MODEL_OBJ)
 	$(call vl_run,$(EQ_REDUCED) $(EQ_TB_FILES),$(EQ_VL_CFILES),tb_srg_eq,$(EQ_SEED),$(EQ_BUILD)/reduced_vl,+test=all)
+
+# Build the shared model object once, before the tests run in parallel
+TEST_PREP += $(EQ_MODEL_OBJ)
