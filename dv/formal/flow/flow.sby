@@ -4,20 +4,22 @@
 # egress together by k-induction, with invariants that tie the harness
 # owners to the state of the three units. joint_cover shows that a frame of
 # every result, and a decoded frame of two passes, reaches the status
-# output. progress proves the wait bound of the oldest frame, taking the
+# output. progress proves the wait bound of the oldest frame by k-induction
+# on the wait plus a bound on the cycles it still needs, taking the
 # properties that joint proves as assumptions.
 #
 # egress_ind, loop_ind and ingress prove each unit alone, with the rules
-# of its neighbours as assumptions. They are helpers kept for a quick look
-# at one unit and are not run by make.
+# of its neighbours as assumptions. They add the properties that only one
+# unit has (held output words, rejection results, pass numbers and flags),
+# and do not by themselves prove the three units together.
 
 [tasks]
 joint default
 joint_cover default
 progress default
-egress_ind
-loop_ind
-ingress
+egress_ind default
+loop_ind default
+ingress default
 
 [options]
 joint: mode prove
@@ -25,6 +27,7 @@ joint: depth 3
 joint_cover: mode cover
 joint_cover: depth 72
 progress: mode prove
+progress: depth 3
 egress_ind: mode prove
 egress_ind: depth 3
 loop_ind: mode prove
@@ -34,7 +37,7 @@ ingress: mode prove
 [engines]
 joint: smtbmc bitwuzla
 joint_cover: smtbmc bitwuzla
-progress: abc pdr
+progress: smtbmc bitwuzla
 egress_ind: smtbmc bitwuzla
 loop_ind: smtbmc bitwuzla
 ingress: abc pdr

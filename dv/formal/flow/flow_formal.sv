@@ -527,13 +527,17 @@ module flow_formal (
     localparam [1:0] SLOT_READY  = 2'd3;
     localparam [1:0] OUT_IDLE    = 2'd0;
     localparam [1:0] OUT_BITS    = 2'd1;
+    localparam [1:0] OUT_LOAD    = 2'd2;
     localparam [1:0] OUT_STAT    = 2'd3;
     localparam [2:0] COPY_IDLE   = 3'd0;
     localparam [2:0] COPY_ISSUE  = 3'd1;
     localparam [2:0] COPY_DRAIN  = 3'd2;
+    localparam [2:0] COPY_EMIT   = 3'd3;
+    localparam [2:0] COPY_FINISH = 3'd4;
     localparam [2:0] CTX_FREE    = 3'd0;
     localparam [2:0] CTX_WAIT_EQ = 3'd1;
     localparam [2:0] CTX_RUN_EQ  = 3'd2;
+    localparam [2:0] CTX_WAIT_DEC = 3'd3;
     localparam [2:0] CTX_RUN_DEC = 3'd4;
     localparam [2:0] CTX_DONE    = 3'd5;
 
@@ -740,6 +744,9 @@ module flow_formal (
             `FLOW_CHECK (!copy_pend || (pend_slot <= 2'd2 && eg_state[pend_slot] == SLOT_COPY && ctx_owner[pend_ctx] == OWN_EGRESS));
             `FLOW_CHECK (copy_phase == COPY_IDLE || (copy_slot <= 2'd2 && eg_state[copy_slot] == SLOT_COPY && ctx_owner[copy_ctx] == OWN_EGRESS));
             `FLOW_CHECK (!copy_pend || copy_phase == COPY_IDLE || (pend_slot != copy_slot && pend_ctx != copy_ctx));
+            `FLOW_CHECK (!copy_pend || (state[pend_ctx] == CTX_DONE && cslot[pend_ctx] == pend_slot));
+            `FLOW_CHECK (copy_phase == COPY_IDLE || (state[copy_ctx] == CTX_DONE && cslot[copy_ctx] == copy_slot));
+            `FLOW_CHECK (!u_egress.ctx_rel_reg || state[u_egress.ctx_rel_ctx_reg] == CTX_DONE);
             `FLOW_CHECK (copy_phase <= 3'd4);
             `FLOW_CHECK (!u_egress.wr_en_reg || copy_phase != COPY_IDLE);
             `FLOW_CHECK (!u_egress.ctx_rel_reg || ctx_owner[u_egress.ctx_rel_ctx_reg] == OWN_EGRESS);
@@ -775,24 +782,17 @@ module flow_formal (
     //
     // Nothing is aborted or reset and both outputs are always ready. The
     // clock of a frame starts when it is the oldest in flight and ingress
-    // has filled or rejected it. Each outer pass takes at most 2 (2 P + 3)
-    // cycles, P + 1 of a pass of the younger frame in each unit and P + 2
-    // of its own. The fill reaches the loop in 2 cycles. After the last
-    // pass, a copy of the younger frame can hold the copy engine for 10
-    // cycles, and the frame's own copy and output take 17.
-    localparam PASS_CYCLES = 2 * (2 * PASS_MAX + 3);
-    localparam END_CYCLES  = 2 + 10 + 17;
-    localparam AGE_W       = 8;
-
-    reg  [2:0]       frame_outer[0:SLOTS-1];
-    reg  [AGE_W-1:0] age;
-    wire [1:0]       head_owner;
-    wire [3:0]       head_passes;
-    wire [AGE_W-1:0] bound;
-
-    assign head_owner  = slot_owner[release_ptr];
-    assign head_passes = {1'b0, frame_outer[release_ptr]} + 4'd1;
-    assign bound       = head_passes * PASS_CYCLES + END_CYCLES;
+    // has filled or rejected it. The loop binds it within 2 cycles. Each of
+    // its 2 O pass phases takes at most 2 P + 3 cycles, P + 1 to wait for a
+    // pass of the younger frame and P + 2 for its own. After the last pass,
+    // the copy of the younger frame can hold the copy engine for 10 cycles,
+    // and the frame's own copy and output take 17.
+    localparam PHASE_CYCLES = 2 * PASS_MAX + 3;
+    localparam END_CYCLES   = 2 + 10 + 17;
+    localparam COPY_CYCLES  = 9;
+    localparam OUT_CYCLES   = 7;
+    localparam DONE_CYCLES  = COPY_CYCLES + COPY_CYCLES + OUT_CYCLES;
+    localparam AGE_W        = 8;
 
     always @(*) begin
         if (started) begin
@@ -800,14 +800,30 @@ module flow_formal (
         end
     end
 
+    // Follow the oldest frame in flight and its limit
+    reg  [2:0]        frame_outer[0:SLOTS-1];
+    reg  [SLOT_W-1:0] out_ptr;
+    reg  [AGE_W-1:0]  age;
+    wire              running;
+    wire [3:0]        out_passes;
+    wire [AGE_W:0]    bound;
+
+    assign running    = (flight != 0) && (slot_owner[out_ptr] == OWN_LOOP || slot_owner[out_ptr] == OWN_EGRESS);
+    assign out_passes = {1'b0, frame_outer[out_ptr]} + 4'd1;
+    assign bound      = 2 * PHASE_CYCLES * out_passes + END_CYCLES;
+
     always @(posedge clk) begin
         if (!rst_n) begin
-            age <= {AGE_W{1'b0}};
+            out_ptr <= {SLOT_W{1'b0}};
+            age     <= {AGE_W{1'b0}};
         end else begin
             if (in_admit_valid) begin
                 frame_outer[in_admit_slot] <= desc_outer;
             end
-            if (stat_fire || !(head_owner == OWN_LOOP || head_owner == OWN_EGRESS)) begin
+            if (stat_fire) begin
+                out_ptr <= (out_ptr == SLOTS - 1) ? {SLOT_W{1'b0}} : out_ptr + 1'b1;
+            end
+            if (stat_fire || !running) begin
                 age <= {AGE_W{1'b0}};
             end else if (~&age) begin
                 age <= age + 1'b1;
@@ -815,11 +831,143 @@ module flow_formal (
         end
     end
 
+    // Check the oldest frame leaves in time
     always @(posedge clk) begin
         if (rst_n) begin
             assert (age < bound);
         end
     end
+
+`ifdef FLOW_INVARIANTS
+    // Cycles the oldest frame still needs at most, which falls by one or
+    // more in every cycle, so induction closes on age plus this
+    reg  [AGE_W:0]    rank;
+    reg  [AGE_W:0]    phase;
+    reg  [AGE_W:0]    copy_left;
+    reg  [AGE_W:0]    engine_left;
+    reg  [AGE_W:0]    out_left;
+    reg  [3:0]        phases_left;
+    reg               out_ctx;
+    wire              out_bound;
+    wire [1:0]        age_ring [0:2];
+    wire [2:0]        out_state;
+    wire              out_decoded;
+
+    assign out_bound   = (state[1] != CTX_FREE && cslot[1] == out_ptr);
+    assign out_state   = state[out_bound];
+    assign out_decoded = (u_egress.slot_res_reg[out_ptr] == `SRG_RES_DECODED);
+
+    generate
+        for (k = 0; k < 3; k = k + 1) begin : g_age
+            assign age_ring[k] = wrap3({2'b00, k[1:0]} + 4'd3 - out_ptr);
+        end
+    endgenerate
+
+    always @(*) begin
+        // Copy in the engine, until its slot is ready
+        case (copy_phase)
+            COPY_ISSUE: copy_left = {6'd0, u_egress.copy_qlast_reg - u_egress.copy_q_reg} + 9'd5;
+            COPY_DRAIN: copy_left = (u_egress.arr_valid_reg[1] && u_egress.arr_last_reg[1]) ? 9'd3 : 9'd4;
+            COPY_EMIT:   copy_left = 9'd2;
+            COPY_FINISH: copy_left = 9'd1;
+            default:    copy_left = 9'd0;
+        endcase
+        engine_left = copy_left + (copy_pend ? COPY_CYCLES : 9'd0);
+
+        // Output of a ready frame
+        case (out_phase)
+            OUT_IDLE: out_left = out_decoded ? OUT_CYCLES : 9'd2;
+            OUT_BITS: out_left = u_egress.rd_en_reg ? 9'd6 : u_egress.rd_pipe_reg[0] ? 9'd5 : u_egress.rd_pipe_reg[1] ? 9'd4
+                                 : u_egress.bits_valid_reg ? 9'd2 : 9'd3;
+            OUT_LOAD: out_left = 9'd1;
+            default:  out_left = 9'd0;
+        endcase
+
+        // Phase in the loop, with the pass of the younger frame ahead of it
+        out_ctx     = out_bound;
+        phases_left = 4'd2 * ({1'b0, frame_outer[out_ptr]} - {1'b0, u_loop.ctx_pass_reg[out_ctx]});
+        case (out_state)
+            CTX_WAIT_EQ: phase = PASS_MAX + 2 + (u_loop.eq_start_reg ? PASS_MAX + 1 : eq_run ? PASS_MAX - eq_age : 0);
+            CTX_RUN_EQ:  phase = u_loop.eq_start_reg ? PASS_MAX + 1 : PASS_MAX - eq_age;
+            CTX_WAIT_DEC: phase = PASS_MAX + 2 + (u_loop.dec_start_reg ? PASS_MAX + 1 : dec_run ? PASS_MAX - dec_age : 0);
+            CTX_RUN_DEC: phase = u_loop.dec_start_reg ? PASS_MAX + 1 : PASS_MAX - dec_age;
+            default:     phase = 9'd0;
+        endcase
+        if (out_state == CTX_WAIT_EQ || out_state == CTX_RUN_EQ) begin
+            phases_left = phases_left + 4'd1;
+        end
+
+        // Whole wait by where the frame is
+        if (!running) begin
+            rank = 9'd0;
+        end else if (slot_owner[out_ptr] == OWN_LOOP && lp_queued[out_ptr]) begin
+            rank = 1 + PASS_MAX + 2 + (2 * frame_outer[out_ptr] + 1) * PHASE_CYCLES + DONE_CYCLES;
+        end else if (slot_owner[out_ptr] == OWN_LOOP && !(done_now && done_slot == out_ptr)) begin
+            rank = phase + phases_left * PHASE_CYCLES + DONE_CYCLES;
+        end else if (done_now && done_slot == out_ptr) begin
+            rank = ((engine_left != 0) ? engine_left : 9'd1) + COPY_CYCLES + OUT_CYCLES;
+        end else if (eg_state[out_ptr] == SLOT_COPY && copy_pend && pend_slot == out_ptr) begin
+            rank = copy_left + COPY_CYCLES + OUT_CYCLES;
+        end else if (eg_state[out_ptr] == SLOT_COPY) begin
+            rank = copy_left + OUT_CYCLES;
+        end else begin
+            rank = out_left;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (rst_n) begin
+            assert (age + rank < bound);
+            assert (out_ptr == head);
+            assert (!u_loop.eq_abort_reg && !u_loop.dec_abort_reg && !eq_tail && !dec_tail);
+            assert (u_egress.stat_valid_reg == (out_phase == OUT_STAT));
+            assert (!(out_phase == OUT_BITS && u_egress.loaded_reg) || (u_egress.bits_valid_reg && u_egress.bits_last_reg));
+            assert (!(eq_run || eq_tail) || eq_age < PASS_MAX);
+            assert (!(dec_run || dec_tail) || dec_age < PASS_MAX);
+            for (i = 0; i < 3; i = i + 1) begin
+                if (slot_owner[i] != OWN_NONE) begin
+                    assert (frame_outer[i] == u_ingress.snap_desc_reg[i][30:28]);
+                    assert (u_ingress.snap_hdr_reg[i] == HDR);
+                end
+            end
+
+            // Contexts hold frames in flight, older than those queued, and
+            // the older of two bound frames goes first
+            for (i = 0; i < 2; i = i + 1) begin
+                if (state[i] != CTX_FREE) begin
+                    assert (cslot[i] <= 2'd2 && age_ring[cslot[i]] < flight);
+                    assert (!(lp_qcount > 2'd0 && age_ring[cslot[i]] >= age_ring[lp_entry[0]]));
+                end
+                if (active[i]) begin
+                    assert (u_loop.ctx_pass_reg[i] <= frame_outer[cslot[i]]);
+                end
+            end
+            assert (!(active[0] && active[1]) || u_loop.old_ctx_reg == (age_ring[cslot[0]] < age_ring[cslot[1]] ? 1'b0 : 1'b1));
+            assert (!(state[0] != CTX_FREE && state[1] != CTX_FREE && cslot[0] == cslot[1]));
+            assert (!(lp_qcount > 2'd1 && age_ring[lp_entry[0]] >= age_ring[lp_entry[1]]));
+
+            // Frames still owed samples are younger than those filled
+            for (i = 0; i < 3; i = i + 1) begin
+                if (in_good[i] || (u_ingress.fill_pend_reg && u_ingress.fill_slot_reg == i)) begin
+                    assert (state[0] == CTX_FREE || age_ring[cslot[0]] < age_ring[i]);
+                    assert (state[1] == CTX_FREE || age_ring[cslot[1]] < age_ring[i]);
+                    assert (lp_qcount == 2'd0 || age_ring[lp_entry[0]] < age_ring[i]);
+                    assert (lp_qcount <= 2'd1 || age_ring[lp_entry[1]] < age_ring[i]);
+                end
+                if (in_good[i]) begin
+                    assert (!u_ingress.fill_pend_reg || age_ring[u_ingress.fill_slot_reg] < age_ring[i]);
+                end
+            end
+
+            // Sizes of the smallest code in the copy and the output
+            assert (copy_phase == COPY_IDLE || (u_egress.copy_zdiv_reg == 4'd1 && u_egress.copy_qlast_reg == 5'd3
+                                                && u_egress.copy_blast_reg == 6'd0 && u_egress.copy_t_reg == 3'd0));
+            assert (copy_phase == COPY_IDLE || copy_phase == COPY_FINISH || u_egress.copy_blk_reg == 6'd0);
+            assert (copy_phase != COPY_ISSUE || u_egress.copy_q_reg <= 5'd3);
+            assert (out_phase != OUT_BITS || (u_egress.last_ix_reg == 9'd0 && (u_egress.loaded_reg || u_egress.load_ix_reg == 9'd0)));
+        end
+    end
+`endif
 `endif
 
 endmodule
