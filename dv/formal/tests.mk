@@ -3,12 +3,13 @@
 # Every dv/formal/*/NAME.sby is a proof named NAME. Its default tasks run one
 # after another, each in build/formal/NAME/TASK, and a task counts only when
 # SymbiYosys reports PASS. FORMAL_TIMEOUT bounds each task in seconds, and a
-# task that runs out of time fails.
+# task that runs out of time fails. FORMAL_JOBS proofs run at once.
 
 FORMAL_DIR     := build/formal
 FORMAL_SBY     := $(sort $(wildcard dv/formal/*/*.sby))
 FORMAL_NAMES   := $(basename $(notdir $(FORMAL_SBY)))
 FORMAL_TIMEOUT ?= 1800
+FORMAL_JOBS    ?= 2
 
 .PHONY: formal formal-hazard-mutant $(addprefix formal-,$(FORMAL_NAMES)) $(addprefix formal-run-,$(FORMAL_NAMES))
 
@@ -16,7 +17,7 @@ formal:
 	@mkdir -p $(FORMAL_DIR)
 	@rm -f $(FORMAL_DIR)/*/*.result
 	@echo "formal: $(words $(FORMAL_NAMES)) proofs: $(FORMAL_NAMES)"
-	-@$(MAKE) --no-print-directory -k $(addprefix formal-run-,$(FORMAL_NAMES))
+	-@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(addprefix formal-run-,$(FORMAL_NAMES))
 	@echo "formal: summary"
 	@status=0; \
 	for sby in $(FORMAL_SBY); do \

@@ -38,20 +38,3 @@ test-flow-copy-reduced:
 
 test-flow-random-reduced:
 	$(call sim_run,+define+SRG_REDUCED $(FLOW_FILES),,tb_flow,$(FLOW_SEED),build/unit/flow/random_reduced,+test=random)
-
-# Unit proofs at the reduced size (see dv/formal/flow)
-TESTS += flow-formal-egress flow-formal-loop flow-formal-ingress
-
-.PHONY: test-flow-formal-egress test-flow-formal-loop test-flow-formal-ingress
-
-test-flow-formal-egress:
-	@echo "flow-formal-egress: k-induction, depth 3"
-	cd dv/formal/flow && sby -f -d $(abspath build/unit/flow/formal/egress_ind) flow.sby egress_ind
-
-test-flow-formal-loop:
-	@echo "flow-formal-loop: k-induction, depth 3"
-	cd dv/formal/flow && sby -f -d $(abspath build/unit/flow/formal/loop_ind) flow.sby loop_ind
-
-test-flow-formal-ingress:
-	@echo "flow-formal-ingress: PDR"
-	cd dv/formal/flow && sby -f -d $(abspath build/unit/flow/formal/ingress) flow.sby ingress
