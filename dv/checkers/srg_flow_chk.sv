@@ -387,3 +387,215 @@ bind srg_egress srg_egress_copy_chk u_egress_copy_chk (
     .slot_wr_en   (eg_slot_wr_en),
     .slot_wr_addr (eg_slot_wr_addr)
 );
+
+// Order, ownership and wait of the joint flow proof
+//
+// The same properties as the joint proof in dv/formal/flow, written for the
+// whole block. The wait bound takes the longest pass seen so far in place
+// of the proof's pass bound, and sizes the copy and the output from the
+// header of each frame.
+module srg_flow_order_chk (
+    input wire                              clk,
+    input wire                              rst_n,
+    input wire                              ctrl_abort,
+
+    input wire                              s_axis_desc_tvalid,
+    input wire                              s_axis_desc_tready,
+    input wire [`SRG_DESC_W-1:0]            s_axis_desc_tdata,
+    input wire                              m_axis_bits_tvalid,
+    input wire                              m_axis_bits_tready,
+    input wire                              m_axis_stat_tvalid,
+    input wire                              m_axis_stat_tready,
+    input wire [`SRG_STAT_W-1:0]            m_axis_stat_tdata,
+
+    input wire [`SRG_SLOTS*`SRG_HDR_W-1:0]  slot_hdr_flat,
+    input wire                              in_admit_valid,
+    input wire [`SRG_SLOT_ID_W-1:0]         in_admit_slot,
+    input wire                              in_fill_valid,
+    input wire [`SRG_SLOT_ID_W-1:0]         in_fill_slot,
+    input wire                              in_rej_valid,
+    input wire [`SRG_SLOT_ID_W-1:0]         in_rej_slot,
+    input wire                              lp_done_valid,
+    input wire [`SRG_SLOT_ID_W-1:0]         lp_done_slot,
+    input wire                              eg_release_valid,
+    input wire [`SRG_SLOT_ID_W-1:0]         eg_release_slot,
+
+    input wire                              eq_start,
+    input wire                              eq_done,
+    input wire                              dec_start,
+    input wire                              dec_done,
+    input wire                              dec_abort,
+    input wire [`SRG_SLOT_ID_W-1:0]         dec_slot,
+    input wire                              snap_rd_en
+);
+
+    localparam SLOTS = `SRG_SLOTS;
+
+    localparam [1:0] OWN_NONE    = 2'd0;
+    localparam [1:0] OWN_INGRESS = 2'd1;
+    localparam [1:0] OWN_LOOP    = 2'd2;
+    localparam [1:0] OWN_EGRESS  = 2'd3;
+
+    wire desc_fire;
+    wire stat_fire;
+
+    assign desc_fire = s_axis_desc_tvalid & s_axis_desc_tready;
+    assign stat_fire = m_axis_stat_tvalid & m_axis_stat_tready;
+
+    // Keep the tags and outer limits of the admitted frames, oldest first
+    logic [15:0] tag_queue  [$];
+    logic [2:0]  outer_queue[$];
+    logic [1:0]  slot_owner [SLOTS];
+    int          out_slot;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            tag_queue.delete();
+            outer_queue.delete();
+            out_slot <= 0;
+            for (int s = 0; s < SLOTS; s++) begin
+                slot_owner[s] <= OWN_NONE;
+            end
+        end else begin
+            if (desc_fire) begin
+                tag_queue.push_back(s_axis_desc_tdata[`SRG_DESC_TAG]);
+                outer_queue.push_back(s_axis_desc_tdata[`SRG_DESC_OUTER]);
+            end
+            if (stat_fire && tag_queue.size() != 0) begin
+                void'(tag_queue.pop_front());
+                void'(outer_queue.pop_front());
+                out_slot <= (out_slot + 1) % SLOTS;
+            end
+            if (in_fill_valid && !ctrl_abort) begin
+                slot_owner[in_fill_slot] <= OWN_LOOP;
+            end
+            if (in_rej_valid && !ctrl_abort) begin
+                slot_owner[in_rej_slot] <= OWN_EGRESS;
+            end
+            if (lp_done_valid && !ctrl_abort) begin
+                slot_owner[lp_done_slot] <= OWN_EGRESS;
+            end
+            if (ctrl_abort) begin
+                for (int s = 0; s < SLOTS; s++) begin
+                    if (slot_owner[s] != OWN_NONE) begin
+                        slot_owner[s] <= OWN_EGRESS;
+                    end
+                end
+            end
+            if (eg_release_valid) begin
+                slot_owner[eg_release_slot] <= OWN_NONE;
+            end
+            if (in_admit_valid) begin
+                slot_owner[in_admit_slot] <= OWN_INGRESS;
+            end
+        end
+    end
+
+    // Check each tag leaves once, in admission order
+    a_admit_pulse :
+    assert property (@(posedge clk) disable iff (!rst_n) in_admit_valid == desc_fire)
+    else $error("flow: admission pulse differs from the descriptor handshake");
+
+    a_in_flight :
+    assert property (@(posedge clk) disable iff (!rst_n) tag_queue.size() <= SLOTS)
+    else $error("flow: more frames in flight than slots");
+
+    a_stat_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        m_axis_stat_tvalid |-> tag_queue.size() != 0 && m_axis_stat_tdata[`SRG_STAT_TAG] == tag_queue[0])
+    else $error("flow: status word tag %h is not the oldest admitted tag", $sampled(m_axis_stat_tdata[`SRG_STAT_TAG]));
+
+    a_bits_in_flight :
+    assert property (@(posedge clk) disable iff (!rst_n) m_axis_bits_tvalid |-> tag_queue.size() != 0)
+    else $error("flow: bits word with no frame in flight");
+
+    // Check the hand-offs and snapshot reads keep slots apart
+    a_fill_rej_apart :
+    assert property (@(posedge clk) disable iff (!rst_n) !(in_fill_valid && in_rej_valid && in_fill_slot == in_rej_slot))
+    else $error("flow: fill and rejection of one slot together");
+
+    a_snap_owner :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        snap_rd_en && !ctrl_abort && !dec_abort && !$past(ctrl_abort) |-> slot_owner[dec_slot] == OWN_LOOP)
+    else $error("flow: decoder reads the snapshot of a slot the loop does not own");
+
+    // Measure the longest pass so far, start to done
+    longint cycle;
+    longint eq_start_at;
+    longint dec_start_at;
+    int     pass_max;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            cycle    <= 0;
+            pass_max <= 0;
+        end else begin
+            cycle <= cycle + 1;
+            if (eq_start) begin
+                eq_start_at <= cycle;
+            end
+            if (dec_start) begin
+                dec_start_at <= cycle;
+            end
+            if (eq_done && int'(cycle - eq_start_at) > pass_max) begin
+                pass_max <= int'(cycle - eq_start_at);
+            end
+            if (dec_done && int'(cycle - dec_start_at) > pass_max) begin
+                pass_max <= int'(cycle - dec_start_at);
+            end
+        end
+    end
+
+    // Size the copy and the output of a frame from its header
+    function automatic int copy_cycles(input logic [`SRG_HDR_W-1:0] hdr);
+        int blocks = int'(hdr[`SRG_HDR_NB]) - int'(hdr[`SRG_HDR_MB]);
+        int zdiv = int'(hdr[`SRG_HDR_ZDIV]);
+        return 3 + blocks * (zdiv * 32 / `SRG_LANES + 2 + zdiv);
+    endfunction
+
+    function automatic int out_cycles(input logic [`SRG_HDR_W-1:0] hdr);
+        int words = (int'(hdr[`SRG_HDR_NB]) - int'(hdr[`SRG_HDR_MB])) * int'(hdr[`SRG_HDR_ZDIV]);
+        return 7 + (words - 1) + 3 * ((words - 1) / 8);
+    endfunction
+
+    int copy_max;
+    int wait_bound;
+
+    always_comb begin
+        copy_max = 0;
+        for (int s = 0; s < SLOTS; s++) begin
+            if (copy_cycles(slot_hdr_flat[s*`SRG_HDR_W+:`SRG_HDR_W]) > copy_max) begin
+                copy_max = copy_cycles(slot_hdr_flat[s*`SRG_HDR_W+:`SRG_HDR_W]);
+            end
+        end
+        wait_bound = 2 * (2 * pass_max + 3) * (outer_queue.size() != 0 ? int'(outer_queue[0]) + 1 : 1) + 2 + copy_max
+                     + copy_cycles(slot_hdr_flat[out_slot*`SRG_HDR_W+:`SRG_HDR_W])
+                     + out_cycles(slot_hdr_flat[out_slot*`SRG_HDR_W+:`SRG_HDR_W]);
+    end
+
+    // Time the oldest frame from its hand-off by ingress, over stretches
+    // with both outputs ready and no abort
+    logic running;
+    logic wait_clean;
+    int   wait_age;
+
+    assign running = (tag_queue.size() != 0) && (slot_owner[out_slot] == OWN_LOOP || slot_owner[out_slot] == OWN_EGRESS);
+
+    always @(posedge clk) begin
+        if (!rst_n || stat_fire || !running) begin
+            wait_age   <= 0;
+            wait_clean <= 1'b1;
+        end else begin
+            wait_age <= wait_age + 1;
+            if (ctrl_abort || !m_axis_bits_tready || !m_axis_stat_tready) begin
+                wait_clean <= 1'b0;
+            end
+        end
+    end
+
+    a_wait_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        stat_fire && running && wait_clean && !ctrl_abort && m_axis_bits_tready |-> wait_age < wait_bound)
+    else $error("flow: oldest frame waited %0d cycles, bound %0d", $sampled(wait_age), $sampled(wait_bound));
+
+endmodule
