@@ -2,11 +2,13 @@
 #
 # joint proves order, exactly-once and ownership on ingress, loop and
 # egress together by k-induction, with invariants that tie the harness
-# owners to the state of the three units. joint_cover shows that a frame of
-# every result, and a decoded frame of two passes, reaches the status
-# output. progress proves the wait bound of the oldest frame by k-induction
-# on the wait plus a bound on the cycles it still needs, taking the
-# properties that joint proves as assumptions.
+# owners to the state of the three units. progress proves the wait bound of
+# the oldest frame by k-induction on the wait plus a bound on the cycles it
+# still needs, taking the properties that joint proves as assumptions.
+# joint_cover shows that rejected and aborted frames reach the status
+# output. joint_cover_late shows that long frames and decoded frames of one
+# and two passes do, from a steady source. It needs 66 steps and takes too
+# long for make, so it runs only by name.
 #
 # egress_ind, loop_ind and ingress prove each unit alone, with the rules
 # of its neighbours as assumptions. They add the properties that only one
@@ -16,6 +18,7 @@
 [tasks]
 joint default
 joint_cover default
+joint_cover_late
 progress default
 egress_ind default
 loop_ind default
@@ -25,7 +28,9 @@ ingress default
 joint: mode prove
 joint: depth 3
 joint_cover: mode cover
-joint_cover: depth 72
+joint_cover: depth 12
+joint_cover_late: mode cover
+joint_cover_late: depth 66
 progress: mode prove
 progress: depth 3
 egress_ind: mode prove
@@ -36,7 +41,8 @@ ingress: mode prove
 
 [engines]
 joint: smtbmc bitwuzla
-joint_cover: smtbmc bitwuzla
+joint_cover: smtbmc yices
+joint_cover_late: btor btormc
 progress: smtbmc bitwuzla
 egress_ind: smtbmc bitwuzla
 loop_ind: smtbmc bitwuzla
@@ -44,7 +50,8 @@ ingress: abc pdr
 
 [script]
 joint: read_slang -D SRG_REDUCED -D FLOW_INVARIANTS -I . --top flow_formal srg_ingress.v srg_loop.v srg_egress.v srg_ram_free.v flow_formal.sv
-joint_cover: read_slang -D SRG_REDUCED -I . --top flow_formal srg_ingress.v srg_loop.v srg_egress.v srg_ram_free.v flow_formal.sv
+joint_cover: read_slang -D SRG_REDUCED -D FLOW_COVER_EARLY -I . --top flow_formal srg_ingress.v srg_loop.v srg_egress.v srg_ram_free.v flow_formal.sv
+joint_cover_late: read_slang -D SRG_REDUCED -D FLOW_COVER_LATE -I . --top flow_formal srg_ingress.v srg_loop.v srg_egress.v srg_ram_free.v flow_formal.sv
 progress: read_slang -D SRG_REDUCED -D FLOW_INVARIANTS -D FLOW_PROGRESS -I . --top flow_formal srg_ingress.v srg_loop.v srg_egress.v srg_ram_free.v flow_formal.sv
 egress_ind: read_slang -D SRG_REDUCED -D EGRESS_INVARIANTS -I . --top egress_formal srg_egress.v egress_formal.sv
 loop_ind: read_slang -D SRG_REDUCED -D LOOP_INVARIANTS -I . --top loop_formal srg_loop.v loop_formal.sv
@@ -52,6 +59,7 @@ ingress: read_slang -D SRG_REDUCED -I . --top ingress_formal srg_ingress.v srg_r
 setundef -undriven -anyseq
 joint: prep -top flow_formal
 joint_cover: prep -top flow_formal
+joint_cover_late: prep -top flow_formal
 progress: prep -top flow_formal
 egress_ind: prep -top egress_formal
 loop_ind: prep -top loop_formal

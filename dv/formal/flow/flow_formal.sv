@@ -505,18 +505,36 @@ module flow_formal (
         end
     end
 
-    // Show that every result, and a frame of two passes, can leave
+`ifdef FLOW_COVER_EARLY
+    // Show that rejected and aborted frames leave
     always @(posedge clk) begin
         if (rst_n) begin
-            cover (stat_fire && stat_tdata[`SRG_STAT_RESULT] == `SRG_RES_DECODED);
-            cover (stat_fire && stat_tdata[`SRG_STAT_RESULT] == `SRG_RES_DECODED && stat_tdata[`SRG_STAT_OUTER] == 4'd2);
             cover (stat_fire && stat_tdata[`SRG_STAT_RESULT] == `SRG_RES_BAD_CODE);
             cover (stat_fire && stat_tdata[`SRG_STAT_RESULT] == `SRG_RES_BAD_ISI);
             cover (stat_fire && stat_tdata[`SRG_STAT_RESULT] == `SRG_RES_SHORT);
-            cover (stat_fire && stat_tdata[`SRG_STAT_RESULT] == `SRG_RES_LONG);
             cover (stat_fire && stat_tdata[`SRG_STAT_RESULT] == `SRG_RES_ABORTED);
         end
     end
+`endif
+
+`ifdef FLOW_COVER_LATE
+    // Show that long and decoded frames leave, the latter after two passes
+    //
+    // A steady source with no abort or reset keeps the search short.
+    always @(*) begin
+        if (started) begin
+            assume (env_sym_valid && !env_reset && !ctrl_abort && env_bits_ready && env_stat_ready);
+        end
+    end
+
+    always @(posedge clk) begin
+        if (rst_n) begin
+            cover (stat_fire && stat_tdata[`SRG_STAT_RESULT] == `SRG_RES_LONG);
+            cover (stat_fire && stat_tdata[`SRG_STAT_RESULT] == `SRG_RES_DECODED);
+            cover (stat_fire && stat_tdata[`SRG_STAT_RESULT] == `SRG_RES_DECODED && stat_tdata[`SRG_STAT_OUTER] == 4'd2);
+        end
+    end
+`endif
 
 `ifdef FLOW_INVARIANTS
     // Invariants that tie the owners to the state of the three units, so
@@ -674,6 +692,7 @@ module flow_formal (
                 end
                 `FLOW_CHECK (!in_good[i] || (slot_owner[i] == OWN_INGRESS && !u_ingress.rej_pend_reg[i]));
                 `FLOW_CHECK (!u_ingress.rej_pend_reg[i] || slot_owner[i] == OWN_INGRESS);
+                `FLOW_CHECK (slot_owner[i] == OWN_NONE || u_ingress.snap_hdr_reg[i] == HDR);
                 `FLOW_CHECK (!in_bad[i] || slot_owner[i] == OWN_EGRESS || slot_owner[i] == OWN_NONE || u_ingress.rej_pend_reg[i]);
                 `FLOW_CHECK (slot_owner[i] != OWN_INGRESS || in_queued[i] || u_ingress.rej_pend_reg[i]
                         || (u_ingress.fill_pend_reg && u_ingress.fill_slot_reg == i));
@@ -927,7 +946,6 @@ module flow_formal (
             for (i = 0; i < 3; i = i + 1) begin
                 if (slot_owner[i] != OWN_NONE) begin
                     assert (frame_outer[i] == u_ingress.snap_desc_reg[i][30:28]);
-                    assert (u_ingress.snap_hdr_reg[i] == HDR);
                 end
             end
 
