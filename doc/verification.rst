@@ -114,16 +114,73 @@ Proof            Property                                      Method
                  under the spread bound, spread bound of the
                  recursion for memory 1 and 2, the RTL's
                  compare-and-select picks the true minimum
-``flow``         Tags leave once and in order, slot and        k-induction, depth 3,
-                 context ownership, release order, pairing     and PDR
-                 of descriptors with sample frames
+``flow``         Each admitted tag leaves once, in admission   k-induction, depth 3,
+                 order, slot and context ownership, wait       PDR for ingress
+                 bound of the oldest frame, on the three       alone, cover to
+                 units together and on each alone              depth 12
 ``hazard``       No posterior word is read while a write to    bounded, depth 46,
                  it is pending                                 one task undecided
 ===============  ============================================  =====================
 
-The flow proofs take each unit alone, with the rules of its neighbours as
-assumptions. A proof of the three units together did not finish, and the
-bound on the time a tag takes to leave was not decided.
+The flow proof runs ingress, loop and egress together at the reduced size,
+with every code profile set to the smallest code (``N = 64``, 32 samples,
+one profile entry). The equalizer and decoder are replaced by stand-ins whose
+passes end after one or two cycles (the pass bound ``P = 2``) and which stay
+busy for up to two cycles after an abort. Descriptors (profiles, outer and
+inner limits), sample ``tvalid`` and ``tlast``, profile valid bits,
+backpressure on both outputs, ``ENABLE``, ``FLUSH``, ``ABORT`` and reset are
+free. The harness numbers the descriptors in their tags, so a status word
+whose tag differs from the count of status words already sent shows any
+reorder, loss or repeat, including rejected and aborted frames. The task
+``joint`` proves this order and the ownership of every slot and context at
+each hand-off and memory port, by k-induction with invariants that tie the
+owners to the queue, context and slot states of the three units.
+``joint_cover`` shows that rejected and aborted frames reach the status
+output. ``joint_cover_late`` shows the same for long frames and decoded
+frames of one and two outer passes, from a steady source. It needs 66 steps
+and runs only by name (``sby -f flow.sby joint_cover_late`` in
+``dv/formal/flow``), not in ``make formal``.
+
+The task ``progress`` bounds the wait of the oldest frame in flight. With no
+abort or reset and both outputs ready, once ingress has filled or rejected
+the frame and every older frame has left, its status word leaves within
+``2 (2 P + 3) O + 29`` cycles, where ``O`` is its number of outer passes
+(``OUTER + 1``). The loop binds the frame within 2 cycles. Each of its
+``2 O`` pass phases takes at most ``2 P + 3`` cycles, ``P + 1`` while a pass
+of the younger frame ends and ``P + 2`` for its own. After its last pass, the
+copy of the younger frame can hold the copy engine for 10 cycles, and the
+frame's own copy and output take 17 at this size. At ``P = 2`` the bound is
+``14 O + 29``, from 43 to 141 cycles. The proof is a k-induction on the wait
+plus a bound on the cycles the frame still needs, and it takes the
+properties of ``joint`` as assumptions, which holds because its environment
+only narrows that of ``joint``. The time the samples take is not part of the
+bound.
+
+The tasks ``egress_ind``, ``loop_ind`` (k-induction) and ``ingress`` (PDR)
+prove each unit alone, with the rules of its neighbours as assumptions. They
+add the properties that only one unit has, such as held output words,
+rejection results and pass flags, and they do not prove the three units
+together. ``make formal-flow`` runs the default tasks one after another:
+
+====================  ===========================  ==========
+Task                  Method                       Time
+====================  ===========================  ==========
+``joint``             k-induction, depth 3         29 s
+``joint_cover``       cover, depth 12              19 s
+``progress``          k-induction, depth 3         49 s
+``egress_ind``        k-induction, depth 3         19 s
+``loop_ind``          k-induction, depth 3         8 s
+``ingress``           PDR                          171 s
+====================  ===========================  ==========
+
+The times were taken on a shared machine under heavy load, about five
+minutes in all.
+
+The checker ``srg_flow_order_chk``, bound in the top-level
+testbench, holds the order, ownership and wait properties as concurrent SVA.
+Its wait bound takes the longest pass seen so far for ``P`` and sizes the
+copy and the output from each frame's header, and it is checked over the
+stretches in which both outputs stay ready and no abort comes.
 
 Mutants
 -------
