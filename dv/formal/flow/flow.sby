@@ -6,9 +6,10 @@
 # the oldest frame by k-induction on the wait plus a bound on the cycles it
 # still needs, taking the properties that joint proves as assumptions.
 # joint_cover shows that rejected and aborted frames reach the status
-# output. joint_cover_late shows that long frames and decoded frames of one
-# and two passes do, from a steady source. It needs 66 steps and takes too
-# long for make, so it runs only by name.
+# output, joint_cover_long that long frames do and joint_cover_late that
+# decoded frames of one and two passes do. The last two take a steady source
+# of frames of one length and check only from the step given by skip,
+# because proving that no earlier step reaches the output takes far longer.
 #
 # egress_ind, loop_ind and ingress prove each unit alone, with the rules
 # of its neighbours as assumptions. They add the properties that only one
@@ -18,7 +19,8 @@
 [tasks]
 joint default
 joint_cover default
-joint_cover_late
+joint_cover_late default
+joint_cover_long default
 progress default
 egress_ind default
 loop_ind default
@@ -30,7 +32,11 @@ joint: depth 3
 joint_cover: mode cover
 joint_cover: depth 12
 joint_cover_late: mode cover
-joint_cover_late: depth 66
+joint_cover_late: depth 72
+joint_cover_late: skip 56
+joint_cover_long: mode cover
+joint_cover_long: depth 48
+joint_cover_long: skip 36
 progress: mode prove
 progress: depth 3
 egress_ind: mode prove
@@ -42,7 +48,8 @@ ingress: mode prove
 [engines]
 joint: smtbmc bitwuzla
 joint_cover: smtbmc yices
-joint_cover_late: btor btormc
+joint_cover_late: smtbmc yices
+joint_cover_long: smtbmc yices
 progress: smtbmc bitwuzla
 egress_ind: smtbmc bitwuzla
 loop_ind: smtbmc bitwuzla
@@ -52,6 +59,7 @@ ingress: abc pdr
 joint: read_slang -D SRG_REDUCED -D FLOW_INVARIANTS -I . --top flow_formal srg_ingress.v srg_loop.v srg_egress.v srg_ram_free.v flow_formal.sv
 joint_cover: read_slang -D SRG_REDUCED -D FLOW_COVER_EARLY -I . --top flow_formal srg_ingress.v srg_loop.v srg_egress.v srg_ram_free.v flow_formal.sv
 joint_cover_late: read_slang -D SRG_REDUCED -D FLOW_COVER_LATE -I . --top flow_formal srg_ingress.v srg_loop.v srg_egress.v srg_ram_free.v flow_formal.sv
+joint_cover_long: read_slang -D SRG_REDUCED -D FLOW_COVER_LATE -D FLOW_COVER_LONG -I . --top flow_formal srg_ingress.v srg_loop.v srg_egress.v srg_ram_free.v flow_formal.sv
 progress: read_slang -D SRG_REDUCED -D FLOW_INVARIANTS -D FLOW_PROGRESS -I . --top flow_formal srg_ingress.v srg_loop.v srg_egress.v srg_ram_free.v flow_formal.sv
 egress_ind: read_slang -D SRG_REDUCED -D EGRESS_INVARIANTS -I . --top egress_formal srg_egress.v egress_formal.sv
 loop_ind: read_slang -D SRG_REDUCED -D LOOP_INVARIANTS -I . --top loop_formal srg_loop.v loop_formal.sv
@@ -60,6 +68,7 @@ setundef -undriven -anyseq
 joint: prep -top flow_formal
 joint_cover: prep -top flow_formal
 joint_cover_late: prep -top flow_formal
+joint_cover_long: prep -top flow_formal
 progress: prep -top flow_formal
 egress_ind: prep -top egress_formal
 loop_ind: prep -top loop_formal

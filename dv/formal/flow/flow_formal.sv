@@ -518,20 +518,43 @@ module flow_formal (
 `endif
 
 `ifdef FLOW_COVER_LATE
-    // Show that long and decoded frames leave, the latter after two passes
+    // Show that decoded frames leave, after one pass and after two, and
+    // with FLOW_COVER_LONG that frames one sample too long leave
     //
-    // A steady source with no abort or reset keeps the search short.
+    // A steady source of valid frames of one length, with no abort or
+    // reset, keeps the search short enough to reach the status output.
+`ifdef FLOW_COVER_LONG
+    localparam COVER_SAMPLES = FRAME_S + 1;
+`else
+    localparam COVER_SAMPLES = FRAME_S;
+`endif
+
+    reg [5:0] cover_samples;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            cover_samples <= 6'd0;
+        end else if ((!sym_tvalid || sym_tready) && env_sym_valid) begin
+            cover_samples <= (cover_samples == COVER_SAMPLES - 1) ? 6'd0 : cover_samples + 1'b1;
+        end
+    end
+
     always @(*) begin
         if (started) begin
             assume (env_sym_valid && !env_reset && !ctrl_abort && env_bits_ready && env_stat_ready);
+            assume (ctrl_enable && !ctrl_flush && code_valid == 4'hf && isi_valid == 4'hf);
+            assume (env_sym_last == (cover_samples == COVER_SAMPLES - 1));
         end
     end
 
     always @(posedge clk) begin
         if (rst_n) begin
+`ifdef FLOW_COVER_LONG
             cover (stat_fire && stat_tdata[`SRG_STAT_RESULT] == `SRG_RES_LONG);
+`else
             cover (stat_fire && stat_tdata[`SRG_STAT_RESULT] == `SRG_RES_DECODED);
             cover (stat_fire && stat_tdata[`SRG_STAT_RESULT] == `SRG_RES_DECODED && stat_tdata[`SRG_STAT_OUTER] == 4'd2);
+`endif
         end
     end
 `endif
