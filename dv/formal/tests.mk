@@ -3,7 +3,7 @@
 # Every dv/formal/*/NAME.sby is a proof named NAME. Its default tasks run one
 # after another, each in build/formal/NAME/TASK, and a task counts only when
 # SymbiYosys reports PASS. FORMAL_TIMEOUT bounds each task in seconds, and a
-# task that runs out of time fails. FORMAL_JOBS proofs run at once.
+# task that runs out of time fails. FORMAL_JOBS tasks run at once.
 
 FORMAL_DIR     := build/formal
 FORMAL_SBY     := $(sort $(wildcard dv/formal/*/*.sby))
@@ -72,28 +72,33 @@ formal_task = \
 	fi; \
 	[ "$$result" = $(or $(4),PASS) ]
 
-# One rule a proof, running its default tasks, or the proof itself when it
-# has no tasks. The formal target calls formal-run-NAME, so it runs the same
-# way where another fragment also defines formal-NAME.
-define formal_rules
-formal-$(2): formal-run-$(2)
+# Default tasks of each proof as NAME.TASK, or NAME.NAME for a proof without
+# tasks. They are read only for a formal goal, to keep other goals quick.
+ifneq ($(filter formal formal-%,$(MAKECMDGOALS)),)
+formal_defaults = $(or $(shell cd $(dir $(1)) && sby --dumpdefaults $(notdir $(1))),$(2))
+FORMAL_TASKS := $(foreach sby,$(FORMAL_SBY),$(addprefix $(basename $(notdir $(sby))).,$(call formal_defaults,$(sby),$(basename $(notdir $(sby))))))
+endif
 
-formal-run-$(2):
-	@rm -f $(FORMAL_DIR)/$(2)/*.result
-	@tasks=$$$$(cd $(dir $(1)) && sby --dumpdefaults $(notdir $(1))); \
-	if [ -z "$$$$tasks" ]; then tasks=$(2); fi; \
-	status=0; \
-	for task in $$$$tasks; do \
-	    if [ "$$$$task" = $(2) ]; then \
-	        ( $$(call formal_task,$(1),$(2),$(2)) ) || status=1; \
-	    else \
-	        ( $$(call formal_task,$(1),$(2),$$$$task) ) || status=1; \
-	    fi; \
-	done; \
-	exit $$$$status
+# One rule a task, and one a proof that runs its default tasks, FORMAL_JOBS
+# at once. The formal target calls formal-run-NAME, so it runs the same way
+# where another fragment also defines formal-NAME.
+define formal_task_rule
+.PHONY: formal-task-$(2).$(3)
+formal-task-$(2).$(3):
+	@( $$(call formal_task,$(1),$(2),$(3)) )
+endef
+
+define formal_rules
+formal-$(2):
+	@$$(MAKE) --no-print-directory -j$$(FORMAL_JOBS) formal-run-$(2)
+
+formal-run-$(2): $$(addprefix formal-task-,$$(filter $(2).%,$$(FORMAL_TASKS)))
 endef
 
 $(foreach sby,$(FORMAL_SBY),$(eval $(call formal_rules,$(sby),$(basename $(notdir $(sby))))))
+$(foreach sby,$(FORMAL_SBY), \
+    $(foreach task,$(patsubst $(basename $(notdir $(sby))).%,%,$(filter $(basename $(notdir $(sby))).%,$(FORMAL_TASKS))), \
+        $(eval $(call formal_task_rule,$(sby),$(basename $(notdir $(sby))),$(task)))))
 
 # Hazard proof against a planted bug
 #
