@@ -117,7 +117,7 @@ Proof            Property                                      Method
 ``flow``         Each admitted tag leaves once, in admission   k-induction, depth 3,
                  order, slot and context ownership, wait       PDR for ingress
                  bound of the oldest frame, on the three       alone, cover to
-                 units together and on each alone              depth 12
+                 units together and on each alone              depth 12 to 72
 ``hazard``       No posterior word is read while a write to    bounded, depth 46,
                  it is pending                                 one task undecided
 ===============  ============================================  =====================
@@ -136,10 +136,11 @@ reorder, loss or repeat, including rejected and aborted frames. The task
 each hand-off and memory port, by k-induction with invariants that tie the
 owners to the queue, context and slot states of the three units.
 ``joint_cover`` shows that rejected and aborted frames reach the status
-output. ``joint_cover_late`` shows the same for long frames and decoded
-frames of one and two outer passes, from a steady source. It needs 66 steps
-and runs only by name (``sby -f flow.sby joint_cover_late`` in
-``dv/formal/flow``), not in ``make formal``.
+output. ``joint_cover_long`` and ``joint_cover_late`` show the same for long
+frames and for decoded frames of one and two outer passes, from a steady
+source of frames of one length with no abort. They check only from the step
+set by ``skip`` (36 and 56), because proving that no earlier step reaches
+the output takes far longer.
 
 The task ``progress`` bounds the wait of the oldest frame in flight. With no
 abort or reset and both outputs ready, once ingress has filled or rejected
@@ -160,21 +161,23 @@ The tasks ``egress_ind``, ``loop_ind`` (k-induction) and ``ingress`` (PDR)
 prove each unit alone, with the rules of its neighbours as assumptions. They
 add the properties that only one unit has, such as held output words,
 rejection results and pass flags, and they do not prove the three units
-together. ``make formal-flow`` runs the default tasks one after another:
+together. ``make formal-flow`` runs the default tasks, two at a time:
 
 ====================  ===========================  ==========
 Task                  Method                       Time
 ====================  ===========================  ==========
-``joint``             k-induction, depth 3         29 s
-``joint_cover``       cover, depth 12              19 s
-``progress``          k-induction, depth 3         49 s
-``egress_ind``        k-induction, depth 3         19 s
-``loop_ind``          k-induction, depth 3         8 s
-``ingress``           PDR                          171 s
+``joint``             k-induction, depth 3         37 s
+``joint_cover``       cover, depth 12              23 s
+``joint_cover_long``  cover, steps 36 to 47        36 s
+``joint_cover_late``  cover, steps 56 to 71        433 s
+``progress``          k-induction, depth 3         55 s
+``egress_ind``        k-induction, depth 3         25 s
+``loop_ind``          k-induction, depth 3         13 s
+``ingress``           PDR                          277 s
 ====================  ===========================  ==========
 
-The times were taken on a shared machine under heavy load, about five
-minutes in all.
+The times were taken on a shared machine under heavy load, 7 minutes 37
+seconds in all.
 
 The checker ``srg_flow_order_chk``, bound in the top-level
 testbench, holds the order, ownership and wait properties as concurrent SVA.
