@@ -2,7 +2,7 @@
 
 `include "srg_defs.vh"
 
-// The progress task takes the properties that the safety task proves as
+// The progress task takes the properties that the joint task proves as
 // assumptions, which holds because its environment only narrows that one.
 `ifdef FLOW_PROGRESS
 `define FLOW_CHECK assume
@@ -889,7 +889,6 @@ module flow_formal (
     reg  [AGE_W:0]    engine_left;
     reg  [AGE_W:0]    out_left;
     reg  [3:0]        phases_left;
-    reg               out_ctx;
     wire              out_bound;
     wire [1:0]        age_ring [0:2];
     wire [2:0]        out_state;
@@ -908,11 +907,11 @@ module flow_formal (
     always @(*) begin
         // Copy in the engine, until its slot is ready
         case (copy_phase)
-            COPY_ISSUE: copy_left = {6'd0, u_egress.copy_qlast_reg - u_egress.copy_q_reg} + 9'd5;
-            COPY_DRAIN: copy_left = (u_egress.arr_valid_reg[1] && u_egress.arr_last_reg[1]) ? 9'd3 : 9'd4;
+            COPY_ISSUE:  copy_left = {6'd0, u_egress.copy_qlast_reg - u_egress.copy_q_reg} + 9'd5;
+            COPY_DRAIN:  copy_left = (u_egress.arr_valid_reg[1] && u_egress.arr_last_reg[1]) ? 9'd3 : 9'd4;
             COPY_EMIT:   copy_left = 9'd2;
             COPY_FINISH: copy_left = 9'd1;
-            default:    copy_left = 9'd0;
+            default:     copy_left = 9'd0;
         endcase
         engine_left = copy_left + (copy_pend ? COPY_CYCLES : 9'd0);
 
@@ -926,14 +925,13 @@ module flow_formal (
         endcase
 
         // Phase in the loop, with the pass of the younger frame ahead of it
-        out_ctx     = out_bound;
-        phases_left = 4'd2 * ({1'b0, frame_outer[out_ptr]} - {1'b0, u_loop.ctx_pass_reg[out_ctx]});
+        phases_left = 4'd2 * ({1'b0, frame_outer[out_ptr]} - {1'b0, u_loop.ctx_pass_reg[out_bound]});
         case (out_state)
-            CTX_WAIT_EQ: phase = PASS_MAX + 2 + (u_loop.eq_start_reg ? PASS_MAX + 1 : eq_run ? PASS_MAX - eq_age : 0);
-            CTX_RUN_EQ:  phase = u_loop.eq_start_reg ? PASS_MAX + 1 : PASS_MAX - eq_age;
+            CTX_WAIT_EQ:  phase = PASS_MAX + 2 + (u_loop.eq_start_reg ? PASS_MAX + 1 : eq_run ? PASS_MAX - eq_age : 0);
+            CTX_RUN_EQ:   phase = u_loop.eq_start_reg ? PASS_MAX + 1 : PASS_MAX - eq_age;
             CTX_WAIT_DEC: phase = PASS_MAX + 2 + (u_loop.dec_start_reg ? PASS_MAX + 1 : dec_run ? PASS_MAX - dec_age : 0);
-            CTX_RUN_DEC: phase = u_loop.dec_start_reg ? PASS_MAX + 1 : PASS_MAX - dec_age;
-            default:     phase = 9'd0;
+            CTX_RUN_DEC:  phase = u_loop.dec_start_reg ? PASS_MAX + 1 : PASS_MAX - dec_age;
+            default:      phase = 9'd0;
         endcase
         if (out_state == CTX_WAIT_EQ || out_state == CTX_RUN_EQ) begin
             phases_left = phases_left + 4'd1;
