@@ -74,6 +74,10 @@ An abort moves every slot in use that is not committed to ``srg_egress``
 with result 5. Each of the three units reacts to the ``ctrl_abort`` pulse
 itself in the same cycle, and no hand-off pulse is sent for it.
 
+Slot ids and the pointers of the three-entry frame queues are two bits wide.
+Code 3 never occurs, but every read that such an id or pointer indexes takes
+it as entry 2, so no read passes the end of an array.
+
 A loop context belongs to ``srg_loop`` from binding until ``lp_done_valid``,
 then to ``srg_egress`` until ``eg_ctx_release_valid``. On an abort,
 ``srg_loop`` takes both contexts back at once and ``srg_egress`` drops any

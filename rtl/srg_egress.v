@@ -216,28 +216,41 @@ module srg_egress (
     wire [            2:0] head_iters_per_pass;
     wire [            5:0] head_iters;
     wire [`SRG_STAT_W-1:0] head_stat;
+    wire [            1:0] head_state;
+    wire                   head_conv;
+    wire [            3:0] head_outer;
+    wire [            2:0] head_inner;
+    wire [    UNSAT_W-1:0] head_unsat;
     wire                   committed;
 
-    assign head_desc = slot_desc_flat[head_reg*`SRG_DESC_W+:`SRG_DESC_W];
-    assign head_hdr = slot_hdr_flat[head_reg*`SRG_HDR_W+:`SRG_HDR_W];
+    // Slot ids are two bits over three slots. Bit 1 alone selects slot 2, so
+    // the unused id 3 reads slot 2 and no read passes the end of an array.
+    assign head_desc = head_reg[1] ? slot_desc_flat[(SLOTS-1)*`SRG_DESC_W+:`SRG_DESC_W] : slot_desc_flat[head_reg[0]*`SRG_DESC_W+:`SRG_DESC_W];
+    assign head_hdr = head_reg[1] ? slot_hdr_flat[(SLOTS-1)*`SRG_HDR_W+:`SRG_HDR_W] : slot_hdr_flat[head_reg[0]*`SRG_HDR_W+:`SRG_HDR_W];
+    assign head_state = head_reg[1] ? slot_state_reg[SLOTS-1] : slot_state_reg[{1'b0, head_reg[0]}];
+    assign head_res = head_reg[1] ? slot_res_reg[SLOTS-1] : slot_res_reg[{1'b0, head_reg[0]}];
+    assign head_conv = head_reg[1] ? slot_conv_reg[SLOTS-1] : slot_conv_reg[{1'b0, head_reg[0]}];
+    assign head_outer = head_reg[1] ? slot_outer_reg[SLOTS-1] : slot_outer_reg[{1'b0, head_reg[0]}];
+    assign head_inner = head_reg[1] ? slot_inner_reg[SLOTS-1] : slot_inner_reg[{1'b0, head_reg[0]}];
+    assign head_unsat = head_reg[1] ? slot_unsat_reg[SLOTS-1] : slot_unsat_reg[{1'b0, head_reg[0]}];
+
     assign head_blocks = head_hdr[`SRG_HDR_NB] - {2'b00, head_hdr[`SRG_HDR_MB]};
     assign head_words = head_blocks * head_hdr[`SRG_HDR_ZDIV];
     assign head_last_ix = head_words[INDEX_W-1:0] - 1'b1;
-    assign head_ready = (slot_state_reg[head_reg] == SLOT_READY);
-    assign head_res = slot_res_reg[head_reg];
+    assign head_ready = (head_state == SLOT_READY);
     assign head_decoded = (head_res == `SRG_RES_DECODED);
-    assign head_outer_less = slot_outer_reg[head_reg][2:0] - 1'b1;
+    assign head_outer_less = head_outer[2:0] - 1'b1;
     assign head_iters_per_pass = {1'b0, head_desc[`SRG_DESC_INNER]} + 1'b1;
-    assign head_iters = head_outer_less * head_iters_per_pass + {3'b000, slot_inner_reg[head_reg]};
+    assign head_iters = head_outer_less * head_iters_per_pass + {3'b000, head_inner};
     assign committed = commit_reg | bits_valid_reg | stat_valid_reg;
 
     assign head_stat = {
         {(`SRG_STAT_W - 45) {1'b0}},
-        head_decoded ? slot_unsat_reg[head_reg] : {UNSAT_W{1'b0}},
+        head_decoded ? head_unsat : {UNSAT_W{1'b0}},
         5'd0,
-        head_decoded ? slot_inner_reg[head_reg] : 3'd0,
-        head_decoded ? slot_outer_reg[head_reg] : 4'd0,
-        head_decoded & slot_conv_reg[head_reg],
+        head_decoded ? head_inner : 3'd0,
+        head_decoded ? head_outer : 4'd0,
+        head_decoded & head_conv,
         head_res,
         head_desc[`SRG_DESC_TAG]
     };
@@ -265,7 +278,7 @@ module srg_egress (
     wire                  emit_frame_end;
     wire                  arr_now;
 
-    assign pend_hdr       = slot_hdr_flat[copy_pend_slot_reg*`SRG_HDR_W+:`SRG_HDR_W];
+    assign pend_hdr       = copy_pend_slot_reg[1] ? slot_hdr_flat[(SLOTS-1)*`SRG_HDR_W+:`SRG_HDR_W] : slot_hdr_flat[copy_pend_slot_reg[0]*`SRG_HDR_W+:`SRG_HDR_W];
     assign pend_blocks    = pend_hdr[`SRG_HDR_NB] - {2'b00, pend_hdr[`SRG_HDR_MB]} - 1'b1;
     assign pend_k         = {pend_hdr[`SRG_HDR_ZDIV], {K_SHIFT{1'b0}}} - 1'b1;
     assign copy_go        = copy_pend_reg & (copy_phase_reg == COPY_IDLE) & ~ctrl_abort;

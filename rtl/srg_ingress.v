@@ -188,16 +188,21 @@ module srg_ingress (
     reg  [TAPS_KEEP_W-1:0] snap_taps_reg        [      0:SLOTS-1];
 
     // Descriptor acceptance
+    wire                   alloc_busy;
     wire                   copy_active;
     wire                   queue_full;
     wire                   drop_room;
     wire                   desc_fire;
     wire                   copy_start;
 
+    // Slot ids and queue pointers are two bits over three entries. Bit 1
+    // alone selects entry 2, so the unused code 3 reads entry 2 and no read
+    // passes the end of an array.
+    assign alloc_busy  = alloc_reg[1] ? busy_reg[SLOTS-1] : busy_reg[{1'b0, alloc_reg[0]}];
     assign copy_active = copy_run_reg | (|copy_pipe_valid_reg);
     assign queue_full = (queue_count_reg == QUEUE_DEPTH);
     assign drop_room = (drop_count_reg <= DROP_LIMIT);
-    assign s_axis_desc_tready = ctrl_enable & ~ctrl_flush & ~ctrl_abort & ~busy_reg[alloc_reg] & ~copy_active & ~queue_full & drop_room;
+    assign s_axis_desc_tready = ctrl_enable & ~ctrl_flush & ~ctrl_abort & ~alloc_busy & ~copy_active & ~queue_full & drop_room;
     assign desc_fire = s_axis_desc_tvalid & s_axis_desc_tready;
     assign copy_start = desc_fire & ~desc_bad;
 
@@ -215,9 +220,9 @@ module srg_ingress (
     wire              head_end;
 
     assign head_valid        = (queue_count_reg != 0);
-    assign head_slot         = queue_slot_reg[queue_rd_reg];
-    assign head_last         = queue_last_reg[queue_rd_reg];
-    assign head_drop         = queue_drop_reg[queue_rd_reg] | head_long_reg;
+    assign head_slot         = queue_rd_reg[1] ? queue_slot_reg[QUEUE_DEPTH-1] : queue_slot_reg[{1'b0, queue_rd_reg[0]}];
+    assign head_last         = queue_rd_reg[1] ? queue_last_reg[QUEUE_DEPTH-1] : queue_last_reg[{1'b0, queue_rd_reg[0]}];
+    assign head_drop         = (queue_rd_reg[1] ? queue_drop_reg[QUEUE_DEPTH-1] : queue_drop_reg[{1'b0, queue_rd_reg[0]}]) | head_long_reg;
     assign s_axis_sym_tready = ((drop_count_reg != 0) | head_valid) & ~ctrl_abort;
     assign sym_fire          = s_axis_sym_tvalid & s_axis_sym_tready;
     assign sym_store         = sym_fire & (drop_count_reg == 0) & ~head_drop;
@@ -406,7 +411,7 @@ module srg_ingress (
 
     assign in_rej_valid = (|rej_pend_reg) & ~ctrl_abort;
     assign in_rej_slot = rej_slot;
-    assign in_rej_result = rej_res_reg[rej_slot];
+    assign in_rej_result = rej_slot[1] ? rej_res_reg[SLOTS-1] : rej_res_reg[{1'b0, rej_slot[0]}];
 
     // The fill waits while the profile copy of its slot is still running.
     assign in_fill_valid = fill_pend_reg & ~(copy_active & (copy_slot_reg == fill_slot_reg)) & ~ctrl_abort;
@@ -604,10 +609,10 @@ module srg_ingress (
         eq_rd_slot_reg <= eq_slot;
         eg_rd_slot_reg <= eg_rd_slot;
         if (eq_rd_pend_reg) begin
-            eq_rd_data_reg <= slot_rd_data[eq_rd_slot_reg*DATA_W+:DATA_W];
+            eq_rd_data_reg <= eq_rd_slot_reg[1] ? slot_rd_data[(SLOTS-1)*DATA_W+:DATA_W] : slot_rd_data[eq_rd_slot_reg[0]*DATA_W+:DATA_W];
         end
         if (eg_rd_pend_reg) begin
-            eg_rd_data_reg <= slot_rd_data[eg_rd_slot_reg*DATA_W+:DATA_W];
+            eg_rd_data_reg <= eg_rd_slot_reg[1] ? slot_rd_data[(SLOTS-1)*DATA_W+:DATA_W] : slot_rd_data[eg_rd_slot_reg[0]*DATA_W+:DATA_W];
         end
     end
 

@@ -135,16 +135,26 @@ module srg_loop (
     wire    [      PASS_W-1:0] ctx_outer        [       0:CTXS-1];
     wire    [             1:0] ctx_inner        [       0:CTXS-1];
 
+    // Slot ids and queue pointers are two bits over three entries. Bit 1
+    // alone selects entry 2, so the unused code 3 reads entry 2 and no read
+    // passes the end of an array.
     genvar c;
     generate
         for (c = 0; c < CTXS; c = c + 1) begin : g_limits
+            wire [ SLOT_W-1:0] slot;
             wire [`SRG_DESC_W-1:0] desc;
 
-            assign desc         = slot_desc_flat[ctx_slot_reg[c]*`SRG_DESC_W+:`SRG_DESC_W];
+            assign slot = ctx_slot_reg[c];
+            assign desc = slot[1] ? slot_desc_flat[(`SRG_SLOTS-1)*`SRG_DESC_W+:`SRG_DESC_W] : slot_desc_flat[slot[0]*`SRG_DESC_W+:`SRG_DESC_W];
             assign ctx_outer[c] = desc[`SRG_DESC_OUTER];
             assign ctx_inner[c] = desc[`SRG_DESC_INNER];
         end
     endgenerate
+
+    // Oldest waiting frame
+    wire [SLOT_W-1:0] queue_head;
+
+    assign queue_head = queue_rd_reg[1] ? queue_slot_reg[QUEUE_DEPTH-1] : queue_slot_reg[{1'b0, queue_rd_reg[0]}];
 
     // Pick the context for each unit, the older frame first
     wire            free_any;
@@ -228,7 +238,7 @@ module srg_loop (
         // Bind the oldest waiting frame to a free context
         if (bind_go) begin
             ctx_state_next[free_ctx] = CTX_WAIT_EQ;
-            ctx_slot_next[free_ctx] = queue_slot_reg[queue_rd_reg];
+            ctx_slot_next[free_ctx] = queue_head;
             ctx_pass_next[free_ctx] = {PASS_W{1'b0}};
             queue_rd_next = (queue_rd_reg == QUEUE_DEPTH - 1) ? {QPTR_W{1'b0}} : queue_rd_reg + 1'b1;
             queue_count_next = queue_count_next - 1'b1;

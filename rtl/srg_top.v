@@ -186,8 +186,8 @@ module srg_top (
 
     // Frame parameters of the slots in the equalizer and the decoder
     //
-    // Slot ids run 0 to 2, so id 3 selects slot 0 rather than reading past
-    // the end of the buses.
+    // Slot ids run 0 to 2, and id 3 selects slot 2 as in the frame-flow units,
+    // so no read passes the end of the buses.
     reg  [`SRG_DESC_W-1:0]             eq_desc;
     reg  [`SRG_HDR_W-1:0]              eq_hdr;
     reg  [`SRG_TAPS_W-1:0]             eq_taps;
@@ -195,29 +195,29 @@ module srg_top (
 
     always @(*) begin
         case (eq_slot)
+            2'd0: begin
+                eq_desc = slot_desc_flat[0 +: `SRG_DESC_W];
+                eq_hdr  = slot_hdr_flat[0 +: `SRG_HDR_W];
+                eq_taps = slot_taps_flat[0 +: `SRG_TAPS_W];
+            end
             2'd1: begin
                 eq_desc = slot_desc_flat[1*`SRG_DESC_W +: `SRG_DESC_W];
                 eq_hdr  = slot_hdr_flat[1*`SRG_HDR_W +: `SRG_HDR_W];
                 eq_taps = slot_taps_flat[1*`SRG_TAPS_W +: `SRG_TAPS_W];
             end
-            2'd2: begin
+            default: begin
                 eq_desc = slot_desc_flat[2*`SRG_DESC_W +: `SRG_DESC_W];
                 eq_hdr  = slot_hdr_flat[2*`SRG_HDR_W +: `SRG_HDR_W];
                 eq_taps = slot_taps_flat[2*`SRG_TAPS_W +: `SRG_TAPS_W];
-            end
-            default: begin
-                eq_desc = slot_desc_flat[0 +: `SRG_DESC_W];
-                eq_hdr  = slot_hdr_flat[0 +: `SRG_HDR_W];
-                eq_taps = slot_taps_flat[0 +: `SRG_TAPS_W];
             end
         endcase
     end
 
     always @(*) begin
         case (dec_slot)
+            2'd0:    dec_hdr = slot_hdr_flat[0 +: `SRG_HDR_W];
             2'd1:    dec_hdr = slot_hdr_flat[1*`SRG_HDR_W +: `SRG_HDR_W];
-            2'd2:    dec_hdr = slot_hdr_flat[2*`SRG_HDR_W +: `SRG_HDR_W];
-            default: dec_hdr = slot_hdr_flat[0 +: `SRG_HDR_W];
+            default: dec_hdr = slot_hdr_flat[2*`SRG_HDR_W +: `SRG_HDR_W];
         endcase
     end
 
