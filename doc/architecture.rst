@@ -114,8 +114,10 @@ while the slot is in use. Reserved descriptor bits read as zero, and
 handshake. A rejection for an invalid profile follows one or more cycles
 later, and a short or long rejection in the cycle after the sample that
 decides it. Rejections are sent one a cycle. ``copy_busy`` is high from the
-acceptance cycle to the end of the snapshot copy, with ``copy_code_sel``
-taken from the descriptor in that first cycle.
+cycle after acceptance to the end of the snapshot copy, and ``copy_code_sel``
+names the profile being copied. In the acceptance cycle ``srg_regs`` holds
+every write that clears a ``PROF_VALID`` bit because ``ev_admit`` is high, so
+no descriptor field reaches ``s_apb_pready``.
 
 In an abort cycle both ingress ready outputs are low and ingress sends no
 fill or rejection. An ``lp_done`` registered just before the abort can still

@@ -479,10 +479,11 @@ module srg_ingress (
         end
     end
 
-    // The acceptance cycle counts as copying, so a write that clears the
-    // valid bit of the named profile in that cycle waits for the copy.
-    assign copy_busy     = copy_active | copy_start;
-    assign copy_code_sel = copy_start ? desc_code : copy_code_reg;
+    // The copy shows from the cycle after acceptance. In the acceptance cycle
+    // the registers hold every clearing write on ev_admit, so the descriptor
+    // fields stay off the PREADY path.
+    assign copy_busy     = copy_active;
+    assign copy_code_sel = copy_code_reg;
     assign prof_rd_en    = copy_run_reg;
     assign prof_rd_sel   = copy_code_reg;
     assign prof_rd_addr  = copy_addr_reg;

@@ -1061,7 +1061,8 @@ module tb_flow;
             prof_hdr[code][`SRG_HDR_SCALE] <= prof_hdr[code][`SRG_HDR_SCALE] ^ 5'h3;
             prof_taps[desc_tdata[`SRG_DESC_ISI]] <= ~prof_taps[desc_tdata[`SRG_DESC_ISI]];
         end
-        if (scramble && rst_n && !(copy_busy && copy_code_sel == 0)) begin
+        // Rewrite entries only where a clearing write would complete
+        if (scramble && rst_n && !ev_admit && !(copy_busy && copy_code_sel == 0)) begin
             for (int e = 0; e < MAX_ENT; e++) begin
                 prof_ent[0][e] = prof_ent[0][e] + 1;
             end
