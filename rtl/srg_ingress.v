@@ -95,8 +95,6 @@ module srg_ingress (
     wire                      desc_code_bad;
     wire                      desc_isi_bad;
     wire                      desc_bad;
-    wire    [           10:0] desc_words;
-    wire    [     ADDR_W-1:0] desc_last_word;
     wire    [        ENT_W:0] desc_nent;
 
     assign desc_code = s_axis_desc_tdata[`SRG_DESC_CODE];
@@ -106,8 +104,6 @@ module srg_ingress (
     assign desc_code_bad = ~code_valid[desc_code];
     assign desc_isi_bad = ~isi_valid[desc_isi];
     assign desc_bad = desc_code_bad | desc_isi_bad;
-    assign desc_words = desc_hdr[`SRG_HDR_NB] * desc_hdr[`SRG_HDR_ZDIV];
-    assign desc_last_word = desc_words[ADDR_W-1:0] - 1'b1;
     assign desc_nent = desc_hdr[`SRG_HDR_NENT] - 1'b1;
 
     assign desc_keep = {
@@ -129,8 +125,6 @@ module srg_ingress (
     reg  [     SLOT_W-1:0] queue_slot_next      [0:QUEUE_DEPTH-1];
     reg  [QUEUE_DEPTH-1:0] queue_drop_reg;
     reg  [QUEUE_DEPTH-1:0] queue_drop_next;
-    reg  [     ADDR_W-1:0] queue_last_reg       [0:QUEUE_DEPTH-1];
-    reg  [     ADDR_W-1:0] queue_last_next      [0:QUEUE_DEPTH-1];
     reg  [     QPTR_W-1:0] queue_rd_reg;
     reg  [     QPTR_W-1:0] queue_rd_next;
     reg  [     QPTR_W-1:0] queue_wr_reg;
@@ -213,20 +207,26 @@ module srg_ingress (
     // Sample acceptance
     wire              head_valid;
     wire [SLOT_W-1:0] head_slot;
-    wire [ADDR_W-1:0] head_last;
+    wire [       6:0] head_nb;
+    wire [       3:0] head_zdiv;
+    wire [      10:0] head_words;
     wire              head_drop;
     wire              sym_fire;
     wire              sym_store;
     wire              head_end;
 
+    // The frame length comes from the header snapshot of the head slot, so
+    // the multiply sits behind registers and off the descriptor port.
     assign head_valid        = (queue_count_reg != 0);
     assign head_slot         = queue_rd_reg[1] ? queue_slot_reg[QUEUE_DEPTH-1] : queue_slot_reg[{1'b0, queue_rd_reg[0]}];
-    assign head_last         = queue_rd_reg[1] ? queue_last_reg[QUEUE_DEPTH-1] : queue_last_reg[{1'b0, queue_rd_reg[0]}];
+    assign head_nb           = head_slot[1] ? snap_hdr_reg[SLOTS-1][`SRG_HDR_NB] : snap_hdr_reg[{1'b0, head_slot[0]}][`SRG_HDR_NB];
+    assign head_zdiv         = head_slot[1] ? snap_hdr_reg[SLOTS-1][`SRG_HDR_ZDIV] : snap_hdr_reg[{1'b0, head_slot[0]}][`SRG_HDR_ZDIV];
+    assign head_words        = head_nb * head_zdiv;
     assign head_drop         = (queue_rd_reg[1] ? queue_drop_reg[QUEUE_DEPTH-1] : queue_drop_reg[{1'b0, queue_rd_reg[0]}]) | head_long_reg;
     assign s_axis_sym_tready = ((drop_count_reg != 0) | head_valid) & ~ctrl_abort;
     assign sym_fire          = s_axis_sym_tvalid & s_axis_sym_tready;
     assign sym_store         = sym_fire & (drop_count_reg == 0) & ~head_drop;
-    assign head_end          = (head_word_reg == head_last) & (&head_lane_reg);
+    assign head_end          = ({{(11 - ADDR_W) {1'b0}}, head_word_reg} == head_words - 1'b1) & (&head_lane_reg);
 
     // Queue, slots and sample flow
     always @(*) begin
@@ -248,7 +248,6 @@ module srg_ingress (
         rej_pend_next    = rej_pend_reg;
         for (i = 0; i < QUEUE_DEPTH; i = i + 1) begin
             queue_slot_next[i] = queue_slot_reg[i];
-            queue_last_next[i] = queue_last_reg[i];
         end
         for (i = 0; i < SLOTS; i = i + 1) begin
             rej_res_next[i] = rej_res_reg[i];
@@ -319,7 +318,6 @@ module srg_ingress (
             alloc_next = (alloc_reg == SLOTS - 1) ? {SLOT_W{1'b0}} : alloc_reg + 1'b1;
             queue_slot_next[queue_wr_reg] = alloc_reg;
             queue_drop_next[queue_wr_reg] = desc_bad;
-            queue_last_next[queue_wr_reg] = desc_last_word;
             queue_wr_next = (queue_wr_reg == QUEUE_DEPTH - 1) ? {QPTR_W{1'b0}} : queue_wr_reg + 1'b1;
             queue_count_next = queue_count_next + 1'b1;
             if (desc_bad) begin
@@ -379,7 +377,6 @@ module srg_ingress (
     always @(posedge clk) begin
         for (i = 0; i < QUEUE_DEPTH; i = i + 1) begin
             queue_slot_reg[i] <= queue_slot_next[i];
-            queue_last_reg[i] <= queue_last_next[i];
         end
         for (i = 0; i < SLOTS; i = i + 1) begin
             rej_res_reg[i] <= rej_res_next[i];
