@@ -300,7 +300,17 @@ module srg_ldpc_sched #(
     assign sweep_final     = final_reg ? sweep_close : sweep_last_iter;
 
     always @(posedge clk) begin
-        if (state_reg == ST_IDLE && dec_start) begin
+        if (!rst_n) begin
+            ctx_reg   <= 1'b0;
+            first_reg <= 1'b0;
+            final_reg <= 1'b0;
+            iters_reg <= 3'd0;
+            zdiv_reg  <= 4'd0;
+            nb_reg    <= 7'd0;
+            mb_reg    <= 5'd0;
+            alpha_reg <= 5'd0;
+            nent_reg  <= {(ENT_ADDR_W + 1) {1'b0}};
+        end else if (state_reg == ST_IDLE && dec_start) begin
             ctx_reg   <= dec_ctx;
             first_reg <= dec_first_pass;
             final_reg <= dec_final_pass;
@@ -314,7 +324,11 @@ module srg_ldpc_sched #(
     end
 
     always @(posedge clk) begin
-        if (state_reg == ST_PREP) begin
+        if (!rst_n) begin
+            k_reg     <= {K_W{1'b0}};
+            words_reg <= {COUNT_W{1'b0}};
+            info_reg  <= {COUNT_W{1'b0}};
+        end else if (state_reg == ST_PREP) begin
             k_reg     <= k_value;
             words_reg <= words_value;
             info_reg  <= info_value;
@@ -430,26 +444,41 @@ module srg_ldpc_sched #(
     end
 
     always @(posedge clk) begin
-        if (state_reg == ST_PREP) begin
+        if (!rst_n) begin
+            sc_addr_reg <= {(ENT_ADDR_W + 1) {1'b0}};
+        end else if (state_reg == ST_PREP) begin
             sc_addr_reg <= nent_reg - 1'b1;
         end else if (sc_active_reg) begin
             sc_addr_reg <= sc_addr_reg - 1'b1;
         end
         sc1_addr_reg  <= sc_addr_reg[ENT_ADDR_W-1:0];
-        sc1_first_reg <= state_reg == ST_PREP || (sc1_first_reg && !sc1_valid_reg);
+        sc1_first_reg <= !rst_n || state_reg == ST_PREP || (sc1_first_reg && !sc1_valid_reg);
     end
 
     always @(posedge clk) begin
-        if (state_reg == ST_PREP) begin
+        if (!rst_n) begin
+            sc_layer_reg <= {LAYER_W{1'b0}};
+            sc_count_reg <= {DEG_W{1'b0}};
+        end else if (state_reg == ST_PREP) begin
             sc_layer_reg <= mb_reg[LAYER_W-1:0] - 1'b1;
             sc_count_reg <= {DEG_W{1'b0}};
         end else if (sc1_valid_reg) begin
             if (snap_last && !sc1_first_reg) begin
                 sc_layer_reg <= sc_layer_reg - 1'b1;
                 sc_count_reg <= {{(DEG_W - 1) {1'b0}}, 1'b1};
-                deg_reg[{ctx_reg, sc_layer_reg-1'b1}] <= {{(DEG_W - 1) {1'b0}}, 1'b1};
             end else begin
                 sc_count_reg <= sc_count_reg + 1'b1;
+            end
+        end
+    end
+
+    // Layer sizes of each context, written by the scan of the context's first
+    // pass before any walk reads them
+    always @(posedge clk) begin
+        if (state_reg != ST_PREP && sc1_valid_reg) begin
+            if (snap_last && !sc1_first_reg) begin
+                deg_reg[{ctx_reg, sc_layer_reg-1'b1}] <= {{(DEG_W - 1) {1'b0}}, 1'b1};
+            end else begin
                 deg_reg[{ctx_reg, sc_layer_reg}] <= sc_count_reg + 1'b1;
             end
         end
@@ -475,7 +504,7 @@ module srg_ldpc_sched #(
     end
 
     always @(posedge clk) begin
-        if (state_reg == ST_PREP) begin
+        if (!rst_n || state_reg == ST_PREP) begin
             ld_count_reg <= {COUNT_W{1'b0}};
         end else if (ld_active_reg) begin
             ld_count_reg <= ld_count_reg + 1'b1;
@@ -501,7 +530,7 @@ module srg_ldpc_sched #(
     end
 
     always @(posedge clk) begin
-        if (state_reg == ST_RUN) begin
+        if (!rst_n || state_reg == ST_RUN) begin
             cp_count_reg <= {COUNT_W{1'b0}};
         end else if (cp_active_reg) begin
             cp_count_reg <= cp_count_reg + 1'b1;
@@ -535,7 +564,14 @@ module srg_ldpc_sched #(
     end
 
     always @(posedge clk) begin
-        if (state_reg != ST_RUN && state_next == ST_RUN) begin
+        if (!rst_n) begin
+            fe_sweep_reg <= {SWEEP_W{1'b0}};
+            fe_layer_reg <= {LAYER_W{1'b0}};
+            fe_group_reg <= {K_W{1'b0}};
+            fe_edge_reg  <= {EDGE_W{1'b0}};
+            fe_base_reg  <= {ENT_ADDR_W{1'b0}};
+            fe_deg_reg   <= {DEG_W{1'b0}};
+        end else if (state_reg != ST_RUN && state_next == ST_RUN) begin
             fe_sweep_reg <= sweep_first;
             fe_layer_reg <= {LAYER_W{1'b0}};
             fe_group_reg <= {K_W{1'b0}};
@@ -595,7 +631,11 @@ module srg_ldpc_sched #(
     end
 
     always @(posedge clk) begin
-        seen_reg <= seen_next;
+        if (!rst_n) begin
+            seen_reg <= {COLS{1'b0}};
+        end else begin
+            seen_reg <= seen_next;
+        end
     end
 
     always @(posedge clk) begin
@@ -749,10 +789,15 @@ module srg_ldpc_sched #(
         if (issue) begin
             esign_count_reg <= issue_esign + 1'b1;
             row_count_reg   <= head_glast ? issue_row + 1'b1 : issue_row;
-            qptr_reg        <= qptr_reg + 1'b1;
             group_qptr_reg  <= issue_group_qptr;
-        end else if (state_reg == ST_PREP) begin
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n || state_reg == ST_PREP) begin
             qptr_reg <= {QPTR_W{1'b0}};
+        end else if (issue) begin
+            qptr_reg <= qptr_reg + 1'b1;
         end
     end
 
@@ -837,7 +882,11 @@ module srg_ldpc_sched #(
     end
 
     always @(posedge clk) begin
-        sb_reg <= sb_next;
+        if (!rst_n) begin
+            sb_reg <= {WORDS{1'b0}};
+        end else begin
+            sb_reg <= sb_next;
+        end
     end
 
     // Delay each group by its read phase and close
