@@ -219,8 +219,8 @@ module srg_ingress (
     // the multiply sits behind registers and off the descriptor port.
     assign head_valid        = (queue_count_reg != 0);
     assign head_slot         = queue_rd_reg[1] ? queue_slot_reg[QUEUE_DEPTH-1] : queue_slot_reg[{1'b0, queue_rd_reg[0]}];
-    assign head_nb           = head_slot[1] ? snap_hdr_reg[SLOTS-1][`SRG_HDR_NB] : snap_hdr_reg[{1'b0, head_slot[0]}][`SRG_HDR_NB];
-    assign head_zdiv         = head_slot[1] ? snap_hdr_reg[SLOTS-1][`SRG_HDR_ZDIV] : snap_hdr_reg[{1'b0, head_slot[0]}][`SRG_HDR_ZDIV];
+    assign head_nb           = head_slot[1] ? snap_hdr_reg[2][`SRG_HDR_NB] : head_slot[0] ? snap_hdr_reg[1][`SRG_HDR_NB] : snap_hdr_reg[0][`SRG_HDR_NB];
+    assign head_zdiv         = head_slot[1] ? snap_hdr_reg[2][`SRG_HDR_ZDIV] : head_slot[0] ? snap_hdr_reg[1][`SRG_HDR_ZDIV] : snap_hdr_reg[0][`SRG_HDR_ZDIV];
     assign head_words        = head_nb * head_zdiv;
     assign head_drop         = (queue_rd_reg[1] ? queue_drop_reg[QUEUE_DEPTH-1] : queue_drop_reg[{1'b0, queue_rd_reg[0]}]) | head_long_reg;
     assign s_axis_sym_tready = ((drop_count_reg != 0) | head_valid) & ~ctrl_abort;
