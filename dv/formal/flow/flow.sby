@@ -15,16 +15,18 @@
 # of its neighbours as assumptions. They add the properties that only one
 # unit has (held output words, rejection results, pass numbers and flags),
 # and do not by themselves prove the three units together.
+#
+# The longest tasks come first, so that two jobs end at about the same time.
 
 [tasks]
+ingress default
+joint_cover_late default
 joint default
 joint_cover default
-joint_cover_late default
 joint_cover_long default
 progress default
 egress_ind default
 loop_ind default
-ingress default
 
 [options]
 joint: mode prove

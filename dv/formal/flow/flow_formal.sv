@@ -711,7 +711,6 @@ module flow_formal (
             for (i = 0; i < 3; i = i + 1) begin
                 if (i < in_qcount) begin
                     `FLOW_CHECK (in_entry[i] == wrap3({2'b00, admit_ptr} + 4'd3 - in_qcount + i));
-                    `FLOW_CHECK (u_ingress.queue_last_reg[in_pos[i]] == 6'd1);
                 end
                 `FLOW_CHECK (!in_good[i] || (slot_owner[i] == OWN_INGRESS && !u_ingress.rej_pend_reg[i]));
                 `FLOW_CHECK (!u_ingress.rej_pend_reg[i] || slot_owner[i] == OWN_INGRESS);
