@@ -161,23 +161,24 @@ The tasks ``egress_ind``, ``loop_ind`` (k-induction) and ``ingress`` (PDR)
 prove each unit alone, with the rules of its neighbours as assumptions. They
 add the properties that only one unit has, such as held output words,
 rejection results and pass flags, and they do not prove the three units
-together. ``make formal-flow`` runs the default tasks, two at a time:
+together. ``make formal-flow`` runs the default tasks two at a time, the
+longest first:
 
 ====================  ===========================  ==========
 Task                  Method                       Time
 ====================  ===========================  ==========
-``joint``             k-induction, depth 3         37 s
-``joint_cover``       cover, depth 12              23 s
-``joint_cover_long``  cover, steps 36 to 47        36 s
-``joint_cover_late``  cover, steps 56 to 71        433 s
-``progress``          k-induction, depth 3         55 s
-``egress_ind``        k-induction, depth 3         25 s
-``loop_ind``          k-induction, depth 3         13 s
-``ingress``           PDR                          277 s
+``ingress``           PDR                          392 s
+``joint_cover_late``  cover, steps 56 to 71        248 s
+``joint``             k-induction, depth 3         26 s
+``joint_cover``       cover, depth 12              14 s
+``joint_cover_long``  cover, steps 36 to 47        24 s
+``progress``          k-induction, depth 3         31 s
+``egress_ind``        k-induction, depth 3         13 s
+``loop_ind``          k-induction, depth 3         7 s
 ====================  ===========================  ==========
 
-The times were taken on a shared machine under heavy load, 7 minutes 37
-seconds in all.
+The times were taken on a shared machine under heavy load. The whole run
+took 6 minutes 33 seconds, and 8 minutes 54 seconds of processor time.
 
 The checker ``srg_flow_order_chk``, bound in the top-level
 testbench, holds the order, ownership and wait properties as concurrent SVA.
