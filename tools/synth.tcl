@@ -114,5 +114,34 @@ report_estimate -path_count 4 > $out/estimate.txt
 report_cell_usage > $out/cells.txt
 report_design_area > $out/area.txt
 report_memories > $out/memories.txt
+
+# Port paths, the worst from each input and to each output
+#
+# Logic outside the block takes part of the cycle at every port, so a port
+# path gets less time than a path between registers. Each input is listed by
+# its worst path to any end (macro pins included), to a register and straight
+# to an output.
+proc port_names {ports} {
+    set names {}
+    foreach port $ports {
+        regsub {\[[0-9]+\]$} [get_full_name $port] "" name
+        if {[lsearch -exact $names $name] < 0} {
+            lappend names $name
+        }
+    }
+    return $names
+}
+
+close [open $out/ports.txt w]
+foreach name [port_names [all_inputs -no_clocks]] {
+    puts "synth.tcl: paths from $name"
+    report_checks -from [get_ports $name] >> $out/ports.txt
+    report_checks -from [get_ports $name] -to [all_registers -data_pins] >> $out/ports.txt
+    report_checks -from [get_ports $name] -to [all_outputs] >> $out/ports.txt
+}
+foreach name [port_names [all_outputs]] {
+    puts "synth.tcl: paths to $name"
+    report_checks -to [get_ports $name] >> $out/ports.txt
+}
 write_netlist $out/$top.v
 report_results
