@@ -181,6 +181,22 @@ the decoder is idle in the next cycle, and the aborted frame's context must
 start again with ``dec_first_pass``. Egress must not read the decision memory
 of the context being decoded, because the read port is shared.
 
+Registers and counters
+----------------------
+
+``srg_regs`` answers APB from registers. It decides a transfer in its setup
+cycle or a wait state and raises ``PREADY`` in the next cycle, so the bus
+inputs and the descriptor port reach no APB output in the same cycle. Writes
+to control, interrupt and counter registers land in the completion cycle. A
+``PROF_VALID`` write changes the valid bits at the edge that raises
+``PREADY``, and when it clears a code bit ``srg_regs`` drops ``ctrl_enable``
+for the completion cycle, so ingress accepts no descriptor then.
+
+``ev_admit`` and ``ev_stat_*`` are registered before the counters and
+interrupt bits, which keeps the egress status logic and the descriptor
+checks off the counter adders. ``ev_admit`` also holds back a ``PROF_VALID``
+clear in its own cycle, without the register.
+
 Memory ports
 ------------
 

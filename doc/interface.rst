@@ -140,6 +140,12 @@ Registers are 32 bits wide. A read of an address that is not listed returns
 zero with ``PSLVERR``, and a write to it changes nothing and returns
 ``PSLVERR``. A write to a read-only register returns ``PSLVERR``.
 
+``PREADY``, ``PSLVERR`` and ``PRDATA`` are driven from registers. A register
+access completes in its first access cycle, with no wait state, and a write
+takes effect at the end of that cycle. A read of ``CODE_ENT`` takes one wait
+state. The waits and timing of ``PROF_VALID`` writes are described under
+profile validity.
+
 =========  ================  ======  ==============================================
 Offset     Name              Access  Description
 =========  ================  ======  ==============================================
@@ -169,8 +175,10 @@ Offset     Name              Access  Description
 accepted descriptor. ``STATUS[6:4]`` has one bit per slot.
 
 Counters are 32 bits, saturate at 0xFFFFFFFF, and are cleared by a write of
-any value (access RC). An event in the cycle of the clearing write is
-counted, so the counter then reads 1. ``CNT_ITERS`` adds ``(OUTER - 1) * I + INNER`` for each
+any value (access RC). A counter takes an event one cycle after the
+descriptor or status word transfer. An event in the cycle in which the
+clearing write completes, or in the cycle before, is therefore counted after
+the clear, and the counter then reads 1. ``CNT_ITERS`` adds ``(OUTER - 1) * I + INNER`` for each
 decoded frame, where ``I`` is the frame's LDPC iterations per pass.
 
 Control
@@ -200,10 +208,12 @@ can be combined in any order with the same outcome.
 Interrupts
 ~~~~~~~~~~
 
-``FRAME_DONE`` is set when a status word is transferred, and ``REJECT`` when
-a status word with result 1 to 4 is transferred. ``irq`` is high while any bit
-of ``IRQ_STATUS AND IRQ_ENABLE`` is set. A write of 1 clears a bit, and a set
-event in the same cycle wins over the clear.
+``FRAME_DONE`` is set in the cycle after a status word is transferred, and
+``REJECT`` in the cycle after a status word with result 1 to 4 is
+transferred. ``irq`` is high while any bit of ``IRQ_STATUS AND IRQ_ENABLE``
+is set. A write of 1 clears a bit, and a set event in the same cycle wins
+over the clear. A status word transferred in the cycle in which the write
+completes, or in the cycle before, therefore leaves its bits set.
 
 Code profiles
 -------------
@@ -254,8 +264,9 @@ holds the failed checks and the write returns ``PSLVERR``. ``CHECK_ERR`` is
 written only by a write that sets a clear code profile bit. When one write
 sets several code bits, the profiles are checked one after another (each
 within 300 cycles), ``CHECK_ERR`` gets the OR of the failing masks, and the
-profiles that pass are set. Every bit change of a ``PROF_VALID`` write takes
-effect when the write completes. ISI profiles have no checks, and clearing
+profiles that pass are set. Every bit change of a ``PROF_VALID`` write is
+made at the clock edge that raises ``PREADY``, so it holds from the cycle in
+which the write completes. ISI profiles have no checks, and clearing
 an ISI bit never waits, because the taps are copied in the cycle the
 descriptor is accepted.
 
@@ -286,9 +297,10 @@ Each frame takes a snapshot of its descriptor and of both profiles when its
 descriptor is accepted. APB writes after that never reach the frame. The copy
 of a code profile takes up to 260 cycles. A write of 0 to the valid bit of a
 profile that is being copied waits (``PREADY`` low) until the copy ends, so
-the frame gets the whole profile. When a descriptor is accepted in the same
-cycle as a write that clears the valid bit of a profile it names, the
-descriptor sees the profile as valid and the write waits for the copy.
+the frame gets the whole profile. A descriptor accepted before a write that
+clears the valid bit of its code profile completes sees the profile as
+valid, and the write waits for its copy. No descriptor is accepted in the
+cycle in which such a write completes.
 
 Latency and throughput
 ----------------------

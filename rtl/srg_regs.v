@@ -13,7 +13,7 @@ module srg_regs #(
     input  wire                       s_apb_pwrite,
     input  wire [`SRG_APB_ADDR_W-1:0] s_apb_paddr,
     input  wire [               31:0] s_apb_pwdata,
-    output reg  [               31:0] s_apb_prdata,
+    output wire [               31:0] s_apb_prdata,
     output wire                       s_apb_pready,
     output wire                       s_apb_pslverr,
     output wire                       irq,
@@ -60,17 +60,30 @@ module srg_regs #(
 
     // APB phases
     //
-    // The reset term keeps the unit silent if a bus drives it during reset,
+    // A transfer is answered from registers: it is decided in a pending
+    // cycle (its setup cycle or a wait state) and completes in the next one,
+    // so no bus input reaches PREADY, PSLVERR or PRDATA in the same cycle.
+    // Transfers wait for the cycle after the first edge out of reset, and
+    // the reset term keeps the unit silent if a bus drives it during reset,
     // so no register or entry write can land there.
-    wire              apb_setup;
-    wire              apb_access;
+    reg               apb_run_reg;
+    reg               apb_ready_reg;
+    reg               apb_ready_next;
+    reg               apb_error_reg;
+    reg               apb_error_next;
+    reg  [      31:0] apb_rdata_reg;
+    wire [      31:0] apb_rdata_next;
+    wire              apb_pending;
     wire              apb_write;
+    wire              apb_done;
+    wire              apb_write_done;
     wire [ADDR_W-1:0] addr_word;
 
-    assign apb_setup  = s_apb_psel & ~s_apb_penable & rst_n;
-    assign apb_access = s_apb_psel & s_apb_penable & rst_n;
-    assign apb_write  = apb_access & s_apb_pwrite;
-    assign addr_word  = {s_apb_paddr[ADDR_W-1:2], 2'b00};
+    assign apb_pending    = s_apb_psel & rst_n & apb_run_reg & ~apb_ready_reg;
+    assign apb_write      = apb_pending & s_apb_pwrite;
+    assign apb_done       = s_apb_psel & s_apb_penable & rst_n & apb_ready_reg;
+    assign apb_write_done = apb_done & s_apb_pwrite & ~apb_error_reg;
+    assign addr_word      = {s_apb_paddr[ADDR_W-1:2], 2'b00};
 
     // Address decode
     wire                  hit_id;
@@ -137,6 +150,7 @@ module srg_regs #(
     reg  [              IRQ_W-1:0] irq_status_next;
     reg  [              IRQ_W-1:0] irq_enable_reg;
     reg  [              IRQ_W-1:0] irq_enable_next;
+    reg                            irq_reg;
     reg  [                    3:0] code_valid_reg;
     reg  [                    3:0] code_valid_next;
     reg  [                    3:0] isi_valid_reg;
@@ -163,6 +177,17 @@ module srg_regs #(
     // Entry read of an APB transfer, data valid in the next cycle
     reg                            ent_rd_done_reg;
     wire                           ent_rd_done_next;
+
+    // Status and admission events, one cycle late for the counters
+    reg                            stat_valid_reg;
+    reg  [         `SRG_RES_W-1:0] stat_result_reg;
+    reg                            stat_converged_reg;
+    reg  [                    5:0] stat_iters_reg;
+    reg                            admit_reg;
+
+    // Descriptor hold in the cycle a code profile clear completes
+    reg                            pv_clear_done_reg;
+    wire                           pv_clear_done_next;
 
     // Copy port select, held for the read data
     reg  [                    1:0] copy_sel_reg;
@@ -196,13 +221,11 @@ module srg_regs #(
     wire                           ent_port_free;
     wire                           ent_rd_issue;
     wire                           ent_wr_issue;
-    wire                           ent_refused;
 
     assign ent_prof_valid = code_valid_reg[ent_sel];
     assign ent_port_free = ~(prof_rd_en & (prof_rd_sel == ent_sel));
-    assign ent_rd_issue   = (apb_setup | (apb_access & ~ent_rd_done_reg)) & ~s_apb_pwrite & hit_ent & ent_port_free;
-    assign ent_wr_issue = apb_write & hit_ent & ~ent_prof_valid & ent_port_free;
-    assign ent_refused = apb_write & hit_ent & ent_prof_valid;
+    assign ent_rd_issue = apb_pending & ~s_apb_pwrite & hit_ent & ~ent_rd_done_reg & ent_port_free;
+    assign ent_wr_issue = apb_write_done & hit_ent;
     assign ent_rd_done_next = ent_rd_issue;
     assign ent_wdata = s_apb_pwdata[ENT_W-1:0];
 
@@ -304,6 +327,14 @@ module srg_regs #(
     assign walk_start = pv_write & ~walk_busy & (pv_todo != 4'd0);
     assign walk_start_sel = pv_todo[0] ? 2'd0 : (pv_todo[1] ? 2'd1 : (pv_todo[2] ? 2'd2 : 2'd3));
 
+    // Hold descriptors while a code profile clear completes
+    //
+    // The bits change at the edge that raises PREADY. A descriptor accepted
+    // in the cycle before counts as a copy and holds the write back, and
+    // none is accepted in the completion cycle itself, so a descriptor
+    // never meets a write that cleared its profile in the same cycle.
+    assign pv_clear_done_next = pv_finish & (pv_clears != 4'd0);
+
     always @(*) begin
         val_active_next = pv_write & ~pv_finish;
         val_sets_next   = pv_sets;
@@ -315,100 +346,108 @@ module srg_regs #(
         end
     end
 
-    // APB handshake
-    reg apb_ready;
-    reg apb_error;
-
+    // Decide the answer of a pending transfer
     always @(*) begin
-        apb_ready = apb_access;
-        apb_error = apb_access & ~hit_any;
+        apb_ready_next = apb_pending;
+        apb_error_next = ~hit_any;
         if (hit_ent & ~s_apb_pwrite) begin
-            apb_ready = apb_access & ent_rd_done_reg;
+            apb_ready_next = apb_pending & ent_rd_done_reg;
         end
         if (hit_ent & s_apb_pwrite) begin
-            apb_ready = ent_refused | ent_wr_issue;
-            apb_error = ent_refused;
+            apb_error_next = ent_prof_valid;
         end
         if (hit_prof_valid & s_apb_pwrite) begin
-            apb_ready = pv_finish;
-            apb_error = pv_finish & (pv_err != {CHK_W{1'b0}});
+            apb_ready_next = pv_finish;
+            apb_error_next = pv_err != {CHK_W{1'b0}};
         end
-        if (apb_write & hit_read_only) begin
-            apb_error = 1'b1;
+        if (s_apb_pwrite & hit_read_only) begin
+            apb_error_next = 1'b1;
         end
-        if (apb_write & hit_code_hdr & code_valid_reg[hdr_sel]) begin
-            apb_error = 1'b1;
+        if (s_apb_pwrite & hit_code_hdr & code_valid_reg[hdr_sel]) begin
+            apb_error_next = 1'b1;
         end
-        if (apb_write & hit_isi_taps & isi_valid_reg[taps_sel]) begin
-            apb_error = 1'b1;
+        if (s_apb_pwrite & hit_isi_taps & isi_valid_reg[taps_sel]) begin
+            apb_error_next = 1'b1;
         end
     end
 
-    assign s_apb_pready  = apb_ready;
-    assign s_apb_pslverr = apb_ready & apb_error;
+    // Select the read data
+    reg [31:0] read_data;
 
-    // Read data
     always @(*) begin
-        s_apb_prdata = 32'd0;
+        read_data = 32'd0;
         if (hit_id) begin
-            s_apb_prdata = `SRG_ID_VALUE;
+            read_data = `SRG_ID_VALUE;
         end
         if (hit_ctrl) begin
-            s_apb_prdata[`SRG_CTRL_ENABLE] = ctrl_enable_reg;
-            s_apb_prdata[`SRG_CTRL_FLUSH]  = ctrl_flush_reg;
+            read_data[`SRG_CTRL_ENABLE] = ctrl_enable_reg;
+            read_data[`SRG_CTRL_FLUSH]  = ctrl_flush_reg;
         end
         if (hit_status) begin
-            s_apb_prdata[0]   = idle;
-            s_apb_prdata[6:4] = slots_busy;
+            read_data[0]   = idle;
+            read_data[6:4] = slots_busy;
         end
         if (hit_irq_status) begin
-            s_apb_prdata[IRQ_W-1:0] = irq_status_reg;
+            read_data[IRQ_W-1:0] = irq_status_reg;
         end
         if (hit_irq_enable) begin
-            s_apb_prdata[IRQ_W-1:0] = irq_enable_reg;
+            read_data[IRQ_W-1:0] = irq_enable_reg;
         end
         if (hit_prof_valid) begin
-            s_apb_prdata[3:0]  = code_valid_reg;
-            s_apb_prdata[11:8] = isi_valid_reg;
+            read_data[3:0]  = code_valid_reg;
+            read_data[11:8] = isi_valid_reg;
         end
         if (hit_check_err) begin
-            s_apb_prdata[CHK_W-1:0] = check_err_reg;
+            read_data[CHK_W-1:0] = check_err_reg;
         end
         if (hit_cnt_admitted) begin
-            s_apb_prdata[CNT_W-1:0] = cnt_admitted_reg;
+            read_data[CNT_W-1:0] = cnt_admitted_reg;
         end
         if (hit_cnt_decoded) begin
-            s_apb_prdata[CNT_W-1:0] = cnt_decoded_reg;
+            read_data[CNT_W-1:0] = cnt_decoded_reg;
         end
         if (hit_cnt_converged) begin
-            s_apb_prdata[CNT_W-1:0] = cnt_converged_reg;
+            read_data[CNT_W-1:0] = cnt_converged_reg;
         end
         if (hit_cnt_rejected) begin
-            s_apb_prdata[CNT_W-1:0] = cnt_rejected_reg;
+            read_data[CNT_W-1:0] = cnt_rejected_reg;
         end
         if (hit_cnt_aborted) begin
-            s_apb_prdata[CNT_W-1:0] = cnt_aborted_reg;
+            read_data[CNT_W-1:0] = cnt_aborted_reg;
         end
         if (hit_cnt_iters) begin
-            s_apb_prdata[CNT_W-1:0] = cnt_iters_reg;
+            read_data[CNT_W-1:0] = cnt_iters_reg;
         end
         if (hit_code_hdr) begin
-            s_apb_prdata = code_hdr_reg[hdr_sel];
+            read_data = code_hdr_reg[hdr_sel];
         end
         if (hit_isi_taps) begin
-            s_apb_prdata = taps_high ? isi_taps_reg[taps_sel][TAPS_W-1:32] : isi_taps_reg[taps_sel][31:0];
+            read_data = taps_high ? isi_taps_reg[taps_sel][TAPS_W-1:32] : isi_taps_reg[taps_sel][31:0];
         end
         if (hit_ent) begin
-            s_apb_prdata[ENT_W-1:0] = apb_ent_rdata;
+            read_data[ENT_W-1:0] = apb_ent_rdata;
+        end
+        if (s_apb_pwrite | ~hit_any) begin
+            read_data = 32'd0;
         end
     end
+
+    // Take the read data in every pending cycle of a read
+    //
+    // The last one is the cycle that raises PREADY. An enable from the
+    // answer itself would put the PROF_VALID and descriptor terms in front
+    // of all 32 data flops.
+    assign apb_rdata_next = (apb_pending & ~s_apb_pwrite) ? read_data : apb_rdata_reg;
+
+    // Answer from registers, low from the first cycle of reset
+    assign s_apb_pready   = rst_n & apb_ready_reg;
+    assign s_apb_pslverr  = rst_n & apb_ready_reg & apb_error_reg;
+    assign s_apb_prdata   = apb_rdata_reg;
 
     // Register write strobes
     //
-    // Build each strobe from the address and the handshake alone. These
-    // registers complete a write in its first access cycle and fail it only
-    // for a valid profile, so the PROF_VALID terms of apb_ready, which
-    // depend on the write data, stay off the counter and control paths.
+    // Writes land in the completion cycle, from the registered answer, so a
+    // refused write changes nothing.
     wire             write_ctrl;
     wire             write_irq_status;
     wire             write_irq_enable;
@@ -422,20 +461,20 @@ module srg_regs #(
     wire             clear_cnt_iters;
     wire [IRQ_W-1:0] irq_set;
 
-    assign write_ctrl          = apb_write & hit_ctrl;
-    assign write_irq_status    = apb_write & hit_irq_status;
-    assign write_irq_enable    = apb_write & hit_irq_enable;
-    assign write_code_hdr      = apb_write & hit_code_hdr & ~code_valid_reg[hdr_sel];
-    assign write_isi_taps      = apb_write & hit_isi_taps & ~isi_valid_reg[taps_sel];
-    assign clear_cnt_admitted  = apb_write & hit_cnt_admitted;
-    assign clear_cnt_decoded   = apb_write & hit_cnt_decoded;
-    assign clear_cnt_converged = apb_write & hit_cnt_converged;
-    assign clear_cnt_rejected  = apb_write & hit_cnt_rejected;
-    assign clear_cnt_aborted   = apb_write & hit_cnt_aborted;
-    assign clear_cnt_iters     = apb_write & hit_cnt_iters;
+    assign write_ctrl = apb_write_done & hit_ctrl;
+    assign write_irq_status = apb_write_done & hit_irq_status;
+    assign write_irq_enable = apb_write_done & hit_irq_enable;
+    assign write_code_hdr = apb_write_done & hit_code_hdr;
+    assign write_isi_taps = apb_write_done & hit_isi_taps;
+    assign clear_cnt_admitted = apb_write_done & hit_cnt_admitted;
+    assign clear_cnt_decoded = apb_write_done & hit_cnt_decoded;
+    assign clear_cnt_converged = apb_write_done & hit_cnt_converged;
+    assign clear_cnt_rejected = apb_write_done & hit_cnt_rejected;
+    assign clear_cnt_aborted = apb_write_done & hit_cnt_aborted;
+    assign clear_cnt_iters = apb_write_done & hit_cnt_iters;
 
-    assign irq_set[`SRG_IRQ_FRAME_DONE] = ev_stat_valid;
-    assign irq_set[`SRG_IRQ_REJECT]     = ev_stat_valid & (ev_stat_result >= `SRG_RES_BAD_CODE) & (ev_stat_result <= `SRG_RES_LONG);
+    assign irq_set[`SRG_IRQ_FRAME_DONE] = stat_valid_reg;
+    assign irq_set[`SRG_IRQ_REJECT]     = stat_valid_reg & (stat_result_reg >= `SRG_RES_BAD_CODE) & (stat_result_reg <= `SRG_RES_LONG);
     assign irq_set[`SRG_IRQ_EMPTY] = ctrl_flush_reg & idle;
 
     always @(*) begin
@@ -481,11 +520,11 @@ module srg_regs #(
     wire       count_aborted;
     wire [5:0] count_iters;
 
-    assign count_decoded   = ev_stat_valid & (ev_stat_result == `SRG_RES_DECODED);
-    assign count_converged = count_decoded & ev_stat_converged;
+    assign count_decoded   = stat_valid_reg & (stat_result_reg == `SRG_RES_DECODED);
+    assign count_converged = count_decoded & stat_converged_reg;
     assign count_rejected  = irq_set[`SRG_IRQ_REJECT];
-    assign count_aborted   = ev_stat_valid & (ev_stat_result == `SRG_RES_ABORTED);
-    assign count_iters     = count_decoded ? ev_stat_iters : 6'd0;
+    assign count_aborted   = stat_valid_reg & (stat_result_reg == `SRG_RES_ABORTED);
+    assign count_iters     = count_decoded ? stat_iters_reg : 6'd0;
 
     function [CNT_W-1:0] count_step;
         input [CNT_W-1:0] count;
@@ -519,7 +558,7 @@ module srg_regs #(
         end
     endfunction
 
-    assign cnt_admitted_next = count_next(cnt_admitted_reg, {5'd0, ev_admit}, clear_cnt_admitted);
+    assign cnt_admitted_next = count_next(cnt_admitted_reg, {5'd0, admit_reg}, clear_cnt_admitted);
     assign cnt_decoded_next = count_next(cnt_decoded_reg, {5'd0, count_decoded}, clear_cnt_decoded);
     assign cnt_converged_next = count_next(
         cnt_converged_reg, {5'd0, count_converged}, clear_cnt_converged
@@ -538,6 +577,7 @@ module srg_regs #(
             ctrl_abort_reg    <= 1'b0;
             irq_status_reg    <= {IRQ_W{1'b0}};
             irq_enable_reg    <= {IRQ_W{1'b0}};
+            irq_reg           <= 1'b0;
             code_valid_reg    <= 4'd0;
             isi_valid_reg     <= 4'd0;
             check_err_reg     <= {CHK_W{1'b0}};
@@ -548,6 +588,12 @@ module srg_regs #(
             val_err_reg       <= {CHK_W{1'b0}};
             ent_rd_done_reg   <= 1'b0;
             copy_sel_reg      <= 2'd0;
+            apb_run_reg       <= 1'b0;
+            apb_ready_reg     <= 1'b0;
+            apb_error_reg     <= 1'b0;
+            stat_valid_reg    <= 1'b0;
+            admit_reg         <= 1'b0;
+            pv_clear_done_reg <= 1'b0;
             cnt_admitted_reg  <= {CNT_W{1'b0}};
             cnt_decoded_reg   <= {CNT_W{1'b0}};
             cnt_converged_reg <= {CNT_W{1'b0}};
@@ -560,6 +606,7 @@ module srg_regs #(
             ctrl_abort_reg    <= ctrl_abort_next;
             irq_status_reg    <= irq_status_next;
             irq_enable_reg    <= irq_enable_next;
+            irq_reg           <= |(irq_status_next & irq_enable_next);
             code_valid_reg    <= code_valid_next;
             isi_valid_reg     <= isi_valid_next;
             check_err_reg     <= check_err_next;
@@ -570,6 +617,12 @@ module srg_regs #(
             val_err_reg       <= val_err_next;
             ent_rd_done_reg   <= ent_rd_done_next;
             copy_sel_reg      <= copy_sel_next;
+            apb_run_reg       <= 1'b1;
+            apb_ready_reg     <= apb_ready_next;
+            apb_error_reg     <= apb_ready_next & apb_error_next;
+            stat_valid_reg    <= ev_stat_valid;
+            admit_reg         <= ev_admit;
+            pv_clear_done_reg <= pv_clear_done_next;
             cnt_admitted_reg  <= cnt_admitted_next;
             cnt_decoded_reg   <= cnt_decoded_next;
             cnt_converged_reg <= cnt_converged_next;
@@ -577,6 +630,14 @@ module srg_regs #(
             cnt_aborted_reg   <= cnt_aborted_next;
             cnt_iters_reg     <= cnt_iters_next;
         end
+    end
+
+    // Read data and status event fields
+    always @(posedge clk) begin
+        apb_rdata_reg      <= apb_rdata_next;
+        stat_result_reg    <= ev_stat_result;
+        stat_converged_reg <= ev_stat_converged;
+        stat_iters_reg     <= ev_stat_iters;
     end
 
     // Profile contents, written only while the profile is invalid
@@ -594,8 +655,8 @@ module srg_regs #(
 
     // Drop the interrupt as soon as reset is asserted, before the
     // synchronous reset reaches the status bits
-    assign irq         = rst_n & (|(irq_status_reg & irq_enable_reg));
-    assign ctrl_enable = ctrl_enable_reg;
+    assign irq         = rst_n & irq_reg;
+    assign ctrl_enable = ctrl_enable_reg & ~pv_clear_done_reg;
     assign ctrl_flush  = ctrl_flush_reg;
     assign ctrl_abort  = ctrl_abort_reg;
     assign code_valid  = code_valid_reg;

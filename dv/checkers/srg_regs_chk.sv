@@ -15,6 +15,7 @@ module srg_regs_chk #(
     input wire                       pready,
     input wire                       pslverr,
     input wire                       irq,
+    input wire                       ctrl_enable,
     input wire                       ctrl_abort,
     input wire [                3:0] code_valid,
     input wire [     `SRG_IRQ_W-1:0] irq_status,
@@ -133,6 +134,10 @@ module srg_regs_chk #(
     a_abort_pulse :
     assert property (@(posedge clk) (armed && prev_abort) |-> !ctrl_abort);
 
+    // No descriptor is accepted while a write that cleared a code bit completes
+    a_hold_on_clear :
+    assert property (@(posedge clk) (armed && pready && pwrite && write_word == `SRG_REG_PROF_VALID && (prev_code_valid & ~code_valid) != 4'd0) |-> !ctrl_enable);
+
     // Valid bits rise only when a PROF_VALID write completes
     a_valid_rise :
     assert property (@(posedge clk) (armed && valid_rose != 4'd0) |-> prev_pv_finish);
@@ -186,6 +191,7 @@ bind srg_regs srg_regs_chk #(
     .pready(s_apb_pready),
     .pslverr(s_apb_pslverr),
     .irq(irq),
+    .ctrl_enable(ctrl_enable),
     .ctrl_abort(ctrl_abort),
     .code_valid(code_valid),
     .irq_status(irq_status_reg),

@@ -473,9 +473,21 @@ module tb_regs;
             end
         end
         @(posedge clk);
+        pwrite <= 1'b0;
+        paddr  <= `SRG_REG_ID;
+        rst_n  <= 1'b1;
+
+        // Answer nothing in the first two cycles out of reset
+        for (int i = 0; i < 2; i++) begin
+            @(negedge clk);
+            check(!pready_main, $sformatf("PREADY in cycle %0d out of reset", i));
+        end
+        @(negedge clk);
+        check(pready_main && !pslverr_main && prdata_main == `SRG_ID_VALUE,
+              "read held over reset not answered in the third cycle");
+        @(posedge clk);
         psel_main <= 1'b0;
         penable   <= 1'b0;
-        rst_n     <= 1'b1;
         @(posedge clk);
         check(!ctrl_enable && !ctrl_flush, "write during reset landed");
     endtask
@@ -495,6 +507,7 @@ module tb_regs;
         };
         logic [31:0] data;
         bit err;
+        int waits;
 
         $display("tb_regs: reset values and access types");
         idle       <= 1'b1;
@@ -565,6 +578,17 @@ module tb_regs;
                   "taps output");
             ent_model[p][255] = 15'(p);
         end
+
+        // Registers answer in the first access cycle, entries one cycle later
+        apb(1'b0, `SRG_REG_CTRL, 32'd0, data, err, waits);
+        check(waits == 0, $sformatf("CTRL read took %0d wait states", waits));
+        apb(1'b1, `SRG_REG_IRQ_ENABLE, 32'd0, data, err, waits);
+        check(waits == 0, $sformatf("IRQ_ENABLE write took %0d wait states", waits));
+        apb(1'b0, `SRG_REG_CODE_ENT + 13'(4 * 255), 32'd0, data, err, waits);
+        check(waits == 1, $sformatf("entry read took %0d wait states", waits));
+        apb(1'b1, `SRG_REG_CODE_ENT + 13'(4 * 255), 32'd0, data, err, waits);
+        check(waits == 0, $sformatf("entry write took %0d wait states", waits));
+        ent_model[0][255] = 15'd0;
     endtask
 
     // Abort pulse and flush
@@ -707,6 +731,30 @@ module tb_regs;
         join
         expect_read(`SRG_REG_CNT_ADMITTED, 32'd1, "admission in the clearing cycle");
         expect_write(`SRG_REG_CNT_ADMITTED, 32'd0, 1'b0, "counter clear");
+
+        // Events land one cycle late, so the cycle before the clear counts too
+        fork
+            apb(1'b1, `SRG_REG_CNT_DECODED, 32'd0, rdata, err, waits);
+            begin
+                @(posedge clk);
+                ev_stat_valid  <= 1'b1;
+                ev_stat_result <= 3'd0;
+                @(posedge clk);
+                ev_stat_valid <= 1'b0;
+            end
+        join
+        expect_read(`SRG_REG_CNT_DECODED, 32'd1, "status word in the cycle before the clear");
+        fork
+            apb(1'b1, `SRG_REG_CNT_DECODED, 32'd0, rdata, err, waits);
+            begin
+                ev_stat_valid  <= 1'b1;
+                ev_stat_result <= 3'd0;
+                @(posedge clk);
+                ev_stat_valid <= 1'b0;
+            end
+        join
+        expect_read(`SRG_REG_CNT_DECODED, 32'd0, "status word two cycles before the clear");
+        expect_write(`SRG_REG_CNT_DECODED, 32'd0, 1'b0, "counter clear");
         count_admitted  = 0;
         count_decoded   = 0;
         count_converged = 0;
@@ -953,6 +1001,7 @@ module tb_regs;
         int           read_waits;
 
         $display("tb_regs: valid bits against the copy");
+        expect_write(`SRG_REG_CTRL, 32'h1, 1'b0, "CTRL enable for the copy");
         for (int p = 0; p < 4; p++) begin
             if (code_valid[p]) begin
                 invalidate(p);
@@ -1005,11 +1054,10 @@ module tb_regs;
             end
         join
 
-        // A clear in the cycle of an admission waits at least one more cycle
+        // A clear that meets an admission in its setup cycle waits for the copy
         fork
             apb(1'b1, `SRG_REG_PROF_VALID, 32'h0000, rdata, err, waits);
             begin
-                @(posedge clk);
                 @(posedge clk);
                 ev_admit <= 1'b1;
                 @(posedge clk);
@@ -1036,6 +1084,7 @@ module tb_regs;
                      "taps high write of valid ISI profile");
         expect_write(`SRG_REG_ISI_TAPS + 13'd16, 32'h5, 1'b0, "taps write of invalid ISI profile");
         expect_write(`SRG_REG_PROF_VALID, 32'h0000, 1'b0, "clear all");
+        expect_write(`SRG_REG_CTRL, 32'h0, 1'b0, "CTRL clear");
     endtask
 
     // Several profiles in one write
