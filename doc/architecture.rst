@@ -192,6 +192,15 @@ to control, interrupt and counter registers land in the completion cycle. A
 ``PREADY``, and when it clears a code bit ``srg_regs`` drops ``ctrl_enable``
 for the completion cycle, so ingress accepts no descriptor then.
 
+The four resident code profiles share one RAM of 1,024 entries, profile
+``p`` at entries ``256 p`` to ``256 p + 255``, which the wrapper maps to
+register-file macros. Its read port serves the ingress copy first, then the
+profile checks, then APB. The copy has a fixed latency and never waits, so
+the checks and APB reads wait while it runs. APB writes of entries use the
+write port and never wait. A copy reads only a valid profile and the checks
+and APB writes only an invalid one, so no read meets a write of the same
+entry.
+
 ``ev_admit`` and ``ev_stat_*`` are registered before the counters and
 interrupt bits, which keeps the egress status logic and the descriptor
 checks off the counter adders. ``ev_admit`` also holds back a ``PROF_VALID``

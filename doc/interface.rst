@@ -143,7 +143,9 @@ zero with ``PSLVERR``, and a write to it changes nothing and returns
 ``PREADY``, ``PSLVERR`` and ``PRDATA`` are driven from registers. A register
 access completes in its first access cycle, with no wait state, and a write
 takes effect at the end of that cycle. A read of ``CODE_ENT`` takes one wait
-state. The waits and timing of ``PROF_VALID`` writes are described under
+state, and while a profile copy runs (up to 260 cycles for each accepted
+descriptor) it waits for the copy to end. A write to ``CODE_ENT`` never
+waits. The waits and timing of ``PROF_VALID`` writes are described under
 profile validity.
 
 =========  ================  ======  ==============================================
@@ -254,21 +256,21 @@ tap 3.
 Profile validity
 ----------------
 
-Each profile has a valid bit in ``PROF_VALID``. A write to the header,
-entries or taps of a valid profile returns ``PSLVERR`` and changes nothing.
-Writing 0 to a valid bit invalidates the profile at once. Writing 1 to a
-clear bit runs the checks below on a code profile, and the write completes
-(``PREADY`` high) when they end, within 300 cycles. The bits that pass are
-set. If any check fails, the failing profile stays invalid, ``CHECK_ERR``
-holds the failed checks and the write returns ``PSLVERR``. ``CHECK_ERR`` is
-written only by a write that sets a clear code profile bit. When one write
-sets several code bits, the profiles are checked one after another (each
-within 300 cycles), ``CHECK_ERR`` gets the OR of the failing masks, and the
-profiles that pass are set. Every bit change of a ``PROF_VALID`` write is
-made at the clock edge that raises ``PREADY``, so it holds from the cycle in
-which the write completes. ISI profiles have no checks, and clearing
-an ISI bit never waits, because the taps are copied in the cycle the
-descriptor is accepted.
+Each profile has a valid bit in ``PROF_VALID``. A write to the header, entries
+or taps of a valid profile returns ``PSLVERR`` and changes nothing. Writing 0
+to a valid bit invalidates the profile at once. Writing 1 to a clear bit runs
+the checks below on a code profile, and the write completes (``PREADY`` high)
+when they end, within 300 cycles plus the cycles of any profile copy that runs
+meanwhile. The bits that pass are set. If any check fails, the failing profile
+stays invalid, ``CHECK_ERR`` holds the failed checks and the write returns
+``PSLVERR``. ``CHECK_ERR`` is written only by a write that sets a clear code
+profile bit. When one write sets several code bits, the profiles are checked
+one after another (each within 300 cycles and the copies that run meanwhile),
+``CHECK_ERR`` gets the OR of the failing masks, and the profiles that pass are
+set. Every bit change of a ``PROF_VALID`` write is made at the clock edge that
+raises ``PREADY``, so it holds from the cycle in which the write completes.
+ISI profiles have no checks, and clearing an ISI bit never waits, because the
+taps are copied in the cycle the descriptor is accepted.
 
 ====  ==========================================================
 Bit   Check that failed

@@ -13,6 +13,7 @@ module srg_prof_check (
     input  wire [`SRG_HDR_W-1:0] hdr,
 
     output wire                       rd_en,
+    input  wire                       rd_ready,
     output wire [`SRG_ENT_ADDR_W-1:0] rd_addr,
     input  wire [     `SRG_ENT_W-1:0] rd_data,
 
@@ -127,12 +128,14 @@ module srg_prof_check (
 
     // Walk sequence
     wire                  walk_rd_en;
+    wire                  walk_rd_fire;
     wire [ENT_ADDR_W-1:0] walk_rd_addr;
 
     assign walk_ent = rd_data;
     assign rd_en = walk_rd_en;
     assign rd_addr = walk_rd_addr;
     assign walk_rd_en = walk_busy_reg & (walk_addr_reg < walk_count);
+    assign walk_rd_fire = walk_rd_en & rd_ready;
     assign walk_rd_addr = walk_addr_reg[ENT_ADDR_W-1:0];
     assign walk_end     = walk_busy_reg & ((walk_count == {COUNT_W{1'b0}}) | (walk_data_valid_reg & walk_data_final_reg));
 
@@ -140,8 +143,8 @@ module srg_prof_check (
         walk_busy_next       = walk_busy_reg;
         walk_sel_next        = walk_sel_reg;
         walk_addr_next       = walk_addr_reg;
-        walk_data_valid_next = walk_rd_en;
-        walk_data_final_next = walk_rd_en & (walk_addr_reg == walk_count - 1'b1);
+        walk_data_valid_next = walk_rd_fire;
+        walk_data_final_next = walk_rd_fire & (walk_addr_reg == walk_count - 1'b1);
         walk_layer_next      = walk_layer_reg;
         walk_used_next       = walk_used_reg;
         walk_edges_next      = walk_edges_reg;
@@ -160,8 +163,8 @@ module srg_prof_check (
             walk_err_next    = {CHK_W{1'b0}};
         end
 
-        // Issue the next entry read
-        if (walk_rd_en) begin
+        // Issue the next entry read, unless the port is taken
+        if (walk_rd_fire) begin
             walk_addr_next = walk_addr_reg + 1'b1;
         end
 

@@ -140,94 +140,83 @@ module srg_regs #(
                          | hit_cnt_aborted | hit_cnt_iters | hit_code_hdr | hit_isi_taps | hit_ent;
 
     // Control, interrupt and validity registers
-    reg                            ctrl_enable_reg;
-    reg                            ctrl_enable_next;
-    reg                            ctrl_flush_reg;
-    reg                            ctrl_flush_next;
-    reg                            ctrl_abort_reg;
-    reg                            ctrl_abort_next;
-    reg  [              IRQ_W-1:0] irq_status_reg;
-    reg  [              IRQ_W-1:0] irq_status_next;
-    reg  [              IRQ_W-1:0] irq_enable_reg;
-    reg  [              IRQ_W-1:0] irq_enable_next;
-    reg                            irq_reg;
-    reg  [                    3:0] code_valid_reg;
-    reg  [                    3:0] code_valid_next;
-    reg  [                    3:0] isi_valid_reg;
-    reg  [                    3:0] isi_valid_next;
-    reg  [              CHK_W-1:0] check_err_reg;
-    reg  [              CHK_W-1:0] check_err_next;
+    reg                   ctrl_enable_reg;
+    reg                   ctrl_enable_next;
+    reg                   ctrl_flush_reg;
+    reg                   ctrl_flush_next;
+    reg                   ctrl_abort_reg;
+    reg                   ctrl_abort_next;
+    reg  [     IRQ_W-1:0] irq_status_reg;
+    reg  [     IRQ_W-1:0] irq_status_next;
+    reg  [     IRQ_W-1:0] irq_enable_reg;
+    reg  [     IRQ_W-1:0] irq_enable_next;
+    reg                   irq_reg;
+    reg  [           3:0] code_valid_reg;
+    reg  [           3:0] code_valid_next;
+    reg  [           3:0] isi_valid_reg;
+    reg  [           3:0] isi_valid_next;
+    reg  [     CHK_W-1:0] check_err_reg;
+    reg  [     CHK_W-1:0] check_err_next;
 
     // Profile contents, not reset
-    reg  [              HDR_W-1:0] code_hdr_reg       [0:PROFILES-1];
-    reg  [             TAPS_W-1:0] isi_taps_reg       [0:PROFILES-1];
+    reg  [     HDR_W-1:0] code_hdr_reg       [0:PROFILES-1];
+    reg  [    TAPS_W-1:0] isi_taps_reg       [0:PROFILES-1];
 
     // Validation of the profiles a PROF_VALID write sets
-    reg                            val_active_reg;
-    reg                            val_active_next;
-    reg                            val_sets_reg;
-    reg                            val_sets_next;
-    reg  [                    3:0] val_todo_reg;
-    reg  [                    3:0] val_todo_next;
-    reg  [                    3:0] val_pass_reg;
-    reg  [                    3:0] val_pass_next;
-    reg  [              CHK_W-1:0] val_err_reg;
-    reg  [              CHK_W-1:0] val_err_next;
+    reg                   val_active_reg;
+    reg                   val_active_next;
+    reg                   val_sets_reg;
+    reg                   val_sets_next;
+    reg  [           3:0] val_todo_reg;
+    reg  [           3:0] val_todo_next;
+    reg  [           3:0] val_pass_reg;
+    reg  [           3:0] val_pass_next;
+    reg  [     CHK_W-1:0] val_err_reg;
+    reg  [     CHK_W-1:0] val_err_next;
 
     // Entry read of an APB transfer, data valid in the next cycle
-    reg                            ent_rd_done_reg;
-    wire                           ent_rd_done_next;
+    reg                   ent_rd_done_reg;
+    wire                  ent_rd_done_next;
 
     // Status and admission events, one cycle late for the counters
-    reg                            stat_valid_reg;
-    reg  [         `SRG_RES_W-1:0] stat_result_reg;
-    reg                            stat_converged_reg;
-    reg  [                    5:0] stat_iters_reg;
-    reg                            admit_reg;
+    reg                   stat_valid_reg;
+    reg  [`SRG_RES_W-1:0] stat_result_reg;
+    reg                   stat_converged_reg;
+    reg  [           5:0] stat_iters_reg;
+    reg                   admit_reg;
 
     // Descriptor hold in the cycle a code profile clear completes
-    reg                            pv_clear_done_reg;
-    wire                           pv_clear_done_next;
-
-    // Copy port select, held for the read data
-    reg  [                    1:0] copy_sel_reg;
-    wire [                    1:0] copy_sel_next;
+    reg                   pv_clear_done_reg;
+    wire                  pv_clear_done_next;
 
     // Event counters
-    reg  [              CNT_W-1:0] cnt_admitted_reg;
-    wire [              CNT_W-1:0] cnt_admitted_next;
-    reg  [              CNT_W-1:0] cnt_decoded_reg;
-    wire [              CNT_W-1:0] cnt_decoded_next;
-    reg  [              CNT_W-1:0] cnt_converged_reg;
-    wire [              CNT_W-1:0] cnt_converged_next;
-    reg  [              CNT_W-1:0] cnt_rejected_reg;
-    wire [              CNT_W-1:0] cnt_rejected_next;
-    reg  [              CNT_W-1:0] cnt_aborted_reg;
-    wire [              CNT_W-1:0] cnt_aborted_next;
-    reg  [              CNT_W-1:0] cnt_iters_reg;
-    wire [              CNT_W-1:0] cnt_iters_next;
+    reg  [     CNT_W-1:0] cnt_admitted_reg;
+    wire [     CNT_W-1:0] cnt_admitted_next;
+    reg  [     CNT_W-1:0] cnt_decoded_reg;
+    wire [     CNT_W-1:0] cnt_decoded_next;
+    reg  [     CNT_W-1:0] cnt_converged_reg;
+    wire [     CNT_W-1:0] cnt_converged_next;
+    reg  [     CNT_W-1:0] cnt_rejected_reg;
+    wire [     CNT_W-1:0] cnt_rejected_next;
+    reg  [     CNT_W-1:0] cnt_aborted_reg;
+    wire [     CNT_W-1:0] cnt_aborted_next;
+    reg  [     CNT_W-1:0] cnt_iters_reg;
+    wire [     CNT_W-1:0] cnt_iters_next;
 
-    // Resident entry RAMs, one per profile
-    wire [           PROFILES-1:0] ram_en;
-    wire [           PROFILES-1:0] ram_we;
-    wire [PROFILES*ENT_ADDR_W-1:0] ram_addr;
-    wire [     PROFILES*ENT_W-1:0] ram_rdata;
-    wire [              ENT_W-1:0] ent_wdata;
-    wire [              ENT_W-1:0] apb_ent_rdata;
-    wire [              ENT_W-1:0] walk_ent;
+    // Resident entry RAM, profile p at entries 256 p to 256 p + 255
+    localparam RAM_ADDR_W = ENT_ADDR_W + 2;
 
-    // Profile of the entry transfer
-    wire                           ent_prof_valid;
-    wire                           ent_port_free;
-    wire                           ent_rd_issue;
-    wire                           ent_wr_issue;
-
-    assign ent_prof_valid = code_valid_reg[ent_sel];
-    assign ent_port_free = ~(prof_rd_en & (prof_rd_sel == ent_sel));
-    assign ent_rd_issue = apb_pending & ~s_apb_pwrite & hit_ent & ~ent_rd_done_reg & ent_port_free;
-    assign ent_wr_issue = apb_write_done & hit_ent;
-    assign ent_rd_done_next = ent_rd_issue;
-    assign ent_wdata = s_apb_pwdata[ENT_W-1:0];
+    wire                  ram_rd_copy;
+    wire                  ram_rd_walk;
+    wire                  ram_rd_apb;
+    wire                  ram_rd_en;
+    wire [RAM_ADDR_W-1:0] ram_rd_addr;
+    wire [     ENT_W-1:0] ram_rd_data;
+    reg                   ram_wr_en_reg;
+    reg  [RAM_ADDR_W-1:0] ram_wr_addr_reg;
+    reg  [     ENT_W-1:0] ram_wr_data_reg;
+    wire [     ENT_W-1:0] apb_ent_rdata;
+    wire [     ENT_W-1:0] walk_ent;
 
     // Profile check port
     wire                  walk_rd_en;
@@ -239,47 +228,56 @@ module srg_regs #(
     wire                  walk_start;
     wire [           1:0] walk_start_sel;
 
+    // Profile of the entry transfer
+    wire                  ent_prof_valid;
+    wire                  ent_port_free;
+    wire                  ent_rd_issue;
+    wire                  ent_wr_issue;
+
+    assign ent_prof_valid = code_valid_reg[ent_sel];
+    assign ent_port_free = ~prof_rd_en & ~walk_rd_en;
+    assign ent_rd_issue = apb_pending & ~s_apb_pwrite & hit_ent & ~ent_rd_done_reg & ent_port_free;
+    assign ent_wr_issue = apb_write & hit_ent & ~ent_prof_valid;
+    assign ent_rd_done_next = ent_rd_issue;
+
+    // Serve the copy first, then the walk, then APB
+    //
+    // The copy has a fixed latency and cannot wait, so the walk and APB
+    // reads wait while it runs. APB is held during a walk. Entry writes go
+    // to an invalid profile through the write port, which nothing else
+    // uses, and never meet a read of the same entry. A write is decided
+    // with its answer and registered, so it lands at the end of the
+    // completion cycle and the bus inputs stay off the macro's write lanes.
+    assign ram_rd_copy = prof_rd_en;
+    assign ram_rd_walk = walk_rd_en & ~prof_rd_en;
+    assign ram_rd_apb = ent_rd_issue;
+    assign ram_rd_en = ram_rd_copy | ram_rd_walk | ram_rd_apb;
+    assign ram_rd_addr = ram_rd_copy ? {prof_rd_sel, prof_rd_addr} : (ram_rd_walk ? {walk_sel, walk_rd_addr} : {ent_sel, ent_index});
+
+    srg_ram_1r1w #(
+        .DEPTH(PROFILES * NENT_MAX),
+        .WIDTH(ENT_W)
+    ) u_ram (
+        .clk    (clk),
+        .rd_en  (ram_rd_en),
+        .rd_addr(ram_rd_addr),
+        .rd_data(ram_rd_data),
+        .wr_en  (rst_n & ram_wr_en_reg),
+        .wr_addr(ram_wr_addr_reg),
+        .wr_data(ram_wr_data_reg)
+    );
+
+    assign prof_rd_data  = ram_rd_data;
+    assign apb_ent_rdata = ram_rd_data;
+    assign walk_ent      = ram_rd_data;
+
     genvar prof;
     generate
         for (prof = 0; prof < PROFILES; prof = prof + 1) begin : g_prof
-            wire copy_hit;
-            wire walk_hit;
-            wire apb_hit;
-
-            // Serve the copy first, then the walk, then APB
-            //
-            // The copy has a fixed latency and cannot wait. It reads only a
-            // valid profile and the walk only an invalid one, and APB is held
-            // during a walk, so only an APB transfer ever waits here.
-            assign copy_hit = prof_rd_en & (prof_rd_sel == prof);
-            assign walk_hit = walk_rd_en & (walk_sel == prof);
-            assign apb_hit = (ent_rd_issue | ent_wr_issue) & (ent_sel == prof);
-
-            assign ram_en[prof] = copy_hit | walk_hit | apb_hit;
-            assign ram_we[prof] = apb_hit & s_apb_pwrite;
-            assign ram_addr[prof*ENT_ADDR_W+:ENT_ADDR_W] = copy_hit ? prof_rd_addr : (walk_hit ? walk_rd_addr : ent_index);
-
-            srg_ram_1p #(
-                .DEPTH(NENT_MAX),
-                .WIDTH(ENT_W)
-            ) u_ram (
-                .clk  (clk),
-                .en   (ram_en[prof]),
-                .we   (ram_we[prof]),
-                .addr (ram_addr[prof*ENT_ADDR_W+:ENT_ADDR_W]),
-                .wdata(ent_wdata),
-                .rdata(ram_rdata[prof*ENT_W+:ENT_W])
-            );
-
             assign code_hdr_flat[prof*HDR_W+:HDR_W]   = code_hdr_reg[prof];
             assign isi_taps_flat[prof*TAPS_W+:TAPS_W] = isi_taps_reg[prof];
         end
     endgenerate
-
-    assign copy_sel_next = prof_rd_en ? prof_rd_sel : copy_sel_reg;
-    assign prof_rd_data  = ram_rdata[copy_sel_reg*ENT_W+:ENT_W];
-    assign apb_ent_rdata = ram_rdata[ent_sel*ENT_W+:ENT_W];
-    assign walk_ent      = ram_rdata[walk_sel*ENT_W+:ENT_W];
 
     // Profile checks
     srg_prof_check u_check (
@@ -291,6 +289,7 @@ module srg_regs #(
         .sel      (walk_sel),
         .hdr      (code_hdr_reg[walk_sel]),
         .rd_en    (walk_rd_en),
+        .rd_ready (~prof_rd_en),
         .rd_addr  (walk_rd_addr),
         .rd_data  (walk_ent),
         .done     (walk_end),
@@ -587,13 +586,13 @@ module srg_regs #(
             val_pass_reg      <= 4'd0;
             val_err_reg       <= {CHK_W{1'b0}};
             ent_rd_done_reg   <= 1'b0;
-            copy_sel_reg      <= 2'd0;
             apb_run_reg       <= 1'b0;
             apb_ready_reg     <= 1'b0;
             apb_error_reg     <= 1'b0;
             stat_valid_reg    <= 1'b0;
             admit_reg         <= 1'b0;
             pv_clear_done_reg <= 1'b0;
+            ram_wr_en_reg     <= 1'b0;
             cnt_admitted_reg  <= {CNT_W{1'b0}};
             cnt_decoded_reg   <= {CNT_W{1'b0}};
             cnt_converged_reg <= {CNT_W{1'b0}};
@@ -616,13 +615,13 @@ module srg_regs #(
             val_pass_reg      <= val_pass_next;
             val_err_reg       <= val_err_next;
             ent_rd_done_reg   <= ent_rd_done_next;
-            copy_sel_reg      <= copy_sel_next;
             apb_run_reg       <= 1'b1;
             apb_ready_reg     <= apb_ready_next;
             apb_error_reg     <= apb_ready_next & apb_error_next;
             stat_valid_reg    <= ev_stat_valid;
             admit_reg         <= ev_admit;
             pv_clear_done_reg <= pv_clear_done_next;
+            ram_wr_en_reg     <= ent_wr_issue;
             cnt_admitted_reg  <= cnt_admitted_next;
             cnt_decoded_reg   <= cnt_decoded_next;
             cnt_converged_reg <= cnt_converged_next;
@@ -632,9 +631,11 @@ module srg_regs #(
         end
     end
 
-    // Read data and status event fields
+    // Read data, entry write and status event fields
     always @(posedge clk) begin
         apb_rdata_reg      <= apb_rdata_next;
+        ram_wr_addr_reg    <= {ent_sel, ent_index};
+        ram_wr_data_reg    <= s_apb_pwdata[ENT_W-1:0];
         stat_result_reg    <= ev_stat_result;
         stat_converged_reg <= ev_stat_converged;
         stat_iters_reg     <= ev_stat_iters;

@@ -31,9 +31,9 @@ module srg_regs_chk #(
     input wire [                1:0] walk_sel,
     input wire                       apb_ent_access,
     input wire                       pv_finish,
-    input wire [                3:0] ram_copy,
-    input wire [                3:0] ram_walk,
-    input wire [                3:0] ram_apb
+    input wire                       ram_copy,
+    input wire                       ram_walk,
+    input wire                       ram_apb
 );
 
     localparam int WALK_CYCLES_MAX = `SRG_NENT_MAX + 2;
@@ -149,12 +149,9 @@ module srg_regs_chk #(
     a_copy_walk_apart :
     assert property (@(posedge clk) (rst_n && prof_rd_en && walk_rd_en) |-> (prof_rd_sel != walk_sel));
 
-    for (genvar prof = 0; prof < 4; prof++) begin : g_ram
-        a_one_user :
-        assert property (@(posedge clk) rst_n |-> $onehot0(
-            {ram_copy[prof], ram_walk[prof], ram_apb[prof]}
-        ));
-    end
+    // One reader of the shared port a cycle
+    a_one_reader :
+    assert property (@(posedge clk) rst_n |-> $onehot0({ram_copy, ram_walk, ram_apb}));
 
     a_walk_apb_apart :
     assert property (@(posedge clk) rst_n |-> !(walk_rd_en && apb_ent_access));
@@ -162,13 +159,13 @@ module srg_regs_chk #(
     a_walk_invalid :
     assert property (@(posedge clk) (rst_n && walk_busy) |-> !code_valid[walk_sel]);
 
-    // A walk ends within the time of one full list
+    // A walk ends within the time of one full list, not counting copy cycles
     int walk_cycles;
 
     always @(posedge clk) begin
         if (!rst_n || !walk_busy) begin
             walk_cycles <= 0;
-        end else begin
+        end else if (!prof_rd_en) begin
             walk_cycles <= walk_cycles + 1;
         end
     end
@@ -221,7 +218,7 @@ bind srg_regs srg_regs_chk #(
     .walk_sel(walk_sel),
     .apb_ent_access(ent_rd_issue | ent_wr_issue),
     .pv_finish(pv_finish),
-    .ram_copy({g_prof[3].copy_hit, g_prof[2].copy_hit, g_prof[1].copy_hit, g_prof[0].copy_hit}),
-    .ram_walk({g_prof[3].walk_hit, g_prof[2].walk_hit, g_prof[1].walk_hit, g_prof[0].walk_hit}),
-    .ram_apb({g_prof[3].apb_hit, g_prof[2].apb_hit, g_prof[1].apb_hit, g_prof[0].apb_hit})
+    .ram_copy(ram_rd_copy),
+    .ram_walk(ram_rd_walk),
+    .ram_apb(ram_rd_apb)
 );

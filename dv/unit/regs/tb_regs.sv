@@ -994,6 +994,7 @@ module tb_regs;
     // PROF_VALID against the ingress copy
     task automatic test_copy();
         code_t        code;
+        code_t        other;
         logic  [31:0] rdata;
         logic  [31:0] value;
         bit           err;
@@ -1053,6 +1054,39 @@ module tb_regs;
                 check(read_waits > 0, "entry read during copy had no wait");
             end
         join
+
+        // Entries of other profiles share the port: reads wait, writes do not
+        fork
+            copy_profile(1, 100);
+            begin
+                repeat (10) @(posedge clk);
+                apb(1'b1, `SRG_REG_CODE_ENT + 13'h800 + 13'd28, 32'h1234, rdata, err, waits);
+                check(!err && waits == 0, $sformatf(
+                      "entry write during a copy of another profile: err %0d, %0d waits", err, waits));
+                apb(1'b0, `SRG_REG_CODE_ENT + 13'h800 + 13'd28, 32'd0, rdata, err, read_waits);
+                check(!err && rdata == 32'h1234, $sformatf(
+                      "entry read during a copy of another profile gave 0x%08h err %0d", rdata, err));
+                check(read_waits > 1, $sformatf(
+                      "entry read during a copy of another profile waited %0d cycles", read_waits));
+            end
+        join
+        ent_model[2][7] = 15'h1234;
+
+        // A walk waits while a copy holds the port
+        other = legal_code();
+        load_code(2, other, NENT_MAX);
+        fork
+            copy_profile(1, 200);
+            begin
+                repeat (5) @(posedge clk);
+                apb(1'b1, `SRG_REG_PROF_VALID, 32'h0006, rdata, err, waits);
+            end
+        join
+        check(err == (model_check(other) != 0), $sformatf("walk during a copy: PSLVERR %0d", err));
+        check(waits > 195 && waits <= VALID_CYCLES + 200, $sformatf(
+              "walk during a copy took %0d cycles", waits));
+        expect_read(`SRG_REG_CHECK_ERR, model_check(other), "walk during a copy");
+        check(code_valid == (model_check(other) == 0 ? 4'h6 : 4'h2), "valid bits after a walk during a copy");
 
         // A clear that meets an admission in its setup cycle waits for the copy
         fork
