@@ -548,6 +548,41 @@
     if (worst * 10 > n * 48) sb.fail($sformatf("status word %0d cycles after the last sample, above 4.8 N", worst));
   endtask
 
+  // Send a frame and check that the model stops it at the wanted pass and iteration
+  task automatic send_stop(string prefix, int index, int outer, int inner, int stop_outer, int stop_inner);
+    srg_frame frame;
+    frame = file_frame(prefix, index, 0, 0, outer, inner);
+    send_frame(frame);
+    if (!frame.exp_stat[`SRG_STAT_CONVERGED] || int'(frame.exp_stat[`SRG_STAT_OUTER]) != stop_outer
+        || int'(frame.exp_stat[`SRG_STAT_INNER]) != stop_inner)
+      sb.fail($sformatf("%s: model status %016h, not a stop at pass %0d iteration %0d", frame.name,
+                        frame.exp_stat, stop_outer, stop_inner));
+  endtask
+
+  // Stop frames at LDPC iterations 3 and 4, mid-run and in the last pass
+  //
+  // The frame of each set differs between the builds (dv/tb/tests.mk).
+`ifdef SRG_REDUCED
+  int stop_index[5] = '{1, 0, 0, 2, 1};
+`else
+  int stop_index[5] = '{2, 0, 0, 0, 2};
+`endif
+
+  task automatic test_stops();
+    setup_block('{"r05_2048"}, '{isi_name[0]});
+    set_traffic(20, 20, 30, 30);
+    send_stop("stop_i3_p1", stop_index[0], 2, 4, 1, 3);
+    send_stop("stop_i3_p1", stop_index[0], 2, 3, 1, 3);
+    send_stop("stop_i4_p1", stop_index[1], 2, 4, 1, 4);
+    send_stop("stop_i4_p1", stop_index[1], 1, 4, 1, 4);
+    send_stop("stop_i3_p2", stop_index[2], 2, 4, 2, 3);
+    send_stop("stop_i4_p2", stop_index[3], 2, 4, 2, 4);
+    send_stop("stop_i4_mid", stop_index[4], 4, 4, 2, 4);
+    wait_done();
+    wait_cycles(4);
+    check_counters();
+  endtask
+
   task automatic run_test();
     case (test_name)
       "smoke": test_smoke();
@@ -561,6 +596,7 @@
       "early": test_early();
       "flush": test_flush();
       "throughput": test_throughput();
+      "stops": test_stops();
       default: sb.fail($sformatf("unknown test %s", test_name));
     endcase
   endtask

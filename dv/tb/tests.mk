@@ -7,12 +7,13 @@ TB_BUILDER  := $(TB_DIR)/srg_frames
 TB_FILES    := rtl/srg_full_sim.f dv/tb/tb.f
 TB_CFILES   := $(filter-out %_cli.c,$(wildcard dv/model/srg_model_*.c)) dv/model/srg_dpi.c
 TB_SEED     ?= 1
-TB_TESTS    := smoke main reject profiles abort reset short rails early flush throughput
+TB_TESTS    := smoke main reject profiles abort reset short rails early flush throughput stops
 
 # Reduced build: the tests whose codes fit N = 2048, on sets built for ISI memory 2
 TB_RED_FILES := rtl/srg_reduced_sim.f dv/tb/tb.f
-TB_RED_TESTS := smoke reject profiles abort reset short rails early flush
-TB_RED_CODES := r05_2048 c64_z32 c192_z96 c256_z64 c320_z32 c576_z96 c640_z160 c960_z192 c288_z96 c480_z160
+TB_RED_TESTS := smoke reject profiles abort reset short rails early flush stops
+TB_RED_CODES := r05_2048 c64_z32 c192_z96 c256_z64 c320_z32 c576_z96 c640_z160 c960_z192 c288_z96 c480_z160 \
+    c1088_l32 c1536_z256 c1792_z224
 
 # TB_RANDOM_INIT=1 starts the design's registers at random values from the seed
 TB_RANDOM_INIT ?= 0
@@ -67,6 +68,38 @@ $(call tb_set,early_clean,r05_2048,ftn080_m3,1,114,1,--clean)
 $(call tb_set,flush,c256_z64,ftn080_m3,4,115,5)
 $(call tb_set,tput,t10240,ftn070_m3,1,116,5)
 
+# Frames that stop at LDPC iterations 3 and 4, one set a build
+#
+# The seeds were chosen by dv/tests/cases/find_stops.py, which decodes the
+# builder's frames with the model's command line. The ISI taps differ between
+# the builds, so the same seed stops elsewhere and each build has its own.
+# The test names the frame of each set and checks the model's stop.
+#
+# $(call tb_set_mem,NAME,CODE,ISI,EBN0,SEED,FRAMES,MEM)
+tb_set_mem = $(eval $(call tb_set_one,$(1)$(if $(filter 2,$(7)),_m2),$(2),$(3),$(4),$(5),$(6),,$(7)))
+
+$(call tb_set_mem,stop_i3_p1,r05_2048,ftn080_m3,2.5,8,3,3)
+$(call tb_set_mem,stop_i4_p1,r05_2048,ftn080_m3,2.5,2,1,3)
+$(call tb_set_mem,stop_i3_p2,r05_2048,ftn080_m3,2.5,1,1,3)
+$(call tb_set_mem,stop_i4_p2,r05_2048,ftn080_m3,2.5,16,1,3)
+$(call tb_set_mem,stop_i4_mid,r05_2048,ftn080_m3,1.5,5,3,3)
+$(call tb_set_mem,stop_i3_p1,r05_2048,ftn080_m2,2.5,11,2,2)
+$(call tb_set_mem,stop_i4_p1,r05_2048,ftn080_m2,2.5,2,1,2)
+$(call tb_set_mem,stop_i3_p2,r05_2048,ftn080_m2,2.5,1,1,2)
+$(call tb_set_mem,stop_i4_p2,r05_2048,ftn080_m2,2.5,19,3,2)
+$(call tb_set_mem,stop_i4_mid,r05_2048,ftn080_m2,1.5,13,2,2)
+
+# Random regression sets: every code of the reduced build at five noise levels
+TB_RANDOM_CODES := r05_2048 c1536_z256 c1792_z224 c1088_l32 c960_z192 c640_z160 c576_z96 c480_z160 c320_z32 \
+    c288_z96 c256_z64 c192_z96 c64_z32
+
+$(foreach c,$(TB_RANDOM_CODES),\
+    $(call tb_set,rnd_$(c)_clean,$(c),ftn080_m3,10,201,4,--clean) \
+    $(call tb_set,rnd_$(c)_high,$(c),ftn080_m3,5,202,4) \
+    $(call tb_set,rnd_$(c)_mid,$(c),ftn080_m3,2.5,203,4) \
+    $(call tb_set,rnd_$(c)_low,$(c),ftn080_m3,1.5,204,4) \
+    $(call tb_set,rnd_$(c)_fail,$(c),ftn080_m3,-1,205,4))
+
 tb-frames: $(TB_SETS) $(TB_FRAMES)/bad_codes.lst
 
 # One simulator run a test, with a watchdog limit of about four times the
@@ -82,6 +115,7 @@ TB_CYCLES_rails      := 80000
 TB_CYCLES_early      := 200000
 TB_CYCLES_flush      := 40000
 TB_CYCLES_throughput := 450000
+TB_CYCLES_stops      := 100000
 
 define tb_test
 test-tb-$(1): tb-frames
