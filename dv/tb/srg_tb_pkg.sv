@@ -205,6 +205,7 @@ package srg_tb_pkg;
     longint last_sample_cycle;
     longint stat_cycle;
     bit may_abort;
+    bit abort_optional;
     longint abort_cycle;
 
     function new(int id, string name);
@@ -328,12 +329,14 @@ package srg_tb_pkg;
     int cnt_rejected;
     int cnt_aborted;
     longint cnt_iters;
+    longint last_abort_cycle;
     int irq_done_events;
     int irq_reject_events;
     bit verbose;
 
     function new();
       verbose = 1;
+      last_abort_cycle = -1;
     endfunction
 
     function void fail(string msg);
@@ -341,8 +344,14 @@ package srg_tb_pkg;
       $error("%s", msg);
     endfunction
 
+    // A descriptor taken in the cycle an abort write completes may be aborted or not
     function void admit(srg_frame frame, longint cycle);
       frame.admit_cycle = cycle;
+      if (cycle == last_abort_cycle) begin
+        frame.may_abort = 1;
+        frame.abort_optional = 1;
+        frame.abort_cycle = cycle;
+      end
       pending.push_back(frame);
     endfunction
 
@@ -351,9 +360,11 @@ package srg_tb_pkg;
     endfunction
 
     function void abort(longint cycle);
+      last_abort_cycle = cycle;
       foreach (pending[i]) begin
         if (!pending[i].may_abort) begin
           pending[i].may_abort = 1;
+          pending[i].abort_optional = pending[i].admit_cycle == cycle;
           pending[i].abort_cycle = cycle;
         end
       end
@@ -381,7 +392,8 @@ package srg_tb_pkg;
       return frame.may_abort && frame.first_valid_cycle > frame.abort_cycle;
     endfunction
     function bit abort_required(srg_frame frame);
-      return frame.may_abort && frame.first_valid_cycle > frame.abort_cycle + longint'(ABORT_LAG);
+      return frame.may_abort && !frame.abort_optional
+          && frame.first_valid_cycle > frame.abort_cycle + longint'(ABORT_LAG);
     endfunction
 
     function void bits_word(bit [31:0] data, bit last, longint cycle);

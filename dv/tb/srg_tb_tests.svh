@@ -597,6 +597,7 @@
       "flush": test_flush();
       "throughput": test_throughput();
       "stops": test_stops();
+      "random": test_random();
       default: sb.fail($sformatf("unknown test %s", test_name));
     endcase
   endtask

@@ -132,9 +132,10 @@ module tb;
   // Stop a test that runs past its cycle limit
   always @(posedge clk) begin
     if (cycle > max_cycles) begin
-      sb.fail($sformatf("watchdog: %s passed %0d cycles, %0d frames pending, %0d samples queued", test_name,
-                        max_cycles, sb.pending.size(), sym_q.size()));
-      finish_test();
+      $display("tb: %s: %0d frames checked, %0d errors, %0d frames pending, %0d samples queued", test_name,
+               sb.checked, sb.errors, sb.pending.size(), sym_q.size());
+      $display("TEST %s FAIL", test_name);
+      $fatal(1, "watchdog: %s passed %0d cycles", test_name, max_cycles);
     end
   end
 
@@ -293,6 +294,7 @@ module tb;
 
   `include "srg_tb_bfm.svh"
   `include "srg_tb_tests.svh"
+  `include "srg_tb_random.svh"
 
   // Read the plusargs and run the selected test
   initial begin

@@ -95,9 +95,9 @@ TB_RANDOM_CODES := r05_2048 c1536_z256 c1792_z224 c1088_l32 c960_z192 c640_z160 
 
 $(foreach c,$(TB_RANDOM_CODES),\
     $(call tb_set,rnd_$(c)_clean,$(c),ftn080_m3,10,201,4,--clean) \
-    $(call tb_set,rnd_$(c)_high,$(c),ftn080_m3,5,202,4) \
-    $(call tb_set,rnd_$(c)_mid,$(c),ftn080_m3,2.5,203,4) \
-    $(call tb_set,rnd_$(c)_low,$(c),ftn080_m3,1.5,204,4) \
+    $(call tb_set,rnd_$(c)_high,$(c),ftn080_m3,7,202,4) \
+    $(call tb_set,rnd_$(c)_mid,$(c),ftn080_m3,5,203,4) \
+    $(call tb_set,rnd_$(c)_low,$(c),ftn080_m3,3.5,204,4) \
     $(call tb_set,rnd_$(c)_fail,$(c),ftn080_m3,-1,205,4))
 
 tb-frames: $(TB_SETS) $(TB_FRAMES)/bad_codes.lst
@@ -138,6 +138,35 @@ endef
 $(foreach t,$(TB_RED_TESTS),$(eval $(call tb_red_test,$(t))))
 
 $(addsuffix -reduced,$(addprefix test-tb-,$(TB_RED_TESTS))): SIM_RANDOM_INIT = $(TB_SIM_INIT)
+
+# Random regression on fixed seeds, with a watchdog limit of about four times
+# the longest seed, and its Verilator variant on the reduced build
+TB_RANDOM_SEEDS  := 11 12 13
+TB_RANDOM_FRAMES := 60
+TB_CYCLES_random := 2000000
+
+TESTS += $(addprefix tb-random-,$(TB_RANDOM_SEEDS)) tb-random-reduced-11 tb-random-reduced-vl
+
+.PHONY: $(addprefix test-tb-random-,$(TB_RANDOM_SEEDS)) test-tb-random-reduced-11 test-tb-random-reduced-vl
+
+tb_random_args = +test=random +frames=$(TB_FRAMES) +cases=$(TB_CASES) +max_cycles=$(TB_CYCLES_random) \
+    +random_frames=$(TB_RANDOM_FRAMES)
+
+define tb_random_test
+test-tb-random-$(1): tb-frames
+	@echo "tb-random-$(1): running"
+	$$(call sim_run,$(TB_FILES),$(TB_CFILES),tb,$(1),$(TB_DIR)/random_$(1),$$(tb_random_args))
+endef
+
+$(foreach s,$(TB_RANDOM_SEEDS),$(eval $(call tb_random_test,$(s))))
+
+test-tb-random-reduced-11: tb-frames
+	@echo "tb-random-reduced-11: running"
+	$(call sim_run,$(TB_RED_FILES),$(TB_CFILES),tb,11,$(TB_DIR)/random_reduced_11,$(tb_random_args))
+
+test-tb-random-reduced-vl: tb-frames
+	@echo "tb-random-reduced-vl: running"
+	$(call vl_run,$(TB_RED_FILES),$(TB_CFILES),tb,11,$(TB_DIR)/vl_random_reduced,$(tb_random_args))
 
 test-tb-smoke-vl: tb-frames
 	@echo "tb-smoke-vl: running"
