@@ -9,6 +9,10 @@ import sys
 from collections import defaultdict
 
 
+# Known issue entries that name a cover point rather than a test
+COVER_PREFIX = "cover:"
+
+
 def fail(message):
     print(f"coverage: FAIL: {message}")
     return 1
@@ -23,6 +27,7 @@ def parse_args():
     parser.add_argument("--rtl", nargs="+", required=True)
     parser.add_argument("--tests", nargs="+", required=True)
     parser.add_argument("--cover", required=True)
+    parser.add_argument("--known", required=True)
     return parser.parse_args()
 
 
@@ -107,6 +112,25 @@ def read_exclusions(path, rtl):
                 continue
             exclusions.append((name, int(first), int(last or first), reason))
     return exclusions, problems
+
+
+def read_known_points(path):
+    """Missed cover points listed as known issues, as a map from name to reason"""
+    known = {}
+    problems = []
+    if not os.path.isfile(path):
+        return known, [f"known issue file {path} missing"]
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.strip()
+            if not text.startswith(COVER_PREFIX):
+                continue
+            parts = text.split(None, 1)
+            if len(parts) < 2:
+                problems.append(f"{path}:{number}: a known cover point needs a reason")
+                continue
+            known[parts[0][len(COVER_PREFIX):]] = parts[1]
+    return known, problems
 
 
 def ranges(lines):
@@ -256,17 +280,32 @@ def main():
     print(f"uncovered lines and branches: {uncovered_path}")
 
     # Cover points
+    #
+    # A missed point fails unless dv/known_issues.txt lists it with its
+    # reason. A listed point that is hit is reported, and one that does not
+    # exist fails, so a renamed point cannot hide.
     print()
+    known, problems = read_known_points(args.known)
+    for problem in problems:
+        status |= fail(problem)
     if not user_hits:
         status |= fail("no cover points in the merged data")
     missed = []
     for name in sorted(user_hits):
-        print(f"  {name:36s} {user_hits[name]}")
+        note = ""
+        if name in known:
+            note = "  listed as a known issue" + (", but hit" if user_hits[name] else f": {known[name]}")
+        print(f"  {name:36s} {user_hits[name]}{note}")
         if user_hits[name] == 0:
             missed.append(name)
     print(f"cover points: {len(user_hits) - len(missed)} of {len(user_hits)} hit")
-    if missed:
-        print(f"cover points missed: {' '.join(missed)}")
+    for name in missed:
+        if name in known:
+            print(f"cover point {name} missed, known issue: {known[name]}")
+        else:
+            status |= fail(f"cover point {name} missed and not listed in {args.known}")
+    for name in sorted(set(known) - set(user_hits)):
+        status |= fail(f"{args.known} lists cover point {name}, which does not exist")
 
     # Thresholds
     print()

@@ -38,7 +38,8 @@ coverage:
 
 coverage-report:
 	@python3 dv/coverage/report.py --runs $(COV_RUNS) --out $(COV_DIR) --exclude $(COV_EXCLUDE) \
-	    --min $(COV_MIN) --cover dv/coverage/srg_cover.sv --rtl $(sort $(wildcard rtl/srg_*.v)) \
+	    --min $(COV_MIN) --cover dv/coverage/srg_cover.sv --known dv/known_issues.txt \
+	    --rtl $(sort $(wildcard rtl/srg_*.v)) \
 	    --tests $$($(COV_MAKE) -s coverage-list)
 
 # Frame sets of the top-level tests, made by their own rules in this tree
