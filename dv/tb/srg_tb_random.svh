@@ -226,7 +226,7 @@
     if (code_valid[p]) invalidate_code(p);
 
     // Name the cleared profile in a frame now and then
-    if ($urandom_range(1)) begin
+    if ($urandom_range(1) != 0) begin
       frame = rnd_junk_frame("bad code in rewrite", p, rnd_slot(isi_valid, 1));
       rnd_send(frame);
       wait_admitted(frame);
@@ -256,7 +256,7 @@
     q = rnd_busy_slot(1);
     count_before = rnd_in_flight(q, 1);
     if (isi_valid[q]) invalidate_isi(q);
-    if ($urandom_range(1)) begin
+    if ($urandom_range(1) != 0) begin
       frame = rnd_junk_frame("bad ISI in rewrite", rnd_slot(code_valid, 1), q);
       rnd_send(frame);
       wait_admitted(frame);
@@ -329,7 +329,7 @@
     int stalls[5] = '{0, 20, 50, 80, 95};
     set_traffic(gaps[$urandom_range(3)], gaps[$urandom_range(3)], stalls[$urandom_range(4)],
                 stalls[$urandom_range(4)]);
-    desc_reserved_noise = $urandom_range(1);
+    desc_reserved_noise = $urandom_range(1) != 0;
     $display("[%0d] traffic: sample gaps %0d%%, descriptor gaps %0d%%, bits stalls %0d%%, status stalls %0d%%",
              cycle, sym_gap_pct, desc_gap_pct, bits_stall_pct, stat_stall_pct);
   endtask
