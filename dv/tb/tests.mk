@@ -141,28 +141,28 @@ $(addsuffix -reduced,$(addprefix test-tb-,$(TB_RED_TESTS))): SIM_RANDOM_INIT = $
 
 # Random regression on fixed seeds, with a watchdog limit of about four times
 # the longest seed, and its Verilator variant on the reduced build
-TB_RANDOM_SEEDS  := 11 12 13
-TB_RANDOM_FRAMES := 60
-TB_CYCLES_random := 2000000
+TB_RANDOM_SEEDS     := 11 12 13
+TB_RANDOM_RED_SEEDS := 11
+TB_RANDOM_FRAMES    := 60
+TB_CYCLES_random    := 800000
 
-TESTS += $(addprefix tb-random-,$(TB_RANDOM_SEEDS)) tb-random-reduced-11 tb-random-reduced-vl
+TB_RANDOM_TESTS := $(addprefix tb-random-,$(TB_RANDOM_SEEDS)) $(addprefix tb-random-reduced-,$(TB_RANDOM_RED_SEEDS))
+TESTS += $(TB_RANDOM_TESTS) tb-random-reduced-vl
 
-.PHONY: $(addprefix test-tb-random-,$(TB_RANDOM_SEEDS)) test-tb-random-reduced-11 test-tb-random-reduced-vl
+.PHONY: $(addprefix test-,$(TB_RANDOM_TESTS)) test-tb-random-reduced-vl
 
 tb_random_args = +test=random +frames=$(TB_FRAMES) +cases=$(TB_CASES) +max_cycles=$(TB_CYCLES_random) \
     +random_frames=$(TB_RANDOM_FRAMES)
 
+# $(call tb_random_test,NAME,FILES,SEED)
 define tb_random_test
 test-tb-random-$(1): tb-frames
 	@echo "tb-random-$(1): running"
-	$$(call sim_run,$(TB_FILES),$(TB_CFILES),tb,$(1),$(TB_DIR)/random_$(1),$$(tb_random_args))
+	$$(call sim_run,$(2),$(TB_CFILES),tb,$(3),$(TB_DIR)/random_$(1),$$(tb_random_args))
 endef
 
-$(foreach s,$(TB_RANDOM_SEEDS),$(eval $(call tb_random_test,$(s))))
-
-test-tb-random-reduced-11: tb-frames
-	@echo "tb-random-reduced-11: running"
-	$(call sim_run,$(TB_RED_FILES),$(TB_CFILES),tb,11,$(TB_DIR)/random_reduced_11,$(tb_random_args))
+$(foreach s,$(TB_RANDOM_SEEDS),$(eval $(call tb_random_test,$(s),$(TB_FILES),$(s))))
+$(foreach s,$(TB_RANDOM_RED_SEEDS),$(eval $(call tb_random_test,reduced-$(s),$(TB_RED_FILES),$(s))))
 
 test-tb-random-reduced-vl: tb-frames
 	@echo "tb-random-reduced-vl: running"
