@@ -1,20 +1,6 @@
 #!/usr/bin/env python3
 # Stop iteration search
 
-"""Find frame-builder seeds whose frames stop at a chosen LDPC iteration.
-
-The frame builder makes the frames and the reference model's command line
-decodes them, so the outcome is the model's. Every frame of every seed and
-Eb/N0 in the ranges is decoded at OUTER by INNER iterations, and the first
-frames that converge at each wanted inner count and outer pass are printed
-as tb_set lines for dv/tb/tests.mk. Build the two programs first with
-`make build/model/srg_model_cli build/model/srg_frames`.
-
-Example:
-    dv/tests/cases/find_stops.py --code r05_2048 --isi ftn080_m3 --mem 3 \
-        --ebn0 1.0 1.5 2.0 --seeds 1 40 --want 3:1 4:1 3:2 4:2
-"""
-
 import argparse
 import os
 import subprocess
@@ -26,7 +12,12 @@ ROOT = os.path.normpath(os.path.join(HERE, "..", "..", ".."))
 
 
 def parse_args():
-    parser = argparse.ArgumentParser()
+    parser = argparse.ArgumentParser(
+        description="Decode the frame builder's frames with the model's command line and print the "
+                    "first frames that converge at each wanted iteration and pass. Build the two "
+                    "programs first with make build/model/srg_model_cli build/model/srg_frames.",
+        epilog="example: find_stops.py --code r05_2048 --isi ftn080_m3 --mem 3 --ebn0 1.5 2.5 "
+               "--seeds 1 40 --outer 2 --want 3:1 4:1 3:2 4:2")
     parser.add_argument("--code", required=True)
     parser.add_argument("--isi", required=True)
     parser.add_argument("--mem", type=int, choices=(2, 3), default=3)
