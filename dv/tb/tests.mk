@@ -164,6 +164,8 @@ endef
 $(foreach s,$(TB_RANDOM_SEEDS),$(eval $(call tb_random_test,$(s),$(TB_FILES),$(s))))
 $(foreach s,$(TB_RANDOM_RED_SEEDS),$(eval $(call tb_random_test,reduced-$(s),$(TB_RED_FILES),$(s))))
 
+$(addprefix test-,$(TB_RANDOM_TESTS)): SIM_RANDOM_INIT = $(TB_SIM_INIT)
+
 test-tb-random-reduced-vl: tb-frames
 	@echo "tb-random-reduced-vl: running"
 	$(call vl_run,$(TB_RED_FILES),$(TB_CFILES),tb,11,$(TB_DIR)/vl_random_reduced,$(tb_random_args))
