@@ -105,7 +105,8 @@
     // Move the noise scale off the set's value now and then
     pick = $urandom_range(99);
     sigma = int'(frame.desc[`SRG_DESC_SCALE]);
-    if (pick < 8) sigma = $urandom_range(255);
+    if (pick < 4) sigma = pick[0] ? 255 : 0;
+    else if (pick < 10) sigma = $urandom_range(255);
     else if (pick < 20) sigma = sigma + $urandom_range(sigma) - sigma / 2;
     if (sigma > 255) sigma = 255;
     frame.desc[`SRG_DESC_SCALE] = 8'(sigma);
@@ -291,6 +292,9 @@
   endtask
 
   // Set FLUSH, let the block empty or not, and check that no descriptor is taken meanwhile
+  //
+  // abort_frames writes CTRL with FLUSH from the shadow, so an abort here
+  // keeps FLUSH set.
   task automatic rnd_flush();
     longint flush_set;
     longint flush_clear;
@@ -299,6 +303,12 @@
     set_ctrl(1, 1);
     flush_set = apb_done_cycle;
     emptied = 0;
+
+    // Abort under FLUSH now and then
+    if ($urandom_range(99) < 30) begin
+      wait_cycles($urandom_range(0, 500));
+      abort_frames();
+    end
     if ($urandom_range(99) < 70) begin
       forever begin
         apb_read(`SRG_REG_STATUS, data);
@@ -345,11 +355,18 @@
     stat_hold = 0;
   endtask
 
-  // Check the counters and the status register with nothing in flight
+  // Check the counters and irq with nothing in flight
   task automatic rnd_idle_check();
+    bit [31:0] status;
+    bit [31:0] enable;
     rnd_wait_idle();
     wait_cycles(4);
     check_counters();
+    apb_read(`SRG_REG_IRQ_STATUS, status);
+    apb_read(`SRG_REG_IRQ_ENABLE, enable);
+    wait_cycles(2);
+    if (irq != ((status & enable & 32'h7) != 0))
+      sb.fail($sformatf("irq %0d with IRQ_STATUS %08h and IRQ_ENABLE %08h", irq, status, enable));
   endtask
 
   // Plan the steps, with every kind of step at least once
