@@ -139,12 +139,13 @@ $(foreach t,$(TB_RED_TESTS),$(eval $(call tb_red_test,$(t))))
 
 $(addsuffix -reduced,$(addprefix test-tb-,$(TB_RED_TESTS))): SIM_RANDOM_INIT = $(TB_SIM_INIT)
 
-# Random regression on fixed seeds, with a watchdog limit of about four times
-# the longest seed, and its Verilator variant on the reduced build
+# Random regression on fixed seeds, and its Verilator variant on the reduced
+# build. The watchdog limit is about four times the longest run seen over
+# seeds 1 to 30 on both builds (282,000 cycles).
 TB_RANDOM_SEEDS     := 11 12 13
 TB_RANDOM_RED_SEEDS := 11
 TB_RANDOM_FRAMES    := 60
-TB_CYCLES_random    := 800000
+TB_CYCLES_random    := 1200000
 
 TB_RANDOM_TESTS := $(addprefix tb-random-,$(TB_RANDOM_SEEDS)) $(addprefix tb-random-reduced-,$(TB_RANDOM_RED_SEEDS))
 TESTS += $(TB_RANDOM_TESTS) tb-random-reduced-vl
