@@ -93,7 +93,35 @@ Test           Case
 ``flush``      Flush, the empty interrupt, counters and interrupt status
 ``throughput`` Throughput code at 4 by 2 iterations with no early stop, samples
                every 3.2 cycles, pass cycles and latency measured
+``stops``      Frames that stop at LDPC iterations 3 and 4, in the first pass and
+               a later one, below and at the iteration limit
+``random``     Random mix on fixed seeds, described below
 =============  ====================================================================
+
+The frames of ``stops`` were chosen with ``dv/tests/cases/find_stops.py``,
+which decodes the frame builder's frames with the model's command line. Each
+build has its own seeds, named in ``dv/tb/tests.mk``, and the test fails if
+the model no longer stops a frame where intended.
+
+``random`` runs in the simulator on seeds 11, 12 and 13 (``tb-random-11`` and
+so on) and on the reduced build with seed 11, in Verilator on the reduced
+build (``tb-random-reduced-vl``), and in ``make coverage``. Each seed sends at
+least 60 frames (``TB_RANDOM_FRAMES``) of the codes that fit the reduced build,
+at five noise levels from clean to failing, with random ISI profiles, noise
+scales and limits of 1 to 8 outer by 1 to 4 inner iterations. Between frames
+it sends every kind of rejected frame, aborts at random points, sets FLUSH,
+rewrites code and ISI profiles while frames that took a snapshot of them are
+in flight, and stalls or holds both outputs. Every kind of step occurs at
+least once a seed. The counters are read only when ``STATUS.IDLE`` is 1.
+Besides the cycle limit, a watchdog ends the test with ``$fatal`` when no
+output word moves for 200,000 cycles while frames are pending. To run another
+seed, give it on the command line, for example
+``make test-tb-random-42 TB_RANDOM_SEEDS=42`` or
+``make test-tb-random-reduced-42 TB_RANDOM_RED_SEEDS=42``.
+
+A descriptor accepted in the cycle in which an ``ABORT`` write completes may
+be aborted or not, because :doc:`interface` does not say which. Every other
+frame must follow the abort rule exactly.
 
 A converged frame is also checked for a zero syndrome by the testbench's own
 parity check over the profile. The top-level testbench binds every unit
@@ -144,7 +172,9 @@ Coverage and accuracy
 coverage, runs them, and reports line and branch figures of the unit RTL
 against the 90% target, with every exclusion and its reason in
 ``dv/coverage/exclusions.txt``. It also counts the cover points of
-``dv/coverage/srg_cover.sv``. ``make accuracy`` compares the bit-exact model
+``dv/coverage/srg_cover.sv``, and a point that no run reaches fails the
+target unless ``dv/known_issues.txt`` lists it as ``cover:NAME`` with its
+reason. ``make accuracy`` compares the bit-exact model
 with the floating-point model on the throughput code and writes
 ``dv/accuracy/results.rst``. It takes about half an hour and does not run in
 CI. CI runs ``make lint test elab mutants coverage formal-modulo``. The
