@@ -199,8 +199,9 @@ descriptor. Committed frames finish normally, so no word on an output is
 withdrawn or changed and no tag leaves twice. A frame committed no later than
 the cycle in which the ``CTRL`` write completes finishes normally, and a
 frame not committed two cycles after that is aborted. A frame committed in
-between may end either way. Descriptors accepted after the
-abort are not affected.
+between may end either way. A descriptor accepted in the cycle in which the
+``CTRL`` write completes may be aborted or may finish normally, and
+descriptors accepted later are not affected.
 
 Setting ``FLUSH`` stops the acceptance of descriptors. Admitted frames finish
 normally. While ``FLUSH`` is 1 and ``IDLE`` is 1, ``IRQ_STATUS.EMPTY`` is set
