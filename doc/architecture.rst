@@ -187,6 +187,31 @@ the decoder is idle in the next cycle, and the aborted frame's context must
 start again with ``dec_first_pass``. Egress must not read the decision memory
 of the context being decoded, because the read port is shared.
 
+Registers and counters
+----------------------
+
+``srg_regs`` answers APB from registers. It decides a transfer in its setup
+cycle or a wait state and raises ``PREADY`` in the next cycle, so the bus
+inputs and the descriptor port reach no APB output in the same cycle. Writes
+to control, interrupt and counter registers land in the completion cycle. A
+``PROF_VALID`` write changes the valid bits at the edge that raises
+``PREADY``, and when it clears a code bit ``srg_regs`` drops ``ctrl_enable``
+for the completion cycle, so ingress accepts no descriptor then.
+
+The four resident code profiles share one RAM of 1,024 entries, profile
+``p`` at entries ``256 p`` to ``256 p + 255``, which the wrapper maps to
+register-file macros. Its read port serves the ingress copy first, then the
+profile checks, then APB. The copy has a fixed latency and never waits, so
+the checks and APB reads wait while it runs. APB writes of entries use the
+write port and never wait. A copy reads only a valid profile and the checks
+and APB writes only an invalid one, so no read meets a write of the same
+entry.
+
+``ev_admit`` and ``ev_stat_*`` are registered before the counters and
+interrupt bits, which keeps the egress status logic and the descriptor
+checks off the counter adders. ``ev_admit`` also holds back a ``PROF_VALID``
+clear in its own cycle, without the register.
+
 Memory ports
 ------------
 
