@@ -195,18 +195,19 @@ longest first:
 ====================  ===========================  ==========
 Task                  Method                       Time
 ====================  ===========================  ==========
-``ingress``           PDR                          392 s
-``joint_cover_late``  cover, steps 56 to 71        248 s
-``joint``             k-induction, depth 3         26 s
+``ingress``           PDR                          156 s
+``joint_cover_late``  cover, steps 56 to 71        208 s
+``joint``             k-induction, depth 3         21 s
 ``joint_cover``       cover, depth 12              14 s
-``joint_cover_long``  cover, steps 36 to 47        24 s
-``progress``          k-induction, depth 3         31 s
-``egress_ind``        k-induction, depth 3         13 s
+``joint_cover_long``  cover, steps 36 to 47        23 s
+``progress``          k-induction, depth 3         26 s
+``egress_ind``        k-induction, depth 3         12 s
 ``loop_ind``          k-induction, depth 3         7 s
 ====================  ===========================  ==========
 
-The times were taken on a shared machine under heavy load. The whole run
-took 6 minutes 33 seconds, and 8 minutes 54 seconds of processor time.
+The times were taken on a shared machine under heavy load, where they vary
+by up to a factor of two from run to run. The whole run took 3 minutes 58
+seconds, and 6 minutes 27 seconds of processor time.
 
 The checker ``srg_flow_order_chk``, bound in the top-level
 testbench, holds the order, ownership and wait properties as concurrent SVA.
