@@ -4,15 +4,19 @@
 set clock_period 3125
 create_clock -name clk -period $clock_period [get_ports clk]
 
-# Port clock
+# Port reference
 #
-# The ports are timed against a virtual clock of the same period, which the
-# flow gives the latency of the tree at the registers (tools/tools.mk), as
-# for neighbours on a tree like this one. Timed against the ideal edge at
-# the clock port instead, every input misses hold by the whole insertion
-# delay (some 500 ps) once the tree is built.
-create_clock -name clk_port -period $clock_period
-set_clock_uncertainty 60 [all_clocks]
+# Port delays count from the clock's arrival at the register that opens the
+# ports after reset, so each corner times the ports against its own tree, as
+# for a neighbour on a tree like this one. Against the ideal edge at the
+# clock port, every input misses hold by the whole insertion delay once the
+# tree is built. A virtual clock with a set latency cannot follow the tree
+# at both corners, because the tree takes some 210 ps at BC and 470 ps at WC.
+set port_reference [get_pins {accept_wait_reg*/CLK}]
+if {[llength $port_reference] != 1} {
+    error "pnr.sdc: no single port reference register"
+}
+set_clock_uncertainty 60 [get_clocks clk]
 
 # Port budgets
 #
@@ -34,10 +38,10 @@ set data_inputs [all_inputs -no_clocks]
 set data_inputs [delete_from_list $data_inputs [get_ports rst_n]]
 set data_outputs [all_outputs]
 
-set_input_delay -max $input_max -clock clk_port $data_inputs
-set_input_delay -min $input_min -clock clk_port $data_inputs
-set_output_delay -max $output_max -clock clk_port $data_outputs
-set_output_delay -min $output_min -clock clk_port $data_outputs
+set_input_delay -max $input_max -clock clk -reference_pin $port_reference $data_inputs
+set_input_delay -min $input_min -clock clk -reference_pin $port_reference $data_inputs
+set_output_delay -max $output_max -clock clk -reference_pin $port_reference $data_outputs
+set_output_delay -min $output_min -clock clk -reference_pin $port_reference $data_outputs
 
 # Drive and load at the ports
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]

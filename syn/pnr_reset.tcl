@@ -3,8 +3,11 @@
 # Add the reset budget
 #
 # Runs ahead of the clock tree, after the placement repair has buffered the
-# reset net. The budget and period follow syn/pnr.sdc, so change both.
+# reset net. The budget, period and reference register follow syn/pnr.sdc,
+# so change both.
 set reset_clock_period 3125
-set_input_delay -max [expr {0.30 * $reset_clock_period}] -clock clk_port [get_ports rst_n]
-set_input_delay -min 20 -clock clk_port [get_ports rst_n]
+set reset_reference [get_pins {accept_wait_reg*/CLK}]
+set_input_delay -max [expr {0.30 * $reset_clock_period}] -clock clk \
+    -reference_pin $reset_reference [get_ports rst_n]
+set_input_delay -min 20 -clock clk -reference_pin $reset_reference [get_ports rst_n]
 puts "pnr_reset: rst_n timed from here on"
