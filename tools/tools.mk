@@ -9,11 +9,9 @@ PNR_EXE     ?= $(shell command -v laypnr)
 
 # Layout tool settings for the flow
 #
-# The floorplan hook has the latency of the virtual port clock follow the
-# clock tree at every step, so port delays count from the edge that the
-# registers see. The flow erases environment variables that are not its
-# own, so the tool's PNR_ALIGN_VIRTUAL_CLOCKS=1 never reaches it.
-PNR_FLOW_VARS ?= POST_FLOORPLAN_TCL=$(abspath $(TOOLS_DIR))/pnr_floorplan.tcl
+# The hook after detail routing repairs setup and hold on extracted wires,
+# which the flow does not do by itself.
+PNR_FLOW_VARS ?= POST_DETAIL_ROUTE_TCL=$(abspath $(TOOLS_DIR))/pnr_route.tcl
 
 TOOLS_DIR   := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 
