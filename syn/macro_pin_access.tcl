@@ -7,7 +7,9 @@
 # end, and the router left one spacing fault against those rails for each
 # such via (5,080 on M4 in the first try). Blocking the cut layers above and
 # below the pin column makes the router enter every pin on M4 from outside
-# the macro.
+# the macro. The router still ran an M5 wire along one pin column and dropped
+# a via through the cut block onto a pin, so M5 is blocked over the column
+# as well.
 set pin_access_outside 24
 set pin_access_inside 100
 set pin_access_count 0
@@ -51,12 +53,17 @@ foreach inst [$block getInsts] {
             [expr {$right + $outside}] [expr {$top + $outside}]]
     }
 
-    # Block the cuts on both sides of the pin layer
-    foreach cut [list [$pin_layer getUpperLayer] [$pin_layer getLowerLayer]] {
-        if {$cut eq "NULL" || $cut eq ""} {
+    # Block the cuts on both sides of the pin layer, and the metal above
+    set upper_cut [$pin_layer getUpperLayer]
+    set layers [list $upper_cut [$pin_layer getLowerLayer]]
+    if {$upper_cut ne "NULL"} {
+        lappend layers [$upper_cut getUpperLayer]
+    }
+    foreach layer $layers {
+        if {$layer eq "NULL" || $layer eq ""} {
             continue
         }
-        odb::dbObstruction_create $block $cut {*}$strip
+        odb::dbObstruction_create $block $layer {*}$strip
     }
     incr pin_access_count
 }
