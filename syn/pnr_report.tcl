@@ -84,6 +84,32 @@ foreach net [[ord::get_db_block] getNets] {
 }
 lappend pnr_report_lines "nets routed $nets_routed of $nets_to_route"
 
+# Check the routed layout again
+#
+# The timing repair after detail routing routes nets again, so the fault
+# report of the router's own pass is not the last word. This checks as the
+# router does, with the obstructions of the flow removed.
+set drc_name $::env(REPORTS_DIR)/6_route_drc.rpt
+drt::check_drc -output_file $drc_name -fixed_pairs off
+set faults 0
+set handle [open $drc_name r]
+while {[gets $handle line] >= 0} {
+    if {[regexp {^\s*violation type} $line]} {
+        incr faults
+    }
+}
+close $handle
+lappend pnr_report_lines "router faults $faults"
+
+# Count the cells of the hold repairs
+set hold_cells 0
+foreach inst [[ord::get_db_block] getInsts] {
+    if {[string match hold* [$inst getName]]} {
+        incr hold_cells
+    }
+}
+lappend pnr_report_lines "hold cells $hold_cells"
+
 set handle [open $::env(REPORTS_DIR)/6_signoff.rpt w]
 foreach line $pnr_report_lines {
     puts "pnr_report: $line"
