@@ -74,6 +74,10 @@ An abort moves every slot in use that is not committed to ``srg_egress``
 with result 5. Each of the three units reacts to the ``ctrl_abort`` pulse
 itself in the same cycle, and no hand-off pulse is sent for it.
 
+Slot ids and the pointers of the three-entry frame queues are two bits wide.
+Code 3 never occurs, but every read that such an id or pointer indexes takes
+it as entry 2, so no read passes the end of an array.
+
 A loop context belongs to ``srg_loop`` from binding until ``lp_done_valid``,
 then to ``srg_egress`` until ``eg_ctx_release_valid``. On an abort,
 ``srg_loop`` takes both contexts back at once and ``srg_egress`` drops any
@@ -110,8 +114,10 @@ while the slot is in use. Reserved descriptor bits read as zero, and
 handshake. A rejection for an invalid profile follows one or more cycles
 later, and a short or long rejection in the cycle after the sample that
 decides it. Rejections are sent one a cycle. ``copy_busy`` is high from the
-acceptance cycle to the end of the snapshot copy, with ``copy_code_sel``
-taken from the descriptor in that first cycle.
+cycle after acceptance to the end of the snapshot copy, and ``copy_code_sel``
+names the profile being copied. In the acceptance cycle ``srg_regs`` holds
+every write that clears a ``PROF_VALID`` bit because ``ev_admit`` is high, so
+no descriptor field reaches ``s_apb_pready``.
 
 In an abort cycle both ingress ready outputs are low and ingress sends no
 fill or rejection. An ``lp_done`` registered just before the abort can still
@@ -180,6 +186,31 @@ asserts both.
 the decoder is idle in the next cycle, and the aborted frame's context must
 start again with ``dec_first_pass``. Egress must not read the decision memory
 of the context being decoded, because the read port is shared.
+
+Registers and counters
+----------------------
+
+``srg_regs`` answers APB from registers. It decides a transfer in its setup
+cycle or a wait state and raises ``PREADY`` in the next cycle, so the bus
+inputs and the descriptor port reach no APB output in the same cycle. Writes
+to control, interrupt and counter registers land in the completion cycle. A
+``PROF_VALID`` write changes the valid bits at the edge that raises
+``PREADY``, and when it clears a code bit ``srg_regs`` drops ``ctrl_enable``
+for the completion cycle, so ingress accepts no descriptor then.
+
+The four resident code profiles share one RAM of 1,024 entries, profile
+``p`` at entries ``256 p`` to ``256 p + 255``, which the wrapper maps to
+register-file macros. Its read port serves the ingress copy first, then the
+profile checks, then APB. The copy has a fixed latency and never waits, so
+the checks and APB reads wait while it runs. APB writes of entries use the
+write port and never wait. A copy reads only a valid profile and the checks
+and APB writes only an invalid one, so no read meets a write of the same
+entry.
+
+``ev_admit`` and ``ev_stat_*`` are registered before the counters and
+interrupt bits, which keeps the egress status logic and the descriptor
+checks off the counter adders. ``ev_admit`` also holds back a ``PROF_VALID``
+clear in its own cycle, without the register.
 
 Memory ports
 ------------
