@@ -6,13 +6,13 @@ create_clock -name clk -period $clock_period [get_ports clk]
 
 # Port reference
 #
-# Port delays count from the clock's arrival at the register that opens the
-# ports after reset, so each corner times the ports against its own tree, as
+# Port delays count from the clock's arrival at the register behind
+# s_apb_prdata[0], so each corner times the ports against its own tree, as
 # for a neighbour on a tree like this one. Against the ideal edge at the
 # clock port, every input misses hold by the whole insertion delay once the
 # tree is built. A virtual clock with a set latency cannot follow the tree
 # at both corners, because the tree takes some 210 ps at BC and 470 ps at WC.
-set port_reference [get_pins {accept_wait_reg*/CLK}]
+set port_reference [get_pins {u_regs.apb_rdata_reg\[0\]*/CLK}]
 if {[llength $port_reference] != 1} {
     error "pnr.sdc: no single port reference register"
 }

@@ -6,7 +6,7 @@
 # reset net. The budget, period and reference register follow syn/pnr.sdc,
 # so change both.
 set reset_clock_period 3125
-set reset_reference [get_pins {accept_wait_reg*/CLK}]
+set reset_reference [get_pins {u_regs.apb_rdata_reg\[0\]*/CLK}]
 set_input_delay -max [expr {0.30 * $reset_clock_period}] -clock clk \
     -reference_pin $reset_reference [get_ports rst_n]
 set_input_delay -min 20 -clock clk -reference_pin $reset_reference [get_ports rst_n]
