@@ -11,7 +11,7 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # for a neighbour on a tree like this one. Against the ideal edge at the
 # clock port, every input misses hold by the whole insertion delay once the
 # tree is built. A virtual clock with a set latency cannot follow the tree
-# at both corners, because the tree takes some 210 ps at BC and 470 ps at WC.
+# at both corners, because the tree takes about twice as long at WC as at BC.
 set port_reference [get_pins {u_regs.apb_rdata_reg\[0\]*/CLK}]
 if {[llength $port_reference] != 1} {
     error "pnr.sdc: no single port reference register"
