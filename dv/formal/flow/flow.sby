@@ -1,71 +1,80 @@
 # Frame flow proofs at the reduced size, smallest code (N = 64)
 #
-# egress_ind and loop_ind prove egress and the loop alone by k-induction,
-# with invariants that tie the harness shadows to the unit state. ingress
-# proves ingress alone by PDR, and ingress_cover shows that its fills and
-# rejections are reachable. These are the tasks that make runs, except
-# ingress_cover. shallow checks all three units together by BMC and
-# passed to depth 36 in 52 minutes. safety and bound (PDR on all three
-# units), egress and loop (PDR without the invariants) were not decided in
-# runs of 15 to 50 minutes on 8 cores and are kept for longer runs.
+# joint proves order, exactly-once and ownership on ingress, loop and
+# egress together by k-induction, with invariants that tie the harness
+# owners to the state of the three units. progress proves the wait bound of
+# the oldest frame by k-induction on the wait plus a bound on the cycles it
+# still needs, taking the properties that joint proves as assumptions.
+# joint_cover shows that rejected and aborted frames reach the status
+# output, joint_cover_long that long frames do and joint_cover_late that
+# decoded frames of one and two passes do. The last two take a steady source
+# of frames of one length and check only from the step given by skip,
+# because proving that no earlier step reaches the output takes far longer.
+#
+# egress_ind, loop_ind and ingress prove each unit alone, with the rules
+# of its neighbours as assumptions. They add the properties that only one
+# unit has (held output words, rejection results, pass numbers and flags),
+# and do not by themselves prove the three units together.
+#
+# The longest tasks come first, so that two jobs end at about the same time.
 
 [tasks]
-safety
-shallow
-bound
-egress
-egress_ind
-loop
-loop_ind
-ingress
-ingress_cover
+ingress default
+joint_cover_late default
+joint default
+joint_cover default
+joint_cover_long default
+progress default
+egress_ind default
+loop_ind default
 
 [options]
-safety: mode prove
-shallow: mode bmc
-shallow: depth 36
-bound: mode prove
-egress: mode prove
+joint: mode prove
+joint: depth 3
+joint_cover: mode cover
+joint_cover: depth 12
+joint_cover_late: mode cover
+joint_cover_late: depth 72
+joint_cover_late: skip 56
+joint_cover_long: mode cover
+joint_cover_long: depth 48
+joint_cover_long: skip 36
+progress: mode prove
+progress: depth 3
 egress_ind: mode prove
 egress_ind: depth 3
-loop: mode prove
 loop_ind: mode prove
 loop_ind: depth 3
 ingress: mode prove
-ingress_cover: mode cover
-ingress_cover: depth 44
 
 [engines]
-safety: abc pdr
-shallow: smtbmc bitwuzla
-bound: abc pdr
-egress: abc pdr
+joint: smtbmc bitwuzla
+joint_cover: smtbmc yices
+joint_cover_late: smtbmc yices
+joint_cover_long: smtbmc yices
+progress: smtbmc bitwuzla
 egress_ind: smtbmc bitwuzla
-loop: abc pdr
 loop_ind: smtbmc bitwuzla
 ingress: abc pdr
-ingress_cover: smtbmc bitwuzla
 
 [script]
-safety: read_slang -D SRG_REDUCED -I . --top flow_formal srg_ingress.v srg_loop.v srg_egress.v srg_ram_free.v flow_formal.sv
-shallow: read_slang -D SRG_REDUCED -I . --top flow_formal srg_ingress.v srg_loop.v srg_egress.v srg_ram_free.v flow_formal.sv
-bound: read_slang -D SRG_REDUCED -D FLOW_BOUND=250 -I . --top flow_formal srg_ingress.v srg_loop.v srg_egress.v srg_ram_free.v flow_formal.sv
-egress: read_slang -D SRG_REDUCED -I . --top egress_formal srg_egress.v egress_formal.sv
+joint: read_slang -D SRG_REDUCED -D FLOW_INVARIANTS -I . --top flow_formal srg_ingress.v srg_loop.v srg_egress.v srg_ram_free.v flow_formal.sv
+joint_cover: read_slang -D SRG_REDUCED -D FLOW_COVER_EARLY -I . --top flow_formal srg_ingress.v srg_loop.v srg_egress.v srg_ram_free.v flow_formal.sv
+joint_cover_late: read_slang -D SRG_REDUCED -D FLOW_COVER_LATE -I . --top flow_formal srg_ingress.v srg_loop.v srg_egress.v srg_ram_free.v flow_formal.sv
+joint_cover_long: read_slang -D SRG_REDUCED -D FLOW_COVER_LATE -D FLOW_COVER_LONG -I . --top flow_formal srg_ingress.v srg_loop.v srg_egress.v srg_ram_free.v flow_formal.sv
+progress: read_slang -D SRG_REDUCED -D FLOW_INVARIANTS -D FLOW_PROGRESS -I . --top flow_formal srg_ingress.v srg_loop.v srg_egress.v srg_ram_free.v flow_formal.sv
 egress_ind: read_slang -D SRG_REDUCED -D EGRESS_INVARIANTS -I . --top egress_formal srg_egress.v egress_formal.sv
-loop: read_slang -D SRG_REDUCED -I . --top loop_formal srg_loop.v loop_formal.sv
 loop_ind: read_slang -D SRG_REDUCED -D LOOP_INVARIANTS -I . --top loop_formal srg_loop.v loop_formal.sv
 ingress: read_slang -D SRG_REDUCED -I . --top ingress_formal srg_ingress.v srg_ram_free.v ingress_formal.sv
-ingress_cover: read_slang -D SRG_REDUCED -I . --top ingress_formal srg_ingress.v srg_ram_free.v ingress_formal.sv
 setundef -undriven -anyseq
-safety: prep -top flow_formal
-shallow: prep -top flow_formal
-bound: prep -top flow_formal
-egress: prep -top egress_formal
+joint: prep -top flow_formal
+joint_cover: prep -top flow_formal
+joint_cover_late: prep -top flow_formal
+joint_cover_long: prep -top flow_formal
+progress: prep -top flow_formal
 egress_ind: prep -top egress_formal
-loop: prep -top loop_formal
 loop_ind: prep -top loop_formal
 ingress: prep -top ingress_formal
-ingress_cover: prep -top ingress_formal
 flatten
 memory_map
 techmap
