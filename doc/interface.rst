@@ -316,6 +316,10 @@ of the frame's last sample.
 
 In other settings the work of a frame can exceed ``4.8 N`` (at 8 by 4
 iterations, or for frames of a few windows where fixed pipeline delays
-dominate). There a status word leaves after the frame's own passes, at most
-two passes of the frame ahead of it in the loop, and the output of the frames
-ahead of it, with no other wait.
+dominate). There a status word leaves after the frame's own passes, the
+output of the frames ahead of it, and its waits for the other frame in the
+loop. A pass that has started is never preempted, so before each of its own
+passes a frame can wait for one pass of the other frame, older or younger.
+These waits add up to at most ``2 (OUTER + 1)`` passes of the other frame.
+Before its first pass a frame can also wait for a context, which the frame
+ahead of it frees when it ends.
