@@ -2,11 +2,11 @@
 
 `include "srg_defs.vh"
 
-// Only the Q buffer, the one RAM of its depth, keeps its contents,
-// because it carries the posterior write addresses. Every other RAM leaves
-// its read data undriven, and the proof script makes it a free input, so the
-// proof cannot depend on what the posterior, message, or decision memories
-// hold.
+// Only the Q buffer, the one RAM of its depth, keeps its contents, because
+// it carries the posterior write addresses. Every other RAM leaves its read
+// data undriven, and the proof script makes it a free input, so the proof
+// cannot depend on what the posterior, message, or decision memories hold.
+// The Q buffer is one flat vector, so the harness can name its entries.
 module srg_ram_1r1w #(
     parameter DEPTH = 512,
     parameter WIDTH = 32
@@ -24,20 +24,20 @@ module srg_ram_1r1w #(
 
     generate
         if (DEPTH == QBUF_DEPTH) begin : g_keep
-            reg [WIDTH-1:0] mem[0:DEPTH-1];
-            reg [WIDTH-1:0] rd_data_reg;
+            reg [DEPTH*WIDTH-1:0] mem;
+            reg [      WIDTH-1:0] rd_data_reg;
 
             // Write port
             always @(posedge clk) begin
                 if (wr_en) begin
-                    mem[wr_addr] <= wr_data;
+                    mem[wr_addr*WIDTH+:WIDTH] <= wr_data;
                 end
             end
 
             // Read port, old data on a collision
             always @(posedge clk) begin
                 if (rd_en) begin
-                    rd_data_reg <= mem[rd_addr];
+                    rd_data_reg <= mem[rd_addr*WIDTH+:WIDTH];
                 end
             end
 
