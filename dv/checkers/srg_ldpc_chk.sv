@@ -27,24 +27,15 @@ module srg_ldpc_chk #(
     input wire              grp_valid
 );
 
-    localparam WORDS = 1 << WORD_W;
     localparam QBUF = 1 << QPTR_W;
 
-    // Shadow of the posterior words with a write pending, kept apart from the scoreboard
-    logic [WORDS-1:0] pending;
-    logic [ QBUF-1:0] qbuf_full;
+    // Shadow of the Q-buffer slots in use, kept apart from the scheduler
+    logic [QBUF-1:0] qbuf_full;
 
     always @(posedge clk) begin
         if (!rst_n || dec_start || dec_abort) begin
-            pending   <= '0;
             qbuf_full <= '0;
         end else begin
-            if (rt_valid) begin
-                pending[rt_addr] <= 1'b0;
-            end
-            if (is_valid && is_writes) begin
-                pending[is_addr] <= 1'b1;
-            end
             if (wr_valid) begin
                 qbuf_full[wr_qptr] <= 1'b0;
             end
@@ -53,14 +44,6 @@ module srg_ldpc_chk #(
             end
         end
     end
-
-    // Check no posterior word is read while a write to it is pending
-    a_no_read_pending :
-    assert property (@(posedge clk) !(rst_n && is_valid && pending[is_addr]));
-
-    // Check every write retires a pending word
-    a_write_pending :
-    assert property (@(posedge clk) disable iff (!rst_n) rt_valid |-> pending[rt_addr]);
 
     // Check the Q buffer is never overwritten before its write phase, nor read empty
     a_qbuf_no_overwrite :
@@ -99,6 +82,93 @@ module srg_ldpc_chk #(
     ));
 
 endmodule
+
+// Posterior hazard checker, bound into the scheduler
+module srg_ldpc_post_chk #(
+    parameter WORD_W = `SRG_DM_ADDR_W
+) (
+    input wire              clk,
+    input wire              rst_n,
+    input wire              dec_abort,
+    input wire              run_end,
+    input wire              is_valid,
+    input wire [WORD_W-1:0] is_addr,
+    input wire              is_writes,
+    input wire              cp_valid,
+    input wire [WORD_W-1:0] cp_addr,
+    input wire              ld_valid,
+    input wire [WORD_W-1:0] ld_addr,
+    input wire              ld_land,
+    input wire              rt_valid,
+    input wire [WORD_W-1:0] rt_addr
+);
+
+    localparam WORDS = 1 << WORD_W;
+
+    // Posterior words with a write owed, kept apart from the scoreboard
+    //
+    // A load beat or a read of a sweep that writes back owes a write, and the
+    // write pays it. A load write lands with the scheduler's load tail, two
+    // beats later. Writes still owed when the pass has drained belong to
+    // groups cut short by a stop and are never made, so they are dropped
+    // there, and an abort drops them all.
+    logic [WORDS-1:0]  owed;
+    logic [WORD_W-1:0] ld_addr_d1;
+    logic [WORD_W-1:0] ld_addr_d2;
+
+    always @(posedge clk) begin
+        ld_addr_d1 <= ld_addr;
+        ld_addr_d2 <= ld_addr_d1;
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n || dec_abort || run_end) begin
+            owed <= '0;
+        end else begin
+            if (rt_valid) begin
+                owed[rt_addr] <= 1'b0;
+            end
+            if (ld_land) begin
+                owed[ld_addr_d2] <= 1'b0;
+            end
+            if (is_valid && is_writes) begin
+                owed[is_addr] <= 1'b1;
+            end
+            if (ld_valid) begin
+                owed[ld_addr] <= 1'b1;
+            end
+        end
+    end
+
+    // Check no posterior word is read while a write to it is owed
+    a_no_read_owed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(is_valid && owed[is_addr]) && !(cp_valid && owed[cp_addr]));
+
+    // Check every write-back pays an owed write
+    a_write_owed :
+    assert property (@(posedge clk) disable iff (!rst_n) rt_valid |-> owed[rt_addr]);
+
+endmodule
+
+bind srg_ldpc_sched srg_ldpc_post_chk #(
+    .WORD_W(WORD_W)
+) u_post_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .dec_abort(dec_abort),
+    .run_end  (state_reg == ST_RUN && state_next != ST_RUN),
+    .is_valid (is_valid),
+    .is_addr  (is_addr),
+    .is_writes(is_rebuild | is_iter),
+    .cp_valid (cp_valid),
+    .cp_addr  (cp_addr),
+    .ld_valid (ld_valid),
+    .ld_addr  (ld_addr),
+    .ld_land  (ld_tail_reg[LD_TAIL-1]),
+    .rt_valid (rt_valid),
+    .rt_addr  (rt_addr)
+);
 
 // Decoder datapath write checker
 module srg_ldpc_dp_chk (
