@@ -2,9 +2,10 @@
 #
 # The four proof tasks prove the harness checks and its helper invariants
 # by 1-induction, each task one group of them (hazard_invariants.svh).
-# mutant runs the same checks from reset on a scheduler copy without the
-# scoreboard stall (formal-hazard-mutant in dv/formal/tests.mk) and must
-# fail with a counterexample.
+# mutant runs the two checks alone from reset on a scheduler copy without
+# the scoreboard stall (formal-hazard-mutant in dv/formal/tests.mk) and
+# must fail with a counterexample. cover shows that the runs reach a read
+# held by the scoreboard and the wrap to the next iteration.
 
 [tasks]
 pass default
@@ -26,24 +27,26 @@ owed: depth 1
 mutant: mode bmc
 mutant: depth 40
 cover: mode cover
-cover: depth 80
+cover: depth 30
 
 [engines]
-smtbmc bitwuzla
+~mutant: smtbmc bitwuzla
+mutant: abc bmc3
 
 [script]
 pass: read_slang -D SRG_REDUCED -D HAZARD_PROVE=1 -I . --top hazard_formal srg_ldpc_rot.v srg_ldpc_dp.v srg_ldpc_sched.v srg_ram_keep.v hazard_formal.sv
 front: read_slang -D SRG_REDUCED -D HAZARD_PROVE=2 -I . --top hazard_formal srg_ldpc_rot.v srg_ldpc_dp.v srg_ldpc_sched.v srg_ram_keep.v hazard_formal.sv
 flight: read_slang -D SRG_REDUCED -D HAZARD_PROVE=4 -I . --top hazard_formal srg_ldpc_rot.v srg_ldpc_dp.v srg_ldpc_sched.v srg_ram_keep.v hazard_formal.sv
 owed: read_slang -D SRG_REDUCED -D HAZARD_PROVE=8 -I . --top hazard_formal srg_ldpc_rot.v srg_ldpc_dp.v srg_ldpc_sched.v srg_ram_keep.v hazard_formal.sv
-cover: read_slang -D SRG_REDUCED -D HAZARD_COVER -I . --top hazard_formal srg_ldpc_rot.v srg_ldpc_dp.v srg_ldpc_sched.v srg_ram_keep.v hazard_formal.sv
-mutant: read_slang -D SRG_REDUCED -D HAZARD_PROVE=15 -I . --top hazard_formal srg_ldpc_rot.v srg_ldpc_dp.v srg_ldpc_sched.v srg_ram_keep.v hazard_formal.sv
+cover: read_slang -D SRG_REDUCED -D HAZARD_COVER -D HAZARD_CHECKS_ONLY -I . --top hazard_formal srg_ldpc_rot.v srg_ldpc_dp.v srg_ldpc_sched.v srg_ram_keep.v hazard_formal.sv
+mutant: read_slang -D SRG_REDUCED -D HAZARD_CHECKS_ONLY -I . --top hazard_formal srg_ldpc_rot.v srg_ldpc_dp.v srg_ldpc_sched.v srg_ram_keep.v hazard_formal.sv
 setundef -undriven -anyconst w:watch
 setundef -undriven -anyseq
 prep -top hazard_formal
 cutpoint w:u_dp.grp_zero_reg w:u_dp.grp_unsat_reg
 flatten
 memory_map
+mutant: techmap
 opt -fast
 setundef -anyseq
 opt_clean

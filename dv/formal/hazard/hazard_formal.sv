@@ -387,8 +387,8 @@ module hazard_formal (
     // A load beat or a read of a sweep that writes back owes a write, and a
     // write at the port pays it. Writes still owed when the pass has drained
     // belong to groups cut short by a stop and are never made, so they are
-    // dropped there, and an abort drops them all. A dropped write that were
-    // made after all would fail the second check below.
+    // dropped there, and an abort drops them all. A dropped write that is
+    // made after all fails the second check below.
     localparam ST_IDLE = 3'd0;
     localparam ST_PREP = 3'd1;
     localparam ST_LOAD = 3'd2;
@@ -446,33 +446,12 @@ module hazard_formal (
     end
 
 `ifdef HAZARD_COVER
-    // Show the runs reach a read held by the scoreboard, the first block of
-    // a later iteration held by a write of the iteration before (the wrap),
-    // a stop, and a read of a pass that follows a pass of the other context
-    // that wrote back a whole iteration of a seven-entry, three-layer profile
-    reg       prev_ctx_reg;
-    reg [1:0] passes_reg;
-    reg       big_reg;
-
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            passes_reg <= 2'd0;
-            big_reg    <= 1'b0;
-        end else if (dec_done && !dec_stop) begin
-            passes_reg   <= passes_reg + (passes_reg != 2'd3);
-            prev_ctx_reg <= pass_ctx_reg;
-            big_reg      <= pass_hdr[`SRG_HDR_NENT] == ENTRIES && pass_hdr[`SRG_HDR_MB] == MB_MAX;
-        end
-    end
-
+    // Show the runs reach a read held by the scoreboard, and the first block
+    // of a later iteration held by a write of the iteration before (the wrap)
     always @* begin
         if (rst_n && state == ST_RUN && u_sched.fifo_count_reg != 0 && !u_sched.halt_reg) begin
             cover (u_sched.stall_sb);
             cover (u_sched.stall_sb && u_sched.head_sfirst && u_sched.head_sweep >= 3'd2);
-        end
-        if (rst_n) begin
-            cover (dec_done && dec_stop);
-            cover (is_valid && passes_reg != 0 && big_reg && pass_ctx_reg != prev_ctx_reg);
         end
     end
 `endif

@@ -7,6 +7,7 @@
 // harness. A task proves the groups set in HAZARD_PROVE and assumes the
 // others held one cycle earlier. This is sound when every group is proved
 // by some task: at the first cycle a group fails, all groups held before.
+// HAZARD_CHECKS_ONLY leaves the invariants out and keeps the two checks.
 
 `ifndef HAZARD_PROVE
 `define HAZARD_PROVE 15
@@ -34,6 +35,8 @@
     // Group fields on the way to the write phase, as in the scheduler
     localparam GF_QPTR = 3;
     localparam GF_DEG = GF_QPTR + QPTR_W;
+
+`ifndef HAZARD_CHECKS_ONLY
 
     integer n;
     integer j;
@@ -631,3 +634,5 @@
     always @* begin
         assume (held_reg);
     end
+
+`endif

@@ -24,20 +24,25 @@ module srg_ram_1r1w #(
 
     generate
         if (DEPTH == QBUF_DEPTH) begin : g_keep
-            reg [DEPTH*WIDTH-1:0] mem;
-            reg [      WIDTH-1:0] rd_data_reg;
+            reg     [DEPTH*WIDTH-1:0] mem;
+            reg     [      WIDTH-1:0] rd_data_reg;
+            integer                   entry;
 
             // Write port
             always @(posedge clk) begin
-                if (wr_en) begin
-                    mem[wr_addr*WIDTH+:WIDTH] <= wr_data;
+                for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+                    if (wr_en && wr_addr == entry) begin
+                        mem[entry*WIDTH+:WIDTH] <= wr_data;
+                    end
                 end
             end
 
             // Read port, old data on a collision
             always @(posedge clk) begin
-                if (rd_en) begin
-                    rd_data_reg <= mem[rd_addr*WIDTH+:WIDTH];
+                for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+                    if (rd_en && rd_addr == entry) begin
+                        rd_data_reg <= mem[entry*WIDTH+:WIDTH];
+                    end
                 end
             end
 
