@@ -117,13 +117,47 @@ Proof            Property                                      Method
 ``flow``         Tags leave once and in order, slot and        k-induction, depth 3,
                  context ownership, release order, pairing     and PDR
                  of descriptors with sample frames
-``hazard``       No posterior word is read while a write to    bounded, depth 46,
-                 it is pending                                 one task undecided
+``hazard``       No posterior word is read while a write to    1-induction, four
+                 it is owed, nor written when none is owed,    tasks, 167 s
+                 for every legal profile of a small size
 ===============  ============================================  =====================
 
 The flow proofs take each unit alone, with the rules of its neighbours as
 assumptions. A proof of the three units together did not finish, and the
 bound on the time a tag takes to leave was not decided.
+
+The hazard proof runs the scheduler and datapath of the reduced build under
+free pass control: either context, first and final flags, 1 to 4
+iterations, an abort in any cycle, and a new pass as soon as the decoder is
+idle. A context takes a free profile when its first pass starts and keeps it
+for its later passes. The profile passes every check of the profile table in
+:doc:`interface` (Profile validity), with ``Z = 32``, up to 4 block columns,
+3 layers and 7 entries. The message data is cut away: every RAM but the Q
+buffer returns free data, and the group syndrome is free, so a stop can
+follow any sweep. The harness watches one free word. A load beat or a read
+of a sweep that writes back owes it a write, and the write pays it. Writes
+still owed when a pass drains (groups cut short by a stop) or aborts are
+dropped, and nothing is cleared when a pass starts. The checks are that the
+word is never read, by a sweep or by the decision copy, while a write is
+owed, and never written when none is owed. These cover the load, rebuild,
+iterate and close sweeps, the wrap from the last layer to the first, and a
+pass that starts right after a pass of either context.
+
+Helper invariants in ``dv/formal/hazard/hazard_invariants.svh`` tie the
+owed write to the scoreboard, the read stages, the Q-buffer slots, the
+groups on their way to the write phase, the issue queue and the profile
+scan. Each of the four tasks proves one group of them by 1-induction and
+assumes the others held one cycle earlier, which is sound because every
+group is proved. The ``cover`` task (not in ``make formal``) reaches a read
+held by the scoreboard and the wrap to the next iteration at step 26. A
+cover of a stop and of the next pass was not reached in 13 minutes of
+search, so the pass boundary rests on the induction alone.
+``make formal-hazard-mutant`` runs the checks from reset on a copy of the
+scheduler whose scoreboard stall is removed, a deliberate test bug, and
+passes only when they fail. In simulation the same checks are
+``a_no_read_owed`` and ``a_write_owed`` of ``srg_ldpc_post_chk``, which
+``dv/checkers/srg_ldpc_chk.sv`` binds into the scheduler. With the stall
+removed in a copy of the tree, ``a_no_read_owed`` fails in ``tb-smoke``.
 
 Mutants
 -------
@@ -148,5 +182,4 @@ against the 90% target, with every exclusion and its reason in
 with the floating-point model on the throughput code and writes
 ``dv/accuracy/results.rst``. It takes about half an hour and does not run in
 CI. CI runs ``make lint test elab mutants coverage formal-modulo``. The
-flow proofs also run there as the tests ``flow-formal-*``. The hazard proof
-takes longer than CI allows and has an undecided task, so it stays out.
+flow proofs also run there as the tests ``flow-formal-*``.
