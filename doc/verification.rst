@@ -118,7 +118,7 @@ Proof            Property                                      Method
                  context ownership, release order, pairing     and PDR
                  of descriptors with sample frames
 ``hazard``       No posterior word is read while a write to    1-induction, four
-                 it is owed, nor written when none is owed,    tasks, 167 s
+                 it is owed, nor written when none is owed,    tasks, 139 s
                  for every legal profile of a small size
 ===============  ============================================  =====================
 
@@ -148,7 +148,8 @@ owed write to the scoreboard, the read stages, the Q-buffer slots, the
 groups on their way to the write phase, the issue queue and the profile
 scan. Each of the four tasks proves one group of them by 1-induction and
 assumes the others held one cycle earlier, which is sound because every
-group is proved. The ``cover`` task (not in ``make formal``) reaches a read
+group is proved. ``make formal-hazard`` runs the four tasks one after
+another in 139 s on one core each. The ``cover`` task (not in ``make formal``) reaches a read
 held by the scoreboard and the wrap to the next iteration at step 26. A
 cover of a stop and of the next pass was not reached in 13 minutes of
 search, so the pass boundary rests on the induction alone.
