@@ -117,9 +117,9 @@ Proof            Property                                      Method
 ``flow``         Tags leave once and in order, slot and        k-induction, depth 3,
                  context ownership, release order, pairing     and PDR
                  of descriptors with sample frames
-``hazard``       No posterior word is read while a write to    1-induction, four
-                 it is owed, nor written when none is owed,    tasks, 139 s
-                 for every legal profile of a small size
+``hazard``       No posterior word is read while a write to    1-induction in four
+                 it is owed, nor written when none is owed,    tasks, and a cover,
+                 for every legal profile of a small size       206 s
 ===============  ============================================  =====================
 
 The flow proofs take each unit alone, with the rules of its neighbours as
@@ -141,18 +141,19 @@ dropped, and nothing is cleared when a pass starts. The checks are that the
 word is never read, by a sweep or by the decision copy, while a write is
 owed, and never written when none is owed. These cover the load, rebuild,
 iterate and close sweeps, the wrap from the last layer to the first, and a
-pass that starts right after a pass of either context.
+pass that starts right after a pass of either context. Reset is applied
+only in the first cycle, so a reset in mid-pass is not covered.
 
-Helper invariants in ``dv/formal/hazard/hazard_invariants.svh`` tie the
-owed write to the scoreboard, the read stages, the Q-buffer slots, the
-groups on their way to the write phase, the issue queue and the profile
-scan. Each of the four tasks proves one group of them by 1-induction and
-assumes the others held one cycle earlier, which is sound because every
-group is proved. ``make formal-hazard`` runs the four tasks one after
-another in 139 s on one core each. The ``cover`` task (not in ``make formal``) reaches a read
-held by the scoreboard and the wrap to the next iteration at step 26. A
-cover of a stop and of the next pass was not reached in 13 minutes of
-search, so the pass boundary rests on the induction alone.
+Helper invariants in ``dv/formal/hazard/hazard_invariants.svh`` tie the owed
+write to the scoreboard, the read stages, the Q-buffer slots, the groups on
+their way to the write phase, the issue queue and the profile scan. Each of
+the four tasks proves one group of them by 1-induction and assumes the
+others held one cycle earlier, which is sound because every group is proved.
+The ``cover`` task reaches a read held by the scoreboard, and the first
+block of the second iteration held by a write of the first, at step 26.
+``make formal-hazard`` runs the five tasks one after another, on one core
+each, in 206 s. A cover of a stop and of the next pass reached only step 27
+in 13 minutes of search, so the pass boundary rests on the induction alone.
 ``make formal-hazard-mutant`` runs the checks from reset on a copy of the
 scheduler whose scoreboard stall is removed, a deliberate test bug, and
 passes only when they fail. In simulation the same checks are

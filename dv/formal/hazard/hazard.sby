@@ -5,14 +5,15 @@
 # mutant runs the two checks alone from reset on a scheduler copy without
 # the scoreboard stall (formal-hazard-mutant in dv/formal/tests.mk) and
 # must fail with a counterexample. cover shows that the runs reach a read
-# held by the scoreboard and the wrap to the next iteration.
+# held by the scoreboard and the wrap to the next iteration, so the
+# assumptions leave the proof something to prove.
 
 [tasks]
 pass default
 front default
 flight default
 owed default
-cover
+cover default
 mutant
 
 [options]
@@ -30,7 +31,11 @@ cover: mode cover
 cover: depth 30
 
 [engines]
-~mutant: smtbmc bitwuzla
+pass: smtbmc bitwuzla
+front: smtbmc bitwuzla
+flight: smtbmc bitwuzla
+owed: smtbmc bitwuzla
+cover: smtbmc yices
 mutant: abc bmc3
 
 [script]
