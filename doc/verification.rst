@@ -135,20 +135,21 @@ Formal proofs
 only immediate or one-expression clocked assertions, so each property is also
 written as concurrent SVA in a bound checker that runs in simulation.
 
-===============  ============================================  =====================
-Proof            Property                                      Method
-===============  ============================================  =====================
-``modulo``       12-bit modulo compare equals the true compare k-induction, depth 2
-                 under the spread bound, spread bound of the
-                 recursion for memory 1 and 2, the RTL's
-                 compare-and-select picks the true minimum
-``flow``         Each admitted tag leaves once, in admission   k-induction, depth 3,
-                 order, slot and context ownership, wait       PDR for ingress
-                 bound of the oldest frame, on the three       alone, cover to
-                 units together and on each alone              depth 12 to 72
-``hazard``       No posterior word is read while a write to    bounded, depth 46,
-                 it is pending                                 one task undecided
-===============  ============================================  =====================
+=============  ==================================================  ==========================
+Proof          Property                                            Method
+=============  ==================================================  ==========================
+``modulo``     12-bit modulo compare equals the true compare       k-induction, depth 2
+               under the spread bound, spread bound of the
+               recursion for memory 1 and 2, the RTL's
+               compare-and-select picks the true minimum
+``flow``       Each admitted tag leaves once, in admission         k-induction, depth 3,
+               order, slot and context ownership, wait bound       PDR for ingress alone,
+               of the oldest frame, on the three units             covers to depth 12 to 72
+               together and on each alone
+``hazard``     No posterior word is read while a write to it is    1-induction in four
+               owed, nor written when none is owed, for every      tasks, and a cover
+               legal profile of a small size                       to depth 30
+=============  ==================================================  ==========================
 
 The flow proof runs ingress, loop and egress together at the reduced size,
 with every code profile set to the smallest code (``N = 64``, 32 samples,
@@ -215,6 +216,41 @@ Its wait bound takes the longest pass seen so far for ``P`` and sizes the
 copy and the output from each frame's header, and it is checked over the
 stretches in which both outputs stay ready and no abort comes.
 
+The hazard proof runs the scheduler and datapath of the reduced build under
+free pass control: either context, first and final flags, 1 to 4
+iterations, an abort in any cycle, and a new pass as soon as the decoder is
+idle. A context takes a free profile when its first pass starts and keeps it
+for its later passes. The profile passes every check of the profile table in
+:doc:`interface` (Profile validity), with ``Z = 32``, up to 4 block columns,
+3 layers and 7 entries. The message data is cut away: every RAM but the Q
+buffer returns free data, and the group syndrome is free, so a stop can
+follow any sweep. The harness watches one free word. A load beat or a read
+of a sweep that writes back owes it a write, and the write pays it. Writes
+still owed when a pass drains (groups cut short by a stop) or aborts are
+dropped, and nothing is cleared when a pass starts. The checks are that the
+word is never read, by a sweep or by the decision copy, while a write is
+owed, and never written when none is owed. These cover the load, rebuild,
+iterate and close sweeps, the wrap from the last layer to the first, and a
+pass that starts right after a pass of either context. Reset is applied
+only in the first cycle, so a reset in mid-pass is not covered.
+
+Helper invariants in ``dv/formal/hazard/hazard_invariants.svh`` tie the owed
+write to the scoreboard, the read stages, the Q-buffer slots, the groups on
+their way to the write phase, the issue queue and the profile scan. Each of
+the four tasks proves one group of them by 1-induction and assumes the
+others held one cycle earlier, which is sound because every group is proved.
+The ``cover`` task reaches a read held by the scoreboard, and the first
+block of the second iteration held by a write of the first, at step 26.
+``make formal-hazard`` runs the five tasks one after another, on one core
+each, in 206 s. A cover of a stop and of the next pass reached only step 27
+in 13 minutes of search, so the pass boundary rests on the induction alone.
+``make formal-hazard-mutant`` runs the checks from reset on a copy of the
+scheduler whose scoreboard stall is removed, a deliberate test bug, and
+passes only when they fail. In simulation the same checks are
+``a_no_read_owed`` and ``a_write_owed`` of ``srg_ldpc_post_chk``, which
+``dv/checkers/srg_ldpc_chk.sv`` binds into the scheduler. With the stall
+removed in a copy of the tree, ``a_no_read_owed`` fails in ``tb-smoke``.
+
 Mutants
 -------
 
@@ -240,5 +276,4 @@ reason. ``make accuracy`` compares the bit-exact model
 with the floating-point model on the throughput code and writes
 ``dv/accuracy/results.rst``. It takes about half an hour and does not run in
 CI. CI runs ``make lint test elab mutants coverage formal-modulo``. The
-flow proofs also run there as the tests ``flow-formal-*``. The hazard proof
-takes longer than CI allows and has an undecided task, so it stays out.
+flow proofs also run there as the tests ``flow-formal-*``.
