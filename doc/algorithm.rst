@@ -12,16 +12,16 @@ so they round toward minus infinity. ``clamp(x, lo, hi)`` limits ``x`` to the
 closed range. The block is built in two sizes, which differ only in the ISI
 memory ``L`` and in limits.
 
-=====================  ==========  ============
-Build parameter        Full size   Reduced size
-=====================  ==========  ============
-ISI memory ``L``       3           2
-Taps                   4           3
-Trellis states         64          16
-Branches per step      256         64
-Decoder lanes          32          8
-Maximum ``N`` (bits)   16,384      2,048
-=====================  ==========  ============
+====================  =========  ============
+Build parameter       Full size  Reduced size
+====================  =========  ============
+ISI memory ``L``      3          2
+Taps                  4          3
+Trellis states        64         16
+Branches per step     256        64
+Decoder lanes         32         8
+Maximum ``N`` (bits)  16,384     2,048
+====================  =========  ============
 
 Frame and bit order
 -------------------
@@ -189,16 +189,16 @@ Decoder
 
 The decoder runs layered normalized min-sum. Its values are:
 
-===========================  =======================  ==================
-Value                        Range                    Note
-===========================  =======================  ==================
-Channel LLR ``lambda``       -31 to 31                6 bits
-Posterior ``P``              -127 to 127              8 bits
-Variable message ``Q``       -127 to 127              8 bits
-Stored minima ``m1``, ``m2``  0 to 31                  already scaled
-Check message ``R``          -31 to 31
-Scale ``alpha``              1 to 16                  sixteenths
-===========================  =======================  ==================
+============================  ===========  ==============
+Value                         Range        Note
+============================  ===========  ==============
+Channel LLR ``lambda``        -31 to 31    6 bits
+Posterior ``P``               -127 to 127  8 bits
+Variable message ``Q``        -127 to 127  8 bits
+Stored minima ``m1``, ``m2``  0 to 31      already scaled
+Check message ``R``           -31 to 31
+Scale ``alpha``               1 to 16      sixteenths
+============================  ===========  ==============
 
 ``sat8(x) = clamp(x, -127, 127)``. The sign of a value is 1 when it is below
 zero.

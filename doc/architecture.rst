@@ -29,29 +29,29 @@ Units
 and ``srg_dec`` holds the interleaver and the decoder units. The wrappers
 contain wiring only.
 
-=================  ============================================================
-Unit               Job
-=================  ============================================================
-``srg_ingress``    Takes descriptors and samples into three slots, checks them,
-                   copies the profile snapshots and owns the slot RAMs and
-                   their port multiplexers.
-``srg_bmu``        Energy table shared by both engines and four branch-metric
-                   pipelines (forward and backward of each engine).
-``srg_acs_fwd``    Radix-4 forward recursion, one step a cycle, modulo state
-                   metrics, ping-pong alpha window RAM.
-``srg_acs_bwd``    Backward recursion with its warm-up and the window sequence.
-``srg_llr``        Branch sums, per-bit minimum trees, extrinsic output.
-``srg_bcjr_ctl``   Splits a frame between the engines, fetches samples and
-                   a-priori LLRs, writes extrinsic LLRs.
-``srg_ileave``     Two exchange contexts and the interleaver addressing.
-``srg_ldpc_dp``    Posterior memory, cyclic shifter, check-node units, message,
-                   Q buffer and decision memories.
-``srg_ldpc_sched`` Sweeps of a decoder pass, hazard stalls, syndrome.
-``srg_loop``       Binds frames to contexts, runs the passes, decides stop.
-``srg_egress``     Copies decisions into the slot RAM, sends bits and status
-                   in admission order, frees slots.
-``srg_regs``       APB registers, resident profiles and their checks.
-=================  ============================================================
+==================  ============================================================
+Unit                Job
+==================  ============================================================
+``srg_ingress``     Takes descriptors and samples into three slots, checks them,
+                    copies the profile snapshots and owns the slot RAMs and
+                    their port multiplexers.
+``srg_bmu``         Energy table shared by both engines and four branch-metric
+                    pipelines (forward and backward of each engine).
+``srg_acs_fwd``     Radix-4 forward recursion, one step a cycle, modulo state
+                    metrics, ping-pong alpha window RAM.
+``srg_acs_bwd``     Backward recursion with its warm-up and the window sequence.
+``srg_llr``         Branch sums, per-bit minimum trees, extrinsic output.
+``srg_bcjr_ctl``    Splits a frame between the engines, fetches samples and
+                    a-priori LLRs, writes extrinsic LLRs.
+``srg_ileave``      Two exchange contexts and the interleaver addressing.
+``srg_ldpc_dp``     Posterior memory, cyclic shifter, check-node units, message,
+                    Q buffer and decision memories.
+``srg_ldpc_sched``  Sweeps of a decoder pass, hazard stalls, syndrome.
+``srg_loop``        Binds frames to contexts, runs the passes, decides stop.
+``srg_egress``      Copies decisions into the slot RAM, sends bits and status
+                    in admission order, frees slots.
+``srg_regs``        APB registers, resident profiles and their checks.
+==================  ============================================================
 
 Shared definitions (widths, fields, codes and register offsets) are in
 ``rtl/srg_defs.vh``. The reduced build defines ``SRG_REDUCED``.
@@ -89,20 +89,20 @@ Hand-off signals
 Every ``*_valid`` below is a one-cycle pulse, and the signals beside it are
 valid in that cycle.
 
-========================  ==========  ===========  =======================================
-Signal                    From        To           Meaning
-========================  ==========  ===========  =======================================
-``in_admit_*``            ingress     egress       Descriptor accepted into ``slot``
-``in_fill_*``             ingress     loop         All samples of a good frame stored
-``in_rej_*``              ingress     egress       Frame rejected with ``result`` (1 to 4)
-``lp_done_*``             loop        egress       Frame ended, decisions in ``ctx``,
-                                                   status fields given
-``eg_ctx_release_*``      egress      loop         Decisions copied, ``ctx`` free
-``eg_release_*``          egress      ingress      Status transferred, ``slot`` free
-``ev_admit``              ingress     regs         Count a descriptor
-``ev_stat_*``             egress      regs         Count a status word with ``result``,
-                                                   ``converged`` and ``iters``
-========================  ==========  ===========  =======================================
+====================  =======  =======  =======================================
+Signal                From     To       Meaning
+====================  =======  =======  =======================================
+``in_admit_*``        ingress  egress   Descriptor accepted into ``slot``
+``in_fill_*``         ingress  loop     All samples of a good frame stored
+``in_rej_*``          ingress  egress   Frame rejected with ``result`` (1 to 4)
+``lp_done_*``         loop     egress   Frame ended, decisions in ``ctx``,
+                                        status fields given
+``eg_ctx_release_*``  egress   loop     Decisions copied, ``ctx`` free
+``eg_release_*``      egress   ingress  Status transferred, ``slot`` free
+``ev_admit``          ingress  regs     Count a descriptor
+``ev_stat_*``         egress   regs     Count a status word with ``result``,
+                                        ``converged`` and ``iters``
+====================  =======  =======  =======================================
 
 ``slot_desc_flat``, ``slot_hdr_flat`` and ``slot_taps_flat`` carry the
 snapshot of each slot's descriptor, code header and taps. They are stable
@@ -219,22 +219,22 @@ Every read port has a fixed latency from the cycle of ``rd_en`` to the cycle
 in which the data is valid, given in ``srg_defs.vh``. A write takes effect
 for reads issued in later cycles.
 
-==========================  ==========  =========  =========================================
-Port                        Owner       User       Organization
-==========================  ==========  =========  =========================================
-``eq_sym_rd_*``             ingress     eq         Slot ``eq_slot``, 16 samples a word,
-                                                   sample ``i`` in bits ``[16i+15:16i]``
-``eg_slot_wr_*``            ingress     egress     Slot ``eg_wr_slot``, 256 bits a word
-``eg_slot_rd_*``            ingress     egress     Slot ``eg_rd_slot``, 256 bits a word
-``snap_rd_*``               ingress     dec        Code entries of slot ``dec_slot``
-``prof_rd_*``               regs        ingress    Resident code entries for the copy
-``xe_*``                    dec         eq         Context ``eq_ctx``, transmitted order,
-                                                   LLR ``r`` of word ``a`` is bit ``32a+r``
-                                                   in bits ``[6r+5:6r]``
-``eg_dm_rd_*``              dec         egress     Decision word ``b k + q`` holds bits
-                                                   ``b Z + q + k p`` in lane ``p``,
-                                                   ``k = Z / lanes``
-==========================  ==========  =========  =========================================
+================  =======  =======  ========================================
+Port              Owner    User     Organization
+================  =======  =======  ========================================
+``eq_sym_rd_*``   ingress  eq       Slot ``eq_slot``, 16 samples a word,
+                                    sample ``i`` in bits ``[16i+15:16i]``
+``eg_slot_wr_*``  ingress  egress   Slot ``eg_wr_slot``, 256 bits a word
+``eg_slot_rd_*``  ingress  egress   Slot ``eg_rd_slot``, 256 bits a word
+``snap_rd_*``     ingress  dec      Code entries of slot ``dec_slot``
+``prof_rd_*``     regs     ingress  Resident code entries for the copy
+``xe_*``          dec      eq       Context ``eq_ctx``, transmitted order,
+                                    LLR ``r`` of word ``a`` is bit ``32a+r``
+                                    in bits ``[6r+5:6r]``
+``eg_dm_rd_*``    dec      egress   Decision word ``b k + q`` holds bits
+                                    ``b Z + q + k p`` in lane ``p``,
+                                    ``k = Z / lanes``
+================  =======  =======  ========================================
 
 Ingress holds ``eg_slot_rd_data`` until the next egress read, and egress
 relies on this. Slot RAM words hold 16 samples in ingress order. When a frame leaves the

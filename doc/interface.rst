@@ -12,35 +12,35 @@ Ports
 
 The block has one clock and one reset. APB runs on the same clock.
 
-==================== ====== ===== ==============================================
-Port                 Dir    Width Description
-==================== ====== ===== ==============================================
-``clk``              in     1     Clock, 320 MHz
-``rst_n``            in     1     Synchronous reset, active low
-``s_axis_sym_tvalid`` in    1     Sample stream
-``s_axis_sym_tready`` out   1
-``s_axis_sym_tdata`` in     16    I in [7:0], Q in [15:8], signed
-``s_axis_sym_tlast`` in     1     Last sample of a frame
-``s_axis_desc_tvalid`` in   1     Descriptor stream
-``s_axis_desc_tready`` out  1
-``s_axis_desc_tdata`` in    64    Descriptor
-``m_axis_bits_tvalid`` out  1     Decoded information bits
-``m_axis_bits_tready`` in   1
-``m_axis_bits_tdata`` out   32    Bit ``r`` is information bit ``32w + r``
-``m_axis_bits_tlast`` out   1     Last word of a frame
-``m_axis_stat_tvalid`` out  1     Status stream
-``m_axis_stat_tready`` in   1
-``m_axis_stat_tdata`` out   64    Status word
-``s_apb_psel``       in     1     APB slave
-``s_apb_penable``    in     1
-``s_apb_pwrite``     in     1
-``s_apb_paddr``      in     13    Byte address, bits [1:0] ignored
-``s_apb_pwdata``     in     32
-``s_apb_prdata``     out    32
-``s_apb_pready``     out    1
-``s_apb_pslverr``    out    1
-``irq``              out    1     OR of the enabled interrupt status bits
-==================== ====== ===== ==============================================
+======================  ===  =====  ========================================
+Port                    Dir  Width  Description
+======================  ===  =====  ========================================
+``clk``                 in   1      Clock, 320 MHz
+``rst_n``               in   1      Synchronous reset, active low
+``s_axis_sym_tvalid``   in   1      Sample stream
+``s_axis_sym_tready``   out  1
+``s_axis_sym_tdata``    in   16     I in [7:0], Q in [15:8], signed
+``s_axis_sym_tlast``    in   1      Last sample of a frame
+``s_axis_desc_tvalid``  in   1      Descriptor stream
+``s_axis_desc_tready``  out  1
+``s_axis_desc_tdata``   in   64     Descriptor
+``m_axis_bits_tvalid``  out  1      Decoded information bits
+``m_axis_bits_tready``  in   1
+``m_axis_bits_tdata``   out  32     Bit ``r`` is information bit ``32w + r``
+``m_axis_bits_tlast``   out  1      Last word of a frame
+``m_axis_stat_tvalid``  out  1      Status stream
+``m_axis_stat_tready``  in   1
+``m_axis_stat_tdata``   out  64     Status word
+``s_apb_psel``          in   1      APB slave
+``s_apb_penable``       in   1
+``s_apb_pwrite``        in   1
+``s_apb_paddr``         in   13     Byte address, bits [1:0] ignored
+``s_apb_pwdata``        in   32
+``s_apb_prdata``        out  32
+``s_apb_pready``        out  1
+``s_apb_pslverr``       out  1
+``irq``                 out  1      OR of the enabled interrupt status bits
+======================  ===  =====  ========================================
 
 All streams follow AXI4-Stream. A transfer takes place in a cycle where
 ``tvalid`` and ``tready`` are both high. Once the block raises an output
@@ -67,16 +67,16 @@ Descriptors
 
 Each frame is announced by one 64-bit descriptor. Reserved bits are ignored.
 
-=========  =====================  ===========================================
-Bits       Field                  Meaning
-=========  =====================  ===========================================
-[15:0]     ``TAG``                Returned in the status word
-[17:16]    ``CODE``               Code profile, 0 to 3
-[21:20]    ``ISI``                ISI profile, 0 to 3
-[31:24]    ``SCALE``              Noise scale ``sigma``, 0 to 255
-[34:32]    ``OUTER``              Maximum outer iterations minus one
-[37:36]    ``INNER``              LDPC iterations per outer pass minus one
-=========  =====================  ===========================================
+=======  =========  ========================================
+Bits     Field      Meaning
+=======  =========  ========================================
+[15:0]   ``TAG``    Returned in the status word
+[17:16]  ``CODE``   Code profile, 0 to 3
+[21:20]  ``ISI``    ISI profile, 0 to 3
+[31:24]  ``SCALE``  Noise scale ``sigma``, 0 to 255
+[34:32]  ``OUTER``  Maximum outer iterations minus one
+[37:36]  ``INNER``  LDPC iterations per outer pass minus one
+=======  =========  ========================================
 
 Descriptors and sample frames pair strictly in order: the ``k``-th
 descriptor accepted belongs to the ``k``-th sample frame, where a sample frame
@@ -95,14 +95,14 @@ Frame length and rejection
 The code profile fixes the frame length at ``S = N/2`` samples. A frame is
 rejected, with no bits and a status word giving the reason, in these cases:
 
-==========  =============================================  ==============================================
-Result      Case                                           Samples
-==========  =============================================  ==============================================
-1           The code profile named is not valid            Taken and dropped up to and including ``tlast``
-2           The ISI profile named is not valid             Taken and dropped up to and including ``tlast``
-3           ``tlast`` arrives before sample ``S``          The frame ends at ``tlast``
-4           Sample ``S`` arrives without ``tlast``         Dropped up to and including the next ``tlast``
-==========  =============================================  ==============================================
+======  ======================================  ===============================================
+Result  Case                                    Samples
+======  ======================================  ===============================================
+1       The code profile named is not valid     Taken and dropped up to and including ``tlast``
+2       The ISI profile named is not valid      Taken and dropped up to and including ``tlast``
+3       ``tlast`` arrives before sample ``S``   The frame ends at ``tlast``
+4       Sample ``S`` arrives without ``tlast``  Dropped up to and including the next ``tlast``
+======  ======================================  ===============================================
 
 Validity is judged when the descriptor is accepted. When both profiles are
 invalid, result 1 is reported.
@@ -118,17 +118,17 @@ frame sends only its status word, still in admission order.
 
 Status word:
 
-=========  ===============  ==================================================
-Bits       Field            Meaning
-=========  ===============  ==================================================
-[15:0]     ``TAG``          From the descriptor
-[18:16]    ``RESULT``       0 decoded, 1 bad code profile, 2 bad ISI profile,
-                            3 short frame, 4 long frame, 5 aborted
-[19]       ``CONVERGED``    1 when every parity check is satisfied
-[23:20]    ``OUTER``        Outer iterations used, 1 to 8
-[26:24]    ``INNER``        LDPC iterations used in the last outer pass, 1 to 4
-[44:32]    ``UNSAT``        Unsatisfied parity checks at stop
-=========  ===============  ==================================================
+=======  =============  ===================================================
+Bits     Field          Meaning
+=======  =============  ===================================================
+[15:0]   ``TAG``        From the descriptor
+[18:16]  ``RESULT``     0 decoded, 1 bad code profile, 2 bad ISI profile,
+                        3 short frame, 4 long frame, 5 aborted
+[19]     ``CONVERGED``  1 when every parity check is satisfied
+[23:20]  ``OUTER``      Outer iterations used, 1 to 8
+[26:24]  ``INNER``      LDPC iterations used in the last outer pass, 1 to 4
+[44:32]  ``UNSAT``      Unsatisfied parity checks at stop
+=======  =============  ===================================================
 
 Fields other than ``TAG`` and ``RESULT`` are zero unless ``RESULT`` is 0.
 Other bits are zero.
@@ -148,30 +148,30 @@ descriptor) it waits for the copy to end. A write to ``CODE_ENT`` never
 waits. The waits and timing of ``PROF_VALID`` writes are described under
 profile validity.
 
-=========  ================  ======  ==============================================
-Offset     Name              Access  Description
-=========  ================  ======  ==============================================
-0x000      ``ID``            RO      0x53524701
-0x004      ``CTRL``          RW      [0] ``ENABLE``, [1] ``ABORT`` (reads 0),
-                                     [2] ``FLUSH``
-0x008      ``STATUS``        RO      [0] ``IDLE``, [6:4] slots in use
-0x00C      ``IRQ_STATUS``    W1C     [0] ``FRAME_DONE``, [1] ``REJECT``,
-                                     [2] ``EMPTY``
-0x010      ``IRQ_ENABLE``    RW      Same bits as ``IRQ_STATUS``
-0x014      ``PROF_VALID``    RW      [3:0] code profiles, [11:8] ISI profiles
-0x018      ``CHECK_ERR``     RO      Checks failed by the last validation
-0x020      ``CNT_ADMITTED``  RC      Descriptors accepted
-0x024      ``CNT_DECODED``   RC      Frames with result 0
-0x028      ``CNT_CONVERGED`` RC      Frames with result 0 and ``CONVERGED``
-0x02C      ``CNT_REJECTED``  RC      Frames with result 1 to 4
-0x030      ``CNT_ABORTED``   RC      Frames with result 5
-0x034      ``CNT_ITERS``     RC      LDPC iterations of decoded frames
-0x040+4p   ``CODE_HDR[p]``   RW      Code profile ``p`` header
-0x060+8q   ``ISI_TAPS_LO[q]`` RW     Taps 0 and 1 of ISI profile ``q``
-0x064+8q   ``ISI_TAPS_HI[q]`` RW     Taps 2 and 3 of ISI profile ``q``
-0x400+      ``CODE_ENT[p][e]`` RW    Entry ``e`` of code profile ``p``, at
-0x400p+4e                            0x400 + 0x400p + 4e
-=========  ================  ======  ==============================================
+=========  ==================  ======  ========================================
+Offset     Name                Access  Description
+=========  ==================  ======  ========================================
+0x000      ``ID``              RO      0x53524701
+0x004      ``CTRL``            RW      [0] ``ENABLE``, [1] ``ABORT`` (reads 0),
+                                       [2] ``FLUSH``
+0x008      ``STATUS``          RO      [0] ``IDLE``, [6:4] slots in use
+0x00C      ``IRQ_STATUS``      W1C     [0] ``FRAME_DONE``, [1] ``REJECT``,
+                                       [2] ``EMPTY``
+0x010      ``IRQ_ENABLE``      RW      Same bits as ``IRQ_STATUS``
+0x014      ``PROF_VALID``      RW      [3:0] code profiles, [11:8] ISI profiles
+0x018      ``CHECK_ERR``       RO      Checks failed by the last validation
+0x020      ``CNT_ADMITTED``    RC      Descriptors accepted
+0x024      ``CNT_DECODED``     RC      Frames with result 0
+0x028      ``CNT_CONVERGED``   RC      Frames with result 0 and ``CONVERGED``
+0x02C      ``CNT_REJECTED``    RC      Frames with result 1 to 4
+0x030      ``CNT_ABORTED``     RC      Frames with result 5
+0x034      ``CNT_ITERS``       RC      LDPC iterations of decoded frames
+0x040+4p   ``CODE_HDR[p]``     RW      Code profile ``p`` header
+0x060+8q   ``ISI_TAPS_LO[q]``  RW      Taps 0 and 1 of ISI profile ``q``
+0x064+8q   ``ISI_TAPS_HI[q]``  RW      Taps 2 and 3 of ISI profile ``q``
+0x400+     ``CODE_ENT[p][e]``  RW      Entry ``e`` of code profile ``p``, at
+0x400p+4e                              0x400 + 0x400p + 4e
+=========  ==================  ======  ========================================
 
 ``IDLE`` is 1 when no slot is in use and no sample frame is owed to an
 accepted descriptor. ``STATUS[6:4]`` has one bit per slot.
@@ -223,26 +223,26 @@ Code profiles
 
 Header word ``CODE_HDR[p]``:
 
-=========  =========  ===============================================
-Bits       Field      Meaning
-=========  =========  ===============================================
-[3:0]      ``ZDIV``   ``Z / 32``, 1 to 8
-[10:4]     ``NB``     Block columns ``n_b``, 2 to 64
-[15:11]    ``MB``     Block rows (layers) ``m_b``, 1 to 16, below ``n_b``
-[17:16]    ``ILV``    Interleaver ``m``: 0 for 1, 1 for 2, 2 for 4
-[22:18]    ``SCALE``  Normalization ``alpha`` in sixteenths, 1 to 16
-[31:23]    ``NENT``   Number of entries, 1 to 256
-=========  =========  ===============================================
+=======  =========  ===================================================
+Bits     Field      Meaning
+=======  =========  ===================================================
+[3:0]    ``ZDIV``   ``Z / 32``, 1 to 8
+[10:4]   ``NB``     Block columns ``n_b``, 2 to 64
+[15:11]  ``MB``     Block rows (layers) ``m_b``, 1 to 16, below ``n_b``
+[17:16]  ``ILV``    Interleaver ``m``: 0 for 1, 1 for 2, 2 for 4
+[22:18]  ``SCALE``  Normalization ``alpha`` in sixteenths, 1 to 16
+[31:23]  ``NENT``   Number of entries, 1 to 256
+=======  =========  ===================================================
 
 Entry word ``CODE_ENT[p][e]``:
 
-=========  =========  ===============================================
-Bits       Field      Meaning
-=========  =========  ===============================================
-[5:0]      ``COL``    Block column
-[13:6]     ``SHIFT``  Cyclic shift, below ``Z``
-[14]       ``LAST``   Last entry of its layer
-=========  =========  ===============================================
+======  =========  =========================
+Bits    Field      Meaning
+======  =========  =========================
+[5:0]   ``COL``    Block column
+[13:6]  ``SHIFT``  Cyclic shift, below ``Z``
+[14]    ``LAST``   Last entry of its layer
+======  =========  =========================
 
 Other entry bits are ignored on write and read as zero.
 
@@ -273,23 +273,23 @@ raises ``PREADY``, so it holds from the cycle in which the write completes.
 ISI profiles have no checks, and clearing an ISI bit never waits, because the
 taps are copied in the cycle the descriptor is accepted.
 
-====  ==========================================================
-Bit   Check that failed
-====  ==========================================================
-0     ``ZDIV`` is 0 or above 8
-1     ``NB`` is below 2 or above 64
-2     ``MB`` is 0, above 16 or not below ``NB``
-3     ``N = NB x ZDIV x 32`` is above the build's maximum
-4     ``NENT`` is 0 or above 256
-5     ``ILV`` is 3, or ``m`` does not divide ``NB``
-6     ``SCALE`` is 0 or above 16
-7     An entry's ``COL`` is not below ``NB``
-8     An entry's ``SHIFT`` is not below ``Z``
-9     A layer has more than 32 entries
-10    The number of layers is not ``MB``, or entry ``NENT - 1`` lacks ``LAST``
-11    A block column appears twice in one layer
-12    A block column below ``NB`` appears in no layer
-====  ==========================================================
+===  ========================================================================
+Bit  Check that failed
+===  ========================================================================
+0    ``ZDIV`` is 0 or above 8
+1    ``NB`` is below 2 or above 64
+2    ``MB`` is 0, above 16 or not below ``NB``
+3    ``N = NB x ZDIV x 32`` is above the build's maximum
+4    ``NENT`` is 0 or above 256
+5    ``ILV`` is 3, or ``m`` does not divide ``NB``
+6    ``SCALE`` is 0 or above 16
+7    An entry's ``COL`` is not below ``NB``
+8    An entry's ``SHIFT`` is not below ``Z``
+9    A layer has more than 32 entries
+10   The number of layers is not ``MB``, or entry ``NENT - 1`` lacks ``LAST``
+11   A block column appears twice in one layer
+12   A block column below ``NB`` appears in no layer
+===  ========================================================================
 
 Every check uses the raw field values, so one fault can set several bits
 (``ZDIV`` of 0 also fails the shift check of every entry, for example). The

@@ -18,9 +18,9 @@ which gives line and branch coverage.
 Reference model
 ---------------
 
-=====================  ==========================================================
+=====================  =========================================================
 File                   Contents
-=====================  ==========================================================
+=====================  =========================================================
 ``srg_model_code.c``   Header fields, profile checks, interleaver, file loaders
 ``srg_model_eq.c``     Equalizer pass: branch metrics, windows, recursions, LLRs
 ``srg_model_dec.c``    Layered min-sum pass with persistent compressed messages
@@ -29,7 +29,7 @@ File                   Contents
 ``srg_model_cli.c``    Command line, used by the accuracy run
 ``srg_frames.c``       Frame builder: encoder, interleaver, QPSK, ISI, AWGN
 ``float_model.py``     Floating-point full-frame receiver, NumPy
-=====================  ==========================================================
+=====================  =========================================================
 
 ``test-model`` checks the model against hand-worked cases (min-sum arithmetic
 over two layers and a rebuild, a memoryless equalizer, rounding of negative
@@ -49,54 +49,54 @@ Frames are built from fixed seeds at test time and are not committed.
 Tests
 -----
 
-=====================  ================================================================
-Tests                  What they check
-=====================  ================================================================
-``model*``, ``frames`` Reference model, frame builder, generated codes and illegal
-                       profiles
-``unit_ram_*``         RAM wrappers against a behavioural array, both simulators
-``regs-*``             Register map, access types, W1C, counters, interrupts, profile
-                       checks against the model's mask for every case profile
-``ileave-*``           Both interleaver directions over every legal frame shape, both
-                       contexts, same-word read and write
-``eq-*``               Equalizer passes against the model's ``srg_eq_pass``: short,
-                       partial, odd and largest frames, later passes with a-priori LLRs,
-                       rails at scale 255, clean frames, abort, both ISI memories
-``dec-*``              Decoder passes against the model's ``srg_dec_pass``: every
-                       ``Z``, 1 to 4 iterations, every stop class, two contexts,
-                       random start state, throughput code cycles
-``flow-*``             Ingress, loop and egress with behavioural stand-ins: pairing,
-                       rejections, snapshots, scheduling, decision copy, abort in every
-                       frame state, flush, reset
-``tb-*``               Whole block against the model through DPI-C, with random valid
-                       gaps and backpressure on every stream (list below)
-=====================  ================================================================
+======================  =================================================================
+Tests                   What they check
+======================  =================================================================
+``model*``, ``frames``  Reference model, frame builder, generated codes and illegal
+                        profiles
+``unit_ram_*``          RAM wrappers against a behavioural array, both simulators
+``regs-*``              Register map, access types, W1C, counters, interrupts, profile
+                        checks against the model's mask for every case profile
+``ileave-*``            Both interleaver directions over every legal frame shape, both
+                        contexts, same-word read and write
+``eq-*``                Equalizer passes against the model's ``srg_eq_pass``: short,
+                        partial, odd and largest frames, later passes with a-priori LLRs,
+                        rails at scale 255, clean frames, abort, both ISI memories
+``dec-*``               Decoder passes against the model's ``srg_dec_pass``: every
+                        ``Z``, 1 to 4 iterations, every stop class, two contexts,
+                        random start state, throughput code cycles
+``flow-*``              Ingress, loop and egress with behavioural stand-ins: pairing,
+                        rejections, snapshots, scheduling, decision copy, abort in every
+                        frame state, flush, reset
+``tb-*``                Whole block against the model through DPI-C, with random valid
+                        gaps and backpressure on every stream (list below)
+======================  =================================================================
 
 Top-level tests, each also on the reduced build where its codes fit:
 
-=============  ====================================================================
-Test           Case
-=============  ====================================================================
-``smoke``      One small frame through the block
-``main``       Frames of the throughput code and the rate-1/2 code back to back
-``reject``     Every rejection reason, later frames unaffected
-``profiles``   Code and ISI profiles changed while a frame in flight uses one,
-               every illegal profile refused, writes to a valid profile refused
-``abort``      Abort with two frames in flight and a third filling, descriptors
-               ahead of their samples, a presented word held by backpressure
-``reset``      Reset in mid-traffic, then an APB access and a stream transfer
-               offered in the first cycle after reset
-``short``      Frames shorter than two windows, partial and odd last windows
-``rails``      Inputs saturated at the rails at noise scale 255
-``early``      A frame that converges on its first pass while an older frame
-               is still iterating
-``flush``      Flush, the empty interrupt, counters and interrupt status
-``throughput`` Throughput code at 4 by 2 iterations with no early stop, samples
-               every 3.2 cycles, pass cycles and latency measured
-``stops``      Frames that stop at LDPC iterations 3 and 4, in the first pass and
-               a later one, below and at the iteration limit
-``random``     Random mix on fixed seeds, described below
-=============  ====================================================================
+==============  ==================================================================
+Test            Case
+==============  ==================================================================
+``smoke``       One small frame through the block
+``main``        Frames of the throughput code and the rate-1/2 code back to back
+``reject``      Every rejection reason, later frames unaffected
+``profiles``    Code and ISI profiles changed while a frame in flight uses one,
+                every illegal profile refused, writes to a valid profile refused
+``abort``       Abort with two frames in flight and a third filling, descriptors
+                ahead of their samples, a presented word held by backpressure
+``reset``       Reset in mid-traffic, then an APB access and a stream transfer
+                offered in the first cycle after reset
+``short``       Frames shorter than two windows, partial and odd last windows
+``rails``       Inputs saturated at the rails at noise scale 255
+``early``       A frame that converges on its first pass while an older frame
+                is still iterating
+``flush``       Flush, the empty interrupt, counters and interrupt status
+``throughput``  Throughput code at 4 by 2 iterations with no early stop, samples
+                every 3.2 cycles, pass cycles and latency measured
+``stops``       Frames that stop at LDPC iterations 3 and 4, in the first pass and
+                a later one, below and at the iteration limit
+``random``      Random mix on fixed seeds, described below
+==============  ==================================================================
 
 The frames of ``stops`` were chosen with ``dv/tests/cases/find_stops.py``,
 which decodes the frame builder's frames with the model's command line. Each
@@ -135,21 +135,21 @@ Formal proofs
 only immediate or one-expression clocked assertions, so each property is also
 written as concurrent SVA in a bound checker that runs in simulation.
 
-=============  ==================================================  ==========================
-Proof          Property                                            Method
-=============  ==================================================  ==========================
-``modulo``     12-bit modulo compare equals the true compare       k-induction, depth 2
-               under the spread bound, spread bound of the
-               recursion for memory 1 and 2, the RTL's
-               compare-and-select picks the true minimum
-``flow``       Each admitted tag leaves once, in admission         k-induction, depth 3,
-               order, slot and context ownership, wait bound       PDR for ingress alone,
-               of the oldest frame, on the three units             covers to depth 12 to 72
-               together and on each alone
-``hazard``     No posterior word is read while a write to it is    1-induction in four
-               owed, nor written when none is owed, for every      tasks, and a cover
-               legal profile of a small size                       to depth 30
-=============  ==================================================  ==========================
+==========  ================================================  ========================
+Proof       Property                                          Method
+==========  ================================================  ========================
+``modulo``  12-bit modulo compare equals the true compare     k-induction, depth 2
+            under the spread bound, spread bound of the
+            recursion for memory 1 and 2, the RTL's
+            compare-and-select picks the true minimum
+``flow``    Each admitted tag leaves once, in admission       k-induction, depth 3,
+            order, slot and context ownership, wait bound     PDR for ingress alone,
+            of the oldest frame, on the three units           covers to depth 12 to 72
+            together and on each alone
+``hazard``  No posterior word is read while a write to it is  1-induction in four
+            owed, nor written when none is owed, for every    tasks, and a cover
+            legal profile of a small size                     to depth 30
+==========  ================================================  ========================
 
 The flow proof runs ingress, loop and egress together at the reduced size,
 with every code profile set to the smallest code (``N = 64``, 32 samples,
@@ -193,18 +193,18 @@ rejection results and pass flags, and they do not prove the three units
 together. ``make formal-flow`` runs the default tasks two at a time, the
 longest first:
 
-====================  ===========================  ==========
-Task                  Method                       Time
-====================  ===========================  ==========
-``ingress``           PDR                          156 s
-``joint_cover_late``  cover, steps 56 to 71        208 s
-``joint``             k-induction, depth 3         21 s
-``joint_cover``       cover, depth 12              14 s
-``joint_cover_long``  cover, steps 36 to 47        23 s
-``progress``          k-induction, depth 3         26 s
-``egress_ind``        k-induction, depth 3         12 s
-``loop_ind``          k-induction, depth 3         7 s
-====================  ===========================  ==========
+====================  =====================  =====
+Task                  Method                 Time
+====================  =====================  =====
+``ingress``           PDR                    156 s
+``joint_cover_late``  cover, steps 56 to 71  208 s
+``joint``             k-induction, depth 3   21 s
+``joint_cover``       cover, depth 12        14 s
+``joint_cover_long``  cover, steps 36 to 47  23 s
+``progress``          k-induction, depth 3   26 s
+``egress_ind``        k-induction, depth 3   12 s
+``loop_ind``          k-induction, depth 3   7 s
+====================  =====================  =====
 
 The times were taken on a shared machine under heavy load, where they vary
 by up to a factor of two from run to run. The whole run took 3 minutes 58
