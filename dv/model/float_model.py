@@ -150,44 +150,72 @@ class Trellis:
         self.next = b % self.states
 
 
+# Reuse large arrays between passes, because each new one costs a page fault per page
+_workspace = {}
+
+
+def workspace(name, shape):
+    if name not in _workspace or _workspace[name].shape != shape:
+        _workspace[name] = np.empty(shape)
+    return _workspace[name]
+
+
 # Full-frame max-log BCJR, costs in nats, LLRs positive for bit 0
+#
+# Frames run along the last axis. Branch b is viewed as (oldest symbol,
+# middle symbols, newest symbol), so its start state (oldest, middle) and end
+# state (middle, newest) are plain broadcasts of the state metrics.
 def equalize(trellis, y, var, apriori):
     nf, s = y.shape
     nst = trellis.states
-    a_i, a_q = apriori[:, 0::2], apriori[:, 1::2]
+    mid = nst // 4
+    yr = np.ascontiguousarray(y.real.T)
+    yq = np.ascontiguousarray(y.imag.T)
+    a_i, a_q = apriori[:, 0::2].T, apriori[:, 1::2].T
     pen = np.stack([np.maximum(0, -a_i) + np.maximum(0, -a_q),
                     np.maximum(0, a_i) + np.maximum(0, -a_q),
                     np.maximum(0, -a_i) + np.maximum(0, a_q),
-                    np.maximum(0, a_i) + np.maximum(0, a_q)], axis=2)
+                    np.maximum(0, a_i) + np.maximum(0, a_q)], axis=1)
+    sr = trellis.s_half.real[None, :, None]
+    sq = trellis.s_half.imag[None, :, None]
 
-    def gamma(lo, hi):
-        d = y[:, lo:hi, None] - trellis.s_half[None, None, :]
-        metric = (d.real ** 2 + d.imag ** 2) / (2 * var)
-        return metric + pen[:, lo:hi, trellis.u0]
-
-    chunk = 256
-    alpha = np.zeros((s + 1, nf, nst))
+    # Keep every branch cost for the backward pass, filled a chunk at a time
+    chunk = 32
+    cost = workspace("cost", (s, 4 * nst, nf))
+    dist_q = workspace("dist_q", (chunk, 4 * nst, nf))
     for lo in range(0, s, chunk):
         hi = min(lo + chunk, s)
-        g = gamma(lo, hi)
-        for n in range(lo, hi):
-            t = alpha[n][:, trellis.prev] + g[:, n - lo]
-            a = t.reshape(nf, 4, nst).min(axis=1)
-            alpha[n + 1] = a - a.min(axis=1, keepdims=True)
-    beta = np.zeros((nf, nst))
-    llr = np.zeros((nf, 2 * s))
-    for hi in range(s, 0, -chunk):
-        lo = max(hi - chunk, 0)
-        g = gamma(lo, hi)
-        for n in range(hi - 1, lo - 1, -1):
-            gn = g[:, n - lo]
-            lam = (alpha[n][:, trellis.prev] + gn + beta[:, trellis.next]).reshape(nf, nst, 4)
-            best = lam.min(axis=1)
-            llr[:, 2 * n] = np.minimum(best[:, 1], best[:, 3]) - np.minimum(best[:, 0], best[:, 2])
-            llr[:, 2 * n + 1] = np.minimum(best[:, 2], best[:, 3]) - np.minimum(best[:, 0], best[:, 1])
-            t = (gn + beta[:, trellis.next]).reshape(nf, nst, 4).min(axis=2)
-            beta = t - t.min(axis=1, keepdims=True)
-    return llr - apriori
+        dr = cost[lo:hi]
+        dq = dist_q[:hi - lo]
+        np.subtract(yr[lo:hi, None, :], sr, out=dr)
+        np.subtract(yq[lo:hi, None, :], sq, out=dq)
+        dr *= dr
+        dq *= dq
+        dr += dq
+        dr /= 2 * var
+        dr.reshape(hi - lo, nst, 4, nf)[...] += pen[lo:hi, None, :, :]
+    g = cost.reshape(s, 4, mid, 4, nf)
+
+    alpha = workspace("alpha", (s + 1, nst, nf))
+    alpha[0] = 0
+    for n in range(s):
+        t = alpha[n].reshape(4, mid, 1, nf) + g[n]
+        a = np.minimum(np.minimum(t[0], t[1]), np.minimum(t[2], t[3])).reshape(nst, nf)
+        np.subtract(a, a.min(axis=0), out=alpha[n + 1])
+
+    beta = np.zeros((nst, nf))
+    llr = np.zeros((2 * s, nf))
+    for n in range(s - 1, -1, -1):
+        gn = g[n]
+        b4 = beta.reshape(1, mid, 4, nf)
+        lam = alpha[n].reshape(4, mid, 1, nf) + gn + b4
+        best = lam.reshape(nst, 4, nf).min(axis=0)
+        llr[2 * n] = np.minimum(best[1], best[3]) - np.minimum(best[0], best[2])
+        llr[2 * n + 1] = np.minimum(best[2], best[3]) - np.minimum(best[0], best[1])
+        t = (gn + b4).reshape(nst, 4, nf)
+        t = np.minimum(np.minimum(t[:, 0], t[:, 1]), np.minimum(t[:, 2], t[:, 3]))
+        beta = t - t.min(axis=0)
+    return llr.T - apriori
 
 
 class Decoder:
@@ -201,6 +229,9 @@ class Decoder:
 
     def reset(self, nf):
         self.msg = [np.zeros((nf, len(idx), self.code.z)) for idx in self.index]
+
+    def keep(self, frames):
+        self.msg = [m[frames] for m in self.msg]
 
     def syndrome_ok(self, p):
         hard = (p < 0).astype(np.uint8)
@@ -279,22 +310,29 @@ class Receiver:
         bits = np.zeros((nf, code.k), dtype=np.uint8)
         used_outer = np.full(nf, outer)
         used_inner = np.full(nf, inner)
+        active = np.arange(nf)
         for p in range(1, outer + 1):
-            ext = equalize(self.trellis, y, var, apriori)
+            ext = equalize(self.trellis, y[active], var, apriori[active])
             lam = ext[:, self.perm]
             posts = dec.run(lam, p == 1, inner)
             for it, post in enumerate(posts, 1):
-                ok = dec.syndrome_ok(post) & ~done
-                bits[ok] = (post[ok, :code.k] < 0)
-                used_outer[ok] = p
-                used_inner[ok] = it
-                done |= ok
+                ok = dec.syndrome_ok(post) & ~done[active]
+                frames = active[ok]
+                bits[frames] = (post[ok, :code.k] < 0)
+                used_outer[frames] = p
+                used_inner[frames] = it
+                done[frames] = True
             last = posts[-1]
+            running = ~done[active]
             if p == outer:
-                bits[~done] = (last[~done, :code.k] < 0)
+                bits[active[running]] = (last[running, :code.k] < 0)
             else:
-                apriori[:, self.perm] = last - lam
-            if done.all():
+                apriori[np.ix_(active, self.perm)] = last - lam
+
+            # Drop converged frames, whose results are final
+            active = active[running]
+            dec.keep(running)
+            if not active.size:
                 break
         return bits, done, used_outer, used_inner
 
