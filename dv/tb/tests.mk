@@ -114,3 +114,54 @@ test-tb-smoke-vl: tb-frames
 
 # Make the frame builder and the frames once, before the tests run in parallel
 TEST_PREP += tb-frames
+
+# Start state and measurement runs
+#
+# test-tb-start-state runs the early and throughput tests from an x start and
+# from three random starts. Both tests drive fixed traffic, so the runs see
+# the same stimulus whatever the seed. Every equalizer and decoder pass must
+# take the same number of cycles in every run, and every frame must leave
+# with the same result. Each run also checks its outputs against the model.
+TB_START_TESTS := early throughput
+TB_START_RUNS  := x 2 3 4
+TB_START_DIR   := $(TB_DIR)/start_state
+
+TESTS += tb-start-state
+
+.PHONY: test-tb-start-state
+
+define tb_start_run
+$(TB_START_DIR)/$(1)_$(2).log: tb-frames
+	@mkdir -p $(TB_START_DIR)
+	@echo "tb-start-state: $(1) from $(if $(filter x,$(2)),an x start,a random start, seed $(2))"
+	@-$$(call sim_run,$(TB_FILES),$(TB_CFILES),tb,$(if $(filter x,$(2)),$(TB_SEED),$(2)),$(TB_START_DIR)/$(1)_$(2),+test=$(1) \
+	    +frames=$(TB_FRAMES) +cases=$(TB_CASES) +max_cycles=$(TB_CYCLES_$(1))) > $$@ 2>&1
+
+$(TB_START_DIR)/$(1)_$(2).log: SIM_RANDOM_INIT = $(if $(filter x,$(2)),,srg_top)
+endef
+
+$(foreach t,$(TB_START_TESTS),$(foreach r,$(TB_START_RUNS),$(eval $(call tb_start_run,$(t),$(r)))))
+
+# Keep the pass lengths and frame results of a run, without cycle stamps
+tb_start_trace = sed -n 's/^\[[0-9]*\] \(equalizer pass [0-9]*: .*\|decoder pass [0-9]*: .*\|frame .* checked: .*\)/\1/p'
+
+test-tb-start-state: $(foreach t,$(TB_START_TESTS),$(foreach r,$(TB_START_RUNS),$(TB_START_DIR)/$(t)_$(r).log))
+	@status=0; \
+	for test in $(TB_START_TESTS); do \
+	    for run in $(TB_START_RUNS); do \
+	        log=$(TB_START_DIR)/$${test}_$${run}.log; \
+	        $(tb_start_trace) $$log > $(TB_START_DIR)/$${test}_$${run}.trace; \
+	        passes=$$(grep -c "pass [0-9]*:" $(TB_START_DIR)/$${test}_$${run}.trace); \
+	        longest=$$(sed -n 's/^decoder pass [0-9]*: \([0-9]*\) cycles/\1/p' $(TB_START_DIR)/$${test}_$${run}.trace | sort -n | tail -1); \
+	        if grep -q "^TEST $$test PASS" $$log; then verdict="outputs match the model"; \
+	        else verdict="FAILED, see $$log"; status=1; fi; \
+	        echo "tb-start-state: $$test from $$run: $$passes passes, longest decoder pass $$longest cycles, $$verdict"; \
+	        if [ $$passes -eq 0 ]; then echo "tb-start-state: $$test from $$run: no pass lengths in $$log"; status=1; fi; \
+	        if [ $$run != x ] && ! diff $(TB_START_DIR)/$${test}_x.trace $(TB_START_DIR)/$${test}_$${run}.trace; then \
+	            echo "tb-start-state: $$test from $$run differs from the x start (lines above: < x, > random)"; status=1; \
+	        fi; \
+	    done; \
+	done; \
+	if [ $$status -eq 0 ]; then echo "TEST start-state PASS"; else echo "TEST start-state FAIL"; fi; \
+	exit $$status
+
