@@ -165,3 +165,29 @@ test-tb-start-state: $(foreach t,$(TB_START_TESTS),$(foreach r,$(TB_START_RUNS),
 	if [ $$status -eq 0 ]; then echo "TEST start-state PASS"; else echo "TEST start-state FAIL"; fi; \
 	exit $$status
 
+# Throughput case on the largest code
+#
+# The throughput test loads the code named t10240 and the frame set tput, and
+# it takes both folders from plusargs. This run points them at folders where
+# those names hold n16384 and frames of it, so the same measurement runs at
+# N = 16,384 with the same ISI profile, 4 by 2 iterations and no early stop.
+TB_N16384_DIR    := $(TB_DIR)/n16384
+TB_N16384_CASES  := $(TB_N16384_DIR)/cases
+TB_N16384_FRAMES := $(TB_N16384_DIR)/frames
+TB_CYCLES_n16384 := 1000000
+
+TESTS += tb-throughput-n16384
+
+.PHONY: test-tb-throughput-n16384
+
+$(TB_N16384_FRAMES)/tput.sigma: $(TB_BUILDER) $(TB_CASES)/n16384.code $(TB_CASES)/n16384.gen $(TB_CASES)/ftn070_m3.isi
+	@mkdir -p $(TB_N16384_FRAMES) $(TB_N16384_CASES)
+	cp $(TB_CASES)/n16384.code $(TB_N16384_CASES)/t10240.code
+	cp $(TB_CASES)/ftn070_m3.isi $(TB_N16384_CASES)/ftn070_m3.isi
+	$(TB_BUILDER) --code $(TB_CASES)/n16384.code --gen $(TB_CASES)/n16384.gen --isi $(TB_CASES)/ftn070_m3.isi \
+	    --ebn0 1 --seed 117 --frames 5 --mem 3 --out $(TB_N16384_FRAMES)/tput
+
+test-tb-throughput-n16384: $(TB_N16384_FRAMES)/tput.sigma
+	@echo "tb-throughput-n16384: running the throughput test on n16384, loaded as profile t10240"
+	$(call sim_run,$(TB_FILES),$(TB_CFILES),tb,$(TB_SEED),$(TB_N16384_DIR)/run,+test=throughput \
+	    +frames=$(TB_N16384_FRAMES) +cases=$(TB_N16384_CASES) +max_cycles=$(TB_CYCLES_n16384))
