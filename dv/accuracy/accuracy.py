@@ -8,6 +8,9 @@ os.environ.setdefault("OPENBLAS_NUM_THREADS", "1")
 
 import argparse
 import concurrent.futures
+import copy
+import hashlib
+import inspect
 import math
 import shutil
 import subprocess
@@ -25,6 +28,8 @@ CASES = os.path.join(HERE, "..", "tests", "cases")
 TARGET_FER = 1e-2
 LOSS_LIMIT_DB = 0.2
 MODELS = ("float", "fixed")
+BOOTSTRAP_SEED = 1
+BOOTSTRAP_DRAWS = 20000
 
 U64 = np.uint64
 
@@ -119,7 +124,7 @@ _receivers = {}
 
 
 def receiver(opts, float_taps):
-    key = float_taps
+    key = (opts.code, float_taps)
     if key not in _receivers:
         _receivers[key] = float_model.Receiver(opts.code, opts.isi, 3, float_taps)
     return _receivers[key]
@@ -151,7 +156,7 @@ def build_frames(opts, ebn0, seed, out):
 # Decode a batch of builder frames with the bit-exact model
 def run_fixed(opts, ebn0, batch):
     seed = batch_seed(opts, ebn0, batch)
-    work = os.path.join(opts.work, "fixed_%d" % seed)
+    work = os.path.join(opts.work, "tmp", "%s_%d" % (opts.code, seed))
     os.makedirs(work, exist_ok=True)
     out = os.path.join(work, "f")
     sigma = build_frames(opts, ebn0, seed, out)
@@ -193,8 +198,8 @@ def check_stream(opts, ebn0):
     y = channel(rx.taps, x, pre) + np.sqrt(var) * noise
     qi = np.clip(np.floor(y.real + 0.5), -128, 127).astype(int)
     qq = np.clip(np.floor(y.imag + 0.5), -128, 127).astype(int)
-    out = os.path.join(opts.work, "check")
-    os.makedirs(opts.work, exist_ok=True)
+    out = os.path.join(opts.work, "tmp", "check_%s" % opts.code)
+    os.makedirs(os.path.dirname(out), exist_ok=True)
     build_frames(opts, ebn0, seed, out)
     bad_info = bad_samples = 0
     for frame in range(opts.batch):
@@ -251,7 +256,8 @@ def crossing(e1, p1, e2, p2):
 
 
 class Point:
-    def __init__(self, model, ebn0):
+    def __init__(self, opts, model, ebn0):
+        self.opts = opts
         self.model = model
         self.ebn0 = ebn0
         self.results = {}
@@ -261,17 +267,21 @@ class Point:
         self.dropped = False
         self.start = None
 
+    @property
+    def name(self):
+        return "%-8s %-5s %.2f dB" % (self.opts.code, self.model, self.ebn0)
+
     # Count batches in order so the result does not depend on timing
-    def update(self, opts):
+    def update(self):
         frames = errors = converged = 0
         batch = 0
         while batch in self.results:
             e, c = self.results[batch]
-            frames += opts.batch
+            frames += self.opts.batch
             errors += e
             converged += c
             batch += 1
-            if errors >= opts.errors or batch >= opts.max_batches:
+            if errors >= self.opts.errors or batch >= self.opts.max_batches:
                 self.finished = True
                 break
         self.frames, self.errors, self.converged = frames, errors, converged
@@ -281,36 +291,91 @@ class Point:
         return self.errors / self.frames if self.frames else float("nan")
 
 
-def sweep(opts):
-    points = {m: [Point(m, e) for e in opts.ebn0] for m in MODELS}
+# Batch results are kept under a hash of the code that computes them, so a
+# stopped run resumes and a changed model starts afresh
+def cache_dir(opts):
+    digest = hashlib.sha1()
+    model_dir = os.path.join(HERE, "..", "model")
+    for name in sorted(os.listdir(model_dir)):
+        if name.startswith("srg_model") or name in ("srg_frames.c", "float_model.py"):
+            with open(os.path.join(model_dir, name), "rb") as f:
+                digest.update(f.read())
+    for item in (Stream, draw_batch, channel, variance, batch_seed, run_float, run_fixed):
+        digest.update(inspect.getsource(item).encode())
+    return os.path.join(opts.work, "batches", digest.hexdigest()[:12])
+
+
+def cache_file(p, batch):
+    o = p.opts
+    return os.path.join(o.cache, "%s_%s_%dx%d_%s_%.2f_s%d_b%d_%d.txt"
+                        % (o.code, o.isi, o.outer, o.inner, p.model, p.ebn0, o.seed, o.batch, batch))
+
+
+def run_cached(model, opts, ebn0, batch, path):
+    errors, converged = run_batch(model, opts, ebn0, batch)
+    with open(path + ".tmp", "w") as f:
+        f.write("%d %d\n" % (errors, converged))
+    os.replace(path + ".tmp", path)
+    return errors, converged
+
+
+def sweep(opts, groups):
     pending = {}
     started = time.time()
+    deadline = started + opts.minutes * 60 if opts.minutes is not None else None
     turn = 0
 
+    # Serve the codes in the order given, the models of a code in turn, so
+    # a run stopped by the time limit leaves the first codes complete
     def next_point():
         nonlocal turn
-        for i in range(len(MODELS)):
-            model = MODELS[(turn + i) % len(MODELS)]
-            for p in points[model]:
-                if p.finished or p.dropped:
-                    continue
-                if p.submitted < opts.max_batches:
-                    turn = (turn + i + 1) % len(MODELS)
-                    return p
+        for code in dict.fromkeys(g[0].opts.code for g in groups):
+            mine = [g for g in groups if g[0].opts.code == code]
+            for i in range(len(mine)):
+                group = mine[(turn + i) % len(mine)]
+                for p in group:
+                    if p.finished or p.dropped:
+                        continue
+                    if p.submitted < p.opts.max_batches:
+                        turn = (turn + i + 1) % len(mine)
+                        return p
+                    break
         return None
 
-    with concurrent.futures.ProcessPoolExecutor(opts.jobs) as pool:
+    def finish(p):
+        print("%6.0f s  %s: %d errors in %d frames, FER %.2e"
+              % (time.time() - started, p.name, p.errors, p.frames, p.fer))
+        # Skip the higher points once one is below the target with errors
+        if 0 < p.fer < TARGET_FER:
+            for group in groups:
+                for q in group:
+                    if p in group and q.ebn0 > p.ebn0 and not q.finished:
+                        q.dropped = True
+            for f in list(pending):
+                if pending[f][0].dropped:
+                    f.cancel()
+
+    with concurrent.futures.ProcessPoolExecutor(max(opts.jobs, 1)) as pool:
         while True:
-            while len(pending) < opts.jobs + 2:
+            while len(pending) < opts.jobs + 2 and (deadline is None or time.time() < deadline):
                 p = next_point()
                 if p is None:
                     break
                 if p.start is None:
                     p.start = time.time()
-                    print("%6.0f s  %-5s %.2f dB started" % (time.time() - started, p.model, p.ebn0))
-                future = pool.submit(run_batch, p.model, opts, p.ebn0, p.submitted)
-                pending[future] = (p, p.submitted)
+                    print("%6.0f s  %s started" % (time.time() - started, p.name))
+                batch = p.submitted
                 p.submitted += 1
+                path = cache_file(p, batch)
+                if os.path.exists(path):
+                    with open(path) as f:
+                        p.results[batch] = tuple(int(v) for v in f.read().split())
+                    p.update()
+                    if p.finished:
+                        finish(p)
+                    continue
+                future = pool.submit(run_cached, p.model, p.opts, p.ebn0, batch, path)
+                pending[future] = (p, batch)
             if not pending:
                 break
             done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
@@ -321,66 +386,102 @@ def sweep(opts):
                 p.results[batch] = future.result()
                 if p.finished or p.dropped:
                     continue
-                p.update(opts)
+                p.update()
                 if p.finished:
-                    print("%6.0f s  %-5s %.2f dB: %d errors in %d frames, FER %.2e (%.0f s)"
-                          % (time.time() - started, p.model, p.ebn0, p.errors, p.frames, p.fer,
-                             time.time() - p.start))
-                    # Skip the higher points once one is below the target with errors
-                    if 0 < p.fer < TARGET_FER:
-                        for q in points[p.model]:
-                            if q.ebn0 > p.ebn0 and not q.finished:
-                                q.dropped = True
-                        for f in list(pending):
-                            if pending[f][0].dropped:
-                                f.cancel()
+                    finish(p)
                 elif batch % 10 == 9:
-                    print("%6.0f s  %-5s %.2f dB: %d errors in %d frames so far"
-                          % (time.time() - started, p.model, p.ebn0, p.errors, p.frames))
+                    print("%6.0f s  %s: %d errors in %d frames so far"
+                          % (time.time() - started, p.name, p.errors, p.frames))
                 sys.stdout.flush()
-    return points
+    return time.time() - started
 
 
-# Find the bracketing pair, the crossing and its rough range
-def analyse(points):
-    measured = [p for p in points if p.finished]
+# Interpolate or extend log FER linearly in dB through two points
+def line_crossing(e1, p1, e2, p2):
+    l1, l2, lt = np.log(p1), np.log(p2), math.log(TARGET_FER)
+    return e1 + (l1 - lt) / (l1 - l2) * (e2 - e1)
+
+
+# Find the bracketing pair and its crossing, with bootstrap draws of the crossing
+def analyse(points, rng):
+    measured = [p for p in points if p.frames > 0]
     for a, b in zip(measured, measured[1:]):
-        if a.fer >= TARGET_FER > b.fer:
+        if a.fer >= TARGET_FER > b.fer and b.errors > 0:
             cross = crossing(a.ebn0, a.fer, b.ebn0, b.fer)
-            lo_a, hi_a = interval(a.errors, a.frames)
-            lo_b, hi_b = interval(b.errors, b.frames)
-            early = crossing(a.ebn0, lo_a, b.ebn0, lo_b)
-            late = crossing(a.ebn0, hi_a, b.ebn0, hi_b)
-            return {"pair": (a, b), "cross": cross, "early": early, "late": late}
-    return {"pair": None, "cross": None, "early": None, "late": None}
+            ka = rng.binomial(a.frames, a.fer, BOOTSTRAP_DRAWS)
+            kb = rng.binomial(b.frames, b.fer, BOOTSTRAP_DRAWS)
+            pa = np.maximum(ka, 0.5) / a.frames
+            pb = np.maximum(kb, 0.5) / b.frames
+            with np.errstate(divide="ignore", invalid="ignore"):
+                draws = line_crossing(a.ebn0, pa, b.ebn0, pb)
+            return {"pair": (a, b), "cross": cross, "draws": draws}
+    return {"pair": None, "cross": None, "draws": None}
+
+
+def percentiles(draws):
+    lo, hi = np.nanpercentile(draws, [2.5, 97.5])
+    return float(lo), float(hi)
 
 
 def fmt_db(value, missing):
     return "%.3f" % value if value is not None else missing
 
 
-def write_results(opts, points, found, loss, loss_range, verdict, elapsed):
+def rst_table(header, rows):
+    widths = [max(len(str(r[i])) for r in [header] + rows) for i in range(len(header))]
+    rule = "  ".join("=" * w for w in widths)
+    out = [rule, "  ".join(str(h).ljust(w) for h, w in zip(header, widths)).rstrip(), rule]
+    out += ["  ".join(str(c).ljust(w) for c, w in zip(r, widths)).rstrip() for r in rows]
+    out.append(rule)
+    return out
+
+
+# Judge one code: bracketing, error counts at the bracketing points, loss
+def judge(opts, groups_of_code, rng):
+    found = {p[0].model: analyse(p, rng) for p in groups_of_code}
+    result = {"found": found, "loss": None, "range": (None, None), "failures": [], "short": []}
+    for model in MODELS:
+        f = found[model]
+        if f["cross"] is None:
+            result["failures"].append("%s: the %s crossing is not bracketed by measured points"
+                                      % (opts.code, model))
+            continue
+        for p in f["pair"]:
+            if p.errors < opts.errors:
+                result["short"].append("%s: %s %.2f dB holds %d frame errors, fewer than %d"
+                                       % (opts.code, model, p.ebn0, p.errors, opts.errors))
+    if not result["failures"]:
+        loss = found["fixed"]["cross"] - found["float"]["cross"]
+        result["loss"] = loss
+        result["range"] = percentiles(found["fixed"]["draws"] - found["float"]["draws"])
+        if loss > LOSS_LIMIT_DB:
+            result["failures"].append("%s: loss %.3f dB exceeds %.1f dB" % (opts.code, loss, LOSS_LIMIT_DB))
+    return result
+
+
+def write_results(opts, cases, groups, verdicts, elapsed):
     lines = []
-    lines.append(".. Generated by dv/accuracy/accuracy.py through `make accuracy ACCURACY_POINTS='%s' "
-                 "ACCURACY_BATCHES=%d ACCURACY_ERRORS=%d ACCURACY_SEED=%d ACCURACY_JOBS=%d`, "
-                 "do not edit." % (" ".join("%.2f" % e for e in opts.ebn0), opts.max_batches,
-                                   opts.errors, opts.seed, opts.jobs))
-    lines.append(".. Base seed %d, batch seed = %d * 1000000 + 100 * Eb/N0 * 1000 + batch index, "
-                 "%d frames a batch." % (opts.seed, opts.seed, opts.batch))
+    lines.append(".. Generated by dv/accuracy/accuracy.py through `make accuracy %s`, do not edit."
+                 % opts.make_vars)
+    lines.append(".. Batch seed = %d * 1000000 + 100 * Eb/N0 * 1000 + batch index, %d frames a "
+                 "batch, bootstrap seed %d." % (opts.seed, opts.batch, BOOTSTRAP_SEED))
     lines.append("")
     lines.append("Fixed-point accuracy")
     lines.append("====================")
     lines.append("")
-    lines.append("Code ``%s`` with taps ``%s`` runs at %d outer by %d inner iterations. Each point "
-                 "stops after %d frame errors or %d frames, counted in batch order, so the tables "
-                 "do not depend on the number of jobs (%d here). The sweep took %.0f minutes."
-                 % (opts.code, opts.isi, opts.outer, opts.inner, opts.errors,
-                    opts.max_batches * opts.batch, opts.jobs, elapsed / 60))
+    lines.append("Each code runs with taps ``%s`` at %d outer by %d inner iterations with early "
+                 "stop. Each point stops after %d frame errors or %d frames, counted in batch "
+                 "order, so the tables do not depend on the number of jobs. The points were "
+                 "placed around FER 1e-2 from a short sweep of each model. This run took %.0f "
+                 "minutes on %d jobs, not counting batches taken from earlier runs."
+                 % (opts.isi, opts.outer, opts.inner, opts.errors, opts.max_batches * opts.batch,
+                    elapsed / 60, opts.jobs))
     lines.append("")
-    lines.append("Both models see the same frames. Frame ``i`` of a batch seed draws its "
-                 "information bits, the three symbols before the frame and its Gaussian noise "
-                 "draws from the random stream of ``srg_frames``, which ``accuracy.py`` "
-                 "reproduces in NumPy and compares with the builder before the sweep.")
+    lines.append("Both models see frames from the same random stream. Frame ``i`` of a batch "
+                 "seed draws its information bits, the three symbols before the frame and its "
+                 "Gaussian noise draws from the stream of ``srg_frames``, which ``accuracy.py`` "
+                 "reproduces in NumPy and compares with the builder before the sweep. The two "
+                 "models run at different Eb/N0 points, so their frames differ.")
     lines.append("")
     lines.append("- The floating-point model (``float_model.py``, full-frame max-log BCJR and "
                  "min-sum) receives ``y = (1/2) sum_k h_k x_(n-k) + sqrt(var) w`` with the "
@@ -390,123 +491,161 @@ def write_results(opts, points, found, loss, loss_range, verdict, elapsed):
                  "samples, which use the 8-bit taps and ``var`` from them, rounded and limited "
                  "to 8 bits, and the builder's recommended ``sigma``.")
     lines.append("")
-    lines.append("Eb/N0 is counted at each model's own taps, as in the test case guide. Error "
-                 "ranges are Clopper-Pearson 95 % intervals.")
+    lines.append("Eb/N0 is counted at each model's own taps, as in the test case guide. The "
+                 "ranges of single points are Clopper-Pearson 95 % intervals.")
     lines.append("")
-    for model in MODELS:
-        title = "Floating-point model" if model == "float" else "Bit-exact model"
-        lines.append(title)
-        lines.append("-" * len(title))
-        lines.append("")
-        lines.append("======  ======  ======  ========  ====================  =========")
-        lines.append("Eb/N0   Frames  Errors  FER       95 % interval         Converged")
-        lines.append("======  ======  ======  ========  ====================  =========")
-        for p in points[model]:
-            if p.finished:
-                lo, hi = interval(p.errors, p.frames)
-                lines.append("%-6.2f  %-6d  %-6d  %-8.2e  %.2e to %.2e  %.4f"
-                             % (p.ebn0, p.frames, p.errors, p.fer, lo, hi,
-                                p.converged / p.frames))
+    for code_opts, code_groups in zip(cases, groups):
+        title = "Code %s" % code_opts.code
+        lines += [title, "-" * len(title), ""]
+        for group in code_groups:
+            name = "Floating-point model" if group[0].model == "float" else "Bit-exact model"
+            rows = []
+            for p in group:
+                if p.frames:
+                    lo, hi = interval(p.errors, p.frames)
+                    state = "" if p.finished else ", cut"
+                    rows.append(["%.2f" % p.ebn0, p.frames, p.errors, "%.2e" % p.fer,
+                                 "%.2e to %.2e" % (lo, hi), "%.4f%s" % (p.converged / p.frames, state)])
+                else:
+                    rows.append(["%.2f" % p.ebn0, "--", "--", "--",
+                                 "skipped" if p.dropped else "not run", "--"])
+            lines.append("%s:" % name)
+            lines.append("")
+            lines += rst_table(["Eb/N0", "Frames", "Errors", "FER", "95 % interval", "Converged"], rows)
+            lines.append("")
+        v = verdicts[code_opts.code]
+        rows = []
+        for model in MODELS:
+            f = v["found"][model]
+            label = "Floating-point crossing" if model == "float" else "Bit-exact crossing"
+            if f["cross"] is None:
+                rows.append([label, "unbracketed", "--"])
             else:
-                lines.append("%-6.2f  %-6s  %-6s  %-8s  %-20s  %s"
-                             % (p.ebn0, "--", "--", "--", "not run", "--"))
-        lines.append("======  ======  ======  ========  ====================  =========")
+                lo, hi = percentiles(f["draws"])
+                rows.append([label, "%.3f" % f["cross"], "%.3f to %.3f" % (lo, hi)])
+        rows.append(["Loss", fmt_db(v["loss"], "none"),
+                     "%s to %s" % (fmt_db(v["range"][0], "open"), fmt_db(v["range"][1], "open"))])
+        lines += rst_table(["Value", "Eb/N0 (dB)", "95 % interval (dB)"], rows)
         lines.append("")
-        if not all(p.finished for p in points[model]):
-            lines.append("Points above the first one that falls below FER %.0e with errors are "
-                         "not run." % TARGET_FER)
+        if v["short"]:
+            lines.append("The run stopped before every bracketing point held %d frame errors: %s."
+                         % (opts.errors, "; ".join(s.split(": ", 1)[1] for s in v["short"])))
             lines.append("")
     lines.append("Result")
     lines.append("------")
     lines.append("")
-    lines.append("=======================  ===========  ==================")
-    lines.append("Value                    Eb/N0 (dB)   Rough range (dB)")
-    lines.append("=======================  ===========  ==================")
-    for model in MODELS:
-        f = found[model]
-        name = "Floating-point crossing" if model == "float" else "Bit-exact crossing"
-        lines.append("%-23s  %-11s  %s to %s" % (name, fmt_db(f["cross"], "unbracketed"),
-                                                 fmt_db(f["early"], "open"),
-                                                 fmt_db(f["late"], "open")))
-    lines.append("%-23s  %-11s  %s to %s" % ("Loss", fmt_db(loss, "none"),
-                                            fmt_db(loss_range[0], "open"),
-                                            fmt_db(loss_range[1], "open")))
-    lines.append("=======================  ===========  ==================")
-    lines.append("")
     lines.append("A crossing is log FER interpolated linearly in dB between the two measured "
-                 "points that bracket FER %.0e. Its range interpolates the lower and then the "
-                 "upper interval bounds of those points, and the loss range pairs the extremes "
-                 "of the two crossings (open where a bound does not bracket the target)."
-                 % TARGET_FER)
+                 "points that bracket FER 1e-2. Its interval is the 2.5 and 97.5 percentiles of "
+                 "the crossing over %d parametric bootstrap draws, each drawing the error count "
+                 "of both points from a binomial at its measured FER, and the loss interval "
+                 "takes the same percentiles of the fixed-point minus the floating-point draws. "
+                 "The error of the straight-line interpolation itself is not included."
+                 % BOOTSTRAP_DRAWS)
     lines.append("")
-    lines.append("The specification's limit is a loss of at most %.1f dB. %s" % (LOSS_LIMIT_DB, verdict))
+    lines.append("The specification's limit is a loss of at most %.1f dB." % LOSS_LIMIT_DB)
+    lines.append("")
+    for code_opts in cases:
+        v = verdicts[code_opts.code]
+        if v["failures"]:
+            text = "The check fails: %s." % "; ".join(v["failures"])
+        else:
+            low, high = v["range"]
+            if high <= LOSS_LIMIT_DB:
+                text = ("The measured loss of %.3f dB (95 %% interval %.3f to %.3f dB) meets it."
+                        % (v["loss"], low, high))
+            else:
+                text = ("The measured loss of %.3f dB meets it, but its 95 %% interval (%.3f to "
+                        "%.3f dB) reaches past it." % (v["loss"], low, high))
+            if v["short"]:
+                text += " The run is incomplete."
+        lines.append("- ``%s``: %s" % (code_opts.code, text))
     lines.append("")
     with open(opts.results, "w") as f:
         f.write("\n".join(lines))
 
 
+# Parse a case as CODE float=E,E,... fixed=E,E,...
+def parse_case(opts, words):
+    case_opts = copy.copy(opts)
+    case_opts.code = words[0]
+    case_opts.k = float_model.Code(case(words[0], ".code")).k
+    points = {}
+    for word in words[1:]:
+        model, _, values = word.partition("=")
+        if model not in MODELS or not values:
+            raise SystemExit("bad point list %r, expected float=E,E or fixed=E,E" % word)
+        points[model] = sorted(float(v) for v in values.split(","))
+    if set(points) != set(MODELS):
+        raise SystemExit("case %s needs points for both models" % words[0])
+    return case_opts, points
+
+
 def main():
     parser = argparse.ArgumentParser(description="fixed-point against floating-point FER")
-    parser.add_argument("--code", default="t10240")
+    parser.add_argument("--case", nargs="+", action="append", required=True,
+                        metavar="CODE float=E,E fixed=E,E")
     parser.add_argument("--isi", default="ftn080_m3")
     parser.add_argument("--outer", type=int, default=4)
     parser.add_argument("--inner", type=int, default=2)
-    parser.add_argument("--ebn0", type=float, nargs="+", required=True)
     parser.add_argument("--batch", type=int, default=30)
-    parser.add_argument("--max-batches", type=int, default=100)
-    parser.add_argument("--errors", type=int, default=60)
+    parser.add_argument("--max-batches", type=int, default=1000)
+    parser.add_argument("--errors", type=int, default=100)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--minutes", type=float, help="stop taking new batches after this long")
+    parser.add_argument("--make-vars", default="", help="make variables to name in the results")
     parser.add_argument("--builder", required=True)
     parser.add_argument("--cli", required=True)
     parser.add_argument("--work", required=True)
     parser.add_argument("--results", required=True)
     opts = parser.parse_args()
-    opts.ebn0 = sorted(opts.ebn0)
-    opts.k = float_model.Code(case(opts.code, ".code")).k
-    started = time.time()
+    if opts.max_batches > 1000:
+        parser.error("batch seeds of neighbouring points overlap past 1000 batches")
+    opts.cache = cache_dir(opts)
+    os.makedirs(opts.cache, exist_ok=True)
+    cases, groups = [], []
+    for words in opts.case:
+        case_opts, points = parse_case(opts, words)
+        cases.append(case_opts)
+        groups.append([[Point(case_opts, m, e) for e in points[m]] for m in MODELS])
 
-    print("accuracy: %s, %s, %d x %d iterations, points %s, %d jobs"
-          % (opts.code, opts.isi, opts.outer, opts.inner,
-             " ".join("%.2f" % e for e in opts.ebn0), opts.jobs))
-    sys.stdout.flush()
-    if not check_stream(opts, opts.ebn0[0]):
-        print("FAIL accuracy: the NumPy stream does not reproduce the frame builder")
-        return 1
+    for case_opts, code_groups in zip(cases, groups):
+        print("accuracy: %s, %s, %d x %d iterations, %s, %d jobs, batches in %s"
+              % (case_opts.code, opts.isi, opts.outer, opts.inner,
+                 ", ".join("%s %s" % (g[0].model, " ".join("%.2f" % p.ebn0 for p in g))
+                           for g in code_groups), opts.jobs, opts.cache))
+        sys.stdout.flush()
+        if not check_stream(case_opts, code_groups[0][0].ebn0):
+            print("FAIL accuracy: the NumPy stream does not reproduce the frame builder")
+            return 1
 
-    points = sweep(opts)
-    found = {m: analyse(points[m]) for m in MODELS}
-    failures = []
-    for model in MODELS:
-        if found[model]["cross"] is None:
-            failures.append("the %s crossing is not bracketed by measured points" % model)
-    loss = None
-    loss_range = (None, None)
-    if not failures:
-        fl, fx = found["float"], found["fixed"]
-        loss = fx["cross"] - fl["cross"]
-        low = fx["early"] - fl["late"] if fx["early"] is not None and fl["late"] is not None else None
-        high = fx["late"] - fl["early"] if fx["late"] is not None and fl["early"] is not None else None
-        loss_range = (low, high)
-        if loss > LOSS_LIMIT_DB:
-            failures.append("loss %.3f dB exceeds %.1f dB" % (loss, LOSS_LIMIT_DB))
-    if failures:
-        verdict = "The check fails: %s." % "; ".join(failures)
-    else:
-        verdict = "The measured loss of %.3f dB meets it." % loss
-    write_results(opts, points, found, loss, loss_range, verdict, time.time() - started)
+    elapsed = sweep(opts, [g for code_groups in groups for g in code_groups])
+    rng = np.random.default_rng(BOOTSTRAP_SEED)
+    verdicts = {c.code: judge(c, g, rng) for c, g in zip(cases, groups)}
+    write_results(opts, cases, groups, verdicts, elapsed)
 
-    for model in MODELS:
-        f = found[model]
-        print("accuracy: %s crossing %s dB (range %s to %s)"
-              % (model, fmt_db(f["cross"], "unbracketed"), fmt_db(f["early"], "open"),
-                 fmt_db(f["late"], "open")))
+    failures, short = [], []
+    for case_opts in cases:
+        v = verdicts[case_opts.code]
+        for model in MODELS:
+            f = v["found"][model]
+            if f["cross"] is not None:
+                lo, hi = percentiles(f["draws"])
+                print("accuracy: %s %s crossing %.3f dB (95 %% interval %.3f to %.3f)"
+                      % (case_opts.code, model, f["cross"], lo, hi))
+        if v["loss"] is not None:
+            print("accuracy: %s loss %.3f dB (95 %% interval %.3f to %.3f)"
+                  % (case_opts.code, v["loss"], v["range"][0], v["range"][1]))
+        failures += v["failures"]
+        short += v["short"]
     print("accuracy: results in %s" % opts.results)
     if failures:
         print("FAIL accuracy: %s" % "; ".join(failures))
         return 1
-    print("accuracy: passed, loss %.3f dB (range %s to %s)"
-          % (loss, fmt_db(loss_range[0], "open"), fmt_db(loss_range[1], "open")))
+    if short:
+        print("INCOMPLETE accuracy: %s" % "; ".join(short))
+        return 1
+    print("accuracy: passed")
     return 0
 
 

@@ -5,13 +5,27 @@ ACCURACY_CASES   := dv/tests/cases
 ACCURACY_BUILDER := $(ACCURACY_DIR)/srg_frames
 ACCURACY_CLI     := $(ACCURACY_DIR)/srg_model_cli
 ACCURACY_SRCS    := $(filter-out %_cli.c,$(wildcard dv/model/srg_model_*.c))
-# Run only the points around FER 1e-2, about 1,000 frames each, to finish within an hour on
-# a shared machine. A wider sweep such as 2.9 to 3.9 dB with 100 batches takes well over an hour there.
-ACCURACY_POINTS  ?= 3.2 3.3 3.4 3.5
-ACCURACY_BATCHES ?= 34
-ACCURACY_ERRORS  ?= 60
-ACCURACY_SEED    ?= 1
-ACCURACY_JOBS    ?= $(shell nproc)
+
+# Points of each code and model, placed around FER 1e-2 by a short sweep.
+# Each point runs until it holds ACCURACY_ERRORS frame errors, and points
+# above the first one below FER 1e-2 are skipped.
+ACCURACY_CODES           ?= t10240 r05_8192
+ACCURACY_POINTS_t10240   ?= float=3.20,3.30,3.36 fixed=3.30,3.37,3.43
+ACCURACY_POINTS_r05_8192 ?= float=2.70,3.00,3.10 fixed=2.80,3.00,3.10
+ACCURACY_ERRORS          ?= 100
+ACCURACY_BATCHES         ?= 1000
+ACCURACY_SEED            ?= 1
+ACCURACY_JOBS            ?= 3
+ACCURACY_RESULTS         ?= dv/accuracy/results.rst
+
+# ACCURACY_MINUTES stops new batches after that many minutes and reports what
+# was reached. Batch results stay in build/accuracy/batches, so a rerun with
+# the same settings resumes, and ACCURACY_MINUTES=0 only writes the report.
+ACCURACY_MINUTES         ?=
+
+accuracy_vars = ACCURACY_CODES='$(ACCURACY_CODES)' \
+    $(foreach code,$(ACCURACY_CODES),ACCURACY_POINTS_$(code)='$(ACCURACY_POINTS_$(code))') \
+    ACCURACY_ERRORS=$(ACCURACY_ERRORS) ACCURACY_BATCHES=$(ACCURACY_BATCHES) ACCURACY_SEED=$(ACCURACY_SEED)
 
 .PHONY: accuracy
 
@@ -23,12 +37,15 @@ $(ACCURACY_CLI): dv/model/srg_model_cli.c $(ACCURACY_SRCS) dv/model/srg_model.h
 	@mkdir -p $(ACCURACY_DIR)
 	gcc -O2 -std=c99 -Wall -Wextra -Werror -Idv/model -o $@ dv/model/srg_model_cli.c $(ACCURACY_SRCS)
 
-# Sweep both models and write dv/accuracy/results.rst (at most ACCURACY_BATCHES batches of 30 frames a point)
+# Run both models on every code and write ACCURACY_RESULTS
 accuracy: $(ACCURACY_BUILDER) $(ACCURACY_CLI)
-	@rm -rf $(ACCURACY_DIR)/work
-	@{ python3 dv/accuracy/accuracy.py --code t10240 --isi ftn080_m3 --outer 4 --inner 2 \
-	    --ebn0 $(ACCURACY_POINTS) --max-batches $(ACCURACY_BATCHES) --errors $(ACCURACY_ERRORS) \
-	    --seed $(ACCURACY_SEED) --jobs $(ACCURACY_JOBS) --builder $(ACCURACY_BUILDER) \
-	    --cli $(ACCURACY_CLI) --work $(ACCURACY_DIR)/work --results dv/accuracy/results.rst 2>&1; \
+	@rm -rf $(ACCURACY_DIR)/tmp
+	@{ python3 dv/accuracy/accuracy.py \
+	    $(foreach code,$(ACCURACY_CODES),--case $(code) $(ACCURACY_POINTS_$(code))) \
+	    --isi ftn080_m3 --outer 4 --inner 2 --max-batches $(ACCURACY_BATCHES) \
+	    --errors $(ACCURACY_ERRORS) --seed $(ACCURACY_SEED) --jobs $(ACCURACY_JOBS) \
+	    $(if $(ACCURACY_MINUTES),--minutes $(ACCURACY_MINUTES)) --make-vars "$(strip $(accuracy_vars))" \
+	    --builder $(ACCURACY_BUILDER) --cli $(ACCURACY_CLI) --work $(ACCURACY_DIR) \
+	    --results $(ACCURACY_RESULTS) 2>&1; \
 	    echo $$? > $(ACCURACY_DIR)/rc; } | tee $(ACCURACY_DIR)/accuracy.log
 	@exit $$(cat $(ACCURACY_DIR)/rc)
