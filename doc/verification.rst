@@ -100,6 +100,44 @@ parity check over the profile. The top-level testbench binds every unit
 checker (``dv/checkers``), so their assertions run in the top-level tests as
 well.
 
+Measurements
+------------
+
+The throughput test measures the throughput case of :doc:`interface`
+(section Latency and throughput). Samples are offered every 3.2 cycles, and
+the testbench times each equalizer and decoder pass from the loop's start
+strobe to its done strobe, and each frame from its last accepted sample to
+its status word. ``tb-throughput-n16384`` runs the same test on ``n16384``
+with frames of its own, to check the line rate at the largest code. The
+specification's 0.4 ``N`` pass limit applies to the throughput case only, but
+the test checks it on both codes, so ``tb-throughput-n16384`` is listed in
+``dv/known_issues.txt``.
+
+==========================  ============================  =============================
+Figure                      ``t10240``                    ``n16384``
+==========================  ============================  =============================
+Make target                 ``test-tb-throughput``        ``test-tb-throughput-n16384``
+Input rate                  one sample per 3.1999 cycles  one sample per 3.19995 cycles
+Equalizer pass              3,109 cycles                  4,837 cycles
+Decoder pass, first         2,164 cycles                  4,657 cycles
+Decoder pass, middle        2,746 cycles                  6,197 cycles
+Decoder pass, final         3,651 cycles                  8,251 cycles
+Last sample to status word  27,196 cycles (2.66 N)        57,945 cycles (3.54 N)
+==========================  ============================  =============================
+
+Both runs take 5 frames at 4 outer by 2 inner iterations with no early stop,
+and the status word figure is the worst of the 5 frames. At ``N = 16,384``
+the input stalled for one cycle in the whole run. The four decoder passes of
+a frame take 25,302 cycles together, against 26,214 cycles of input at the
+line rate, so a longer run is expected to keep up with a margin of about
+3.5 %. No run longer than 5 frames was made.
+
+``tb-start-state`` runs the early and throughput tests from an x start and
+from random starts with seeds 2, 3 and 4. Every pass must take the same
+number of cycles in every run, and every frame must leave with the same
+result, which each run also checks against the model. The 58 passes of the
+two tests give identical lengths in all four runs.
+
 Formal proofs
 -------------
 
@@ -137,16 +175,33 @@ proof of its faulted line. Of the 30 rows, 27 are killed, 2 are proved
 equivalent (ties in a minimum select) and 1 is waived with its reason in the
 table.
 
-Coverage and accuracy
----------------------
+Coverage
+--------
 
 ``make coverage`` builds the unit and top-level testbenches in Verilator with
 coverage, runs them, and reports line and branch figures of the unit RTL
 against the 90% target, with every exclusion and its reason in
 ``dv/coverage/exclusions.txt``. It also counts the cover points of
-``dv/coverage/srg_cover.sv``. ``make accuracy`` compares the bit-exact model
-with the floating-point model on the throughput code and writes
-``dv/accuracy/results.rst``. It takes about half an hour and does not run in
-CI. CI runs ``make lint test elab mutants coverage formal-modulo``. The
-flow proofs also run there as the tests ``flow-formal-*``. The hazard proof
-takes longer than CI allows and has an undecided task, so it stays out.
+``dv/coverage/srg_cover.sv``. CI runs ``make lint test elab mutants coverage
+formal-modulo``. The flow proofs also run there as the tests
+``flow-formal-*``. The hazard proof takes longer than CI allows and has an
+undecided task, so it stays out.
+
+Accuracy
+--------
+
+``make accuracy`` compares the bit-exact model with the floating-point model
+at FER 1e-2 on ``t10240`` and on the rate-1/2 code ``r05_8192``, both with
+the taps ``ftn080_m3`` at 4 outer by 2 inner iterations, and writes
+``dv/accuracy/results.rst``. Each model runs its own Eb/N0 points in
+ascending order, each until it holds 100 frame errors, and stops after the
+first point below FER 1e-2. The two points that bracket 1e-2 give the
+crossing by interpolation of log FER, and the loss is the bit-exact crossing
+minus the floating-point one. The specification's limit is 0.2 dB.
+
+The run does not run in CI. ``ACCURACY_CODES`` picks the codes and
+``ACCURACY_POINTS_CODE`` their points. Batch results are kept in
+``build/accuracy/batches`` under a hash of the model sources, so a stopped
+run resumes where it stopped. ``ACCURACY_MINUTES`` stops a run after that
+many minutes and writes the results it reached, and ``ACCURACY_MINUTES=0``
+only writes them from the kept batches.
