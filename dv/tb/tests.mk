@@ -134,8 +134,8 @@ define tb_start_run
 $(TB_START_DIR)/$(1)_$(2).log: tb-frames
 	@mkdir -p $(TB_START_DIR)
 	@echo "tb-start-state: $(1) from $(if $(filter x,$(2)),an x start,a random start, seed $(2))"
-	@-$$(call sim_run,$(TB_FILES),$(TB_CFILES),tb,$(if $(filter x,$(2)),$(TB_SEED),$(2)),$(TB_START_DIR)/$(1)_$(2),+test=$(1) \
-	    +frames=$(TB_FRAMES) +cases=$(TB_CASES) +max_cycles=$(TB_CYCLES_$(1))) > $$@ 2>&1
+	-{ $$(call sim_run,$(TB_FILES),$(TB_CFILES),tb,$(if $(filter x,$(2)),$(TB_SEED),$(2)),$(TB_START_DIR)/$(1)_$(2),+test=$(1) \
+	    +frames=$(TB_FRAMES) +cases=$(TB_CASES) +max_cycles=$(TB_CYCLES_$(1))); } > $$@ 2>&1
 
 $(TB_START_DIR)/$(1)_$(2).log: SIM_RANDOM_INIT = $(if $(filter x,$(2)),,srg_top)
 endef
