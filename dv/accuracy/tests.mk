@@ -10,8 +10,8 @@ ACCURACY_SRCS    := $(filter-out %_cli.c,$(wildcard dv/model/srg_model_*.c))
 # Each point runs until it holds ACCURACY_ERRORS frame errors, and points
 # above the first one below FER 1e-2 are skipped.
 ACCURACY_CODES           ?= t10240 r05_8192
-ACCURACY_POINTS_t10240   ?= float=3.20,3.30,3.36 fixed=3.30,3.37,3.43
-ACCURACY_POINTS_r05_8192 ?= float=2.70,3.00,3.10 fixed=2.80,3.00,3.10
+ACCURACY_POINTS_t10240   ?= float=3.20,3.30,3.36 fixed=3.30,3.34,3.37
+ACCURACY_POINTS_r05_8192 ?= float=2.70,2.75,2.80,3.00 fixed=2.80,2.95,3.00,3.10
 ACCURACY_ERRORS          ?= 100
 ACCURACY_BATCHES         ?= 1000
 ACCURACY_SEED            ?= 1
