@@ -199,7 +199,27 @@ first point below FER 1e-2. The two points that bracket 1e-2 give the
 crossing by interpolation of log FER, and the loss is the bit-exact crossing
 minus the floating-point one. The specification's limit is 0.2 dB.
 
-The run does not run in CI. ``ACCURACY_CODES`` picks the codes and
+The last run gave the figures below, with the tables of every point in
+``dv/accuracy/results.rst``. Every bracketing point of ``t10240`` holds at
+least 100 frame errors. The run was stopped before the floating-point point
+at 3.00 dB of ``r05_8192`` reached 100 errors (35 in 8,040 frames), so that
+result is incomplete.
+
+============  =======================  ==================  ========  =========================
+Code          Floating-point crossing  Bit-exact crossing  Loss      95 % interval of the loss
+============  =======================  ==================  ========  =========================
+``t10240``    3.286 dB                 3.330 dB            0.045 dB  0.031 to 0.058 dB
+``r05_8192``  2.824 dB                 2.913 dB            0.088 dB  0.042 to 0.151 dB
+============  =======================  ==================  ========  =========================
+
+The floating-point FER of ``r05_8192`` stays near 1e-2 from 2.70 to 2.80 dB
+(1.17e-2, 1.02e-2 and 1.12e-2, each from 100 errors), and the interval of
+every one of those points holds 1e-2. Its crossing can therefore lie
+anywhere from about 2.70 to 2.86 dB, and the loss from about 0.02 to 0.25
+dB, which is wider than the bootstrap interval above, since that interval
+counts only the two bracketing points.
+
+It does not run in CI. ``ACCURACY_CODES`` picks the codes and
 ``ACCURACY_POINTS_CODE`` their points. Batch results are kept in
 ``build/accuracy/batches`` under a hash of the model sources, so a stopped
 run resumes where it stopped. ``ACCURACY_MINUTES`` stops a run after that
