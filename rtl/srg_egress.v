@@ -523,6 +523,7 @@ module srg_egress (
             arr_valid_reg  <= {DM_LAT{1'b0}};
             wr_en_reg      <= 1'b0;
             ctx_rel_reg    <= 1'b0;
+            bits_last_reg  <= 1'b0;
             for (i = 0; i < SLOTS; i = i + 1) begin
                 slot_state_reg[i] <= SLOT_FREE;
             end
@@ -543,6 +544,7 @@ module srg_egress (
             arr_valid_reg  <= arr_valid_next;
             wr_en_reg      <= wr_en_next;
             ctx_rel_reg    <= ctx_rel_next;
+            bits_last_reg  <= bits_last_next;
             for (i = 0; i < SLOTS; i = i + 1) begin
                 slot_state_reg[i] <= slot_state_next[i];
             end
@@ -559,7 +561,6 @@ module srg_egress (
         end
         slot_conv_reg      <= slot_conv_next;
         bits_data_reg      <= bits_data_next;
-        bits_last_reg      <= bits_last_next;
         stat_data_reg      <= stat_data_next;
         stat_iters_reg     <= stat_iters_next;
         rd_addr_reg        <= rd_addr_next;
