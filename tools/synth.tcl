@@ -88,6 +88,14 @@ if {[info exists env(SYN_DONT_USE)] && $env(SYN_DONT_USE) ne ""} {
     set_dont_use $env(SYN_DONT_USE)
 }
 
+# Keep the named units apart with the ports of their text
+#
+# SYN_KEEP lists modules that are built in place and written as modules of
+# their own, so the equivalence check can take the design unit by unit.
+if {[info exists env(SYN_KEEP)] && $env(SYN_KEEP) ne ""} {
+    set_keep_hierarchy -in_place $env(SYN_KEEP)
+}
+
 # Read and constrain the design
 set options [list -top $top]
 foreach dir $includes {

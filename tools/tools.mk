@@ -96,6 +96,10 @@ SYN_CELL_LIBS   ?= \
 SYN_DONT_USE    ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYN_THREADS     ?= $(shell nproc)
 
+# Units that synthesis keeps as modules of their own, for the check unit by
+# unit. Empty flattens the whole design.
+SYN_KEEP        ?=
+
 # $(call syn_run,FILELIST,TOP,SDC,MACROS,BUILDDIR)
 #
 # FILELIST takes sources and .f lists, MACROS the names of the macros whose
@@ -106,7 +110,7 @@ syn_run = mkdir -p $(5) && \
 	SYN_TOP='$(2)' SYN_FILES='$(1)' SYN_SDC='$(3)' \
 	SYN_LIBS='$(SYN_CELL_LIBS) $(foreach macro,$(4),$(SYN_LIB_DIR)/$(macro).lib)' \
 	SYN_DONT_USE='$(SYN_DONT_USE)' SYN_THREADS='$(SYN_THREADS)' SYN_OUT='$(5)' \
-	SYN_STAGES='$(SYN_STAGES)' \
+	SYN_STAGES='$(SYN_STAGES)' SYN_KEEP='$(SYN_KEEP)' \
 	$(SYNTH) $(TOOLS_DIR)/synth.tcl > $(5)/synth.log 2>&1; \
 	status=$$?; tail -n 40 $(5)/synth.log; exit $$status
 
@@ -161,3 +165,22 @@ eq_run = rm -rf $(6)/in && mkdir -p $(6)/in && \
 	  echo "log_file: eqcheck.log"; } > $(6)/job.yaml && \
 	cd $(6) && $(EQUIV) --config job.yaml > run.log 2>&1; \
 	status=$$?; tail -n 30 run.log; echo "eq_run: exit $$status"; exit $$status
+
+# Equivalence check unit by unit
+#
+# NETLIST keeps the units of UNITS as modules of their own (synthesis with
+# SYN_KEEP set to the same list). Each unit is proved in a job of its own,
+# with the other units as black boxes on both sides, and the glue between
+# them in one more job. The verdicts, times and cell counts go to
+# BUILDDIR/summary.txt. EQ_ONLY names units to run alone. EQ_JOBS checks
+# run at a time, each on EQ_THREADS threads.
+EQ_ONLY         ?=
+EQ_JOBS         ?= 3
+
+# $(call eq_units,FILELIST,TOP,NETLIST,MACROS,UNITS,BUILDDIR)
+eq_units = echo "eq_units: $(3) against $(2), unit by unit" && \
+	SYNTH='$(SYNTH)' EQUIV='$(EQUIV)' EQ_FILES='$(1)' EQ_LIBS='$(SYN_CELL_LIBS)' \
+	EQ_MACRO_LIBS='$(foreach macro,$(4),$(SYN_LIB_DIR)/$(macro).lib)' \
+	EQ_GOLDEN_X='$(EQ_GOLDEN_X)' EQ_THREADS='$(EQ_THREADS)' EQ_WALL_S='$(EQ_WALL_S)' \
+	EQ_JOBS='$(EQ_JOBS)' EQ_ONLY='$(EQ_ONLY)' $(TOOLS_DIR)/eq_units.sh $(2) $(3) $(6) $(5)
+
