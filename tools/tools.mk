@@ -184,3 +184,16 @@ eq_units = echo "eq_units: $(3) against $(2), unit by unit" && \
 	EQ_GOLDEN_X='$(EQ_GOLDEN_X)' EQ_THREADS='$(EQ_THREADS)' EQ_WALL_S='$(EQ_WALL_S)' \
 	EQ_JOBS='$(EQ_JOBS)' EQ_ONLY='$(EQ_ONLY)' $(TOOLS_DIR)/eq_units.sh $(2) $(3) $(6) $(5)
 
+# Gate-level simulation
+#
+# The netlist runs on the kit's cell models with their specify blocks off,
+# so it has no delays and starts from unknown values like the RTL.
+GLS_CELL_MODELS ?= $(sort $(wildcard $(SYN_PLATFORM)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)) \
+	$(SYN_PLATFORM)/verilog/stdcell/empty.v
+GLS_THREADS     ?= 3
+
+# $(call gls_run,FILELIST,CFILES,TOP,SEED,BUILDDIR,PLUSARGS)
+gls_run = mkdir -p $(5) && \
+	echo "gls_run: $(3) seed $(4), netlist on $(words $(GLS_CELL_MODELS)) cell model files" && \
+	$(SIM) sim $(call tool_files,$(1)) $(GLS_CELL_MODELS) $(2) --top $(3) --seed $(4) \
+	    -nospecify --threads $(GLS_THREADS) $(SIM_FLAGS) +seed=$(4) $(6)
