@@ -38,6 +38,9 @@ help:
 	@echo "  synth     full-size synthesis at the slow corner, reports in build/synth"
 	@echo "  pnr       reduced build through the layout flow (syn/config.mk) and the"
 	@echo "            equivalence check of the routed netlist, results in build/pnr"
+	@echo "  pnr-eq-synth  equivalence of the synthesized reduced build, unit by unit"
+	@echo "  gls-smoke, gls-reset  top-level tests on the synthesized reduced netlist"
+	@echo "  gls-known control outputs known after reset, on the same netlist"
 	@echo "  check-tools  report the tools that the targets need"
 	@echo "Tests: $(TESTS)"
 
@@ -128,8 +131,13 @@ pnr: pnr-synth
 	$(MAKE) --no-print-directory pnr-eq; status=$$?; \
 	echo "pnr: equivalence check took $$(( $$(date +%s) - start )) s, exit $$status"; exit $$status
 
+# Units kept apart through synthesis and layout, for the equivalence check
+PNR_UNITS   := srg_regs srg_ingress srg_loop srg_egress srg_bcjr_ctl srg_bmu_pipe \
+               srg_acs_fwd srg_acs_bwd srg_llr srg_ileave srg_ldpc_sched srg_ldpc_dp
+
 pnr-synth: SYN_THREADS = $(PNR_CORES)
 pnr-synth: SYN_STAGES = $(PNR_DIR)/synth/stages
+pnr-synth: SYN_KEEP = $(PNR_UNITS)
 pnr-synth:
 	$(call syn_run,$(REDUCED_LIST),$(TOP),syn/srg.sdc,$(RAM_MACROS),$(PNR_DIR)/synth)
 	rm -rf $(addprefix $(PNR_DIR)/,results logs objects reports)
@@ -140,12 +148,22 @@ pnr-synth:
 pnr-layout:
 	$(PNR_FLOW) $(PNR_STEP)
 
-# Equivalence of the routed netlist with the RTL, macros at their pins
-PNR_EQ_DIR := $(PNR_DIR)/eq
+# Equivalence with the RTL, unit by unit, macros at their pins
+#
+# pnr-eq takes the routed netlist and pnr-eq-synth the synthesized one.
+# PNR_EQ_NETLIST names another netlist that keeps the units.
+PNR_EQ_DIR     := $(PNR_DIR)/eq
+PNR_EQ_NETLIST ?= $(PNR_RESULTS)/6_final.v
 
-pnr-eq: EQ_THREADS = $(PNR_CORES)
+.PHONY: pnr-eq-synth
+
+pnr-eq pnr-eq-synth: EQ_JOBS = $(PNR_CORES)
+pnr-eq pnr-eq-synth: EQ_THREADS = 1
 pnr-eq:
-	$(call eq_run,$(REDUCED_LIST),$(TOP),$(PNR_RESULTS)/6_final.v,$(RAM_MACROS),$(PNR_DIR)/synth/stages,$(PNR_EQ_DIR))
+	$(call eq_units,$(REDUCED_LIST),$(TOP),$(PNR_EQ_NETLIST),$(RAM_MACROS),$(PNR_UNITS),$(PNR_EQ_DIR)/route)
+
+pnr-eq-synth:
+	$(call eq_units,$(REDUCED_LIST),$(TOP),$(PNR_DIR)/synth/$(TOP).v,$(RAM_MACROS),$(PNR_UNITS),$(PNR_EQ_DIR)/synth)
 
 # Mutants
 mutants:
