@@ -1,0 +1,9 @@
++incdir+rtl
++incdir+dv/model
++incdir+dv/tb
++define+SRG_REDUCED
+dv/checkers/srg_port_chk.sv
+dv/gls/srg_gls_top.sv
+dv/tb/srg_tb_pkg.sv
+dv/tb/tb.sv
+dv/gls/srg_gls_bind.sv
