@@ -17,6 +17,7 @@ module srg_gls_known_chk (
 
   longint cycles_checked = 0;
   longint failures = 0;
+  longint unknown_cycles[OUTPUTS];
   logic [OUTPUTS-1:0] outputs;
   string names[OUTPUTS] = '{
       "s_axis_sym_tready",
@@ -50,15 +51,19 @@ module srg_gls_known_chk (
       for (int index = 0; index < OUTPUTS; index++) begin
         if ($isunknown(outputs[OUTPUTS-1-index])) begin
           failures++;
+          unknown_cycles[index]++;
           if (failures <= 20) $error("gls: %s unknown at %0t", names[index], $time);
         end
       end
     end
   end
 
-  // Report the count, and fail a run that never left reset
+  // Report the counts, and fail a run that never left reset
   final begin
     $display("gls: control outputs checked in %0d cycles after reset, %0d unknown", cycles_checked, failures);
+    for (int index = 0; index < OUTPUTS; index++) begin
+      if (unknown_cycles[index] != 0) $display("gls: %s unknown in %0d cycles", names[index], unknown_cycles[index]);
+    end
     if (cycles_checked == 0) $error("gls: reset never ended, nothing was checked");
   end
 
