@@ -197,3 +197,29 @@ gls_run = mkdir -p $(5) && \
 	echo "gls_run: $(3) seed $(4), netlist on $(words $(GLS_CELL_MODELS)) cell model files" && \
 	$(SIM) sim $(call tool_files,$(1)) $(GLS_CELL_MODELS) $(2) --top $(3) --seed $(4) \
 	    -nospecify --threads $(GLS_THREADS) $(SIM_FLAGS) +seed=$(4) $(6)
+
+# Equivalence of two netlists
+#
+# Proves that layout changed no function: CANDIDATE (the routed netlist)
+# against GOLDEN (the netlist that the flow was given), register by
+# register, since the layout keeps register names. The fill and tap cells
+# are not in the routed netlist, and the macros are compared at their pins.
+#
+# $(call eq_netlists,GOLDEN,CANDIDATE,TOP,MACROS,BUILDDIR)
+eq_netlists = rm -rf $(5)/in && mkdir -p $(5)/in && \
+	echo "eq_netlists: $(2) against $(1)" && \
+	cp $(1) $(5)/in/golden.v && cp $(2) $(5)/in/net.v && \
+	{ echo "input_paths:"; \
+	  echo "  - ['in/golden.v']"; \
+	  echo "  - ['in/net.v']"; \
+	  echo "verilog_design1_top: '$(3)'"; \
+	  echo "verilog_design2_top: '$(3)'"; \
+	  echo "liberty_files: [$(call eq_list,$(SYN_CELL_LIBS) $(foreach macro,$(4),$(SYN_LIB_DIR)/$(macro).lib))]"; \
+	  echo "mode: strict"; \
+	  echo "clock: ['clk']"; \
+	  echo "threads: $(EQ_THREADS)"; \
+	  echo "budget_wall_s: $(EQ_WALL_S)"; \
+	  echo "report_json: report.json"; \
+	  echo "log_file: eqcheck.log"; } > $(5)/job.yaml && \
+	cd $(5) && $(EQUIV) --config job.yaml > run.log 2>&1; \
+	status=$$?; tail -n 30 run.log; echo "eq_netlists: exit $$status"; exit $$status
