@@ -38,7 +38,8 @@ help:
 	@echo "  synth     full-size synthesis at the slow corner, reports in build/synth"
 	@echo "  pnr       reduced build through the layout flow (syn/config.mk) and the"
 	@echo "            equivalence check of the routed netlist, results in build/pnr"
-	@echo "  pnr-eq-synth  equivalence of the synthesized reduced build, unit by unit"
+	@echo "  pnr-eq    equivalence of the synthesized netlist with the RTL and of the"
+	@echo "            routed netlist with the synthesized one (pnr-eq-synth, pnr-eq-layout)"
 	@echo "  gls-smoke, gls-reset  top-level tests on the synthesized reduced netlist"
 	@echo "  gls-known control outputs known after reset, on the same netlist"
 	@echo "  check-tools  report the tools that the targets need"
@@ -148,22 +149,38 @@ pnr-synth:
 pnr-layout:
 	$(PNR_FLOW) $(PNR_STEP)
 
-# Equivalence with the RTL, unit by unit, macros at their pins
+# Equivalence of the layout with the RTL, macros at their pins
 #
-# pnr-eq takes the routed netlist and pnr-eq-synth the synthesized one.
-# PNR_EQ_NETLIST names another netlist that keeps the units.
+# pnr-eq proves it in two steps: the synthesized netlist against the RTL
+# (unit by unit where it keeps PNR_UNITS, else as a whole with the stage
+# files as hints), and the routed netlist against the synthesized one.
+# pnr-eq-units checks a routed netlist that keeps the units directly.
 PNR_EQ_DIR     := $(PNR_DIR)/eq
+PNR_EQ_GOLDEN  ?= $(PNR_DIR)/synth/$(TOP).v
+PNR_EQ_STAGES  ?= $(PNR_DIR)/synth/stages
 PNR_EQ_NETLIST ?= $(PNR_RESULTS)/6_final.v
 
-.PHONY: pnr-eq-synth
+.PHONY: pnr-eq-synth pnr-eq-layout pnr-eq-units
 
-pnr-eq pnr-eq-synth: EQ_JOBS = $(PNR_CORES)
-pnr-eq pnr-eq-synth: EQ_THREADS = 1
 pnr-eq:
-	$(call eq_units,$(REDUCED_LIST),$(TOP),$(PNR_EQ_NETLIST),$(RAM_MACROS),$(PNR_UNITS),$(PNR_EQ_DIR)/route)
+	@status=0; \
+	$(MAKE) --no-print-directory pnr-eq-synth || status=1; \
+	$(MAKE) --no-print-directory pnr-eq-layout || status=1; \
+	echo "pnr-eq: $$(test $$status -eq 0 && echo passed || echo FAILED)"; exit $$status
 
+pnr-eq-synth pnr-eq-units: EQ_JOBS = $(PNR_CORES)
+pnr-eq-synth pnr-eq-units: EQ_THREADS = 1
 pnr-eq-synth:
-	$(call eq_units,$(REDUCED_LIST),$(TOP),$(PNR_DIR)/synth/$(TOP).v,$(RAM_MACROS),$(PNR_UNITS),$(PNR_EQ_DIR)/synth)
+	$(if $(strip $(PNR_UNITS)), \
+	    $(call eq_units,$(REDUCED_LIST),$(TOP),$(PNR_EQ_GOLDEN),$(RAM_MACROS),$(PNR_UNITS),$(PNR_EQ_DIR)/synth), \
+	    $(call eq_run,$(REDUCED_LIST),$(TOP),$(PNR_EQ_GOLDEN),$(RAM_MACROS),$(PNR_EQ_STAGES),$(PNR_EQ_DIR)/synth))
+
+pnr-eq-layout: EQ_THREADS = $(PNR_CORES)
+pnr-eq-layout:
+	$(call eq_netlists,$(PNR_EQ_GOLDEN),$(PNR_EQ_NETLIST),$(TOP),$(RAM_MACROS),$(PNR_EQ_DIR)/layout)
+
+pnr-eq-units:
+	$(call eq_units,$(REDUCED_LIST),$(TOP),$(PNR_EQ_NETLIST),$(RAM_MACROS),$(PNR_UNITS),$(PNR_EQ_DIR)/units)
 
 # Mutants
 mutants:
