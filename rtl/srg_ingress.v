@@ -95,8 +95,6 @@ module srg_ingress (
     wire                      desc_code_bad;
     wire                      desc_isi_bad;
     wire                      desc_bad;
-    wire    [           10:0] desc_words;
-    wire    [     ADDR_W-1:0] desc_last_word;
     wire    [        ENT_W:0] desc_nent;
 
     assign desc_code = s_axis_desc_tdata[`SRG_DESC_CODE];
@@ -106,8 +104,6 @@ module srg_ingress (
     assign desc_code_bad = ~code_valid[desc_code];
     assign desc_isi_bad = ~isi_valid[desc_isi];
     assign desc_bad = desc_code_bad | desc_isi_bad;
-    assign desc_words = desc_hdr[`SRG_HDR_NB] * desc_hdr[`SRG_HDR_ZDIV];
-    assign desc_last_word = desc_words[ADDR_W-1:0] - 1'b1;
     assign desc_nent = desc_hdr[`SRG_HDR_NENT] - 1'b1;
 
     assign desc_keep = {
@@ -129,8 +125,6 @@ module srg_ingress (
     reg  [     SLOT_W-1:0] queue_slot_next      [0:QUEUE_DEPTH-1];
     reg  [QUEUE_DEPTH-1:0] queue_drop_reg;
     reg  [QUEUE_DEPTH-1:0] queue_drop_next;
-    reg  [     ADDR_W-1:0] queue_last_reg       [0:QUEUE_DEPTH-1];
-    reg  [     ADDR_W-1:0] queue_last_next      [0:QUEUE_DEPTH-1];
     reg  [     QPTR_W-1:0] queue_rd_reg;
     reg  [     QPTR_W-1:0] queue_rd_next;
     reg  [     QPTR_W-1:0] queue_wr_reg;
@@ -188,16 +182,21 @@ module srg_ingress (
     reg  [TAPS_KEEP_W-1:0] snap_taps_reg        [      0:SLOTS-1];
 
     // Descriptor acceptance
+    wire                   alloc_busy;
     wire                   copy_active;
     wire                   queue_full;
     wire                   drop_room;
     wire                   desc_fire;
     wire                   copy_start;
 
+    // Slot ids and queue pointers are two bits over three entries. Bit 1
+    // alone selects entry 2, so the unused code 3 reads entry 2 and no read
+    // passes the end of an array.
+    assign alloc_busy  = alloc_reg[1] ? busy_reg[SLOTS-1] : busy_reg[{1'b0, alloc_reg[0]}];
     assign copy_active = copy_run_reg | (|copy_pipe_valid_reg);
     assign queue_full = (queue_count_reg == QUEUE_DEPTH);
     assign drop_room = (drop_count_reg <= DROP_LIMIT);
-    assign s_axis_desc_tready = ctrl_enable & ~ctrl_flush & ~ctrl_abort & ~busy_reg[alloc_reg] & ~copy_active & ~queue_full & drop_room;
+    assign s_axis_desc_tready = ctrl_enable & ~ctrl_flush & ~ctrl_abort & ~alloc_busy & ~copy_active & ~queue_full & drop_room;
     assign desc_fire = s_axis_desc_tvalid & s_axis_desc_tready;
     assign copy_start = desc_fire & ~desc_bad;
 
@@ -208,20 +207,26 @@ module srg_ingress (
     // Sample acceptance
     wire              head_valid;
     wire [SLOT_W-1:0] head_slot;
-    wire [ADDR_W-1:0] head_last;
+    wire [       6:0] head_nb;
+    wire [       3:0] head_zdiv;
+    wire [      10:0] head_words;
     wire              head_drop;
     wire              sym_fire;
     wire              sym_store;
     wire              head_end;
 
+    // The frame length comes from the header snapshot of the head slot, so
+    // the multiply sits behind registers and off the descriptor port.
     assign head_valid        = (queue_count_reg != 0);
-    assign head_slot         = queue_slot_reg[queue_rd_reg];
-    assign head_last         = queue_last_reg[queue_rd_reg];
-    assign head_drop         = queue_drop_reg[queue_rd_reg] | head_long_reg;
+    assign head_slot         = queue_rd_reg[1] ? queue_slot_reg[QUEUE_DEPTH-1] : queue_slot_reg[{1'b0, queue_rd_reg[0]}];
+    assign head_nb           = head_slot[1] ? snap_hdr_reg[2][`SRG_HDR_NB] : head_slot[0] ? snap_hdr_reg[1][`SRG_HDR_NB] : snap_hdr_reg[0][`SRG_HDR_NB];
+    assign head_zdiv         = head_slot[1] ? snap_hdr_reg[2][`SRG_HDR_ZDIV] : head_slot[0] ? snap_hdr_reg[1][`SRG_HDR_ZDIV] : snap_hdr_reg[0][`SRG_HDR_ZDIV];
+    assign head_words        = head_nb * head_zdiv;
+    assign head_drop         = (queue_rd_reg[1] ? queue_drop_reg[QUEUE_DEPTH-1] : queue_drop_reg[{1'b0, queue_rd_reg[0]}]) | head_long_reg;
     assign s_axis_sym_tready = ((drop_count_reg != 0) | head_valid) & ~ctrl_abort;
     assign sym_fire          = s_axis_sym_tvalid & s_axis_sym_tready;
     assign sym_store         = sym_fire & (drop_count_reg == 0) & ~head_drop;
-    assign head_end          = (head_word_reg == head_last) & (&head_lane_reg);
+    assign head_end          = ({{(11 - ADDR_W) {1'b0}}, head_word_reg} == head_words - 1'b1) & (&head_lane_reg);
 
     // Queue, slots and sample flow
     always @(*) begin
@@ -243,7 +248,6 @@ module srg_ingress (
         rej_pend_next    = rej_pend_reg;
         for (i = 0; i < QUEUE_DEPTH; i = i + 1) begin
             queue_slot_next[i] = queue_slot_reg[i];
-            queue_last_next[i] = queue_last_reg[i];
         end
         for (i = 0; i < SLOTS; i = i + 1) begin
             rej_res_next[i] = rej_res_reg[i];
@@ -314,7 +318,6 @@ module srg_ingress (
             alloc_next = (alloc_reg == SLOTS - 1) ? {SLOT_W{1'b0}} : alloc_reg + 1'b1;
             queue_slot_next[queue_wr_reg] = alloc_reg;
             queue_drop_next[queue_wr_reg] = desc_bad;
-            queue_last_next[queue_wr_reg] = desc_last_word;
             queue_wr_next = (queue_wr_reg == QUEUE_DEPTH - 1) ? {QPTR_W{1'b0}} : queue_wr_reg + 1'b1;
             queue_count_next = queue_count_next + 1'b1;
             if (desc_bad) begin
@@ -374,7 +377,6 @@ module srg_ingress (
     always @(posedge clk) begin
         for (i = 0; i < QUEUE_DEPTH; i = i + 1) begin
             queue_slot_reg[i] <= queue_slot_next[i];
-            queue_last_reg[i] <= queue_last_next[i];
         end
         for (i = 0; i < SLOTS; i = i + 1) begin
             rej_res_reg[i] <= rej_res_next[i];
@@ -406,7 +408,7 @@ module srg_ingress (
 
     assign in_rej_valid = (|rej_pend_reg) & ~ctrl_abort;
     assign in_rej_slot = rej_slot;
-    assign in_rej_result = rej_res_reg[rej_slot];
+    assign in_rej_result = rej_slot[1] ? rej_res_reg[SLOTS-1] : rej_res_reg[{1'b0, rej_slot[0]}];
 
     // The fill waits while the profile copy of its slot is still running.
     assign in_fill_valid = fill_pend_reg & ~(copy_active & (copy_slot_reg == fill_slot_reg)) & ~ctrl_abort;
@@ -474,10 +476,11 @@ module srg_ingress (
         end
     end
 
-    // The acceptance cycle counts as copying, so a write that clears the
-    // valid bit of the named profile in that cycle waits for the copy.
-    assign copy_busy     = copy_active | copy_start;
-    assign copy_code_sel = copy_start ? desc_code : copy_code_reg;
+    // The copy shows from the cycle after acceptance. In the acceptance cycle
+    // the registers hold every clearing write on ev_admit, so the descriptor
+    // fields stay off the PREADY path.
+    assign copy_busy     = copy_active;
+    assign copy_code_sel = copy_code_reg;
     assign prof_rd_en    = copy_run_reg;
     assign prof_rd_sel   = copy_code_reg;
     assign prof_rd_addr  = copy_addr_reg;
@@ -604,10 +607,10 @@ module srg_ingress (
         eq_rd_slot_reg <= eq_slot;
         eg_rd_slot_reg <= eg_rd_slot;
         if (eq_rd_pend_reg) begin
-            eq_rd_data_reg <= slot_rd_data[eq_rd_slot_reg*DATA_W+:DATA_W];
+            eq_rd_data_reg <= eq_rd_slot_reg[1] ? slot_rd_data[(SLOTS-1)*DATA_W+:DATA_W] : slot_rd_data[eq_rd_slot_reg[0]*DATA_W+:DATA_W];
         end
         if (eg_rd_pend_reg) begin
-            eg_rd_data_reg <= slot_rd_data[eg_rd_slot_reg*DATA_W+:DATA_W];
+            eg_rd_data_reg <= eg_rd_slot_reg[1] ? slot_rd_data[(SLOTS-1)*DATA_W+:DATA_W] : slot_rd_data[eg_rd_slot_reg[0]*DATA_W+:DATA_W];
         end
     end
 
