@@ -40,7 +40,7 @@ help:
 	@echo "            equivalence check of the routed netlist, results in build/pnr"
 	@echo "  pnr-eq    equivalence of the synthesized netlist with the RTL and of the"
 	@echo "            routed netlist with the synthesized one (pnr-eq-synth, pnr-eq-layout)"
-	@echo "  gls-smoke, gls-reset  top-level tests on the synthesized reduced netlist"
+	@echo "  gls-smoke, gls-reset, gls-short  top-level tests on the synthesized reduced netlist"
 	@echo "  gls-known control outputs known after reset, on the same netlist"
 	@echo "  check-tools  report the tools that the targets need"
 	@echo "Tests: $(TESTS)"
