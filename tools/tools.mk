@@ -127,11 +127,12 @@ EQ_WALL_S       ?= 3600
 
 # Read an x of the reference as a value that the netlist may choose
 #
-# The reference holds x where the RTL reads past the end of a three-entry
-# array (SV-276 in the synthesis log, kind x in ref_findings.txt), and
-# synthesis is free to pick any value there. Under free every such read
-# would count as a difference. The pass line of the report names this key.
-EQ_GOLDEN_X     ?= dont_care
+# Under free, the netlist must agree whatever an x of the reference holds.
+# The RTL no longer reads past the end of its three-entry arrays, so free
+# passes. Where ref_findings.txt lists kind x, undriven, full_case or
+# parallel_case, dont_care may be needed; the pass line of the report then
+# names it.
+EQ_GOLDEN_X     ?= free
 
 eq_empty :=
 eq_space := $(eq_empty) $(eq_empty)
