@@ -15,6 +15,7 @@ module srg_regs_chk #(
     input wire                       pready,
     input wire                       pslverr,
     input wire                       irq,
+    input wire                       ctrl_enable,
     input wire                       ctrl_abort,
     input wire [                3:0] code_valid,
     input wire [     `SRG_IRQ_W-1:0] irq_status,
@@ -30,9 +31,9 @@ module srg_regs_chk #(
     input wire [                1:0] walk_sel,
     input wire                       apb_ent_access,
     input wire                       pv_finish,
-    input wire [                3:0] ram_copy,
-    input wire [                3:0] ram_walk,
-    input wire [                3:0] ram_apb
+    input wire                       ram_copy,
+    input wire                       ram_walk,
+    input wire                       ram_apb
 );
 
     localparam int WALK_CYCLES_MAX = `SRG_NENT_MAX + 2;
@@ -133,6 +134,10 @@ module srg_regs_chk #(
     a_abort_pulse :
     assert property (@(posedge clk) (armed && prev_abort) |-> !ctrl_abort);
 
+    // No descriptor is accepted while a write that cleared a code bit completes
+    a_hold_on_clear :
+    assert property (@(posedge clk) (armed && pready && pwrite && write_word == `SRG_REG_PROF_VALID && (prev_code_valid & ~code_valid) != 4'd0) |-> !ctrl_enable);
+
     // Valid bits rise only when a PROF_VALID write completes
     a_valid_rise :
     assert property (@(posedge clk) (armed && valid_rose != 4'd0) |-> prev_pv_finish);
@@ -144,12 +149,9 @@ module srg_regs_chk #(
     a_copy_walk_apart :
     assert property (@(posedge clk) (rst_n && prof_rd_en && walk_rd_en) |-> (prof_rd_sel != walk_sel));
 
-    for (genvar prof = 0; prof < 4; prof++) begin : g_ram
-        a_one_user :
-        assert property (@(posedge clk) rst_n |-> $onehot0(
-            {ram_copy[prof], ram_walk[prof], ram_apb[prof]}
-        ));
-    end
+    // One reader of the shared port a cycle
+    a_one_reader :
+    assert property (@(posedge clk) rst_n |-> $onehot0({ram_copy, ram_walk, ram_apb}));
 
     a_walk_apb_apart :
     assert property (@(posedge clk) rst_n |-> !(walk_rd_en && apb_ent_access));
@@ -157,13 +159,13 @@ module srg_regs_chk #(
     a_walk_invalid :
     assert property (@(posedge clk) (rst_n && walk_busy) |-> !code_valid[walk_sel]);
 
-    // A walk ends within the time of one full list
+    // A walk ends within the time of one full list, not counting copy cycles
     int walk_cycles;
 
     always @(posedge clk) begin
         if (!rst_n || !walk_busy) begin
             walk_cycles <= 0;
-        end else begin
+        end else if (!prof_rd_en) begin
             walk_cycles <= walk_cycles + 1;
         end
     end
@@ -186,6 +188,7 @@ bind srg_regs srg_regs_chk #(
     .pready(s_apb_pready),
     .pslverr(s_apb_pslverr),
     .irq(irq),
+    .ctrl_enable(ctrl_enable),
     .ctrl_abort(ctrl_abort),
     .code_valid(code_valid),
     .irq_status(irq_status_reg),
@@ -215,7 +218,7 @@ bind srg_regs srg_regs_chk #(
     .walk_sel(walk_sel),
     .apb_ent_access(ent_rd_issue | ent_wr_issue),
     .pv_finish(pv_finish),
-    .ram_copy({g_prof[3].copy_hit, g_prof[2].copy_hit, g_prof[1].copy_hit, g_prof[0].copy_hit}),
-    .ram_walk({g_prof[3].walk_hit, g_prof[2].walk_hit, g_prof[1].walk_hit, g_prof[0].walk_hit}),
-    .ram_apb({g_prof[3].apb_hit, g_prof[2].apb_hit, g_prof[1].apb_hit, g_prof[0].apb_hit})
+    .ram_copy(ram_rd_copy),
+    .ram_walk(ram_rd_walk),
+    .ram_apb(ram_rd_apb)
 );
