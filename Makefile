@@ -154,13 +154,12 @@ pnr-layout:
 # pnr-eq proves it in two steps: the synthesized netlist against the RTL
 # (unit by unit where it keeps PNR_UNITS, else as a whole with the stage
 # files as hints), and the routed netlist against the synthesized one.
-# pnr-eq-units checks a routed netlist that keeps the units directly.
 PNR_EQ_DIR     := $(PNR_DIR)/eq
 PNR_EQ_GOLDEN  ?= $(PNR_DIR)/synth/$(TOP).v
 PNR_EQ_STAGES  ?= $(PNR_DIR)/synth/stages
 PNR_EQ_NETLIST ?= $(PNR_RESULTS)/6_final.v
 
-.PHONY: pnr-eq-synth pnr-eq-layout pnr-eq-units
+.PHONY: pnr-eq-synth pnr-eq-layout
 
 pnr-eq:
 	@status=0; \
@@ -168,8 +167,8 @@ pnr-eq:
 	$(MAKE) --no-print-directory pnr-eq-layout || status=1; \
 	echo "pnr-eq: $$(test $$status -eq 0 && echo passed || echo FAILED)"; exit $$status
 
-pnr-eq-synth pnr-eq-units: EQ_JOBS = $(PNR_CORES)
-pnr-eq-synth pnr-eq-units: EQ_THREADS = 1
+pnr-eq-synth: EQ_JOBS = $(PNR_CORES)
+pnr-eq-synth: EQ_THREADS = 1
 pnr-eq-synth:
 	$(if $(strip $(PNR_UNITS)), \
 	    $(call eq_units,$(REDUCED_LIST),$(TOP),$(PNR_EQ_GOLDEN),$(RAM_MACROS),$(PNR_UNITS),$(PNR_EQ_DIR)/synth), \
@@ -178,9 +177,6 @@ pnr-eq-synth:
 pnr-eq-layout: EQ_THREADS = $(PNR_CORES)
 pnr-eq-layout:
 	$(call eq_netlists,$(PNR_EQ_GOLDEN),$(PNR_EQ_NETLIST),$(TOP),$(RAM_MACROS),$(PNR_EQ_DIR)/layout)
-
-pnr-eq-units:
-	$(call eq_units,$(REDUCED_LIST),$(TOP),$(PNR_EQ_NETLIST),$(RAM_MACROS),$(PNR_UNITS),$(PNR_EQ_DIR)/units)
 
 # Mutants
 mutants:
