@@ -93,7 +93,35 @@ Test           Case
 ``flush``      Flush, the empty interrupt, counters and interrupt status
 ``throughput`` Throughput code at 4 by 2 iterations with no early stop, samples
                every 3.2 cycles, pass cycles and latency measured
+``stops``      Frames that stop at LDPC iterations 3 and 4, in the first pass and
+               a later one, below and at the iteration limit
+``random``     Random mix on fixed seeds, described below
 =============  ====================================================================
+
+The frames of ``stops`` were chosen with ``dv/tests/cases/find_stops.py``,
+which decodes the frame builder's frames with the model's command line. Each
+build has its own seeds, named in ``dv/tb/tests.mk``, and the test fails if
+the model no longer stops a frame where intended.
+
+``random`` runs in the simulator on seeds 11, 12 and 13 (``tb-random-11`` and
+so on) and on the reduced build with seed 11, in Verilator on the reduced
+build (``tb-random-reduced-vl``), and in ``make coverage``. Each seed sends at
+least 60 frames (``TB_RANDOM_FRAMES``) of the codes that fit the reduced build,
+at five noise levels from clean to failing, with random ISI profiles, noise
+scales and limits of 1 to 8 outer by 1 to 4 inner iterations. Between frames
+it sends every kind of rejected frame, aborts at random points, sets FLUSH,
+rewrites code and ISI profiles while frames that took a snapshot of them are
+in flight, and stalls or holds both outputs. Every kind of step occurs at
+least once a seed. The counters are read only when ``STATUS.IDLE`` is 1.
+Besides the cycle limit, a watchdog ends the test with ``$fatal`` when no
+output word moves for 200,000 cycles while frames are pending. To run another
+seed, give it on the command line, for example
+``make test-tb-random-42 TB_RANDOM_SEEDS=42`` or
+``make test-tb-random-reduced-42 TB_RANDOM_RED_SEEDS=42``.
+
+A descriptor accepted in the cycle in which an ``ABORT`` write completes may
+be aborted or not, because :doc:`interface` does not say which. Every other
+frame must follow the abort rule exactly.
 
 A converged frame is also checked for a zero syndrome by the testbench's own
 parity check over the profile. The top-level testbench binds every unit
@@ -114,16 +142,78 @@ Proof            Property                                      Method
                  under the spread bound, spread bound of the
                  recursion for memory 1 and 2, the RTL's
                  compare-and-select picks the true minimum
-``flow``         Tags leave once and in order, slot and        k-induction, depth 3,
-                 context ownership, release order, pairing     and PDR
-                 of descriptors with sample frames
+``flow``         Each admitted tag leaves once, in admission   k-induction, depth 3,
+                 order, slot and context ownership, wait       PDR for ingress
+                 bound of the oldest frame, on the three       alone, cover to
+                 units together and on each alone              depth 12 to 72
 ``hazard``       No posterior word is read while a write to    bounded, depth 46,
                  it is pending                                 one task undecided
 ===============  ============================================  =====================
 
-The flow proofs take each unit alone, with the rules of its neighbours as
-assumptions. A proof of the three units together did not finish, and the
-bound on the time a tag takes to leave was not decided.
+The flow proof runs ingress, loop and egress together at the reduced size,
+with every code profile set to the smallest code (``N = 64``, 32 samples,
+one profile entry). The equalizer and decoder are replaced by stand-ins whose
+passes end after one or two cycles (the pass bound ``P = 2``) and which stay
+busy for up to two cycles after an abort. Descriptors (profiles, outer and
+inner limits), sample ``tvalid`` and ``tlast``, profile valid bits,
+backpressure on both outputs, ``ENABLE``, ``FLUSH``, ``ABORT`` and reset are
+free. The harness numbers the descriptors in their tags, so a status word
+whose tag differs from the count of status words already sent shows any
+reorder, loss or repeat, including rejected and aborted frames. The task
+``joint`` proves this order and the ownership of every slot and context at
+each hand-off and memory port, by k-induction with invariants that tie the
+owners to the queue, context and slot states of the three units.
+``joint_cover`` shows that rejected and aborted frames reach the status
+output. ``joint_cover_long`` and ``joint_cover_late`` show the same for long
+frames and for decoded frames of one and two outer passes, from a steady
+source of frames of one length with no abort. They check only from the step
+set by ``skip`` (36 and 56), because proving that no earlier step reaches
+the output takes far longer.
+
+The task ``progress`` bounds the wait of the oldest frame in flight. With no
+abort or reset and both outputs ready, once ingress has filled or rejected
+the frame and every older frame has left, its status word leaves within
+``2 (2 P + 3) O + 29`` cycles, where ``O`` is its number of outer passes
+(``OUTER + 1``). The loop binds the frame within 2 cycles. Each of its
+``2 O`` pass phases takes at most ``2 P + 3`` cycles, ``P + 1`` while a pass
+of the younger frame ends and ``P + 2`` for its own. After its last pass, the
+copy of the younger frame can hold the copy engine for 10 cycles, and the
+frame's own copy and output take 17 at this size. At ``P = 2`` the bound is
+``14 O + 29``, from 43 to 141 cycles. The proof is a k-induction on the wait
+plus a bound on the cycles the frame still needs, and it takes the
+properties of ``joint`` as assumptions, which holds because its environment
+only narrows that of ``joint``. The time the samples take is not part of the
+bound.
+
+The tasks ``egress_ind``, ``loop_ind`` (k-induction) and ``ingress`` (PDR)
+prove each unit alone, with the rules of its neighbours as assumptions. They
+add the properties that only one unit has, such as held output words,
+rejection results and pass flags, and they do not prove the three units
+together. ``make formal-flow`` runs the default tasks two at a time, the
+longest first:
+
+====================  ===========================  ==========
+Task                  Method                       Time
+====================  ===========================  ==========
+``ingress``           PDR                          156 s
+``joint_cover_late``  cover, steps 56 to 71        208 s
+``joint``             k-induction, depth 3         21 s
+``joint_cover``       cover, depth 12              14 s
+``joint_cover_long``  cover, steps 36 to 47        23 s
+``progress``          k-induction, depth 3         26 s
+``egress_ind``        k-induction, depth 3         12 s
+``loop_ind``          k-induction, depth 3         7 s
+====================  ===========================  ==========
+
+The times were taken on a shared machine under heavy load, where they vary
+by up to a factor of two from run to run. The whole run took 3 minutes 58
+seconds, and 6 minutes 27 seconds of processor time.
+
+The checker ``srg_flow_order_chk``, bound in the top-level
+testbench, holds the order, ownership and wait properties as concurrent SVA.
+Its wait bound takes the longest pass seen so far for ``P`` and sizes the
+copy and the output from each frame's header, and it is checked over the
+stretches in which both outputs stay ready and no abort comes.
 
 Mutants
 -------
@@ -144,7 +234,9 @@ Coverage and accuracy
 coverage, runs them, and reports line and branch figures of the unit RTL
 against the 90% target, with every exclusion and its reason in
 ``dv/coverage/exclusions.txt``. It also counts the cover points of
-``dv/coverage/srg_cover.sv``. ``make accuracy`` compares the bit-exact model
+``dv/coverage/srg_cover.sv``, and a point that no run reaches fails the
+target unless ``dv/known_issues.txt`` lists it as ``cover:NAME`` with its
+reason. ``make accuracy`` compares the bit-exact model
 with the floating-point model on the throughput code and writes
 ``dv/accuracy/results.rst``. It takes about half an hour and does not run in
 CI. CI runs ``make lint test elab mutants coverage formal-modulo``. The
