@@ -19,7 +19,7 @@ GLS_DEFINES   = $(if $(filter 1,$(GLS_UNITS)),+define+SRG_GLS_UNITS)
 GLS_TESTS    := smoke reset short
 GLS_KNOWN_FILES := dv/gls/srg_gls_known_chk.sv dv/gls/srg_gls_known_bind.sv
 
-.PHONY: $(addprefix gls-,$(GLS_TESTS)) gls-known
+.PHONY: $(addprefix gls-,$(GLS_TESTS)) gls-known gls-random
 
 # Stage the netlist with its top renamed, for the shell of srg_top
 #
@@ -46,3 +46,9 @@ gls-known: tb-frames
 	@$(call gls_stage,$(GLS_NETLIST),$(GLS_DIR)/known)
 	$(call gls_run,$(GLS_FILES) $(GLS_KNOWN_FILES) $(GLS_DEFINES) $(GLS_DIR)/known/netlist.v,$(TB_CFILES),tb,$(GLS_SEED),$(GLS_DIR)/known, \
 	    +test=reset +frames=$(TB_FRAMES) +cases=$(TB_CASES) +max_cycles=$(TB_CYCLES_reset))
+
+# Random traffic with the seed of the reduced RTL run in the test list
+gls-random: tb-frames
+	@echo "gls-random: seed 11 on $(GLS_NETLIST)"
+	@$(call gls_stage,$(GLS_NETLIST),$(GLS_DIR)/random)
+	$(call gls_run,$(GLS_FILES) $(GLS_DEFINES) $(GLS_DIR)/random/netlist.v,$(TB_CFILES),tb,11,$(GLS_DIR)/random,$(tb_random_args))
