@@ -41,6 +41,7 @@ help:
 	@echo "  pnr-eq    equivalence of the synthesized netlist with the RTL and of the"
 	@echo "            routed netlist with the synthesized one (pnr-eq-synth, pnr-eq-layout)"
 	@echo "  gls-smoke, gls-reset, gls-short  top-level tests on the synthesized reduced netlist"
+	@echo "  gls-random  random traffic, seed 11, on the same netlist"
 	@echo "  gls-known control outputs known after reset, on the same netlist"
 	@echo "  check-tools  report the tools that the targets need"
 	@echo "Tests: $(TESTS)"
@@ -132,7 +133,7 @@ pnr: pnr-synth
 	$(MAKE) --no-print-directory pnr-eq; status=$$?; \
 	echo "pnr: equivalence check took $$(( $$(date +%s) - start )) s, exit $$status"; exit $$status
 
-# Units kept apart through synthesis and layout, for the equivalence check
+# Units that synthesis keeps as modules, for the equivalence check unit by unit
 PNR_UNITS   := srg_regs srg_ingress srg_loop srg_egress srg_bcjr_ctl srg_bmu_pipe \
                srg_acs_fwd srg_acs_bwd srg_llr srg_ileave srg_ldpc_sched srg_ldpc_dp
 
