@@ -1,11 +1,5 @@
 #!/usr/bin/env python3
 # Netlist cut for one unit
-#
-# Reads a netlist written with the units kept as modules of their own, and
-# writes it with every kept unit but the open one removed, so the checker
-# reads those as the black boxes of the reference. Synthesis writes a unit
-# placed more than once in variants (srg_llr, srg_llr$1), so instances of a
-# boxed variant are renamed to the unit's own name.
 
 import argparse
 import re
@@ -62,6 +56,9 @@ def main():
         sys.exit("eq_unit: not in %s: %s" % (args.netlist, " ".join(missing)))
 
     # Drop the boxed units and point their instances at the box names
+    #
+    # Synthesis writes a unit with several places in variants (srg_llr,
+    # srg_llr$1), but the reference has one box under the unit's own name.
     kept = 0
     renamed = 0
     cells = 0

@@ -1,15 +1,10 @@
 #!/bin/bash
 # Equivalence check unit by unit
 #
-# Usage: eq_units.sh TOP NETLIST BUILDDIR UNIT.. (sources in EQ_FILES)
+# Usage: eq_units.sh TOP NETLIST BUILDDIR UNIT..
 #
-# Each unit is checked in a job of its own against a reference of the whole
-# design in which the other units are black boxes, so every job holds one
-# unit (all its places) and the glue between the units. The glue is also
-# checked alone, with every unit boxed. eqcheck refuses inputs in its working
-# folder and paths through links, so the inputs of a job are copied to
-# BUILDDIR/UNIT/in and it runs in BUILDDIR/UNIT. Only exit 0 passes.
-# EQ_JOBS checks run at a time, each on EQ_THREADS threads.
+# The make function eq_units passes the sources, libraries and budgets in
+# the environment.
 
 set -u
 
@@ -105,6 +100,9 @@ check_unit() {
     } > "$dir/job.yaml"
 
     # Run the checker in the job's own folder
+    #
+    # eqcheck refuses inputs in its working folder and paths through links,
+    # so the inputs were copied to in/ below it.
     echo "eq_units: $unit, $cells cells, started $(date -u +%H:%M:%S)"
     start=$(date +%s)
     (cd "$dir" && $EQUIV --config job.yaml > run.log 2>&1)
