@@ -60,9 +60,11 @@ module srg_gls_known_chk (
 
   // Report the counts, and fail a run that never left reset
   final begin
-    $display("gls: control outputs checked in %0d cycles after reset, %0d unknown", cycles_checked, failures);
+    $display("gls: control outputs checked in %0d cycles after reset, %0d unknown", cycles_checked,
+             failures);
     for (int index = 0; index < OUTPUTS; index++) begin
-      if (unknown_cycles[index] != 0) $display("gls: %s unknown in %0d cycles", names[index], unknown_cycles[index]);
+      if (unknown_cycles[index] != 0)
+        $display("gls: %s unknown in %0d cycles", names[index], unknown_cycles[index]);
     end
     if (cycles_checked == 0) $error("gls: reset never ended, nothing was checked");
   end
