@@ -38,6 +38,11 @@ help:
 	@echo "  synth     full-size synthesis at the slow corner, reports in build/synth"
 	@echo "  pnr       reduced build through the layout flow (syn/config.mk) and the"
 	@echo "            equivalence check of the routed netlist, results in build/pnr"
+	@echo "  pnr-eq    equivalence of the synthesized netlist with the RTL and of the"
+	@echo "            routed netlist with the synthesized one (pnr-eq-synth, pnr-eq-layout)"
+	@echo "  gls-smoke, gls-reset, gls-short  top-level tests on the synthesized reduced netlist"
+	@echo "  gls-random  random traffic, seed 11, on the same netlist"
+	@echo "  gls-known control outputs known after reset, on the same netlist"
 	@echo "  check-tools  report the tools that the targets need"
 	@echo "Tests: $(TESTS)"
 
@@ -128,8 +133,13 @@ pnr: pnr-synth
 	$(MAKE) --no-print-directory pnr-eq; status=$$?; \
 	echo "pnr: equivalence check took $$(( $$(date +%s) - start )) s, exit $$status"; exit $$status
 
+# Units that synthesis keeps as modules, for the equivalence check unit by unit
+PNR_UNITS   := srg_regs srg_ingress srg_loop srg_egress srg_bcjr_ctl srg_bmu_pipe \
+               srg_acs_fwd srg_acs_bwd srg_llr srg_ileave srg_ldpc_sched srg_ldpc_dp
+
 pnr-synth: SYN_THREADS = $(PNR_CORES)
 pnr-synth: SYN_STAGES = $(PNR_DIR)/synth/stages
+pnr-synth: SYN_KEEP = $(PNR_UNITS)
 pnr-synth:
 	$(call syn_run,$(REDUCED_LIST),$(TOP),syn/srg.sdc,$(RAM_MACROS),$(PNR_DIR)/synth)
 	rm -rf $(addprefix $(PNR_DIR)/,results logs objects reports)
@@ -140,12 +150,34 @@ pnr-synth:
 pnr-layout:
 	$(PNR_FLOW) $(PNR_STEP)
 
-# Equivalence of the routed netlist with the RTL, macros at their pins
-PNR_EQ_DIR := $(PNR_DIR)/eq
+# Equivalence of the layout with the RTL, macros at their pins
+#
+# pnr-eq proves it in two steps: the synthesized netlist against the RTL
+# (unit by unit where it keeps PNR_UNITS, else as a whole with the stage
+# files as hints), and the routed netlist against the synthesized one.
+PNR_EQ_DIR     := $(PNR_DIR)/eq
+PNR_EQ_GOLDEN  ?= $(PNR_DIR)/synth/$(TOP).v
+PNR_EQ_STAGES  ?= $(PNR_DIR)/synth/stages
+PNR_EQ_NETLIST ?= $(PNR_RESULTS)/6_final.v
 
-pnr-eq: EQ_THREADS = $(PNR_CORES)
+.PHONY: pnr-eq-synth pnr-eq-layout
+
 pnr-eq:
-	$(call eq_run,$(REDUCED_LIST),$(TOP),$(PNR_RESULTS)/6_final.v,$(RAM_MACROS),$(PNR_DIR)/synth/stages,$(PNR_EQ_DIR))
+	@status=0; \
+	$(MAKE) --no-print-directory pnr-eq-synth || status=1; \
+	$(MAKE) --no-print-directory pnr-eq-layout || status=1; \
+	echo "pnr-eq: $$(test $$status -eq 0 && echo passed || echo FAILED)"; exit $$status
+
+pnr-eq-synth: EQ_JOBS = $(PNR_CORES)
+pnr-eq-synth: EQ_THREADS = 1
+pnr-eq-synth:
+	$(if $(strip $(PNR_UNITS)), \
+	    $(call eq_units,$(REDUCED_LIST),$(TOP),$(PNR_EQ_GOLDEN),$(RAM_MACROS),$(PNR_UNITS),$(PNR_EQ_DIR)/synth), \
+	    $(call eq_run,$(REDUCED_LIST),$(TOP),$(PNR_EQ_GOLDEN),$(RAM_MACROS),$(PNR_EQ_STAGES),$(PNR_EQ_DIR)/synth))
+
+pnr-eq-layout: EQ_THREADS = $(PNR_CORES)
+pnr-eq-layout:
+	$(call eq_netlists,$(PNR_EQ_GOLDEN),$(PNR_EQ_NETLIST),$(TOP),$(RAM_MACROS),$(PNR_EQ_DIR)/layout)
 
 # Mutants
 mutants:

@@ -94,6 +94,10 @@ SYN_CELL_LIBS   ?= \
 SYN_DONT_USE    ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYN_THREADS     ?= $(shell nproc)
 
+# Units that synthesis keeps as modules of their own, for the check unit by
+# unit. Empty flattens the whole design.
+SYN_KEEP        ?=
+
 # $(call syn_run,FILELIST,TOP,SDC,MACROS,BUILDDIR)
 #
 # FILELIST takes sources and .f lists, MACROS the names of the macros whose
@@ -104,7 +108,7 @@ syn_run = mkdir -p $(5) && \
 	SYN_TOP='$(2)' SYN_FILES='$(1)' SYN_SDC='$(3)' \
 	SYN_LIBS='$(SYN_CELL_LIBS) $(foreach macro,$(4),$(SYN_LIB_DIR)/$(macro).lib)' \
 	SYN_DONT_USE='$(SYN_DONT_USE)' SYN_THREADS='$(SYN_THREADS)' SYN_OUT='$(5)' \
-	SYN_STAGES='$(SYN_STAGES)' \
+	SYN_STAGES='$(SYN_STAGES)' SYN_KEEP='$(SYN_KEEP)' \
 	$(SYNTH) $(TOOLS_DIR)/synth.tcl > $(5)/synth.log 2>&1; \
 	status=$$?; tail -n 40 $(5)/synth.log; exit $$status
 
@@ -121,11 +125,12 @@ EQ_WALL_S       ?= 3600
 
 # Read an x of the reference as a value that the netlist may choose
 #
-# The reference holds x where the RTL reads past the end of a three-entry
-# array (SV-276 in the synthesis log, kind x in ref_findings.txt), and
-# synthesis is free to pick any value there. Under free every such read
-# would count as a difference. The pass line of the report names this key.
-EQ_GOLDEN_X     ?= dont_care
+# Under free, the netlist must agree whatever an x of the reference holds.
+# The RTL no longer reads past the end of its three-entry arrays, so free
+# passes. Where ref_findings.txt lists kind x, undriven, full_case or
+# parallel_case, dont_care may be needed; the pass line of the report then
+# names it.
+EQ_GOLDEN_X     ?= free
 
 eq_empty :=
 eq_space := $(eq_empty) $(eq_empty)
@@ -159,3 +164,61 @@ eq_run = rm -rf $(6)/in && mkdir -p $(6)/in && \
 	  echo "log_file: eqcheck.log"; } > $(6)/job.yaml && \
 	cd $(6) && $(EQUIV) --config job.yaml > run.log 2>&1; \
 	status=$$?; tail -n 30 run.log; echo "eq_run: exit $$status"; exit $$status
+
+# Equivalence check unit by unit
+#
+# NETLIST keeps the units of UNITS as modules of their own (synthesis with
+# SYN_KEEP set to the same list). Each unit is proved in a job of its own,
+# with the other units as black boxes on both sides, and the glue between
+# them in one more job. The verdicts, times and cell counts go to
+# BUILDDIR/summary.txt. EQ_ONLY names units to run alone. EQ_JOBS checks
+# run at a time, each on EQ_THREADS threads.
+EQ_ONLY         ?=
+EQ_JOBS         ?= 3
+
+# $(call eq_units,FILELIST,TOP,NETLIST,MACROS,UNITS,BUILDDIR)
+eq_units = echo "eq_units: $(3) against $(2), unit by unit" && \
+	SYNTH='$(SYNTH)' EQUIV='$(EQUIV)' EQ_FILES='$(1)' EQ_LIBS='$(SYN_CELL_LIBS)' \
+	EQ_MACRO_LIBS='$(foreach macro,$(4),$(SYN_LIB_DIR)/$(macro).lib)' \
+	EQ_GOLDEN_X='$(EQ_GOLDEN_X)' EQ_THREADS='$(EQ_THREADS)' EQ_WALL_S='$(EQ_WALL_S)' \
+	EQ_JOBS='$(EQ_JOBS)' EQ_ONLY='$(EQ_ONLY)' $(TOOLS_DIR)/eq_units.sh $(2) $(3) $(6) $(5)
+
+# Gate-level simulation
+#
+# The netlist runs on the kit's cell models with their specify blocks off,
+# so it has no delays and starts from unknown values like the RTL.
+GLS_CELL_MODELS ?= $(sort $(wildcard $(SYN_PLATFORM)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)) \
+	$(SYN_PLATFORM)/verilog/stdcell/empty.v
+GLS_THREADS     ?= 3
+
+# $(call gls_run,FILELIST,CFILES,TOP,SEED,BUILDDIR,PLUSARGS)
+gls_run = mkdir -p $(5) && \
+	echo "gls_run: $(3) seed $(4), netlist on $(words $(GLS_CELL_MODELS)) cell model files" && \
+	$(SIM) sim $(call tool_files,$(1)) $(GLS_CELL_MODELS) $(2) --top $(3) --seed $(4) \
+	    -nospecify --threads $(GLS_THREADS) $(SIM_FLAGS) +seed=$(4) $(6)
+
+# Equivalence of two netlists
+#
+# Proves that layout changed no function: CANDIDATE (the routed netlist)
+# against GOLDEN (the netlist that the flow was given), register by
+# register, since the layout keeps register names. The fill and tap cells
+# are not in the routed netlist, and the macros are compared at their pins.
+#
+# $(call eq_netlists,GOLDEN,CANDIDATE,TOP,MACROS,BUILDDIR)
+eq_netlists = rm -rf $(5)/in && mkdir -p $(5)/in && \
+	echo "eq_netlists: $(2) against $(1)" && \
+	cp $(1) $(5)/in/golden.v && cp $(2) $(5)/in/net.v && \
+	{ echo "input_paths:"; \
+	  echo "  - ['in/golden.v']"; \
+	  echo "  - ['in/net.v']"; \
+	  echo "verilog_design1_top: '$(3)'"; \
+	  echo "verilog_design2_top: '$(3)'"; \
+	  echo "liberty_files: [$(call eq_list,$(SYN_CELL_LIBS) $(foreach macro,$(4),$(SYN_LIB_DIR)/$(macro).lib))]"; \
+	  echo "mode: strict"; \
+	  echo "clock: ['clk']"; \
+	  echo "threads: $(EQ_THREADS)"; \
+	  echo "budget_wall_s: $(EQ_WALL_S)"; \
+	  echo "report_json: report.json"; \
+	  echo "log_file: eqcheck.log"; } > $(5)/job.yaml && \
+	cd $(5) && $(EQUIV) --config job.yaml > run.log 2>&1; \
+	status=$$?; tail -n 30 run.log; echo "eq_netlists: exit $$status"; exit $$status
