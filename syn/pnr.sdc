@@ -12,7 +12,13 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # clock port, every input misses hold by the whole insertion delay once the
 # tree is built. A virtual clock with a set latency cannot follow the tree
 # at both corners, because the tree takes about twice as long at WC as at BC.
-set port_reference [get_pins {u_regs.apb_rdata_reg\[0\]*/CLK}]
+#
+# A flat netlist names the register u_regs.apb_rdata_reg, and one that keeps
+# the units as modules names it u_regs/apb_rdata_reg.
+set port_reference [get_pins -quiet {u_regs.apb_rdata_reg\[0\]*/CLK}]
+if {[llength $port_reference] == 0} {
+    set port_reference [get_pins -quiet {u_regs/apb_rdata_reg\[0\]*/CLK}]
+}
 if {[llength $port_reference] != 1} {
     error "pnr.sdc: no single port reference register"
 }
