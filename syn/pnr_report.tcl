@@ -102,9 +102,12 @@ close $handle
 lappend pnr_report_lines "router faults $faults"
 
 # Count the cells of the hold repairs
+#
+# Match the last part of the name, because a netlist that keeps the units
+# places the repair cells of a unit under its instance (u_regs/hold12).
 set hold_cells 0
 foreach inst [[ord::get_db_block] getInsts] {
-    if {[string match hold* [$inst getName]]} {
+    if {[string match hold* [lindex [split [$inst getName] /] end]]} {
         incr hold_cells
     }
 }
