@@ -5,7 +5,7 @@ faster-than-Nyquist QPSK. Two sliding-window max-log BCJR equalizer engines
 with a 64-state trellis exchange extrinsic information with a 32-lane layered
 LDPC decoder, and a frame runs up to 8 outer iterations until its parity
 checks are satisfied. The block is hand-written Verilog-2005 for ASAP7 at
-320 MHz, with one clock and a synchronous reset.
+320 MHz, with one clock and a synchronous reset. This is version 1.0.
 
 ```
  s_axis_sym  --+                                          +--> m_axis_bits
@@ -59,7 +59,7 @@ The tools and which of them runs each step are listed in
 [tools/README.rst](tools/README.rst). The test command, which CI runs, is:
 
 ```
-make lint test elab mutants coverage formal-modulo
+make lint test elab mutants coverage formal
 ```
 
 | Target | What it does |
@@ -68,11 +68,13 @@ make lint test elab mutants coverage formal-modulo
 | `make test` | Every unit and top-level test, closing with `N passed, N failed` |
 | `make elab` | Synthesis lint with chip rules: no latch, loop, undriven or multiply driven net |
 | `make mutants` | The deliberate test bugs of `dv/mutants/mutants.tsv` against their tests |
-| `make formal` | SymbiYosys proofs in `dv/formal` |
+| `make formal` | SymbiYosys proofs in `dv/formal`, two tasks at a time |
 | `make coverage` | Line, branch and cover-point coverage from the Verilator runs |
 | `make accuracy` | Bit-exact model against the floating-point model |
 | `make synth` | Full-size synthesis at the slow corner |
-| `make pnr` | Reduced build through place and route |
+| `make pnr` | Reduced build through synthesis, place and route, and the equivalence check (`make pnr-synth`, `make pnr-layout`, `make pnr-eq`) |
+| `make gls-smoke`, `gls-reset`, `gls-short`, `gls-random` | Top-level tests on the synthesized netlist of the reduced build |
+| `make gls-known` | The reset test on that netlist from unknown values, failing on any control output that is unknown after reset |
 
 [doc/verification.rst](doc/verification.rst) describes the reference model,
 the tests and the proofs, and [doc/design_review.rst](doc/design_review.rst)
@@ -80,27 +82,45 @@ the review of the plan.
 
 ## Measured results
 
+Every figure below comes from the RTL of this release, measured by the make
+target in the last column.
+
 | Figure | Specification | Measured | Target |
 |---|---|---|---|
-| Input rate, throughput case | one sample per 3.2 cycles | one per 3.1999 cycles | `make test-tb-throughput` |
-| Equalizer pass, N = 10,240 | at most 4,096 cycles | 3,110 | `make test-tb-throughput` |
-| Decoder pass, N = 10,240 (first, middle, final) | at most 4,096 cycles | 2,164, 2,746, 3,651 | `make test-dec-throughput-sim` |
-| Last sample to status word | at most 4.8 N = 49,152 cycles | 27,198 (2.66 N) | `make test-tb-throughput` |
-| Loss of the bit-exact model at FER 1e-2 | at most 0.2 dB | 0.073 dB (3.352 against 3.279 dB) | `make accuracy` |
+| Input rate, throughput case | one sample per 3.2 cycles | one per 3.19992 cycles | `make test-tb-throughput` |
+| Equalizer pass, N = 10,240 | at most 4,096 cycles | 3,109 | `make test-tb-throughput` |
+| Decoder pass, N = 10,240 (first, middle, final) | at most 4,096 cycles | 2,164, 2,746, 3,651 | `make test-tb-throughput` |
+| Last sample to status word | at most 4.8 N = 49,152 cycles | 27,196 (2.66 N) | `make test-tb-throughput` |
+| Input rate at N = 16,384, 4 by 2 iterations | one sample per 3.2 cycles | one per 3.19995 cycles | `make test-tb-throughput-n16384` |
+| Loss of the bit-exact model at FER 1e-2, `t10240` | at most 0.2 dB | 0.045 dB (95% interval 0.031 to 0.058) | `make accuracy` |
+| Loss of the bit-exact model at FER 1e-2, `r05_8192` | at most 0.2 dB | 0.087 dB (95% interval 0.043 to 0.151) | `make accuracy` |
 | SRAM at N = 16,384 | at most 1.5 Mbit | 1,472,192 bits | table below |
-| Line and branch coverage | at least 90% | 100% of 1,705 lines, 99.7% of 708 branches | `make coverage` |
-| Synthesis, full size, slow corner | 320 MHz | +163 ps worst slack before repair, 15 ps by the layout estimate | `make synth` |
-| Cells, full size | least area | 382,391 cells (52,000 registers), 104,847 um2 | `make synth` |
+| Line and branch coverage | at least 90% | 100% of 1,778 lines, 99.7% of 758 branches | `make coverage` |
+| Cover points | every point of the test plan | 21 of 21 | `make coverage` |
+| Deliberate test bugs (mutants) | 30, at most 2 waived | 27 killed, 2 proved equivalent, 1 waived | `make mutants` |
+| Proofs | decided, depth stated | all tasks pass (methods in the verification guide) | `make formal` |
+| Synthesis, full size, slow corner | 320 MHz | +153.2 ps worst slack before repair, +7.4 ps by the layout estimate | `make synth` |
+| Cells, full size | least area | 328,552 cells (36,628 registers), 97,275 um2 with macros | `make synth` |
+| Layout of the reduced build, WC and BC | no negative setup or hold slack, no router fault | setup +799.1 and +1,000.3 ps, hold +62.5 and +5.0 ps, 0 faults, every net routed | `make pnr-layout` |
+| Equivalence of the routed reduced build | proved equal to the RTL | equivalent: 12 units and their glue against the RTL, the routed netlist against the synthesized one | `make pnr-eq` |
+| Gate-level runs of the reduced build | one top-level test, known control outputs from x | `gls-smoke` passes, and every control output is known in all 4,186 cycles after reset | `make gls-smoke`, `make gls-known` |
 
 The throughput case is the code `t10240` (N = 10,240, rate 0.8) at 4 outer
-by 2 inner iterations with no early stop. The accuracy figure compares the
-two models on the same frames of `t10240` near FER 1e-2, with about 1,000
-frames a point. The two points that bracket 1e-2 hold only 7 and 5 frame
-errors, so the 95% ranges of the crossing points are open on one side and
-the figure rests on the point estimate (`dv/accuracy/results.rst`).
+by 2 inner iterations with no early stop. `doc/verification.rst` describes
+each measurement, and `syn/README.rst` the layout and its figures. The
+accuracy run compares the bit-exact model with the floating-point model on
+the same frames, with at least 100 frame errors at each of the two points
+that bracket FER 1e-2 in each model (`dv/accuracy/results.rst`).
 Verilator counts line coverage by whole `always` blocks and gives
 continuous assigns no points, so the coverage figure overstates what was
 exercised.
+
+The four resident code profiles share one 1,024 by 15 RAM in two
+register-file macros. In flip-flops they took about 7,300 um2. With the
+other changes of this release (registered counter events and APB answers,
+guarded slot reads), full-size synthesis went from 382,391 cells and
+104,847 um2 to 328,552 cells and 97,275 um2, macros included, both from
+`make synth`.
 
 ## Memory
 
@@ -118,12 +138,50 @@ flip-flops.
 | Edge signs | 2 contexts x 2,048 x 32 | 131,072 |
 | Decision memories | 2 x 512 x 32 | 32,768 |
 | Q buffer | 64 x 303 | 19,392 |
-| Resident code profiles | 4 x 256 x 15 | 15,360 |
+| Resident code profiles | 1,024 x 15 | 15,360 |
 | Profile snapshots | 768 x 15 | 11,520 |
 | Last-use flags | 2 x 256 x 1 | 512 |
 | Total | | 1,472,192 |
 
 The specification's limit is 1.5 Mbit, read as 1,500,000 bits.
+
+## Release notes
+
+### 1.0
+
+This is the first release of the block, version 1.0. It has every feature
+of the requirements above, and the known-issues list holds no data
+corruption or hang. The `ID` register reads the fixed value 0x53524701 and
+has no version field, so the version is given here only.
+
+What the block does: it takes one QPSK sample per symbol and a descriptor
+per frame, equalizes the faster-than-Nyquist intersymbol interference with
+two windowed max-log BCJR engines, decodes the quasi-cyclic LDPC code with a
+layered min-sum decoder, iterates the two until the parity checks are
+satisfied or the outer limit is reached, and returns the information bits
+and a status word per frame in admission order.
+
+Against the specification's targets (figures in Measured results):
+
+- Throughput case: one sample per 3.19992 cycles, every pass within 0.4 N,
+  status within 2.66 N of the last sample.
+- Accuracy: 0.045 dB loss on `t10240` and 0.087 dB on `r05_8192`, against
+  a limit of 0.2 dB.
+- SRAM: 1,472,192 bits, against 1.5 Mbit.
+- Full-size synthesis meets 320 MHz at the slow corner, by 7.4 ps in the
+  layout estimate.
+- The reduced build routes with no fault and meets setup and hold at both
+  corners, its routed netlist is proved equal to the RTL, and its
+  synthesized netlist passes top-level tests and leaves reset with every
+  control output known.
+- `make lint test elab mutants coverage formal` passes, with 100% of lines,
+  99.7% of branches and 21 of 21 cover points.
+
+Misses and limits, with their reasons, are listed under Known issues and
+limits: the final decoder pass at N = 16,384 exceeds 0.4 N (a limit the
+specification sets for the throughput case only), latency outside the
+throughput case is a stated bound, the proofs hold at their small sizes,
+and the energy table takes 66 cycles where the plan gave 64.
 
 ## Known issues and limits
 
@@ -132,19 +190,13 @@ Other open items:
 
 | Item | State |
 |---|---|
-| Posterior hazard proof (`make formal-hazard`) | Bounded to depth 46. Three of four profile layouts pass (8 to 26 minutes each), one was undecided after 25 minutes, so the proof fails and is not in CI. It is not inductive. |
-| Frame-flow proofs (`make formal-flow`) | Each of ingress, loop and egress is proved alone with its neighbours' rules as assumptions. A proof of the three together and the bound on the time a tag takes to leave were not decided. |
+| Decoder pass at N = 16,384 | The final pass takes 8,251 cycles, above 0.4 N = 6,554 (`make test-tb-throughput-n16384`, listed as a known failing test). The first and middle passes take 4,657 and 6,197 cycles and the equalizer pass 4,837. The specification sets 0.4 N for the throughput case only. The input rate is met, and the last sample to status word takes 57,945 cycles (3.54 N), within 4.8 N. Only five frames were run. |
 | Latency outside the throughput case | Only the bound of `doc/interface.rst` is stated. At 8 by 4 iterations or for frames of a few windows the work exceeds 4.8 N. |
-| Decoder pass at N = 16,384 | The final pass takes 8,251 cycles, above 0.4 N (`make test-dec-code-n16384-sim`). The specification sets 0.4 N for the throughput case only. |
-| Pass timing from a random start | The longest decoder pass takes 3,648 cycles from an unknown start and 3,651 from a random one, so some state that affects timing is not reset. Outputs match the model in both. |
+| Proof sizes | The flow proof is at N = 64 with passes of at most 2 cycles, and its wait bound is proved at that size only. The hazard proof takes Z = 32 with up to 4 block columns, 3 layers and 7 entries, and reset only in the first cycle. |
 | Energy table | Ready 66 cycles after a pass starts, not within 64 as planned (`make test-eq-full-sim`). The pass still meets 0.4 N. |
-| Timing margin | The decoder write path into the interleaver varied by about 270 ps between synthesis runs with unrelated changes, and `rst_n` to `s_apb_pslverr` meets the layout estimate by 15 ps. |
-| Area | Arrays of 4,096 bits or less stay in flip-flops by the wrapper rule. The resident profiles alone cost about 7,300 um2 that way. The four branch-metric pipelines are about 40% of the cells. |
-| Layout of the reduced build (`make pnr`) | Every net routed with no router fault, setup met at WC (+47 ps) and BC. Hold is missed by 3.5 ps at WC (2 ends) and 21 ps at BC (562 ends) after two attempts. Figures and causes are in `syn/README.rst`. |
-| Equivalence of the routed netlist (`make pnr-eq`) | No answer after 29 minutes, so no result is claimed. |
-| Gate-level simulation | The synthesized netlist has not yet been run through a top-level test or started from unknown values. |
-| Coverage points | Stops at LDPC iterations 3 and 4 are not reached by the top-level tests (`make coverage`). |
-
+| Timing margin | Full-size synthesis meets the layout estimate by 7.4 ps. The decoder write path into the interleaver has varied by some 270 ps between synthesis runs, and `rst_n` reaches `s_axis_sym_tready` and `s_axis_desc_tready` through the reset fan-out tree with about 58 ps to spare by the estimate. |
+| Hold cells | The reduced layout holds 79,075 hold buffers, mostly because the 60 ps clock uncertainty also applies to hold. A smaller hold uncertainty was tried only up to the clock tree (`syn/README.rst`) and was not adopted. |
+| Area | Arrays of 4,096 bits or less stay in flip-flops by the wrapper rule, about 25,000 registers of them in the interleaver of the reduced build. The four branch-metric pipelines are about 40% of the cells. |
 
 ## Repository
 
