@@ -181,7 +181,7 @@ Misses and limits, with their reasons, are listed under Known issues and
 limits: the final decoder pass at N = 16,384 exceeds 0.4 N (a limit the
 specification sets for the throughput case only), latency outside the
 throughput case is a stated bound, the proofs hold at their small sizes,
-and the energy table takes 66 cycles where the plan gave 64.
+and the energy table takes 66 cycles, two more than its budget of 64.
 
 ## Known issues and limits
 
@@ -193,7 +193,7 @@ Other open items:
 | Decoder pass at N = 16,384 | The final pass takes 8,251 cycles, above 0.4 N = 6,554 (`make test-tb-throughput-n16384`, listed as a known failing test). The first and middle passes take 4,657 and 6,197 cycles and the equalizer pass 4,837. The specification sets 0.4 N for the throughput case only. The input rate is met, and the last sample to status word takes 57,945 cycles (3.54 N), within 4.8 N. Only five frames were run. |
 | Latency outside the throughput case | Only the bound of `doc/interface.rst` is stated. At 8 by 4 iterations or for frames of a few windows the work exceeds 4.8 N. |
 | Proof sizes | The flow proof is at N = 64 with passes of at most 2 cycles, and its wait bound is proved at that size only. The hazard proof takes Z = 32 with up to 4 block columns, 3 layers and 7 entries, and reset only in the first cycle. |
-| Energy table | Ready 66 cycles after a pass starts, not within 64 as planned (`make test-eq-full-sim`). The pass still meets 0.4 N. |
+| Energy table | Ready 66 cycles after a pass starts, not within its budget of 64 (`make test-eq-full-sim`). The pass still meets 0.4 N. |
 | Timing margin | Full-size synthesis meets the layout estimate by 7.4 ps. The decoder write path into the interleaver has varied by some 270 ps between synthesis runs, and `rst_n` reaches `s_axis_sym_tready` and `s_axis_desc_tready` through the reset fan-out tree with about 58 ps to spare by the estimate. |
 | Hold cells | The reduced layout holds 79,075 hold buffers, mostly because the 60 ps clock uncertainty also applies to hold. A smaller hold uncertainty was tried only up to the clock tree (`syn/README.rst`) and was not adopted. |
 | Area | Arrays of 4,096 bits or less stay in flip-flops by the wrapper rule, about 25,000 registers of them in the interleaver of the reduced build. The four branch-metric pipelines are about 40% of the cells. |
