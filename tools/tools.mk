@@ -137,6 +137,20 @@ eq_space := $(eq_empty) $(eq_empty)
 eq_comma := ,
 eq_list   = $(subst $(eq_space),$(eq_comma)$(eq_space),$(strip $(foreach word,$(1),'$(word)')))
 
+# Parts shared by the job files
+#
+# $(call eq_libs,MACROS) lists the cell and macro Liberty files, eq_job_limits
+# writes the threads, budget and report lines that close every job file, and
+# $(call eq_job_exec,BUILDDIR,NAME) runs the checker there and passes on its
+# exit code.
+eq_libs       = $(call eq_list,$(SYN_CELL_LIBS) $(foreach macro,$(1),$(SYN_LIB_DIR)/$(macro).lib))
+eq_job_limits = echo "threads: $(EQ_THREADS)"; \
+	  echo "budget_wall_s: $(EQ_WALL_S)"; \
+	  echo "report_json: report.json"; \
+	  echo "log_file: eqcheck.log";
+eq_job_exec   = cd $(1) && $(EQUIV) --config job.yaml > run.log 2>&1; \
+	status=$$?; tail -n 30 run.log; echo "$(2): exit $$status"; exit $$status
+
 # $(call eq_run,FILELIST,TOP,NETLIST,MACROS,STAGES,BUILDDIR)
 eq_run = rm -rf $(6)/in && mkdir -p $(6)/in && \
 	echo "eq_run: $(3) against $(2)" && \
@@ -152,18 +166,14 @@ eq_run = rm -rf $(6)/in && mkdir -p $(6)/in && \
 	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
 	  echo "verilog_design1_top: '$(2)'"; \
 	  echo "verilog_design2_top: '$(2)'"; \
-	  echo "liberty_files: [$(call eq_list,$(SYN_CELL_LIBS) $(foreach macro,$(4),$(SYN_LIB_DIR)/$(macro).lib))]"; \
+	  echo "liberty_files: [$(call eq_libs,$(4))]"; \
 	  echo "mode: replace"; \
 	  echo "golden_x: $(EQ_GOLDEN_X)"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['clk']"; \
 	  echo "hints: ['in/stages']"; \
-	  echo "threads: $(EQ_THREADS)"; \
-	  echo "budget_wall_s: $(EQ_WALL_S)"; \
-	  echo "report_json: report.json"; \
-	  echo "log_file: eqcheck.log"; } > $(6)/job.yaml && \
-	cd $(6) && $(EQUIV) --config job.yaml > run.log 2>&1; \
-	status=$$?; tail -n 30 run.log; echo "eq_run: exit $$status"; exit $$status
+	  $(eq_job_limits) } > $(6)/job.yaml && \
+	$(call eq_job_exec,$(6),eq_run)
 
 # Equivalence check unit by unit
 #
@@ -213,12 +223,8 @@ eq_netlists = rm -rf $(5)/in && mkdir -p $(5)/in && \
 	  echo "  - ['in/net.v']"; \
 	  echo "verilog_design1_top: '$(3)'"; \
 	  echo "verilog_design2_top: '$(3)'"; \
-	  echo "liberty_files: [$(call eq_list,$(SYN_CELL_LIBS) $(foreach macro,$(4),$(SYN_LIB_DIR)/$(macro).lib))]"; \
+	  echo "liberty_files: [$(call eq_libs,$(4))]"; \
 	  echo "mode: strict"; \
 	  echo "clock: ['clk']"; \
-	  echo "threads: $(EQ_THREADS)"; \
-	  echo "budget_wall_s: $(EQ_WALL_S)"; \
-	  echo "report_json: report.json"; \
-	  echo "log_file: eqcheck.log"; } > $(5)/job.yaml && \
-	cd $(5) && $(EQUIV) --config job.yaml > run.log 2>&1; \
-	status=$$?; tail -n 30 run.log; echo "eq_netlists: exit $$status"; exit $$status
+	  $(eq_job_limits) } > $(5)/job.yaml && \
+	$(call eq_job_exec,$(5),eq_netlists)
