@@ -6,4 +6,4 @@ dv/checkers/srg_port_chk.sv
 dv/gls/srg_gls_top.sv
 dv/tb/srg_tb_pkg.sv
 dv/tb/tb.sv
-dv/gls/srg_gls_bind.sv
+dv/tb/srg_tb_port_bind.sv

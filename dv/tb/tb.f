@@ -9,6 +9,7 @@ dv/checkers/srg_ldpc_chk.sv
 dv/checkers/srg_eq_chk.sv
 dv/tb/srg_tb_pkg.sv
 dv/tb/tb.sv
+dv/tb/srg_tb_port_bind.sv
 dv/tb/srg_tb_bind.sv
 dv/unit/flow/srg_top_flow_bind.sv
 dv/unit/dec/dec_bind.sv

@@ -1,4 +1,4 @@
-// Gate-level checker binding
+// Port checker binding
 
 bind srg_top srg_port_chk u_port_chk (
     .clk               (clk),
