@@ -90,6 +90,54 @@ where ``b_I`` and ``b_Q`` are the bits of ``u_0(b)``. Branch metrics are
 therefore 9-bit unsigned (7 integer and 2 fraction bits). On a frame's first
 outer pass every a-priori LLR is zero.
 
+Interference cancellation
+-------------------------
+
+The trellis models taps 0 to ``L``. Each ISI profile also holds four extra
+taps ``g_j = (gI_j, gQ_j)``, ``j = 0 .. 3``, signed 8-bit in half sample
+steps, which stand for taps ``L+1+j`` of the channel. Their interference is
+cancelled with soft symbols made from the a-priori LLRs of the pass, so the
+channel is modelled as::
+
+    2 y_n = sum_{k=0..L} h_k x_{n-k} + sum_{j=0..3} g_j x_{n-L-1-j} + noise
+
+The soft value of a bit with a-priori LLR ``A`` is ``xs(A) = T(A)`` for
+``A >= 0`` and ``-T(-A)`` for ``A < 0``, where ``T`` is a table of 32
+entries in sixteenths::
+
+    T(a) = round(16 * tanh(a / 4)),  a = 0 .. 31
+
+=====  ==============================================================
+``a``  ``T(a)``
+=====  ==============================================================
+0-7    0, 4, 7, 10, 12, 14, 14, 15
+8-15   15, 16, 16, 16, 16, 16, 16, 16
+16-31  16
+=====  ==============================================================
+
+``tanh(a / 4)`` is the mean of a bit's symbol value when ``A`` counts half
+units. The soft symbol of symbol ``n`` is ``xsI_n = xs(A_2n)`` and
+``xsQ_n = xs(A_2n+1)``. A symbol before the frame has a soft symbol of zero.
+
+The interference, in sixteenths of a half sample step::
+
+    II_n = sum_{j=0..3} ( gI_j * xsI_{n-L-1-j} - gQ_j * xsQ_{n-L-1-j} )
+    IQ_n = sum_{j=0..3} ( gI_j * xsQ_{n-L-1-j} + gQ_j * xsI_{n-L-1-j} )
+
+and the cancelled sample, with half of it rounded up::
+
+    y'I_n = clamp(yI_n - ((II_n + 16) >> 5), -128, 127)
+    y'Q_n = clamp(yQ_n - ((IQ_n + 16) >> 5), -128, 127)
+
+The cancelled sample ``y'_n`` takes the place of ``y_n`` in every formula of
+the branch metrics above, the sample energy ``v`` included. The energy table
+covers taps 0 to ``L`` only and is unchanged. ``A`` is the a-priori LLR held
+at the start of the pass, as everywhere in the pass.
+
+On a frame's first outer pass every ``A`` is zero, so ``y' = y``. A profile
+whose extra taps are all zero also gives ``y' = y``, and the block then
+decodes exactly as without cancellation.
+
 Windows and engines
 -------------------
 
@@ -155,7 +203,10 @@ reaches every other in ``L`` steps, so the spread of the metrics of one step
 is at most ``3 x 511`` and two candidates of one state differ by at most
 ``4 x 511 = 2044``, which is below ``2^11``. The modulo compare then agrees
 with the true compare, and the outputs above are exact. The formal proofs in
-``dv/formal`` check both statements at small size.
+``dv/formal`` check both statements at small size. The bound depends only on the
+branch metric range. Cancellation changes the sample, not the range of
+``y'`` (the same 8-bit range as ``y``) or the limit of 511, so the bound and
+the proofs hold with it.
 
 Interleaver
 -----------

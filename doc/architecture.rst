@@ -104,11 +104,14 @@ Signal                From     To       Meaning
                                         ``converged`` and ``iters``
 ====================  =======  =======  =======================================
 
-``slot_desc_flat``, ``slot_hdr_flat`` and ``slot_taps_flat`` carry the
-snapshot of each slot's descriptor, code header and taps. They are stable
+``slot_desc_flat``, ``slot_hdr_flat``, ``slot_taps_flat`` and
+``slot_extra_flat`` carry the snapshot of each slot's descriptor, code
+header, taps and extra taps. They are stable
 while the slot is in use. Reserved descriptor bits read as zero, and
 ``slot_taps_flat`` carries only the taps of the build (tap ``k`` I in bits
-``[16k+7:16k]`` and Q in ``[16k+15:16k+8]``).
+``[16k+7:16k]`` and Q in ``[16k+15:16k+8]``). ``slot_extra_flat`` carries the four
+extra taps in both builds, extra tap ``j`` (tap ``L+1+j``) in the same
+layout.
 
 ``in_admit`` and ``ev_admit`` pulse in the cycle of the descriptor
 handshake. A rejection for an invalid profile follows one or more cycles
@@ -186,6 +189,62 @@ asserts both.
 the decoder is idle in the next cycle, and the aborted frame's context must
 start again with ``dec_first_pass``. Egress must not read the decision memory
 of the context being decoded, because the read port is shared.
+
+Interference cancellation
+-------------------------
+
+Each of the four streams (engine 0 forward, engine 0 backward, engine 1
+forward, engine 1 backward) cancels the extra taps in its own front end,
+``srg_cancel``, which sits between ``srg_bcjr_ctl`` and ``srg_bmu``. The
+streams keep one trellis step a cycle, and every stream is delayed by the
+same ``SRG_CANCEL_LAT`` cycles, so their relative timing is as before.
+
+``srg_bcjr_ctl`` gives each stream, beside its sample, a-priori pair and
+tag, the context ``m_context``: the a-priori pairs of symbols ``n-L-1`` to
+``n-L-4``, pair ``j`` (symbol ``n-L-1-j``) in bits ``[12j+11:12j]``, I in the
+low six bits. Pairs of symbols before the frame are zero, and on a first
+pass the whole context is zero. ``srg_cancel`` maps the pairs to soft
+symbols, forms ``y'`` and passes it on with the pair and tag of the step.
+It takes the extra taps of the pass from ``eq_extra`` at ``table_start``.
+An internal wire ``sample_limited`` is high in a cycle in which either
+component of a valid step was limited.
+
+Every a-priori value in a context must be the one held at the pass start,
+although the pass writes extrinsic LLRs over the words it reads. A stream
+keeps, with the word of 16 samples and pairs that it steps through, the
+pairs of the ``L+4`` symbols below that word (its lower context), and picks
+the context of each step from the two. The lower context comes from:
+
+==========================  ===================================================
+Stream and word             Source of the lower context
+==========================  ===================================================
+Forward, frame's first      Zero
+word
+Forward, engine 1's         An extra exchange read of the word below, at the
+warm-up word                pass start (the slot of engine 0's forward stream,
+                            which never fetches in group 0)
+Forward, any other word     The stream's own previous word
+Backward, lowest word of    The hand-off entry of that window, zero for the
+a window                    frame's first window
+Backward, any other word,   An extra exchange read of the word below. That word
+warm-up word included       lies in the window being stepped, or below the
+                            warm-up word, and the pass has not yet written it
+==========================  ===================================================
+
+The hand-off carries the pairs of the last ``L+4`` symbols below each window
+from the forward stream of an engine to its backward stream. The forward
+stream writes entry ``(l+1) mod 3`` when it loads the last word of the
+engine's local window ``l``, and the backward stream reads entry ``l mod 3``
+when it loads the lowest word of local window ``l``, two window periods
+later. In the period between, the forward stream fills the third entry, so
+three entries are needed. Engine 1's forward warm-up word is the last word
+below its first window, so the warm-up fills engine 1's entry 0. Engine 0's
+last backward warm-up takes its pairs from the boundary copy, and the copy
+is the whole word, so it also covers the contexts of the warm-up steps.
+
+Two bound checkers in ``dv/checkers`` assert that no exchange read of the
+equalizer returns a word that the pass has already written, and that every
+context pair that a stream uses equals the pass-start value of its symbol.
 
 Registers and counters
 ----------------------

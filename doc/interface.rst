@@ -169,6 +169,8 @@ Offset     Name                Access  Description
 0x040+4p   ``CODE_HDR[p]``     RW      Code profile ``p`` header
 0x060+8q   ``ISI_TAPS_LO[q]``  RW      Taps 0 and 1 of ISI profile ``q``
 0x064+8q   ``ISI_TAPS_HI[q]``  RW      Taps 2 and 3 of ISI profile ``q``
+0x080+8q   ``ISI_EXTRA_LO[q]`` RW      Extra taps 0 and 1 of ISI profile ``q``
+0x084+8q   ``ISI_EXTRA_HI[q]`` RW      Extra taps 2 and 3 of ISI profile ``q``
 0x400+     ``CODE_ENT[p][e]``  RW      Entry ``e`` of code profile ``p``, at
 0x400p+4e                              0x400 + 0x400p + 4e
 =========  ==================  ======  ========================================
@@ -254,11 +256,21 @@ ISI profiles
 same way. Taps are signed. The reduced build uses taps 0 to 2 and ignores
 tap 3.
 
+``ISI_EXTRA_LO[q]`` and ``ISI_EXTRA_HI[q]`` hold the four extra taps in the
+same layout. Extra tap ``j`` is tap ``L+1+j`` of the channel: taps 4 to 7 at
+the full size and 3 to 6 at the reduced size, where the tap 3 field of
+``ISI_TAPS_HI`` is still ignored. The block cancels their interference with
+soft symbols from the decoder (:doc:`algorithm`). Unlike the other profile
+contents, the extra taps are reset to zero, so software that never writes
+them gets no cancellation. They follow the same valid-bit rule as the taps
+and are copied with them when a descriptor is accepted.
+
 Profile validity
 ----------------
 
-Each profile has a valid bit in ``PROF_VALID``. A write to the header, entries
-or taps of a valid profile returns ``PSLVERR`` and changes nothing. Writing 0
+Each profile has a valid bit in ``PROF_VALID``. A write to the header, entries,
+taps or extra taps of a valid profile returns ``PSLVERR`` and changes
+nothing. Writing 0
 to a valid bit invalidates the profile at once. Writing 1 to a clear bit runs
 the checks below on a code profile, and the write completes (``PREADY`` high)
 when they end, within 300 cycles plus the cycles of any profile copy that runs

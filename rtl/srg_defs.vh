@@ -38,6 +38,14 @@
 `define SRG_ENERGY_SHIFT     12
 `define SRG_CORR_SHIFT       10
 
+// Interference cancellation: soft symbols in sixteenths, cancelled sample limits
+`define SRG_SOFT_FRAC        4
+`define SRG_SOFT_W           6
+`define SRG_SOFT_TABLE       32
+`define SRG_CANCEL_W         16
+`define SRG_SAMPLE_MIN       (-128)
+`define SRG_SAMPLE_MAX       127
+
 // Windows
 `define SRG_WIN              128
 `define SRG_WIN_LOG2         7
@@ -132,6 +140,8 @@
 // Packed per-frame parameters
 `define SRG_HDR_W            32
 `define SRG_TAPS_W           64
+`define SRG_EXTRA_TAPS       4
+`define SRG_EXTRA_W          64
 `define SRG_NSYM_W           (`SRG_NMAX_LOG2)
 `define SRG_DM_ADDR_W        (`SRG_NMAX_LOG2 - `SRG_LANES_LOG2)
 
@@ -152,6 +162,7 @@
 `define SRG_REG_CNT_ITERS    13'h034
 `define SRG_REG_CODE_HDR     13'h040
 `define SRG_REG_ISI_TAPS     13'h060
+`define SRG_REG_ISI_EXTRA    13'h080
 `define SRG_REG_CODE_ENT     13'h400
 `define SRG_ID_VALUE         32'h5352_4701
 

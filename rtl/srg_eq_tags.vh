@@ -32,4 +32,9 @@
 `define SRG_EQ_GAMMA_W (`SRG_BRANCHES * `SRG_BM_W)
 `define SRG_EQ_ADDR_W (`SRG_WIN_LOG2)
 
+// Cancellation context of a step: a-priori pairs of symbols n-L-1 to n-L-4
+`define SRG_EQ_CONTEXT_W (`SRG_EXTRA_TAPS * 2 * `SRG_LLR_W)
+`define SRG_EQ_LOWER (`SRG_ISI_MEM + `SRG_EXTRA_TAPS)
+`define SRG_CANCEL_LAT 2
+
 `endif

@@ -3,6 +3,7 @@ import "DPI-C" function void srg_dpi_frame_begin();
 import "DPI-C" function void srg_dpi_code_hdr(input int hdr);
 import "DPI-C" function void srg_dpi_code_ent(input int index, input int ent);
 import "DPI-C" function void srg_dpi_taps(input int lo, input int hi);
+import "DPI-C" function void srg_dpi_extra_taps(input int lo, input int hi);
 import "DPI-C" function void srg_dpi_desc(input longint desc);
 import "DPI-C" function void srg_dpi_sample(input int iq);
 import "DPI-C" function int srg_dpi_frame_run();

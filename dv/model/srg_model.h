@@ -24,10 +24,12 @@ typedef struct {
     uint16_t ent[SRG_MODEL_NENT_MAX];
 } srg_code_t;
 
-/* ISI profile, signed taps */
+/* ISI profile, signed taps; extra taps xi, xq are taps L+1 to L+4 */
 typedef struct {
     int8_t hi[4];
     int8_t hq[4];
+    int8_t xi[4];
+    int8_t xq[4];
 } srg_isi_t;
 
 /* Build size: isi_mem 3 and nmax 16384, or isi_mem 2 and nmax 2048 */
@@ -103,8 +105,19 @@ int srg_ent_col(uint16_t ent);
 int srg_ent_shift(uint16_t ent);
 int srg_ent_last(uint16_t ent);
 
-/* ISI profile from the ISI_TAPS_LO and ISI_TAPS_HI words */
+/* ISI profile from the ISI_TAPS_LO and ISI_TAPS_HI words; clears the extra taps */
 void srg_isi_from_words(srg_isi_t *isi, uint32_t lo, uint32_t hi);
+
+/* Extra taps from the ISI_EXTRA_LO and ISI_EXTRA_HI words */
+void srg_isi_extra_from_words(srg_isi_t *isi, uint32_t lo, uint32_t hi);
+
+/* Soft value of a bit in sixteenths, from its a-priori LLR (-31 to 31) */
+int srg_soft_value(int llr);
+
+/* Cancelled samples y_out (2*nsym, I then Q) from y and the a-priori LLRs of the pass.
+   apriori may be NULL (all zero), which copies y. */
+void srg_cancel(const srg_build_t *build, const srg_isi_t *isi, int nsym, const int8_t *y,
+                const int8_t *apriori, int8_t *y_out);
 
 /* Case files (dv/tests/cases): 0 on success, -1 with a message on stderr */
 int srg_code_load_file(const char *path, srg_code_t *code);
