@@ -16,6 +16,7 @@ module srg_eq (
     input  wire [`SRG_DESC_W-1:0] eq_desc,
     input  wire [ `SRG_HDR_W-1:0] eq_hdr,
     input  wire [`SRG_TAPS_W-1:0] eq_taps,
+    input  wire [`SRG_EXTRA_W-1:0] eq_extra,
 
     output wire                        eq_sym_rd_en,
     output wire [`SRG_SLOT_ADDR_W-1:0] eq_sym_rd_addr,
