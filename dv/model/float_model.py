@@ -118,9 +118,8 @@ def load_generator(path, code):
     return m.transpose(0, 2, 1, 3).reshape(mb * z, kb * z)
 
 
-def load_taps(path, use_float):
-    lines = open(path).read().splitlines()
-    words = [int(w, 16) for w in data_lines(path)]
+# Four taps from two tap words, or the unquantized taps of the comments
+def tap_pairs(path, words, use_float, label):
     hi, hq = [], []
     for k in range(4):
         half = (words[k // 2] >> (16 * (k & 1))) & 0xFFFF
@@ -128,12 +127,32 @@ def load_taps(path, use_float):
         hq.append((((half >> 8) & 0xFF) ^ 0x80) - 0x80)
     taps = np.array(hi, dtype=float) + 1j * np.array(hq, dtype=float)
     if use_float:
-        fi = [line for line in lines if line.startswith("// float I ")]
-        fq = [line for line in lines if line.startswith("// float Q ")]
+        lines = open(path).read().splitlines()
+        fi = [line for line in lines if line.startswith("// %s I " % label)]
+        fq = [line for line in lines if line.startswith("// %s Q " % label)]
         if fi and fq:
-            taps = (np.array(fi[0].split()[3:], dtype=float)
-                    + 1j * np.array(fq[0].split()[3:], dtype=float))
+            taps = (np.array(fi[0].split()[len(label.split()) + 2:], dtype=float)
+                    + 1j * np.array(fq[0].split()[len(label.split()) + 2:], dtype=float))
     return taps
+
+
+def tap_words(path):
+    words = [int(w, 16) for w in data_lines(path)]
+    if len(words) not in (2, 4):
+        raise SystemExit("%s: expected two or four tap words" % path)
+    return words
+
+
+def load_taps(path, use_float):
+    return tap_pairs(path, tap_words(path)[:2], use_float, "float")
+
+
+# Extra taps L+1 to L+4, or None for a file of two words
+def load_extra_taps(path, use_float):
+    words = tap_words(path)
+    if len(words) == 2:
+        return None
+    return tap_pairs(path, words[2:], use_float, "float extra")
 
 
 class Trellis:
@@ -267,22 +286,47 @@ class Decoder:
         return out
 
 
+# Soft symbols from a-priori LLRs in nats, frames along the first axis
+def soft_symbols(apriori):
+    return np.tanh(apriori[:, 0::2] / 2) + 1j * np.tanh(apriori[:, 1::2] / 2)
+
+
+# Subtract the interference of the extra taps, taken as taps mem+1 onwards,
+# with soft symbols of zero before the frame
+def cancel(y, extra, mem, apriori):
+    xs = soft_symbols(apriori)
+    s = y.shape[1]
+    out = y.copy()
+    for j, g in enumerate(extra):
+        delay = mem + 1 + j
+        if g != 0 and delay < s:
+            out[:, delay:] -= g * xs[:, :s - delay] / 2
+    return out
+
+
 class Receiver:
-    def __init__(self, code_name, isi_name, mem=3, float_taps=True, scale=None):
+    def __init__(self, code_name, isi_name, mem=3, float_taps=True, scale=None, use_extra=True):
         self.code = Code(case_path(code_name, ".code"))
         if self.code.check(16384):
             raise SystemExit("illegal code profile")
         if scale:
             self.code.scale = scale
         self.gen = load_generator(case_path(code_name, ".gen"), self.code).astype(np.float32)
-        self.taps = load_taps(case_path(isi_name, ".isi"), float_taps)[:mem + 1]
+        path = case_path(isi_name, ".isi")
+        self.taps = load_taps(path, float_taps)[:mem + 1]
         self.mem = mem
+
+        # Send every tap of the set through the channel, extra taps included,
+        # and leave the extra taps out of the receiver alone on request
+        extra = load_extra_taps(path, float_taps)
+        self.channel_taps = self.taps if extra is None else np.concatenate([self.taps, extra])
+        self.extra = extra if use_extra and extra is not None and extra.any() else None
         self.trellis = Trellis(self.taps, mem)
         self.perm = self.code.interleaver()
 
     def variance(self, ebn0):
         rate = self.code.k / self.code.n
-        energy = np.sum(np.abs(self.taps) ** 2)
+        energy = np.sum(np.abs(self.channel_taps) ** 2)
         return energy / (8 * rate * 10 ** (ebn0 / 10))
 
     def frames(self, rng, nf, var):
@@ -292,11 +336,13 @@ class Receiver:
         tx = np.empty_like(cw)
         tx[:, self.perm] = cw
         x = (1 - 2 * tx[:, 0::2].astype(float)) + 1j * (1 - 2 * tx[:, 1::2].astype(float))
-        before = ((1 - 2 * rng.integers(0, 2, (nf, self.mem)))
-                  + 1j * (1 - 2 * rng.integers(0, 2, (nf, self.mem))))
+        taps = self.channel_taps
+        mem = len(taps) - 1
+        before = ((1 - 2 * rng.integers(0, 2, (nf, mem)))
+                  + 1j * (1 - 2 * rng.integers(0, 2, (nf, mem))))
         full = np.concatenate([before[:, ::-1], x], axis=1)
         s = x.shape[1]
-        y = sum(self.taps[k] * full[:, self.mem - k:self.mem - k + s] for k in range(self.mem + 1)) / 2
+        y = sum(taps[k] * full[:, mem - k:mem - k + s] for k in range(mem + 1)) / 2
         noise = rng.standard_normal(y.shape) + 1j * rng.standard_normal(y.shape)
         return info, y + np.sqrt(var) * noise
 
@@ -312,7 +358,10 @@ class Receiver:
         used_inner = np.full(nf, inner)
         active = np.arange(nf)
         for p in range(1, outer + 1):
-            ext = equalize(self.trellis, y[active], var, apriori[active])
+            ya = y[active]
+            if self.extra is not None and p > 1:
+                ya = cancel(ya, self.extra, self.mem, apriori[active])
+            ext = equalize(self.trellis, ya, var, apriori[active])
             lam = ext[:, self.perm]
             posts = dec.run(lam, p == 1, inner)
             for it, post in enumerate(posts, 1):
@@ -338,8 +387,8 @@ class Receiver:
 
 
 def fer_batch(args):
-    code, isi, mem, float_taps, scale, ebn0, outer, inner, nf, seed = args
-    rx = Receiver(code, isi, mem, float_taps, scale)
+    code, isi, mem, float_taps, scale, use_extra, ebn0, outer, inner, nf, seed = args
+    rx = Receiver(code, isi, mem, float_taps, scale, use_extra)
     rng = np.random.default_rng(seed)
     var = rx.variance(ebn0)
     info, y = rx.frames(rng, nf, var)
@@ -350,10 +399,12 @@ def fer_batch(args):
 
 
 def cmd_fer(opts):
-    rx = Receiver(opts.code, opts.isi, opts.mem, not opts.int_taps, opts.scale)
-    print("code %s N %d K %d, scale %d/16, taps %s (%s), memory %d, %d x %d iterations"
+    rx = Receiver(opts.code, opts.isi, opts.mem, not opts.int_taps, opts.scale, not opts.no_extra)
+    print("code %s N %d K %d, scale %d/16, taps %s (%s), memory %d, %s, %d x %d iterations"
           % (opts.code, rx.code.n, rx.code.k, rx.code.scale, opts.isi,
-             "integer" if opts.int_taps else "float", opts.mem, opts.outer, opts.inner))
+             "integer" if opts.int_taps else "float", opts.mem,
+             "extra taps cancelled" if rx.extra is not None else "no cancellation",
+             opts.outer, opts.inner))
     print("%8s %8s %8s %10s %10s %10s %8s" % ("Eb/N0", "frames", "errors", "FER", "BER",
                                               "converged", "iters"))
     sys.stdout.flush()
@@ -363,8 +414,8 @@ def cmd_fer(opts):
         batch = 0
         start = time.time()
         while frames < opts.frames and errors < opts.errors:
-            work = [(opts.code, opts.isi, opts.mem, not opts.int_taps, opts.scale, ebn0, opts.outer,
-                     opts.inner, opts.batch, [opts.seed, point, batch + j])
+            work = [(opts.code, opts.isi, opts.mem, not opts.int_taps, opts.scale, not opts.no_extra,
+                     ebn0, opts.outer, opts.inner, opts.batch, [opts.seed, point, batch + j])
                     for j in range(opts.jobs)]
             batch += opts.jobs
             for e, c, it, be in pool.map(fer_batch, work):
@@ -387,7 +438,7 @@ def cmd_check(opts):
 
 
 def cmd_decode(opts):
-    rx = Receiver(opts.code, opts.isi, opts.mem, False)
+    rx = Receiver(opts.code, opts.isi, opts.mem, False, use_extra=not opts.no_extra)
     var = rx.variance(opts.ebn0)
     for path in opts.sym:
         words = [int(w, 16) for w in data_lines(path)]
@@ -422,6 +473,8 @@ def main():
     p.add_argument("--seed", type=int, default=1)
     p.add_argument("--int-taps", action="store_true", help="channel and receiver use the 8-bit taps")
     p.add_argument("--scale", type=int, help="normalization in sixteenths instead of the profile's")
+    p.add_argument("--no-extra", action="store_true",
+                   help="leave the extra taps out of the receiver, not the channel")
     p.set_defaults(func=cmd_fer)
     p = sub.add_parser("check", help="CHECK_ERR mask of code profiles")
     p.add_argument("--mem", type=int, default=3, choices=(2, 3))
@@ -434,6 +487,7 @@ def main():
     p.add_argument("--ebn0", type=float, required=True)
     p.add_argument("--outer", type=int, default=4)
     p.add_argument("--inner", type=int, default=2)
+    p.add_argument("--no-extra", action="store_true", help="leave the extra taps out of the receiver")
     p.add_argument("sym", nargs="+")
     p.set_defaults(func=cmd_decode)
     opts = parser.parse_args()
