@@ -27,7 +27,15 @@ import float_model  # noqa: E402
 CASES = os.path.join(HERE, "..", "tests", "cases")
 TARGET_FER = 1e-2
 LOSS_LIMIT_DB = 0.2
-MODELS = ("float", "fixed")
+MODELS = ("float", "fixed", "float-noextra", "fixed-noextra")
+REQUIRED = ("float", "fixed")
+NUMBERS = {3: "three", 6: "six", 7: "seven"}
+HEADINGS = {"float": "Floating-point model", "fixed": "Bit-exact model",
+            "float-noextra": "Floating-point model without extra taps",
+            "fixed-noextra": "Bit-exact model without extra taps"}
+LABELS = {"float": "Floating-point crossing", "fixed": "Bit-exact crossing",
+          "float-noextra": "Floating-point crossing without extra taps",
+          "fixed-noextra": "Bit-exact crossing without extra taps"}
 BOOTSTRAP_SEED = 1
 BOOTSTRAP_DRAWS = 20000
 
@@ -44,14 +52,17 @@ def rotl(v, k):
 
 
 class Stream:
-    def __init__(self, seed, frames):
+    # The frame's stream takes the first four seed words and the stream of
+    # the symbols that only extra taps reach (older=True) the next four
+    def __init__(self, seed, frames, older=False):
         x = np.full(frames, seed, dtype=U64) * U64(0x100000001B3) + np.arange(frames, dtype=U64)
         self.s = []
-        for _ in range(4):
+        for _ in range(8 if older else 4):
             x = x + U64(0x9E3779B97F4A7C15)
             z = (x ^ (x >> U64(30))) * U64(0xBF58476D1CE4E5B9)
             z = (z ^ (z >> U64(27))) * U64(0x94D049BB133111EB)
             self.s.append(z ^ (z >> U64(31)))
+        self.s = self.s[-4:]
 
     def next(self):
         s0, s1, s2, s3 = self.s
@@ -91,6 +102,12 @@ class Stream:
         return out
 
 
+# Symbols that the builder draws before the frame: three from the frame's
+# stream and, for a set with extra taps, four more from their own stream
+def pre_symbols(taps):
+    return 3 if len(taps) <= 4 else 7
+
+
 # Draw the information bits, symbols before the frame and noise of a batch
 def draw_batch(rx, seed, frames):
     stream = Stream(seed, frames)
@@ -98,6 +115,9 @@ def draw_batch(rx, seed, frames):
         info = stream.bits(rx.code.k)
         pre_bits = stream.bits(6).astype(float)
         noise = stream.gauss(rx.code.n)
+        if pre_symbols(rx.channel_taps) > 3:
+            older = Stream(seed, frames, older=True).bits(8).astype(float)
+            pre_bits = np.concatenate([pre_bits, older], axis=1)
     parity = (info.astype(np.float32) @ rx.gen.T).astype(np.int64) & 1
     cw = np.concatenate([info, parity.astype(np.uint8)], axis=1)
     tx = np.empty_like(cw)
@@ -123,10 +143,10 @@ def variance(taps, code, ebn0):
 _receivers = {}
 
 
-def receiver(opts, float_taps):
-    key = (opts.code, float_taps)
+def receiver(opts, float_taps, use_extra=True):
+    key = (opts.code, opts.isi, float_taps, use_extra)
     if key not in _receivers:
-        _receivers[key] = float_model.Receiver(opts.code, opts.isi, 3, float_taps)
+        _receivers[key] = float_model.Receiver(opts.code, opts.isi, 3, float_taps, use_extra=use_extra)
     return _receivers[key]
 
 
@@ -135,11 +155,11 @@ def batch_seed(opts, ebn0, batch):
 
 
 # Decode a batch in floating point on the unquantized channel
-def run_float(opts, ebn0, batch):
-    rx = receiver(opts, True)
+def run_float(opts, ebn0, batch, use_extra):
+    rx = receiver(opts, True, use_extra)
     info, x, pre, noise = draw_batch(rx, batch_seed(opts, ebn0, batch), opts.batch)
-    var = variance(rx.taps, rx.code, ebn0)
-    y = channel(rx.taps, x, pre) + np.sqrt(var) * noise
+    var = variance(rx.channel_taps, rx.code, ebn0)
+    y = channel(rx.channel_taps, x, pre) + np.sqrt(var) * noise
     bits, done, _, _ = rx.decode(y, var, opts.outer, opts.inner)
     return int((bits != info).any(axis=1).sum()), int(done.sum())
 
@@ -154,9 +174,10 @@ def build_frames(opts, ebn0, seed, out):
 
 
 # Decode a batch of builder frames with the bit-exact model
-def run_fixed(opts, ebn0, batch):
+def run_fixed(opts, ebn0, batch, use_extra):
     seed = batch_seed(opts, ebn0, batch)
-    work = os.path.join(opts.work, "tmp", "%s_%d" % (opts.code, seed))
+    work = os.path.join(opts.work, "tmp", "%s_%s_%d_%s" % (opts.code, opts.isi, seed,
+                                                          "x" if use_extra else "n"))
     os.makedirs(work, exist_ok=True)
     out = os.path.join(work, "f")
     sigma = build_frames(opts, ebn0, seed, out)
@@ -166,7 +187,8 @@ def run_fixed(opts, ebn0, batch):
         prefix = "%s_%d" % (out, frame)
         subprocess.run([opts.cli, "--code", case(opts.code, ".code"), "--isi",
                         case(opts.isi, ".isi"), "--sym", prefix + ".sym", "--desc",
-                        "%016x" % desc, "--out", prefix], check=True)
+                        "%016x" % desc, "--out", prefix] + ([] if use_extra else ["--no-extra"]),
+                       check=True)
         with open(prefix + ".bits") as f:
             got = f.read().split()
         with open(prefix + ".info") as f:
@@ -182,7 +204,8 @@ def run_fixed(opts, ebn0, batch):
 
 
 def run_batch(model, opts, ebn0, batch):
-    return (run_float if model == "float" else run_fixed)(opts, ebn0, batch)
+    run = run_float if model.startswith("float") else run_fixed
+    return run(opts, ebn0, batch, not model.endswith("-noextra"))
 
 
 def case(name, ext):
@@ -194,8 +217,8 @@ def check_stream(opts, ebn0):
     rx = receiver(opts, False)
     seed = batch_seed(opts, ebn0, 0)
     info, x, pre, noise = draw_batch(rx, seed, opts.batch)
-    var = variance(rx.taps, rx.code, ebn0)
-    y = channel(rx.taps, x, pre) + np.sqrt(var) * noise
+    var = variance(rx.channel_taps, rx.code, ebn0)
+    y = channel(rx.channel_taps, x, pre) + np.sqrt(var) * noise
     qi = np.clip(np.floor(y.real + 0.5), -128, 127).astype(int)
     qq = np.clip(np.floor(y.imag + 0.5), -128, 127).astype(int)
     out = os.path.join(opts.work, "tmp", "check_%s" % opts.code)
@@ -300,7 +323,8 @@ def cache_dir(opts):
         if name.startswith("srg_model") or name in ("srg_frames.c", "float_model.py"):
             with open(os.path.join(model_dir, name), "rb") as f:
                 digest.update(f.read())
-    for item in (Stream, draw_batch, channel, variance, batch_seed, run_float, run_fixed):
+    for item in (Stream, pre_symbols, draw_batch, channel, variance, batch_seed, run_float,
+                 run_fixed, run_batch):
         digest.update(inspect.getsource(item).encode())
     return os.path.join(opts.work, "batches", digest.hexdigest()[:12])
 
@@ -447,15 +471,28 @@ def rst_table(header, rows):
     return out
 
 
-# Judge one code: bracketing, error counts at the bracketing points, loss
+# Difference of two crossings with its bootstrap interval, or None
+def difference(found, upper, lower):
+    if upper not in found or lower not in found:
+        return None
+    if found[upper]["cross"] is None or found[lower]["cross"] is None:
+        return None
+    value = found[upper]["cross"] - found[lower]["cross"]
+    return value, percentiles(found[upper]["draws"] - found[lower]["draws"])
+
+
+# Judge one code: bracketing, error counts at the bracketing points, loss,
+# and the gain of cancellation where the models without extra taps ran
 def judge(opts, groups_of_code, rng):
     found = {p[0].model: analyse(p, rng) for p in groups_of_code}
-    result = {"found": found, "loss": None, "range": (None, None), "failures": [], "short": []}
-    for model in MODELS:
+    result = {"found": found, "loss": None, "range": (None, None), "failures": [], "short": [],
+              "gain": difference(found, "fixed-noextra", "fixed"),
+              "float_gain": difference(found, "float-noextra", "float")}
+    for model in [m for m in MODELS if m in found]:
         f = found[model]
         if f["cross"] is None:
-            result["failures"].append("%s: the %s crossing is not bracketed by measured points"
-                                      % (opts.code, model))
+            text = "%s: the %s crossing is not bracketed by measured points" % (opts.code, model)
+            (result["failures"] if model in REQUIRED else result["short"]).append(text)
             continue
         for p in f["pair"]:
             if p.errors < opts.errors:
@@ -470,15 +507,33 @@ def judge(opts, groups_of_code, rng):
     return result
 
 
+# Replace this run's section of the results file, or add it at the end, so
+# that the runs of other targets stay as they are
+def store_section(path, name, lines):
+    begin, end = ".. accuracy section %s" % name, ".. end of accuracy section %s" % name
+    text = open(path).read().split("\n") if os.path.exists(path) else []
+    block = [begin] + lines + [end]
+    if begin in text and end in text:
+        first, last = text.index(begin), text.index(end)
+        text = text[:first] + block + text[last + 1:]
+    else:
+        while text and text[-1] == "":
+            text.pop()
+        text = text + ([""] if text else []) + block
+    with open(path, "w") as f:
+        f.write("\n".join(text) + "\n")
+
+
 def write_results(opts, cases, groups, verdicts):
+    cancel = receiver(cases[0], True).extra is not None
     lines = []
-    lines.append(".. Generated by dv/accuracy/accuracy.py through `make accuracy %s`, do not edit."
-                 % opts.make_vars)
+    lines.append(".. Generated by dv/accuracy/accuracy.py through `make %s %s`, do not edit."
+                 % (opts.target, opts.make_vars))
     lines.append(".. Batch seed = %d * 1000000 + 100 * Eb/N0 * 1000 + batch index, %d frames a "
                  "batch, bootstrap seed %d." % (opts.seed, opts.batch, BOOTSTRAP_SEED))
     lines.append("")
-    lines.append("Fixed-point accuracy")
-    lines.append("====================")
+    lines.append(opts.title)
+    lines.append("=" * len(opts.title))
     lines.append("")
     lines.append("Each code runs with taps ``%s`` at %d outer by %d inner iterations with early "
                  "stop. Each point stops after %d frame errors or %d frames, counted in batch "
@@ -488,11 +543,22 @@ def write_results(opts, cases, groups, verdicts):
                  % (opts.isi, opts.outer, opts.inner, opts.errors, opts.max_batches * opts.batch))
     lines.append("")
     lines.append("Both models see frames from the same random stream. Frame ``i`` of a batch "
-                 "seed draws its information bits, the three symbols before the frame and its "
+                 "seed draws its information bits, the %s symbols before the frame and its "
                  "Gaussian noise draws from the stream of ``srg_frames``, which ``accuracy.py`` "
                  "reproduces in NumPy and compares with the builder before the sweep. The two "
-                 "models run at different Eb/N0 points, so their frames differ.")
+                 "models run at different Eb/N0 points, so their frames differ."
+                 % NUMBERS.get(pre_symbols(receiver(cases[0], True).channel_taps), "several"))
     lines.append("")
+    if cancel:
+        lines.append("The channel holds every tap of the set, the extra taps included. Both models "
+                     "cancel the extra taps from the second outer pass on: the floating-point "
+                     "model with soft symbols ``tanh(A/2)`` of its own a-priori LLRs and the "
+                     "unquantized extra taps, the bit-exact model as the algorithm "
+                     "specification defines it. The models without extra taps decode the same "
+                     "frames with the extra taps left out of the receiver (``--no-extra``), "
+                     "which then sees them as noise. A model and its counterpart without "
+                     "extra taps decode exactly the same frames at the same Eb/N0.")
+        lines.append("")
     lines.append("- The floating-point model (``float_model.py``, full-frame max-log BCJR and "
                  "min-sum) receives ``y = (1/2) sum_k h_k x_(n-k) + sqrt(var) w`` with the "
                  "unquantized taps of the tap file, ``var`` from those taps and the same noise "
@@ -508,7 +574,7 @@ def write_results(opts, cases, groups, verdicts):
         title = "Code %s" % code_opts.code
         lines += [title, "-" * len(title), ""]
         for group in code_groups:
-            name = "Floating-point model" if group[0].model == "float" else "Bit-exact model"
+            name = HEADINGS[group[0].model]
             rows = []
             for p in group:
                 if p.frames:
@@ -525,9 +591,9 @@ def write_results(opts, cases, groups, verdicts):
             lines.append("")
         v = verdicts[code_opts.code]
         rows = []
-        for model in MODELS:
+        for model in [m for m in MODELS if m in v["found"]]:
             f = v["found"][model]
-            label = "Floating-point crossing" if model == "float" else "Bit-exact crossing"
+            label = LABELS[model]
             if f["cross"] is None:
                 rows.append([label, "unbracketed", "--"])
             else:
@@ -535,6 +601,15 @@ def write_results(opts, cases, groups, verdicts):
                 rows.append([label, "%.3f" % f["cross"], "%.3f to %.3f" % (lo, hi)])
         rows.append(["Loss", fmt_db(v["loss"], "none"),
                      "%s to %s" % (fmt_db(v["range"][0], "open"), fmt_db(v["range"][1], "open"))])
+        for key, label in (("gain", "Bit-exact gain of cancellation"),
+                           ("float_gain", "Floating-point gain of cancellation")):
+            model = "fixed-noextra" if key == "gain" else "float-noextra"
+            if model not in v["found"]:
+                continue
+            if v[key] is None:
+                rows.append([label, "none", "open to open"])
+            else:
+                rows.append([label, "%.3f" % v[key][0], "%.3f to %.3f" % v[key][1]])
         lines += rst_table(["Value", "Eb/N0 (dB)", "95 % interval (dB)"], rows)
         lines.append("")
         if v["short"]:
@@ -551,6 +626,12 @@ def write_results(opts, cases, groups, verdicts):
                  "takes the same percentiles of the fixed-point minus the floating-point draws. "
                  "The error of the straight-line interpolation itself is not included."
                  % BOOTSTRAP_DRAWS)
+    if any("fixed-noextra" in v["found"] for v in verdicts.values()):
+        lines.append("")
+        lines.append("The gain of cancellation is the crossing without extra taps minus the "
+                     "crossing with them, and its interval is formed in the same way. The "
+                     "bootstrap draws the two models independently, although they decode the "
+                     "same frames, so the interval is likely wider than a paired one would be.")
     lines.append("")
     lines.append("The specification's limit is a loss of at most %.1f dB." % LOSS_LIMIT_DB)
     lines.append("")
@@ -568,10 +649,24 @@ def write_results(opts, cases, groups, verdicts):
                         "%.3f dB) reaches past it." % (v["loss"], low, high))
             if v["short"]:
                 text += " The run is incomplete."
+        if v["gain"] is not None:
+            gain, (low, high) = v["gain"]
+            if gain > 0 and low > 0:
+                text += (" Cancellation gains the bit-exact model %.3f dB (95 %% interval %.3f "
+                         "to %.3f dB) on the same frames." % (gain, low, high))
+            elif gain > 0:
+                text += (" Cancellation gains the bit-exact model %.3f dB on the same frames, "
+                         "but the 95 %% interval (%.3f to %.3f dB) includes no gain."
+                         % (gain, low, high))
+            else:
+                text += (" Cancellation gains the bit-exact model nothing: its crossing lies "
+                         "%.3f dB above the one without extra taps (95 %% interval of the gain "
+                         "%.3f to %.3f dB)." % (-gain, low, high))
+        elif "fixed-noextra" in v["found"]:
+            text += " The gain of cancellation is not measured, because a crossing is missing."
         lines.append("- ``%s``: %s" % (code_opts.code, text))
     lines.append("")
-    with open(opts.results, "w") as f:
-        f.write("\n".join(lines))
+    store_section(opts.results, opts.section, lines)
 
 
 # Parse a case as CODE float=E,E,... fixed=E,E,...
@@ -585,8 +680,8 @@ def parse_case(opts, words):
         if model not in MODELS or not values:
             raise SystemExit("bad point list %r, expected float=E,E or fixed=E,E" % word)
         points[model] = sorted(float(v) for v in values.split(","))
-    if set(points) != set(MODELS):
-        raise SystemExit("case %s needs points for both models" % words[0])
+    if not set(REQUIRED) <= set(points):
+        raise SystemExit("case %s needs points for the float and fixed models" % words[0])
     return case_opts, points
 
 
@@ -604,6 +699,9 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--minutes", type=float, help="stop taking new batches after this long")
     parser.add_argument("--make-vars", default="", help="make variables to name in the results")
+    parser.add_argument("--target", default="accuracy", help="make target to name in the results")
+    parser.add_argument("--section", default="release", help="section of the results file to write")
+    parser.add_argument("--title", default="Fixed-point accuracy")
     parser.add_argument("--builder", required=True)
     parser.add_argument("--cli", required=True)
     parser.add_argument("--work", required=True)
@@ -617,7 +715,7 @@ def main():
     for words in opts.case:
         case_opts, points = parse_case(opts, words)
         cases.append(case_opts)
-        groups.append([[Point(case_opts, m, e) for e in points[m]] for m in MODELS])
+        groups.append([[Point(case_opts, m, e) for e in points[m]] for m in MODELS if m in points])
 
     for case_opts, code_groups in zip(cases, groups):
         print("accuracy: %s, %s, %d x %d iterations, %s, %d jobs, batches in %s"
@@ -638,7 +736,7 @@ def main():
     failures, short = [], []
     for case_opts in cases:
         v = verdicts[case_opts.code]
-        for model in MODELS:
+        for model in [m for m in MODELS if m in v["found"]]:
             f = v["found"][model]
             if f["cross"] is not None:
                 lo, hi = percentiles(f["draws"])
@@ -647,6 +745,10 @@ def main():
         if v["loss"] is not None:
             print("accuracy: %s loss %.3f dB (95 %% interval %.3f to %.3f)"
                   % (case_opts.code, v["loss"], v["range"][0], v["range"][1]))
+        for key, label in (("gain", "bit-exact"), ("float_gain", "floating-point")):
+            if v[key] is not None:
+                print("accuracy: %s %s gain of cancellation %.3f dB (95 %% interval %.3f to %.3f)"
+                      % (case_opts.code, label, v[key][0], v[key][1][0], v[key][1][1]))
         failures += v["failures"]
         short += v["short"]
     print("accuracy: results in %s" % opts.results)
