@@ -27,6 +27,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_eq.v" -match "*eq_hdr*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_bmu.v" -match "*scaled_mag*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_bmu_pipe.v" -match "*power*"
 
+// The cancelled sums keep their fraction bits only for the carry, and the limit flag is read only by a bound checker
+lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_cancel.v" -match "*'sum'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_cancel.v" -match "*'sample_limited'*"
+
 // The reduced build ignores tap 3
 lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_bmu.v" -match "*taps*"
 
