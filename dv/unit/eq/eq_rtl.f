@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/srg_acs_pick.v
+rtl/srg_cancel.v
 rtl/srg_bmu_pipe.v
 rtl/srg_bmu.v
 rtl/srg_acs_fwd.v
