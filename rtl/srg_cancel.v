@@ -23,7 +23,6 @@ module srg_cancel (
     localparam TAPS = `SRG_EXTRA_TAPS;
     localparam TAP_W = `SRG_TAP_W;
     localparam LLR_W = `SRG_LLR_W;
-    localparam SOFT_W = `SRG_SOFT_W;
     localparam SAMPLE_W = `SRG_SAMPLE_W;
     localparam PRIOR_W = 2 * `SRG_LLR_W;
     localparam TAG_W = `SRG_EQ_TAG_W;
@@ -31,47 +30,75 @@ module srg_cancel (
     localparam DATA_W = TAG_W - VALID - 1;
     localparam SUM_W = `SRG_CANCEL_W;
     localparam SHIFT = `SRG_SOFT_FRAC + 1;
-    localparam PRODUCT_W = TAP_W + SOFT_W - 1;
-    localparam TERM_W = PRODUCT_W + 1;
-    localparam HALF_W = PRODUCT_W + 2;
     localparam SHIFTED_W = SUM_W - SHIFT;
+    localparam BITS = 2 * TAPS;
+    localparam PRODUCTS = 2 * TAPS;
+    localparam PARTS = 2 * PRODUCTS;
+    localparam LEVEL_W = 3;
+    localparam DIGITS_W = 7;
+    localparam FINE_LSB = 0;
+    localparam COARSE_LSB = 3;
+    localparam FINE_NEGATIVE = 6;
     localparam [SHIFT-1:0] ROUND = (1 << (SHIFT - 1)) - 1;
     localparam signed [SHIFTED_W-1:0] LIMIT_HIGH = `SRG_SAMPLE_MAX;
     localparam signed [SHIFTED_W-1:0] LIMIT_LOW = `SRG_SAMPLE_MIN;
 
-    // Soft value table, sixteenths of tanh(a / 4)
-    function [SOFT_W-1:0] soft_magnitude;
-        input [LLR_W-1:0] magnitude;
+    // Soft value level of an a-priori LLR
+    //
+    // Levels 0 to 7 stand for T(|A|) = 0, 4, 7, 10, 12, 14, 15 and 16.
+    function [LEVEL_W-1:0] soft_level;
+        input [LLR_W-1:0] llr;
         begin
-            case (magnitude)
-                6'd0:    soft_magnitude = 6'd0;
-                6'd1:    soft_magnitude = 6'd4;
-                6'd2:    soft_magnitude = 6'd7;
-                6'd3:    soft_magnitude = 6'd10;
-                6'd4:    soft_magnitude = 6'd12;
-                6'd5:    soft_magnitude = 6'd14;
-                6'd6:    soft_magnitude = 6'd14;
-                6'd7:    soft_magnitude = 6'd15;
-                6'd8:    soft_magnitude = 6'd15;
-                default: soft_magnitude = 6'd16;
+            case (llr)
+                6'd0:                     soft_level = 3'd0;
+                6'd1, -6'd1:              soft_level = 3'd1;
+                6'd2, -6'd2:              soft_level = 3'd2;
+                6'd3, -6'd3:              soft_level = 3'd3;
+                6'd4, -6'd4:              soft_level = 3'd4;
+                6'd5, 6'd6, -6'd5, -6'd6: soft_level = 3'd5;
+                6'd7, 6'd8, -6'd7, -6'd8: soft_level = 3'd6;
+                default:                  soft_level = 3'd7;
             endcase
         end
     endfunction
 
-    // Soft value of an a-priori LLR
-    function [SOFT_W-1:0] soft_value;
-        input [LLR_W-1:0] llr;
-        reg [ LLR_W-1:0] magnitude;
-        reg [SOFT_W-1:0] value;
+    // Signed digits of a level
+    //
+    // Each soft value is a coarse digit (4, 8 or 16) plus or minus a fine
+    // digit (1, 2 or 4), so a product takes two shifted taps and no
+    // multiplier.
+    function [DIGITS_W-1:0] level_digits;
+        input [LEVEL_W-1:0] level;
         begin
-            magnitude  = llr[LLR_W-1] ? -llr : llr;
-            value      = soft_magnitude(magnitude);
-            soft_value = llr[LLR_W-1] ? -value : value;
+            case (level)
+                3'd0:    level_digits = 7'b0_000_000;  // 0
+                3'd1:    level_digits = 7'b0_001_000;  // 4
+                3'd2:    level_digits = 7'b1_010_001;  // 8 - 1
+                3'd3:    level_digits = 7'b0_010_010;  // 8 + 2
+                3'd4:    level_digits = 7'b0_010_100;  // 8 + 4
+                3'd5:    level_digits = 7'b1_100_010;  // 16 - 2
+                3'd6:    level_digits = 7'b1_100_001;  // 16 - 1
+                default: level_digits = 7'b0_100_000;  // 16
+            endcase
         end
     endfunction
 
-    genvar j;
+    // Sum the partial products and their carries
+    function [SUM_W-1:0] sum_parts;
+        input [PARTS*SUM_W-1:0] parts;
+        input [PARTS-1:0] carries;
+        integer n;
+        begin
+            sum_parts = {SUM_W{1'b0}};
+            for (n = 0; n < PARTS; n = n + 1) begin
+                sum_parts = sum_parts + parts[n*SUM_W+:SUM_W] + {{(SUM_W - 1) {1'b0}}, carries[n]};
+            end
+        end
+    endfunction
+
+    genvar k;
     genvar c;
+    genvar p;
 
     // Capture the extra taps of the pass
     reg [`SRG_EXTRA_W-1:0] extra_reg;
@@ -82,77 +109,26 @@ module srg_cancel (
         end
     end
 
-    // Stage 1: soft symbols, products and pair sums
-    //
-    // The terms carry the opposite sign of the interference, so stage 2
-    // cancels it by adding.
-    wire [2*TAPS*TERM_W-1:0] term;
+    // Stage 1: soft value levels and signs
+    reg  [BITS*LEVEL_W-1:0] level_reg;
+    reg  [        BITS-1:0] sign_reg;
+    reg  [  2*SAMPLE_W-1:0] sample1_reg;
+    reg  [     PRIOR_W-1:0] prior1_reg;
+    reg  [      DATA_W-1:0] tag1_reg;
+    reg                     valid1_reg;
+    wire [BITS*LEVEL_W-1:0] level_next;
+    wire [        BITS-1:0] sign_next;
 
     generate
-        for (j = 0; j < TAPS; j = j + 1) begin : g_term
-            wire signed [    TAP_W-1:0] tap_i;
-            wire signed [    TAP_W-1:0] tap_q;
-            wire signed [   SOFT_W-1:0] soft_i;
-            wire signed [   SOFT_W-1:0] soft_q;
-            wire signed [PRODUCT_W-1:0] ii;
-            wire signed [PRODUCT_W-1:0] qq;
-            wire signed [PRODUCT_W-1:0] iq;
-            wire signed [PRODUCT_W-1:0] qi;
-            wire signed [   TERM_W-1:0] ii_wide;
-            wire signed [   TERM_W-1:0] qq_wide;
-            wire signed [   TERM_W-1:0] iq_wide;
-            wire signed [   TERM_W-1:0] qi_wide;
-
-            assign tap_i = extra_reg[2*j*TAP_W+:TAP_W];
-            assign tap_q = extra_reg[(2*j+1)*TAP_W+:TAP_W];
-            assign soft_i = soft_value(s_context[2*j*LLR_W+:LLR_W]);
-            assign soft_q = soft_value(s_context[(2*j+1)*LLR_W+:LLR_W]);
-
-            assign ii = tap_i * soft_i;
-            assign qq = tap_q * soft_q;
-            assign iq = tap_i * soft_q;
-            assign qi = tap_q * soft_i;
-            assign ii_wide = {ii[PRODUCT_W-1], ii};
-            assign qq_wide = {qq[PRODUCT_W-1], qq};
-            assign iq_wide = {iq[PRODUCT_W-1], iq};
-            assign qi_wide = {qi[PRODUCT_W-1], qi};
-
-            assign term[j*TERM_W+:TERM_W] = qq_wide - ii_wide;
-            assign term[(TAPS+j)*TERM_W+:TERM_W] = -iq_wide - qi_wide;
-        end
-    endgenerate
-
-    reg  [  2*HALF_W-1:0] low_reg;
-    reg  [  2*HALF_W-1:0] high_reg;
-    reg  [2*SAMPLE_W-1:0] sample1_reg;
-    reg  [   PRIOR_W-1:0] prior1_reg;
-    reg  [    DATA_W-1:0] tag1_reg;
-    reg                   valid1_reg;
-    wire [  2*HALF_W-1:0] low_next;
-    wire [  2*HALF_W-1:0] high_next;
-
-    generate
-        for (c = 0; c < 2; c = c + 1) begin : g_pair
-            wire [TAPS*TERM_W-1:0] part;
-            wire [     HALF_W-1:0] term0;
-            wire [     HALF_W-1:0] term1;
-            wire [     HALF_W-1:0] term2;
-            wire [     HALF_W-1:0] term3;
-
-            assign part = term[c*TAPS*TERM_W+:TAPS*TERM_W];
-            assign term0 = {part[TERM_W-1], part[0+:TERM_W]};
-            assign term1 = {part[2*TERM_W-1], part[TERM_W+:TERM_W]};
-            assign term2 = {part[3*TERM_W-1], part[2*TERM_W+:TERM_W]};
-            assign term3 = {part[4*TERM_W-1], part[3*TERM_W+:TERM_W]};
-
-            assign low_next[c*HALF_W+:HALF_W] = term0 + term1;
-            assign high_next[c*HALF_W+:HALF_W] = term2 + term3;
+        for (k = 0; k < BITS; k = k + 1) begin : g_level
+            assign level_next[k*LEVEL_W+:LEVEL_W] = soft_level(s_context[k*LLR_W+:LLR_W]);
+            assign sign_next[k] = s_context[(k+1)*LLR_W-1];
         end
     endgenerate
 
     always @(posedge clk) begin
-        low_reg     <= low_next;
-        high_reg    <= high_next;
+        level_reg   <= level_next;
+        sign_reg    <= sign_next;
         sample1_reg <= s_sample;
         prior1_reg  <= s_prior;
         tag1_reg    <= s_tag[TAG_W-1:VALID+1];
@@ -166,34 +142,69 @@ module srg_cancel (
         end
     end
 
-    // Stage 2: cancelled sample, rounded and limited
+    // Stage 2: products, cancelled sample and limit
     //
-    // y - ((I + 16) >> 5) equals (32 y - I + 15) >> 5, so the rounding and
-    // the subtraction join the sum of the terms.
+    // y - ((I + 16) >> 5) equals (32 y + 15 - I) >> 5, so the rounding and
+    // the subtraction join the sum of the products. Component 0 (I) adds
+    // gQ xsQ and subtracts gI xsI, component 1 (Q) subtracts gI xsQ and
+    // gQ xsI, for each extra tap j. Product p takes tap j = p / 2 and the
+    // soft symbol of context pair j.
     wire [2*SAMPLE_W-1:0] sample_next;
     wire [           1:0] limit_next;
 
     generate
-        for (c = 0; c < 2; c = c + 1) begin : g_limit
-            wire signed [ SAMPLE_W-1:0] y;
-            wire signed [   HALF_W-1:0] low;
-            wire signed [   HALF_W-1:0] high;
-            wire signed [    SUM_W-1:0] y_wide;
-            wire signed [    SUM_W-1:0] low_wide;
-            wire signed [    SUM_W-1:0] high_wide;
-            wire signed [    SUM_W-1:0] sum;
-            wire signed [SHIFTED_W-1:0] shifted;
-            wire                        above;
-            wire                        below;
+        for (c = 0; c < 2; c = c + 1) begin : g_component
+            wire        [PARTS*SUM_W-1:0] parts;
+            wire        [      PARTS-1:0] carries;
+            wire signed [   SAMPLE_W-1:0] y;
+            wire signed [      SUM_W-1:0] y_wide;
+            wire signed [      SUM_W-1:0] sum;
+            wire signed [  SHIFTED_W-1:0] shifted;
+            wire                          above;
+            wire                          below;
+
+            for (p = 0; p < PRODUCTS; p = p + 1) begin : g_product
+                localparam J = p / 2;
+                localparam Q_BIT = (p % 2 == 0) ? 1 : 0;
+                localparam Q_TAP = (p % 2 == c) ? 1 : 0;
+                localparam TAP = 2 * J + Q_TAP;
+                localparam BIT = 2 * J + Q_BIT;
+                localparam [0:0] NEGATE = (c == 0 && Q_BIT == 1) ? 1'b0 : 1'b1;
+
+                wire [   TAP_W-1:0] tap;
+                wire [   SUM_W-1:0] tap_wide;
+                wire [DIGITS_W-1:0] digits;
+                wire [   SUM_W-1:0] coarse;
+                wire [   SUM_W-1:0] fine;
+                wire                coarse_negative;
+                wire                fine_negative;
+
+                assign tap = extra_reg[TAP*TAP_W+:TAP_W];
+                assign tap_wide = {{(SUM_W - TAP_W) {tap[TAP_W-1]}}, tap};
+                assign digits = level_digits(level_reg[BIT*LEVEL_W+:LEVEL_W]);
+
+                // Select the shifted taps
+                assign coarse = (digits[COARSE_LSB] ? tap_wide << 2 : {SUM_W{1'b0}})
+                              | (digits[COARSE_LSB+1] ? tap_wide << 3 : {SUM_W{1'b0}})
+                              | (digits[COARSE_LSB+2] ? tap_wide << 4 : {SUM_W{1'b0}});
+                assign fine = (digits[FINE_LSB] ? tap_wide : {SUM_W{1'b0}})
+                            | (digits[FINE_LSB+1] ? tap_wide << 1 : {SUM_W{1'b0}})
+                            | (digits[FINE_LSB+2] ? tap_wide << 2 : {SUM_W{1'b0}});
+
+                // Negate as the inverse plus a carry
+                assign coarse_negative = sign_reg[BIT] ^ NEGATE;
+                assign fine_negative = coarse_negative ^ digits[FINE_NEGATIVE];
+
+                assign parts[2*p*SUM_W+:SUM_W] = coarse ^ {SUM_W{coarse_negative}};
+                assign parts[(2*p+1)*SUM_W+:SUM_W] = fine ^ {SUM_W{fine_negative}};
+                assign carries[2*p] = coarse_negative;
+                assign carries[2*p+1] = fine_negative;
+            end
 
             assign y = sample1_reg[c*SAMPLE_W+:SAMPLE_W];
-            assign low = low_reg[c*HALF_W+:HALF_W];
-            assign high = high_reg[c*HALF_W+:HALF_W];
             assign y_wide = {{(SUM_W - SAMPLE_W - SHIFT) {y[SAMPLE_W-1]}}, y, ROUND};
-            assign low_wide = {{(SUM_W - HALF_W) {low[HALF_W-1]}}, low};
-            assign high_wide = {{(SUM_W - HALF_W) {high[HALF_W-1]}}, high};
 
-            assign sum = y_wide + low_wide + high_wide;
+            assign sum = y_wide + sum_parts(parts, carries);
             assign shifted = sum[SUM_W-1:SHIFT];
             assign above = (shifted > LIMIT_HIGH);
             assign below = (shifted < LIMIT_LOW);
