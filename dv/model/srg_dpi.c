@@ -10,6 +10,8 @@ typedef struct {
     srg_code_t code;
     uint32_t taps_lo;
     uint32_t taps_hi;
+    uint32_t extra_lo;
+    uint32_t extra_hi;
     uint64_t desc;
     int nsamples;
     int8_t y[SRG_MODEL_NMAX];
@@ -52,6 +54,8 @@ void srg_dpi_frame_begin(void)
     state.nsamples = 0;
     state.words = 0;
     state.status = 0;
+    state.extra_lo = 0;
+    state.extra_hi = 0;
     memset(state.bits, 0, sizeof state.bits);
     memset(state.decisions, 0, sizeof state.decisions);
 }
@@ -74,6 +78,12 @@ void srg_dpi_taps(int lo, int hi)
 {
     state.taps_lo = (uint32_t)lo;
     state.taps_hi = (uint32_t)hi;
+}
+
+void srg_dpi_extra_taps(int lo, int hi)
+{
+    state.extra_lo = (uint32_t)lo;
+    state.extra_hi = (uint32_t)hi;
 }
 
 void srg_dpi_desc(long long desc)
@@ -116,6 +126,7 @@ int srg_dpi_frame_run(void)
     }
 
     srg_isi_from_words(&isi, state.taps_lo, state.taps_hi);
+    srg_isi_extra_from_words(&isi, state.extra_lo, state.extra_hi);
     srg_frame_decode_full(current_build(), &state.code, &isi, sigma, outer_max, inner, state.y,
                           state.bits, state.decisions, &outcome);
     state.words = srg_code_k(&state.code) / 32;

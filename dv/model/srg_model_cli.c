@@ -10,11 +10,12 @@ static void usage(void)
 {
     fprintf(stderr,
             "usage: srg_model_cli --code F.code --isi F.isi --sym F.sym --desc HEX\n"
-            "                     [--mem 2|3] [--out PREFIX]\n"
+            "                     [--mem 2|3] [--out PREFIX] [--no-extra]\n"
             "       srg_model_cli --check F.code [--mem 2|3]\n"
             "Decodes one frame. F.sym holds one sample a line as 4 hex digits (Q in the\n"
             "high byte). The bits words go to PREFIX.bits and the status word to\n"
-            "PREFIX.stat, or both to standard output.\n");
+            "PREFIX.stat, or both to standard output. --no-extra decodes with the\n"
+            "extra taps of F.isi left out.\n");
     exit(2);
 }
 
@@ -61,6 +62,7 @@ int main(int argc, char **argv)
     const char *out = NULL;
     unsigned long long desc = 0;
     int have_desc = 0;
+    int no_extra = 0;
     srg_build_t build = {3, SRG_MODEL_NMAX};
     srg_code_t code;
     srg_isi_t isi;
@@ -74,6 +76,10 @@ int main(int argc, char **argv)
     int i;
 
     for (i = 1; i < argc; i++) {
+        if (!strcmp(argv[i], "--no-extra")) {
+            no_extra = 1;
+            continue;
+        }
         if (i + 1 >= argc)
             usage();
         if (!strcmp(argv[i], "--code"))
@@ -111,6 +117,8 @@ int main(int argc, char **argv)
         usage();
     if (srg_code_load_file(code_path, &code) != 0 || srg_isi_load_file(isi_path, &isi) != 0)
         return 1;
+    if (no_extra)
+        srg_isi_extra_from_words(&isi, 0, 0);
     if (srg_code_check(&build, &code) != 0) {
         fprintf(stderr, "srg_model_cli: %s fails check %04x\n", code_path,
                 (unsigned)srg_code_check(&build, &code));

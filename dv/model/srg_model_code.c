@@ -144,6 +144,20 @@ void srg_isi_from_words(srg_isi_t *isi, uint32_t lo, uint32_t hi)
         isi->hi[k + 2] = (int8_t)(uint8_t)(hi >> (16 * k));
         isi->hq[k + 2] = (int8_t)(uint8_t)(hi >> (16 * k + 8));
     }
+    memset(isi->xi, 0, sizeof isi->xi);
+    memset(isi->xq, 0, sizeof isi->xq);
+}
+
+void srg_isi_extra_from_words(srg_isi_t *isi, uint32_t lo, uint32_t hi)
+{
+    int j;
+
+    for (j = 0; j < 2; j++) {
+        isi->xi[j] = (int8_t)(uint8_t)(lo >> (16 * j));
+        isi->xq[j] = (int8_t)(uint8_t)(lo >> (16 * j + 8));
+        isi->xi[j + 2] = (int8_t)(uint8_t)(hi >> (16 * j));
+        isi->xq[j + 2] = (int8_t)(uint8_t)(hi >> (16 * j + 8));
+    }
 }
 
 /* Read the next hex word of a case file, 1 at the end of the file */
@@ -220,7 +234,10 @@ int srg_isi_load_file(const char *path, srg_isi_t *isi)
     FILE *file = fopen(path, "r");
     uint32_t lo;
     uint32_t hi;
-    uint32_t extra;
+    uint32_t extra_lo = 0;
+    uint32_t extra_hi = 0;
+    uint32_t rest;
+    int status;
 
     if (!file) {
         fprintf(stderr, "srg_model: cannot open %s\n", path);
@@ -231,12 +248,21 @@ int srg_isi_load_file(const char *path, srg_isi_t *isi)
         fclose(file);
         return -1;
     }
-    if (read_word(file, &extra, 8) != 1) {
+
+    /* Read the optional extra tap words */
+    status = read_word(file, &extra_lo, 8);
+    if (status == 0 && read_word(file, &extra_hi, 8) != 0) {
+        fprintf(stderr, "srg_model: %s: bad or missing fourth tap word\n", path);
+        fclose(file);
+        return -1;
+    }
+    if (status < 0 || (status == 0 && read_word(file, &rest, 8) != 1)) {
         fprintf(stderr, "srg_model: %s: text after the tap words\n", path);
         fclose(file);
         return -1;
     }
     fclose(file);
     srg_isi_from_words(isi, lo, hi);
+    srg_isi_extra_from_words(isi, extra_lo, extra_hi);
     return 0;
 }

@@ -11,6 +11,16 @@
 #define WINDOW      128
 #define WARMUP      16
 #define STATES_MAX  64
+#define EXTRA_TAPS  4
+#define SOFT_TABLE  32
+#define SAMPLE_MIN  (-128)
+#define SAMPLE_MAX  127
+
+/* round(16 tanh(a / 4)) for a = 0 .. 31 */
+static const int8_t soft_table[SOFT_TABLE] = {
+    0,  4,  7,  10, 12, 14, 14, 15, 15, 16, 16, 16, 16, 16, 16, 16,
+    16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16,
+};
 
 typedef struct {
     int taps;
@@ -53,6 +63,54 @@ static int penalty(int bit, int llr)
 static const uint16_t *gamma_row(const trellis_t *tr, int n)
 {
     return tr->gamma + (size_t)n * (size_t)tr->branches;
+}
+
+int srg_soft_value(int llr)
+{
+    int magnitude = llr < 0 ? -llr : llr;
+
+    /* Values past the LLR limit keep the table's last entry */
+    if (magnitude >= SOFT_TABLE)
+        magnitude = SOFT_TABLE - 1;
+    return llr < 0 ? -soft_table[magnitude] : soft_table[magnitude];
+}
+
+void srg_cancel(const srg_build_t *build, const srg_isi_t *isi, int nsym, const int8_t *y,
+                const int8_t *apriori, int8_t *y_out)
+{
+    int n;
+    int j;
+
+    if (!apriori) {
+        memmove(y_out, y, (size_t)nsym * 2);
+        return;
+    }
+    for (n = 0; n < nsym; n++) {
+        int32_t ii = 0;
+        int32_t iq = 0;
+        int yi = y[2 * n];
+        int yq = y[2 * n + 1];
+
+        /* Sum the extra taps against the soft symbols n-L-1 to n-L-4 */
+        for (j = 0; j < EXTRA_TAPS; j++) {
+            int m = n - build->isi_mem - 1 - j;
+            int si;
+            int sq;
+
+            if (m < 0)
+                continue;
+            si = srg_soft_value(apriori[2 * m]);
+            sq = srg_soft_value(apriori[2 * m + 1]);
+            ii += isi->xi[j] * si - isi->xq[j] * sq;
+            iq += isi->xi[j] * sq + isi->xq[j] * si;
+        }
+
+        /* Subtract the rounded interference and limit */
+        y_out[2 * n] = (int8_t)clamp_int(yi - (int)shift_floor((int64_t)ii + 16, 5), SAMPLE_MIN,
+                                         SAMPLE_MAX);
+        y_out[2 * n + 1] = (int8_t)clamp_int(yq - (int)shift_floor((int64_t)iq + 16, 5),
+                                             SAMPLE_MIN, SAMPLE_MAX);
+    }
 }
 
 /* Record the spread of one step's metrics and stop on a broken bound */
@@ -279,6 +337,7 @@ void srg_eq_pass_stats(const srg_build_t *build, const srg_isi_t *isi, int sigma
     int32_t *alpha;
     int32_t *beta;
     int8_t *prior;
+    int8_t *cancelled;
     int windows;
     int engine0_windows;
     int w;
@@ -301,7 +360,8 @@ void srg_eq_pass_stats(const srg_build_t *build, const srg_isi_t *isi, int sigma
     alpha = (int32_t *)malloc(sizeof(int32_t) * (size_t)nsym * (size_t)tr.states);
     beta = (int32_t *)malloc(sizeof(int32_t) * WINDOW * (size_t)tr.states);
     prior = (int8_t *)calloc((size_t)nsym * 2, 1);
-    if (!gamma || !alpha || !beta || !prior) {
+    cancelled = (int8_t *)malloc((size_t)nsym * 2);
+    if (!gamma || !alpha || !beta || !prior || !cancelled) {
         fprintf(stderr, "srg_model: out of memory\n");
         abort();
     }
@@ -309,8 +369,11 @@ void srg_eq_pass_stats(const srg_build_t *build, const srg_isi_t *isi, int sigma
     /* Copy the a-priori LLRs, because ext may overwrite them */
     if (apriori)
         memcpy(prior, apriori, (size_t)nsym * 2);
+
+    /* Cancel the extra taps with the pass-start soft symbols */
+    srg_cancel(build, isi, nsym, y, apriori ? prior : NULL, cancelled);
     tr.gamma = gamma;
-    branch_metrics(&tr, isi, sigma, y, prior, gamma);
+    branch_metrics(&tr, isi, sigma, cancelled, prior, gamma);
 
     /* Split the windows between the two engines */
     windows = (nsym + WINDOW - 1) / WINDOW;
@@ -337,6 +400,7 @@ void srg_eq_pass_stats(const srg_build_t *build, const srg_isi_t *isi, int sigma
     free(alpha);
     free(beta);
     free(prior);
+    free(cancelled);
 }
 
 void srg_eq_pass(const srg_build_t *build, const srg_isi_t *isi, int sigma,
