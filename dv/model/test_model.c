@@ -11,6 +11,7 @@ void srg_dpi_frame_begin(void);
 void srg_dpi_code_hdr(int hdr);
 void srg_dpi_code_ent(int index, int ent);
 void srg_dpi_taps(int lo, int hi);
+void srg_dpi_extra_taps(int lo, int hi);
 void srg_dpi_desc(long long desc);
 void srg_dpi_sample(int iq);
 int srg_dpi_frame_run(void);
@@ -1140,6 +1141,403 @@ static void test_eq_spread(tally_t *tally)
     }
 }
 
+/* Interference cancellation */
+
+/* exp(x) from its series, so the soft table is checked without the maths library */
+static double series_exp(double x)
+{
+    double term = 1.0;
+    double sum = 1.0;
+    int i;
+
+    for (i = 1; i < 120; i++) {
+        term *= x / i;
+        sum += term;
+    }
+    return sum;
+}
+
+static void test_soft_values(tally_t *tally)
+{
+    static const int spot[5][2] = {{0, 0}, {1, 4}, {8, 15}, {9, 16}, {31, 16}};
+    char what[64];
+    int a;
+
+    for (a = 0; a < 5; a++) {
+        sprintf(what, "T(%d)", spot[a][0]);
+        EXPECT_EQ(tally, srg_soft_value(spot[a][0]), spot[a][1], what);
+    }
+
+    /* Compare every entry with round(16 tanh(a / 4)) */
+    for (a = 0; a < 32; a++) {
+        double growth = series_exp(a / 2.0);
+        double value = 16.0 * (growth - 1.0) / (growth + 1.0);
+
+        sprintf(what, "T(%d) against 16 tanh(a / 4) = %.3f", a, value);
+        EXPECT_EQ(tally, srg_soft_value(a), (int)(value + 0.5), what);
+    }
+
+    /* Negative LLRs take the negated entry */
+    for (a = 0; a < 32; a++) {
+        sprintf(what, "xs(-%d)", a);
+        EXPECT_EQ(tally, srg_soft_value(-a), -srg_soft_value(a), what);
+    }
+    EXPECT_EQ(tally, srg_soft_value(-1), -4, "xs(-1)");
+    EXPECT_EQ(tally, srg_soft_value(-9), -16, "xs(-9)");
+    EXPECT_EQ(tally, srg_soft_value(-31), -16, "xs(-31)");
+}
+
+/* Cancelled last symbol of a frame of L + 2 symbols: extra tap 0 against symbol 0 */
+static void cancel_single(tally_t *tally, const srg_build_t *build, const int *tap,
+                          const int *llr, const int *sample, const int *want, const char *name)
+{
+    int nsym = build->isi_mem + 2;
+    int8_t y[2 * 8];
+    int8_t prior[2 * 8];
+    int8_t out[2 * 8];
+    srg_isi_t isi;
+    char what[128];
+    int n;
+
+    memset(&isi, 0, sizeof isi);
+    isi.hi[0] = 32;
+    isi.xi[0] = (int8_t)tap[0];
+    isi.xq[0] = (int8_t)tap[1];
+    memset(prior, 0, sizeof prior);
+    prior[0] = (int8_t)llr[0];
+    prior[1] = (int8_t)llr[1];
+    for (n = 0; n < nsym; n++) {
+        y[2 * n] = (int8_t)sample[0];
+        y[2 * n + 1] = (int8_t)sample[1];
+    }
+    srg_cancel(build, &isi, nsym, y, prior, out);
+    sprintf(what, "L %d %s: y'I", build->isi_mem, name);
+    EXPECT_EQ(tally, out[2 * (nsym - 1)], want[0], what);
+    sprintf(what, "L %d %s: y'Q", build->isi_mem, name);
+    EXPECT_EQ(tally, out[2 * (nsym - 1) + 1], want[1], what);
+    for (n = 0; n < nsym - 1; n++) {
+        sprintf(what, "L %d %s: symbol %d before the tap reaches symbol 0", build->isi_mem,
+                name, n);
+        EXPECT_EQ(tally, out[2 * n] != y[2 * n] || out[2 * n + 1] != y[2 * n + 1], 0, what);
+    }
+}
+
+static void test_cancel_rounding(tally_t *tally)
+{
+    /* Tap I Q, LLR I Q, sample I Q, expected y' I Q, with the sums worked out by hand */
+    static const struct {
+        int tap[2];
+        int llr[2];
+        int sample[2];
+        int want[2];
+        const char *name;
+    } cases[] = {
+        {{-1, 0}, {9, 0}, {10, 5}, {10, 5}, "II = -16 rounds to 0"},
+        {{1, 0}, {7, 0}, {10, 5}, {10, 5}, "II = 15 rounds to 0"},
+        {{1, 0}, {9, 9}, {10, 5}, {9, 4}, "II = 16 rounds to 1, IQ = 16 too"},
+        {{3, 0}, {9, 9}, {10, 5}, {8, 3}, "II = 48 rounds to 2, IQ = 48 too"},
+        {{-3, 0}, {9, 0}, {10, 5}, {11, 5}, "II = -48 rounds to -1"},
+        {{-7, 0}, {2, 0}, {10, 5}, {12, 5}, "II = -49 rounds to -2, IQ = 0"},
+        {{0, 1}, {9, 0}, {10, 5}, {10, 4}, "IQ from tap Q and soft I"},
+        {{0, 2}, {0, 9}, {10, 5}, {11, 5}, "II from tap Q and soft Q"},
+        {{20, -12}, {4, -2}, {10, -20}, {5, -11}, "complex tap, II 156, IQ -284"},
+        {{55, 0}, {9, -9}, {-100, 100}, {-128, 127}, "both rails reached exactly"},
+        {{57, 0}, {9, -9}, {-100, 100}, {-128, 127}, "both rails passed by one"},
+        {{-128, 0}, {31, -31}, {127, -128}, {127, -128}, "rails at the largest tap"},
+        {{127, 127}, {-31, 31}, {127, -128}, {127, -128}, "upper rail from both parts of the tap"},
+        {{127, -128}, {-9, -31}, {0, 0}, {127, -1}, "largest single-tap sum, II -4080"},
+    };
+    size_t c;
+
+    for (c = 0; c < sizeof cases / sizeof cases[0]; c++) {
+        cancel_single(tally, &full_build, cases[c].tap, cases[c].llr, cases[c].sample,
+                      cases[c].want, cases[c].name);
+        cancel_single(tally, &reduced_build, cases[c].tap, cases[c].llr, cases[c].sample,
+                      cases[c].want, cases[c].name);
+    }
+}
+
+/* Four taps against the first symbols, so the symbols before the frame count as zero */
+static void check_cancel_positions(tally_t *tally, const srg_build_t *build)
+{
+    static const int soft_llr[4] = {4, 3, 2, 1};
+    static const int want_tail[4] = {-3, -9, -16, -24};
+    int lower = build->isi_mem + 4;
+    int nsym = lower + 3;
+    int8_t y[2 * 16];
+    int8_t prior[2 * 16];
+    int8_t out[2 * 16];
+    srg_isi_t isi;
+    char what[96];
+    int n;
+
+    memset(&isi, 0, sizeof isi);
+    memset(y, 0, sizeof y);
+    for (n = 0; n < 4; n++)
+        isi.xi[n] = (int8_t)(8 * (n + 1));
+    for (n = 0; n < nsym; n++) {
+        prior[2 * n] = (int8_t)(n < 4 ? soft_llr[n] : 31);
+        prior[2 * n + 1] = (int8_t)(n < 4 ? 0 : -31);
+    }
+
+    /* Hand sums: 8*12; 8*10 + 16*12; 8*7 + 16*10 + 24*12; 8*4 + 16*7 + 24*10 + 32*12 */
+    srg_cancel(build, &isi, nsym, y, prior, out);
+    for (n = 0; n <= lower; n++) {
+        int want = n <= build->isi_mem ? 0 : want_tail[n - build->isi_mem - 1];
+
+        sprintf(what, "L %d symbol %d: y'I", build->isi_mem, n);
+        EXPECT_EQ(tally, out[2 * n], want, what);
+        sprintf(what, "L %d symbol %d: y'Q", build->isi_mem, n);
+        EXPECT_EQ(tally, out[2 * n + 1], 0, what);
+    }
+}
+
+static void test_cancel_positions(tally_t *tally)
+{
+    check_cancel_positions(tally, &full_build);
+    check_cancel_positions(tally, &reduced_build);
+}
+
+static long floor_div(long num, long den)
+{
+    long quotient = num / den;
+
+    if (num % den != 0 && (num < 0) != (den < 0))
+        quotient--;
+    return quotient;
+}
+
+/* Random samples, taps and LLRs against a second reading of the formulas */
+static void check_cancel_random(tally_t *tally, const srg_build_t *build, uint32_t seed)
+{
+    static const int table[32] = {0,  4,  7,  10, 12, 14, 14, 15, 15, 16, 16,
+                                  16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16,
+                                  16, 16, 16, 16, 16, 16, 16, 16, 16, 16};
+    enum { NSYM = 400 };
+    int8_t y[2 * NSYM];
+    int8_t prior[2 * NSYM];
+    int8_t out[2 * NSYM];
+    int8_t in_place[2 * NSYM];
+    srg_isi_t isi;
+    uint32_t rng = seed;
+    int trial;
+    int bad = 0;
+    int limited = 0;
+    char what[96];
+
+    for (trial = 0; trial < 20; trial++) {
+        int span = trial < 10 ? 40 : 128;
+        int n;
+        int j;
+
+        memset(&isi, 0, sizeof isi);
+        for (j = 0; j < 4; j++) {
+            isi.xi[j] = (int8_t)rng_range(&rng, -span, span < 128 ? span : 127);
+            isi.xq[j] = (int8_t)rng_range(&rng, -span, span < 128 ? span : 127);
+        }
+        for (n = 0; n < 2 * NSYM; n++) {
+            y[n] = (int8_t)rng_range(&rng, -128, 127);
+            prior[n] = (int8_t)rng_range(&rng, -31, 31);
+        }
+        srg_cancel(build, &isi, NSYM, y, prior, out);
+        memcpy(in_place, y, sizeof y);
+        srg_cancel(build, &isi, NSYM, in_place, prior, in_place);
+        bad += memcmp(in_place, out, sizeof out) != 0;
+
+        for (n = 0; n < NSYM; n++) {
+            long sum_i = 0;
+            long sum_q = 0;
+            long want_i;
+            long want_q;
+
+            for (j = 0; j < 4; j++) {
+                int m = n - build->isi_mem - 1 - j;
+                int a_i = m < 0 ? 0 : prior[2 * m];
+                int a_q = m < 0 ? 0 : prior[2 * m + 1];
+                int s_i = a_i < 0 ? -table[-a_i] : table[a_i];
+                int s_q = a_q < 0 ? -table[-a_q] : table[a_q];
+
+                sum_i += isi.xi[j] * s_i - isi.xq[j] * s_q;
+                sum_q += isi.xi[j] * s_q + isi.xq[j] * s_i;
+            }
+
+            /* Floor division written out, so no shift of a negative value is relied on */
+            want_i = y[2 * n] - floor_div(sum_i + 16, 32);
+            want_q = y[2 * n + 1] - floor_div(sum_q + 16, 32);
+            limited += want_i < -128 || want_i > 127 || want_q < -128 || want_q > 127;
+            want_i = want_i < -128 ? -128 : (want_i > 127 ? 127 : want_i);
+            want_q = want_q < -128 ? -128 : (want_q > 127 ? 127 : want_q);
+            if (out[2 * n] != want_i || out[2 * n + 1] != want_q) {
+                if (!bad)
+                    printf("    mismatch: L %d trial %d symbol %d: y' %d %d, expected %ld %ld\n",
+                           build->isi_mem, trial, n, out[2 * n], out[2 * n + 1], want_i,
+                           want_q);
+                bad++;
+            }
+        }
+    }
+    sprintf(what, "L %d random cancelled samples differ", build->isi_mem);
+    EXPECT_EQ(tally, bad, 0, what);
+    sprintf(what, "L %d random cases reach the limit", build->isi_mem);
+    expect(tally, limited > 0, what, limited, 1);
+    printf("    L %d: 8000 symbols, %d limited\n", build->isi_mem, limited);
+}
+
+static void test_cancel_random(tally_t *tally)
+{
+    check_cancel_random(tally, &full_build, 101u);
+    check_cancel_random(tally, &reduced_build, 102u);
+}
+
+static uint32_t checksum(const int8_t *data, int len)
+{
+    uint32_t hash = 2166136261u;
+    int i;
+
+    for (i = 0; i < len; i++) {
+        hash ^= (uint8_t)data[i];
+        hash *= 16777619u;
+    }
+    return hash;
+}
+
+/* Random taps 0 to L, samples and LLRs of one pass */
+static void pass_inputs(const srg_build_t *build, uint32_t seed, int nsym, srg_isi_t *isi,
+                        int8_t *y, int8_t *prior)
+{
+    uint32_t rng = seed;
+    int k;
+    int n;
+
+    memset(isi, 0, sizeof *isi);
+    for (k = 0; k <= build->isi_mem; k++) {
+        isi->hi[k] = (int8_t)rng_range(&rng, -60, 60);
+        isi->hq[k] = (int8_t)rng_range(&rng, -60, 60);
+    }
+    for (n = 0; n < 2 * nsym; n++) {
+        y[n] = (int8_t)rng_range(&rng, -100, 100);
+        prior[n] = (int8_t)rng_range(&rng, -31, 31);
+    }
+}
+
+/* Zero extra taps, a first pass or zero a-priori LLRs decode as without cancellation.
+   The checksums are those of the extrinsic LLRs of the model without cancellation on
+   the same inputs: without a-priori LLRs, then with them. */
+static void test_cancel_neutral(tally_t *tally)
+{
+    static const struct {
+        int mem;
+        int nsym;
+        uint32_t seed;
+        uint32_t sum_first;
+        uint32_t sum_later;
+    } cases[3] = {
+        {3, 300, 31u, 0xb2265ba9u, 0x2a118b2eu},
+        {2, 200, 32u, 0x92b88cbau, 0x681d5f11u},
+        {3, 64, 33u, 0x5dd650b1u, 0x44b0a239u},
+    };
+    int c;
+
+    for (c = 0; c < 3; c++) {
+        const srg_build_t *build = cases[c].mem == 3 ? &full_build : &reduced_build;
+        int nsym = cases[c].nsym;
+        int8_t *y = malloc((size_t)nsym * 2);
+        int8_t *prior = malloc((size_t)nsym * 2);
+        int8_t *zero = calloc((size_t)nsym * 2, 1);
+        int8_t *ext = malloc((size_t)nsym * 2);
+        int8_t *out = malloc((size_t)nsym * 2);
+        srg_isi_t isi;
+        uint32_t rng = 500u + (uint32_t)c;
+        char what[96];
+        int j;
+
+        pass_inputs(build, cases[c].seed, nsym, &isi, y, prior);
+        srg_eq_pass(build, &isi, 40, nsym, y, NULL, ext);
+        sprintf(what, "case %d: first pass, zero extra taps", c);
+        EXPECT_EQ(tally, checksum(ext, 2 * nsym), cases[c].sum_first, what);
+        srg_eq_pass(build, &isi, 40, nsym, y, prior, ext);
+        sprintf(what, "case %d: later pass, zero extra taps", c);
+        EXPECT_EQ(tally, checksum(ext, 2 * nsym), cases[c].sum_later, what);
+        srg_cancel(build, &isi, nsym, y, prior, out);
+        sprintf(what, "case %d: zero extra taps change y", c);
+        EXPECT_EQ(tally, memcmp(out, y, (size_t)nsym * 2) != 0, 0, what);
+
+        /* Nonzero extra taps without a-priori information */
+        for (j = 0; j < 4; j++) {
+            isi.xi[j] = (int8_t)rng_range(&rng, -128, 127);
+            isi.xq[j] = (int8_t)rng_range(&rng, -128, 127);
+        }
+        srg_eq_pass(build, &isi, 40, nsym, y, NULL, ext);
+        sprintf(what, "case %d: first pass with extra taps", c);
+        EXPECT_EQ(tally, checksum(ext, 2 * nsym), cases[c].sum_first, what);
+        srg_eq_pass(build, &isi, 40, nsym, y, zero, ext);
+        sprintf(what, "case %d: zero a-priori LLRs with extra taps", c);
+        EXPECT_EQ(tally, checksum(ext, 2 * nsym), cases[c].sum_first, what);
+        srg_cancel(build, &isi, nsym, y, NULL, out);
+        sprintf(what, "case %d: no a-priori LLRs change y", c);
+        EXPECT_EQ(tally, memcmp(out, y, (size_t)nsym * 2) != 0, 0, what);
+        srg_cancel(build, &isi, nsym, y, zero, out);
+        sprintf(what, "case %d: zero a-priori LLRs change y", c);
+        EXPECT_EQ(tally, memcmp(out, y, (size_t)nsym * 2) != 0, 0, what);
+
+        free(y);
+        free(prior);
+        free(zero);
+        free(ext);
+        free(out);
+    }
+}
+
+/* A later pass equalizes y' with the pass-start LLRs, also when it writes over them */
+static void test_cancel_pass(tally_t *tally)
+{
+    static const int sizes[3][2] = {{3, 300}, {2, 200}, {3, 544}};
+    int c;
+
+    for (c = 0; c < 3; c++) {
+        const srg_build_t *build = sizes[c][0] == 3 ? &full_build : &reduced_build;
+        int nsym = sizes[c][1];
+        int8_t *y = malloc((size_t)nsym * 2);
+        int8_t *prior = malloc((size_t)nsym * 2);
+        int8_t *cancelled = malloc((size_t)nsym * 2);
+        int8_t *ext = malloc((size_t)nsym * 2);
+        int8_t *plain = malloc((size_t)nsym * 2);
+        int8_t *shared = malloc((size_t)nsym * 2);
+        srg_isi_t isi;
+        srg_isi_t bare;
+        char what[96];
+        int j;
+
+        pass_inputs(build, 40u + (uint32_t)c, nsym, &isi, y, prior);
+        bare = isi;
+        for (j = 0; j < 4; j++) {
+            isi.xi[j] = (int8_t)(j & 1 ? -30 + 8 * j : 45 - 10 * j);
+            isi.xq[j] = (int8_t)(j < 2 ? 20 : -25);
+        }
+
+        srg_cancel(build, &isi, nsym, y, prior, cancelled);
+        srg_eq_pass(build, &isi, 40, nsym, y, prior, ext);
+        srg_eq_pass(build, &bare, 40, nsym, cancelled, prior, plain);
+        sprintf(what, "L %d S %d: pass differs from a pass on y'", build->isi_mem, nsym);
+        EXPECT_EQ(tally, memcmp(ext, plain, (size_t)nsym * 2) != 0, 0, what);
+        srg_eq_pass(build, &bare, 40, nsym, y, prior, plain);
+        sprintf(what, "L %d S %d: extra taps leave the pass unchanged", build->isi_mem, nsym);
+        EXPECT_EQ(tally, memcmp(ext, plain, (size_t)nsym * 2) != 0, 1, what);
+
+        memcpy(shared, prior, (size_t)nsym * 2);
+        srg_eq_pass(build, &isi, 40, nsym, y, shared, shared);
+        sprintf(what, "L %d S %d: in-place pass differs", build->isi_mem, nsym);
+        EXPECT_EQ(tally, memcmp(ext, shared, (size_t)nsym * 2) != 0, 0, what);
+
+        free(y);
+        free(prior);
+        free(cancelled);
+        free(ext);
+        free(plain);
+        free(shared);
+    }
+}
+
 /* Whole frames */
 
 /* Map codeword bits onto symbols in transmitted order and pass them through the channel */
@@ -1371,6 +1769,123 @@ static void test_frame_random(tally_t *tally)
         check_random_frame(tally, &reduced_build, &code, 18, 8, 2, seed, 1);
 }
 
+/* Noisy random codeword through taps 0 to 3 and the four extra taps (even, so exact) */
+#define DPI_EXTRA_NOISE 6
+
+static void transmit_extra(const srg_code_t *code, const srg_isi_t *isi, const uint8_t *word,
+                           uint32_t *rng, int noise, int8_t *y)
+{
+    int n = srg_code_n(code);
+    int nsym = n / 2;
+    int lower = 7;
+    uint8_t *tx = malloc((size_t)n);
+    int *u = calloc((size_t)(nsym + lower), sizeof(int));
+    int i;
+    int k;
+
+    for (i = 0; i < n; i++)
+        tx[srg_ileave_pos(code, i)] = word[i];
+    for (i = 0; i < lower; i++)
+        u[i] = rng_range(rng, 0, 3);
+    for (i = 0; i < nsym; i++)
+        u[i + lower] = tx[2 * i] | (tx[2 * i + 1] << 1);
+    for (i = 0; i < nsym; i++) {
+        int si = 0;
+        int sq = 0;
+
+        for (k = 0; k <= lower; k++) {
+            int sym = u[i + lower - k];
+            int tap_i = k < 4 ? isi->hi[k] : isi->xi[k - 4];
+            int tap_q = k < 4 ? isi->hq[k] : isi->xq[k - 4];
+
+            si += tap_i * sym_xi(sym) - tap_q * sym_xq(sym);
+            sq += tap_i * sym_xq(sym) + tap_q * sym_xi(sym);
+        }
+        y[2 * i] = (int8_t)(si / 2);
+        y[2 * i + 1] = (int8_t)(sq / 2);
+    }
+
+    /* Add roughly Gaussian noise from four uniform draws */
+    for (i = 0; i < n; i++) {
+        int sum = y[i];
+        int d;
+
+        for (d = 0; d < 4; d++)
+            sum += rng_range(rng, -noise, noise);
+        y[i] = (int8_t)(sum > 127 ? 127 : (sum < -128 ? -128 : sum));
+    }
+    free(tx);
+    free(u);
+}
+
+/* Count the differences of a DPI frame from a direct decode */
+static int dpi_differences(const srg_outcome_t *outcome, const uint32_t *bits,
+                           const uint8_t *decisions, int words, int n)
+{
+    long long status = srg_dpi_status();
+    int bad = 0;
+    int i;
+
+    bad += (int)((status >> 19) & 1) != outcome->converged;
+    bad += (int)((status >> 20) & 0xf) != outcome->outer;
+    bad += (int)((status >> 24) & 7) != outcome->inner;
+    bad += (int)((status >> 32) & 0x1fff) != outcome->unsat;
+    for (i = 0; i < words; i++)
+        bad += (uint32_t)srg_dpi_bits_word(i) != bits[i];
+    for (i = 0; i < n; i++)
+        bad += srg_dpi_decision(i) != decisions[i];
+    return bad;
+}
+
+/* Extra taps through the DPI layer; the taps registered before stay in place */
+static void dpi_extra_frames(tally_t *tally, const srg_code_t *code, const srg_isi_t *isi,
+                             uint32_t *rng)
+{
+    static const uint32_t extra_lo = 0x06f20814u;
+    static const uint32_t extra_hi = 0x0206fc0au;
+    srg_isi_t with_extra = *isi;
+    srg_outcome_t outcome[2];
+    uint8_t word[384];
+    uint8_t decisions[2][384];
+    uint32_t bits[2][8];
+    int8_t y[384];
+    int changed = 0;
+    int words;
+    int pass;
+    int i;
+
+    srg_isi_extra_from_words(&with_extra, extra_lo, extra_hi);
+    EXPECT_EQ(tally, with_extra.xi[0] == 20 && with_extra.xq[0] == 8 && with_extra.xi[1] == -14 &&
+                         with_extra.xq[1] == 6 && with_extra.xi[2] == 10 &&
+                         with_extra.xq[2] == -4 && with_extra.xi[3] == 6 && with_extra.xq[3] == 2,
+              1, "extra tap words");
+    random_codeword(code, rng, word);
+    transmit_extra(code, &with_extra, word, rng, DPI_EXTRA_NOISE, y);
+    srg_frame_decode_full(&full_build, code, &with_extra, 40, 4, 1, y, bits[0], decisions[0],
+                          &outcome[0]);
+    srg_frame_decode_full(&full_build, code, isi, 40, 4, 1, y, bits[1], decisions[1],
+                          &outcome[1]);
+    printf("    extra taps: converged %d outer %d, without them: converged %d outer %d\n",
+           outcome[0].converged, outcome[0].outer, outcome[1].converged, outcome[1].outer);
+    changed = outcome[0].outer != outcome[1].outer || outcome[0].unsat != outcome[1].unsat;
+    for (i = 0; i < 384; i++)
+        changed |= decisions[0][i] != decisions[1][i];
+    EXPECT_EQ(tally, changed, 1, "DPI extra frame decodes alike with and without extra taps");
+
+    for (pass = 0; pass < 2; pass++) {
+        srg_dpi_frame_begin();
+        if (pass == 0)
+            srg_dpi_extra_taps((int)extra_lo, (int)extra_hi);
+        srg_dpi_desc(0x0042LL | (40LL << 24) | (3LL << 32));
+        for (i = 0; i < 192; i++)
+            srg_dpi_sample((y[2 * i] & 0xff) | ((y[2 * i + 1] & 0xff) << 8));
+        words = srg_dpi_frame_run();
+        EXPECT_EQ(tally, words, 6, "DPI extra frame bits words");
+        EXPECT_EQ(tally, dpi_differences(&outcome[pass], bits[pass], decisions[pass], words, 384),
+                  0, pass == 0 ? "DPI frame with extra taps" : "DPI frame after frame_begin");
+    }
+}
+
 /* DPI layer against direct calls */
 static void test_dpi(tally_t *tally)
 {
@@ -1442,6 +1957,9 @@ static void test_dpi(tally_t *tally)
         bad += srg_dpi_decision(i) != decisions[i];
     EXPECT_EQ(tally, bad, 0, "DPI noisy bits");
 
+    /* Send a frame through the extra taps, then the same samples without them */
+    dpi_extra_frames(tally, &code, &isi, &rng);
+
     /* Refuse a short frame and an illegal profile */
     srg_dpi_frame_begin();
     for (i = 0; i < 191; i++)
@@ -1453,6 +1971,20 @@ static void test_dpi(tally_t *tally)
     srg_dpi_code_ent(code.nent - 1, ent_word(0, 25, 1));
     EXPECT_EQ(tally, srg_dpi_code_check(), 0, "DPI code check in the reduced build");
     srg_dpi_build(3, 16384);
+}
+
+static int write_isi(tally_t *tally, const char *path, const char *text)
+{
+    FILE *file = fopen(path, "w");
+
+    if (!file) {
+        printf("    cannot write %s\n", path);
+        tally->checks_failed++;
+        return 0;
+    }
+    fputs(text, file);
+    fclose(file);
+    return 1;
 }
 
 /* Case-file loaders */
@@ -1502,6 +2034,42 @@ static void test_loaders(tally_t *tally)
     EXPECT_EQ(tally, isi.hq[2], -8, "tap 2 Q");
     EXPECT_EQ(tally, isi.hi[3], 6, "tap 3 I");
     EXPECT_EQ(tally, isi.hq[3], 4, "tap 3 Q");
+
+    EXPECT_EQ(tally, isi.xi[0] | isi.xq[0] | isi.xi[1] | isi.xq[1] | isi.xi[2] | isi.xq[2] |
+                         isi.xi[3] | isi.xq[3],
+              0, "extra taps of a two-word file");
+
+    /* Read the extra taps of a four-word file */
+    if (!write_isi(tally, isi_path, "// taps\n10e8fc3c\n0406f80c\n// extra taps\n7f80fe01\n00ff1d03\n"))
+        return;
+    EXPECT_EQ(tally, srg_isi_load_file(isi_path, &isi), 0, "four-word ISI file load");
+    EXPECT_EQ(tally, isi.hi[3], 6, "tap 3 I of a four-word file");
+    EXPECT_EQ(tally, isi.xi[0], 1, "extra tap 0 I");
+    EXPECT_EQ(tally, isi.xq[0], -2, "extra tap 0 Q");
+    EXPECT_EQ(tally, isi.xi[1], -128, "extra tap 1 I");
+    EXPECT_EQ(tally, isi.xq[1], 127, "extra tap 1 Q");
+    EXPECT_EQ(tally, isi.xi[2], 3, "extra tap 2 I");
+    EXPECT_EQ(tally, isi.xq[2], 29, "extra tap 2 Q");
+    EXPECT_EQ(tally, isi.xi[3], -1, "extra tap 3 I");
+    EXPECT_EQ(tally, isi.xq[3], 0, "extra tap 3 Q");
+
+    /* Clear the extra taps with the main tap words */
+    srg_isi_from_words(&isi, 0x10e8fc3cu, 0x0406f80cu);
+    EXPECT_EQ(tally, isi.xi[1] | isi.xq[1] | isi.xi[2] | isi.xq[3], 0,
+              "extra taps after srg_isi_from_words");
+    srg_isi_extra_from_words(&isi, 0x7f80fe01u, 0x00ff1d03u);
+    EXPECT_EQ(tally, isi.xi[1] == -128 && isi.xq[3] == 0 && isi.hi[0] == 60, 1,
+              "extra taps from words");
+
+    /* Refuse three and five tap words */
+    if (!write_isi(tally, isi_path, "10e8fc3c\n0406f80c\n7f80fe01\n"))
+        return;
+    printf("    a message about the fourth tap word is expected here\n");
+    EXPECT_EQ(tally, srg_isi_load_file(isi_path, &isi), -1, "three-word ISI file");
+    if (!write_isi(tally, isi_path, "10e8fc3c\n0406f80c\n7f80fe01\n00ff1d03\n00000000\n"))
+        return;
+    printf("    a message about text after the tap words is expected here\n");
+    EXPECT_EQ(tally, srg_isi_load_file(isi_path, &isi), -1, "five-word ISI file");
 
     /* Refuse a file with a missing entry */
     file = fopen(code_path, "w");
@@ -1625,6 +2193,12 @@ int main(int argc, char **argv)
     run_test(&tally, "eq_windows", test_eq_windows);
     run_test(&tally, "eq_in_place", test_eq_in_place);
     run_test(&tally, "eq_spread", test_eq_spread);
+    run_test(&tally, "soft_values", test_soft_values);
+    run_test(&tally, "cancel_rounding", test_cancel_rounding);
+    run_test(&tally, "cancel_positions", test_cancel_positions);
+    run_test(&tally, "cancel_random", test_cancel_random);
+    run_test(&tally, "cancel_neutral", test_cancel_neutral);
+    run_test(&tally, "cancel_pass", test_cancel_pass);
     run_test(&tally, "frame_zero", test_frame_zero);
     run_test(&tally, "decode_wrong_llrs", test_decode_wrong_llrs);
     run_test(&tally, "frame_random", test_frame_random);
