@@ -11,6 +11,8 @@
 #define NENT_MAX     256
 #define WORDS_MAX    (1 + 16 * 64 * 8)
 #define RAILS_GAIN   4.0
+#define EXTRA_TAPS   4
+#define OLDER_MAX    (3 + EXTRA_TAPS)
 
 typedef struct {
     uint32_t hdr;
@@ -22,6 +24,8 @@ typedef struct {
 typedef struct {
     int hi[4];
     int hq[4];
+    int xi[EXTRA_TAPS];
+    int xq[EXTRA_TAPS];
 } taps_t;
 
 static void die(const char *msg, const char *arg)
@@ -43,11 +47,14 @@ static uint64_t splitmix64(uint64_t *x)
     return z ^ (z >> 31);
 }
 
-static void rng_seed(rng_t *r, uint64_t seed, uint64_t frame)
+/* Seed the frame's stream and, from the next four splitmix64 outputs, the older symbols' stream */
+static void rng_seed(rng_t *r, rng_t *older, uint64_t seed, uint64_t frame)
 {
     uint64_t x = seed * 0x100000001B3ULL + frame;
     for (int i = 0; i < 4; i++)
         r->s[i] = splitmix64(&x);
+    for (int i = 0; i < 4; i++)
+        older->s[i] = splitmix64(&x);
 }
 
 static uint64_t rotl(uint64_t v, int k)
@@ -196,15 +203,20 @@ static uint32_t check_code(const code_t *c, int nmax)
     return err;
 }
 
+/* Read the tap words and the optional extra tap words (zero when absent) */
 static void load_isi(const char *path, taps_t *t)
 {
-    uint32_t words[2];
-    if (read_words(path, words, 2) != 2)
-        die("expected two tap words in", path);
+    uint32_t words[4] = {0, 0, 0, 0};
+    int count = read_words(path, words, 4);
+    if (count != 2 && count != 4)
+        die("expected two or four tap words in", path);
     for (int k = 0; k < 4; k++) {
         uint32_t half = (k < 2 ? words[0] : words[1]) >> (16 * (k & 1));
+        uint32_t extra = (k < 2 ? words[2] : words[3]) >> (16 * (k & 1));
         t->hi[k] = (int8_t)(half & 0xFF);
         t->hq[k] = (int8_t)((half >> 8) & 0xFF);
+        t->xi[k] = (int8_t)(extra & 0xFF);
+        t->xq[k] = (int8_t)((extra >> 8) & 0xFF);
     }
 }
 
@@ -355,11 +367,15 @@ int main(int argc, char **argv)
      * Es = (1/2) sum_k |h_k|^2 squared sample steps. With rate R = K/N and two
      * coded bits a symbol, Eb = Es / (2 R) and N0 = 2 var, where var is the
      * noise variance of one sample component: var = sum_k |h_k|^2 / (8 R Eb/N0).
+     * The sum runs over every tap of the channel, the extra taps L+1 to L+4
+     * included, because their energy reaches the receiver too.
      */
     double gain = rails ? RAILS_GAIN : 1.0;
     double energy = 0.0;
     for (int k = 0; k <= mem; k++)
         energy += (double)t.hi[k] * t.hi[k] + (double)t.hq[k] * t.hq[k];
+    for (int j = 0; j < EXTRA_TAPS; j++)
+        energy += (double)t.xi[j] * t.xi[j] + (double)t.xq[j] * t.xq[j];
     double rate = (double)c.k / c.n;
     double var = energy / (8.0 * rate * pow(10.0, ebn0 / 10.0));
     double var_rx = var * gain * gain;
@@ -382,13 +398,14 @@ int main(int argc, char **argv)
     uint8_t *info = malloc((size_t)c.k);
     uint8_t *cw = malloc((size_t)n);
     uint8_t *tx = malloc((size_t)n);
-    int xi[4], xq[4];
+    int xi[OLDER_MAX + 1], xq[OLDER_MAX + 1];
     printf("srg_frames: %s N %d K %d, Eb/N0 %.2f dB, var %.3f, sigma %d, %d frame(s)\n",
            code_path, n, c.k, ebn0, var_rx, sigma, frames);
 
     for (int fr = 0; fr < frames; fr++) {
         rng_t r;
-        rng_seed(&r, seed, (uint64_t)fr);
+        rng_t older;
+        rng_seed(&r, &older, seed, (uint64_t)fr);
 
         /* Encode random information bits */
         for (int i = 0; i < c.k; i++)
@@ -410,6 +427,17 @@ int main(int argc, char **argv)
             xq[k] = 1 - 2 * rng_bit(&r);
         }
 
+        /*
+         * Draw the symbols that only the extra taps reach from a stream of
+         * their own. The frame's stream then gives the same bits and noise
+         * with and without extra taps, and the sets built before the extra
+         * taps existed stay unchanged.
+         */
+        for (int k = 4; k <= OLDER_MAX; k++) {
+            xi[k] = 1 - 2 * rng_bit(&older);
+            xq[k] = 1 - 2 * rng_bit(&older);
+        }
+
         snprintf(path, sizeof path, "%s_%d.sym", out, fr);
         f = fopen(path, "w");
         if (!f)
@@ -422,6 +450,11 @@ int main(int argc, char **argv)
                 si += t.hi[k] * xi[k] - t.hq[k] * xq[k];
                 sq += t.hi[k] * xq[k] + t.hq[k] * xi[k];
             }
+            for (int j = 0; j < EXTRA_TAPS; j++) {
+                int k = mem + 1 + j;
+                si += t.xi[j] * xi[k] - t.xq[j] * xq[k];
+                sq += t.xi[j] * xq[k] + t.xq[j] * xi[k];
+            }
             double yi = si / 2.0, yq = sq / 2.0;
             if (!clean) {
                 yi += sqrt(var) * rng_gauss(&r);
@@ -429,7 +462,7 @@ int main(int argc, char **argv)
             }
             int qi = sat8(gain * yi), qq = sat8(gain * yq);
             fprintf(f, "%04x\n", ((qq & 0xFF) << 8) | (qi & 0xFF));
-            for (int k = 3; k > 0; k--) {
+            for (int k = OLDER_MAX; k > 0; k--) {
                 xi[k] = xi[k - 1];
                 xq[k] = xq[k - 1];
             }
