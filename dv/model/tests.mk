@@ -63,6 +63,62 @@ define model_frames_one
 
 endef
 
+# Extra taps -20+16j, 12-8j, -10+12j and 6-4j after the taps of an ISI set
+# (set, words, name)
+MODEL_EXTRA_WORDS := f80c10ec fc060cf6
+MODEL_EXTRA_CODES := c576_z96 r05_2048
+
+define model_extra_isi
+	@{ grep -v '^//' $(MODEL_CASE_DIR)/$(1).isi; printf '%s\n' $(2); } > $(MODEL_DIR)/frames/$(1)_$(3).isi
+
+endef
+
+# Frames through the extra taps: decode with cancellation, and without it as with
+# the two-word file (code, isi set, memory)
+define model_extra_one
+	@$(MODEL_BUILDER) --code $(MODEL_CASE_DIR)/$(1).code --gen $(MODEL_CASE_DIR)/$(1).gen \
+	    --isi $(MODEL_DIR)/frames/$(2)_extra.isi --ebn0 10 --seed 7 --frames 2 --mem $(3) \
+	    --out $(MODEL_DIR)/frames/$(1)_x$(3) > /dev/null
+	@sigma=$$(grep -v '^//' $(MODEL_DIR)/frames/$(1)_x$(3).sigma | head -1); \
+	 for fr in 0 1; do \
+	     prefix=$(MODEL_DIR)/frames/$(1)_x$(3)_$$fr; \
+	     $(MODEL_CLI) --code $(MODEL_CASE_DIR)/$(1).code --isi $(MODEL_DIR)/frames/$(2)_extra.isi \
+	         --sym $$prefix.sym --desc 00000037$${sigma}000000 --mem $(3) --out $$prefix || exit 1; \
+	     stat=$$(cat $$prefix.stat); \
+	     if ! cmp -s $$prefix.bits $$prefix.info; then \
+	         echo "FAIL $(1) L $(3) extra frame $$fr: bits differ, status $$stat"; exit 1; fi; \
+	     if [ $$(( (0x$$stat >> 19) & 1 )) -ne 1 ]; then \
+	         echo "FAIL $(1) L $(3) extra frame $$fr: not converged, status $$stat"; exit 1; fi; \
+	     $(MODEL_CLI) --code $(MODEL_CASE_DIR)/$(1).code --isi $(MODEL_DIR)/frames/$(2)_extra.isi \
+	         --sym $$prefix.sym --desc 00000037$${sigma}000000 --mem $(3) --no-extra \
+	         --out $${prefix}_off || exit 1; \
+	     $(MODEL_CLI) --code $(MODEL_CASE_DIR)/$(1).code --isi $(MODEL_CASE_DIR)/$(2).isi \
+	         --sym $$prefix.sym --desc 00000037$${sigma}000000 --mem $(3) \
+	         --out $${prefix}_two || exit 1; \
+	     if ! cmp -s $${prefix}_off.stat $${prefix}_two.stat || ! cmp -s $${prefix}_off.bits $${prefix}_two.bits; then \
+	         echo "FAIL $(1) L $(3) extra frame $$fr: --no-extra differs from the two-word file"; exit 1; fi; \
+	     if ! cmp -s $${prefix}_off.stat $$prefix.stat; then touch $$prefix.changed; fi; \
+	     echo "  ok $(1) L $(3) extra frame $$fr: status $$stat, without cancellation $$(cat $${prefix}_off.stat)"; \
+	 done
+
+endef
+
+# A file with two zero extra tap words builds the frames of the two-word file
+define model_extra_zero
+	@$(MODEL_BUILDER) --code $(MODEL_CASE_DIR)/$(1).code --gen $(MODEL_CASE_DIR)/$(1).gen \
+	    --isi $(MODEL_CASE_DIR)/$(2).isi --ebn0 4 --seed 3 --frames 2 --mem $(3) \
+	    --out $(MODEL_DIR)/frames/$(1)_two$(3) > /dev/null
+	@$(MODEL_BUILDER) --code $(MODEL_CASE_DIR)/$(1).code --gen $(MODEL_CASE_DIR)/$(1).gen \
+	    --isi $(MODEL_DIR)/frames/$(2)_zero.isi --ebn0 4 --seed 3 --frames 2 --mem $(3) \
+	    --out $(MODEL_DIR)/frames/$(1)_zero$(3) > /dev/null
+	@for f in _0.sym _1.sym _0.info _1.info .sigma; do \
+	     if ! cmp -s $(MODEL_DIR)/frames/$(1)_two$(3)$$f $(MODEL_DIR)/frames/$(1)_zero$(3)$$f; then \
+	         echo "FAIL $(1) L $(3): zero extra tap words change $$f"; exit 1; fi; \
+	 done; \
+	 echo "  ok $(1) L $(3): zero extra tap words build the same frames"
+
+endef
+
 test-model_frames: $(MODEL_CLI) $(MODEL_BUILDER)
 	@rm -rf $(MODEL_DIR)/frames
 	@mkdir -p $(MODEL_DIR)/frames
@@ -70,4 +126,16 @@ test-model_frames: $(MODEL_CLI) $(MODEL_BUILDER)
 	$(foreach c,$(MODEL_FULL_CODES),$(call model_frames_one,$(c),ftn080_m3,3))
 	@echo "model_frames: decoding builder frames at 10 dB, reduced build"
 	$(foreach c,$(MODEL_RED_CODES),$(call model_frames_one,$(c),ftn080_m2,2))
+	@echo "model_frames: frames through extra taps at 10 dB"
+	$(call model_extra_isi,ftn080_m3,$(MODEL_EXTRA_WORDS),extra)
+	$(call model_extra_isi,ftn080_m2,$(MODEL_EXTRA_WORDS),extra)
+	$(call model_extra_isi,ftn080_m3,00000000 00000000,zero)
+	$(call model_extra_isi,ftn080_m2,00000000 00000000,zero)
+	$(foreach c,$(MODEL_EXTRA_CODES),$(call model_extra_one,$(c),ftn080_m3,3))
+	$(foreach c,$(MODEL_EXTRA_CODES),$(call model_extra_one,$(c),ftn080_m2,2))
+	@changed=$$(ls $(MODEL_DIR)/frames | grep -c '\.changed$$'); \
+	 echo "  $$changed extra-tap frames decode differently without cancellation"; \
+	 if [ $$changed -eq 0 ]; then echo "FAIL extra-tap frames never exercise cancellation"; exit 1; fi
+	$(call model_extra_zero,c576_z96,ftn080_m3,3)
+	$(call model_extra_zero,r05_2048,ftn080_m2,2)
 	@echo "model_frames: passed"
