@@ -22,12 +22,14 @@ Reference model
 File                   Contents
 =====================  =========================================================
 ``srg_model_code.c``   Header fields, profile checks, interleaver, file loaders
-``srg_model_eq.c``     Equalizer pass: branch metrics, windows, recursions, LLRs
+``srg_model_eq.c``     Equalizer pass: cancellation, branch metrics, windows,
+                       recursions, LLRs
 ``srg_model_dec.c``    Layered min-sum pass with persistent compressed messages
 ``srg_model_frame.c``  Outer loop, stop rule, status fields, information words
 ``srg_dpi.c``          Scalar DPI-C layer for the SystemVerilog testbenches
 ``srg_model_cli.c``    Command line, used by the accuracy run
-``srg_frames.c``       Frame builder: encoder, interleaver, QPSK, ISI, AWGN
+``srg_frames.c``       Frame builder: encoder, interleaver, QPSK, ISI with extra
+                       taps, AWGN
 ``float_model.py``     Floating-point full-frame receiver, NumPy
 =====================  =========================================================
 
@@ -37,6 +39,36 @@ values), against an exhaustive search over every symbol sequence on short
 frames, and against codewords found by elimination on the parity matrix.
 ``test-model_frames`` decodes the frame builder's frames and compares the
 bits with the transmitted information bits.
+
+The model cancels the extra taps in a step ahead of the branch metrics.
+``srg_cancel`` forms ``y'`` of every symbol of a pass from the samples and
+the a-priori LLRs held at the pass start, and ``srg_eq_pass`` computes the
+branch metrics from ``y'``. A first pass has no a-priori LLRs and skips the
+step. An ``.isi`` file holds two or four tap words, and a file with two has
+zero extra taps. The command line's option ``--no-extra`` decodes with the
+extra taps left out, which gives the accuracy run its comparison without
+cancellation.
+
+``test-model`` checks the soft values against ``round(16 tanh(a/4))``, the
+cancelled sample on hand-worked cases (rounding of halves and of negative
+sums, both limits, symbols before the frame) and against a second reading of
+the formulas on random inputs. It also checks that zero extra taps, a first
+pass and zero a-priori LLRs each give the extrinsic LLRs of the model
+without cancellation, by checksums taken from that model on the same inputs.
+
+The frame builder passes the symbols through taps 0 to ``L`` and the extra
+taps as taps ``L+1`` to ``L+4``, so
+``2y_n = sum_k h_k x_(n-k) + sum_j g_j x_(n-L-1-j)``. When it sets the noise
+for an Eb/N0, it counts the energy of every tap, the extra taps included,
+because they belong to the physical channel. The symbols four to seven
+before the frame, which only extra taps reach, come from a second random
+stream, seeded from the next four splitmix64 outputs after the frame's own
+seed. The information bits and the noise of a frame therefore do not depend
+on the extra taps, and a two-word file builds the same frames as before.
+``test-model_frames`` also decodes frames through the extra taps
+``-20+16j``, ``12-8j``, ``-10+12j`` and ``6-4j`` at 10 dB with and without
+cancellation, and checks that two zero extra tap words build the same frames
+as the two-word file.
 
 Test inputs
 -----------
