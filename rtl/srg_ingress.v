@@ -22,6 +22,7 @@ module srg_ingress (
     input  wire [                3:0] isi_valid,
     input  wire [   4*`SRG_HDR_W-1:0] code_hdr_flat,
     input  wire [  4*`SRG_TAPS_W-1:0] isi_taps_flat,
+    input  wire [ 4*`SRG_EXTRA_W-1:0] isi_extra_flat,
     output wire                       prof_rd_en,
     output wire [                1:0] prof_rd_sel,
     output wire [`SRG_ENT_ADDR_W-1:0] prof_rd_addr,
@@ -32,9 +33,10 @@ module srg_ingress (
     output wire [     `SRG_SLOTS-1:0] slots_busy,
     output wire                       ev_admit,
 
-    output wire [`SRG_SLOTS*`SRG_DESC_W-1:0] slot_desc_flat,
-    output wire [ `SRG_SLOTS*`SRG_HDR_W-1:0] slot_hdr_flat,
-    output wire [`SRG_SLOTS*`SRG_TAPS_W-1:0] slot_taps_flat,
+    output wire [ `SRG_SLOTS*`SRG_DESC_W-1:0] slot_desc_flat,
+    output wire [  `SRG_SLOTS*`SRG_HDR_W-1:0] slot_hdr_flat,
+    output wire [ `SRG_SLOTS*`SRG_TAPS_W-1:0] slot_taps_flat,
+    output wire [`SRG_SLOTS*`SRG_EXTRA_W-1:0] slot_extra_flat,
 
     output wire                      in_admit_valid,
     output wire [`SRG_SLOT_ID_W-1:0] in_admit_slot,
@@ -78,6 +80,7 @@ module srg_ingress (
     localparam DROP_LIMIT = (1 << DROP_W) - 1 - QUEUE_DEPTH;
     localparam KEEP_W = 33;
     localparam TAPS_KEEP_W = `SRG_TAPS * 16;
+    localparam EXTRA_W = `SRG_EXTRA_W;
     localparam SNAP_DEPTH = SLOTS * `SRG_NENT_MAX;
     localparam SNAP_ADDR_W = SLOT_W + `SRG_ENT_ADDR_W;
     localparam PROF_LAT = `SRG_PROF_RD_LAT;
@@ -91,6 +94,7 @@ module srg_ingress (
     wire    [            1:0] desc_isi;
     wire    [ `SRG_HDR_W-1:0] desc_hdr;
     wire    [`SRG_TAPS_W-1:0] desc_taps;
+    wire    [    EXTRA_W-1:0] desc_extra;
     wire    [     KEEP_W-1:0] desc_keep;
     wire                      desc_code_bad;
     wire                      desc_isi_bad;
@@ -101,6 +105,7 @@ module srg_ingress (
     assign desc_isi = s_axis_desc_tdata[`SRG_DESC_ISI];
     assign desc_hdr = code_hdr_flat[desc_code*`SRG_HDR_W+:`SRG_HDR_W];
     assign desc_taps = isi_taps_flat[desc_isi*`SRG_TAPS_W+:`SRG_TAPS_W];
+    assign desc_extra = isi_extra_flat[desc_isi*EXTRA_W+:EXTRA_W];
     assign desc_code_bad = ~code_valid[desc_code];
     assign desc_isi_bad = ~isi_valid[desc_isi];
     assign desc_bad = desc_code_bad | desc_isi_bad;
@@ -180,6 +185,7 @@ module srg_ingress (
     reg  [     KEEP_W-1:0] snap_desc_reg        [      0:SLOTS-1];
     reg  [ `SRG_HDR_W-1:0] snap_hdr_reg         [      0:SLOTS-1];
     reg  [TAPS_KEEP_W-1:0] snap_taps_reg        [      0:SLOTS-1];
+    reg  [    EXTRA_W-1:0] snap_extra_reg       [      0:SLOTS-1];
 
     // Descriptor acceptance
     wire                   alloc_busy;
@@ -507,12 +513,13 @@ module srg_ingress (
         .wr_data(prof_rd_data)
     );
 
-    // Descriptor, header and taps snapshots
+    // Descriptor, header, taps and extra taps snapshots
     always @(posedge clk) begin
         if (desc_fire) begin
-            snap_desc_reg[alloc_reg] <= desc_keep;
-            snap_hdr_reg[alloc_reg]  <= desc_hdr;
-            snap_taps_reg[alloc_reg] <= desc_taps[TAPS_KEEP_W-1:0];
+            snap_desc_reg[alloc_reg]  <= desc_keep;
+            snap_hdr_reg[alloc_reg]   <= desc_hdr;
+            snap_taps_reg[alloc_reg]  <= desc_taps[TAPS_KEEP_W-1:0];
+            snap_extra_reg[alloc_reg] <= desc_extra;
         end
     end
 
@@ -534,6 +541,7 @@ module srg_ingress (
                 keep[17:0]
             };
             assign slot_hdr_flat[s*`SRG_HDR_W+:`SRG_HDR_W] = snap_hdr_reg[s];
+            assign slot_extra_flat[s*EXTRA_W+:EXTRA_W] = snap_extra_reg[s];
             if (TAPS_KEEP_W < `SRG_TAPS_W) begin : g_taps_pad
                 assign slot_taps_flat[s*`SRG_TAPS_W+:`SRG_TAPS_W] = {
                     {(`SRG_TAPS_W - TAPS_KEEP_W) {1'b0}}, snap_taps_reg[s]

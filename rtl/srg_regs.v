@@ -18,13 +18,14 @@ module srg_regs #(
     output wire                       s_apb_pslverr,
     output wire                       irq,
 
-    output wire                     ctrl_enable,
-    output wire                     ctrl_flush,
-    output wire                     ctrl_abort,
-    output wire [              3:0] code_valid,
-    output wire [              3:0] isi_valid,
-    output wire [ 4*`SRG_HDR_W-1:0] code_hdr_flat,
-    output wire [4*`SRG_TAPS_W-1:0] isi_taps_flat,
+    output wire                      ctrl_enable,
+    output wire                      ctrl_flush,
+    output wire                      ctrl_abort,
+    output wire [               3:0] code_valid,
+    output wire [               3:0] isi_valid,
+    output wire [  4*`SRG_HDR_W-1:0] code_hdr_flat,
+    output wire [ 4*`SRG_TAPS_W-1:0] isi_taps_flat,
+    output wire [4*`SRG_EXTRA_W-1:0] isi_extra_flat,
 
     input  wire                       prof_rd_en,
     input  wire [                1:0] prof_rd_sel,
@@ -45,6 +46,7 @@ module srg_regs #(
     localparam PROFILES = 4;
     localparam HDR_W = `SRG_HDR_W;
     localparam TAPS_W = `SRG_TAPS_W;
+    localparam EXTRA_W = `SRG_EXTRA_W;
     localparam ENT_W = `SRG_ENT_W;
     localparam ENT_ADDR_W = `SRG_ENT_ADDR_W;
     localparam NENT_MAX = `SRG_NENT_MAX;
@@ -101,6 +103,7 @@ module srg_regs #(
     wire                  hit_cnt_iters;
     wire                  hit_code_hdr;
     wire                  hit_isi_taps;
+    wire                  hit_isi_extra;
     wire                  hit_ent;
     wire                  hit_read_only;
     wire                  hit_any;
@@ -126,6 +129,7 @@ module srg_regs #(
     assign hit_cnt_iters = (addr_word == `SRG_REG_CNT_ITERS);
     assign hit_code_hdr = ((addr_word & 13'h1ff0) == `SRG_REG_CODE_HDR);
     assign hit_isi_taps = ((addr_word & 13'h1fe0) == `SRG_REG_ISI_TAPS);
+    assign hit_isi_extra = ((addr_word & 13'h1fe0) == `SRG_REG_ISI_EXTRA);
     assign ent_block = addr_word[ADDR_W-1:10];
     assign hit_ent = (ent_block >= ENT_BLOCK_FIRST) & (ent_block <= ENT_BLOCK_LAST);
     assign hdr_sel = addr_word[3:2];
@@ -137,7 +141,8 @@ module srg_regs #(
     assign hit_read_only = hit_id | hit_status | hit_check_err;
     assign hit_any       = hit_read_only | hit_ctrl | hit_irq_status | hit_irq_enable | hit_prof_valid
                          | hit_cnt_admitted | hit_cnt_decoded | hit_cnt_converged | hit_cnt_rejected
-                         | hit_cnt_aborted | hit_cnt_iters | hit_code_hdr | hit_isi_taps | hit_ent;
+                         | hit_cnt_aborted | hit_cnt_iters | hit_code_hdr | hit_isi_taps | hit_isi_extra
+                         | hit_ent;
 
     // Control, interrupt and validity registers
     reg                   ctrl_enable_reg;
@@ -161,6 +166,9 @@ module srg_regs #(
     // Profile contents, not reset
     reg  [     HDR_W-1:0] code_hdr_reg       [0:PROFILES-1];
     reg  [    TAPS_W-1:0] isi_taps_reg       [0:PROFILES-1];
+
+    // Extra taps, reset to zero
+    reg  [   EXTRA_W-1:0] isi_extra_reg      [0:PROFILES-1];
 
     // Validation of the profiles a PROF_VALID write sets
     reg                   val_active_reg;
@@ -274,8 +282,9 @@ module srg_regs #(
     genvar prof;
     generate
         for (prof = 0; prof < PROFILES; prof = prof + 1) begin : g_prof
-            assign code_hdr_flat[prof*HDR_W+:HDR_W]   = code_hdr_reg[prof];
+            assign code_hdr_flat[prof*HDR_W+:HDR_W] = code_hdr_reg[prof];
             assign isi_taps_flat[prof*TAPS_W+:TAPS_W] = isi_taps_reg[prof];
+            assign isi_extra_flat[prof*EXTRA_W+:EXTRA_W] = isi_extra_reg[prof];
         end
     endgenerate
 
@@ -368,6 +377,9 @@ module srg_regs #(
         if (s_apb_pwrite & hit_isi_taps & isi_valid_reg[taps_sel]) begin
             apb_error_next = 1'b1;
         end
+        if (s_apb_pwrite & hit_isi_extra & isi_valid_reg[taps_sel]) begin
+            apb_error_next = 1'b1;
+        end
     end
 
     // Select the read data
@@ -423,6 +435,9 @@ module srg_regs #(
         if (hit_isi_taps) begin
             read_data = taps_high ? isi_taps_reg[taps_sel][TAPS_W-1:32] : isi_taps_reg[taps_sel][31:0];
         end
+        if (hit_isi_extra) begin
+            read_data = taps_high ? isi_extra_reg[taps_sel][EXTRA_W-1:32] : isi_extra_reg[taps_sel][31:0];
+        end
         if (hit_ent) begin
             read_data[ENT_W-1:0] = apb_ent_rdata;
         end
@@ -452,6 +467,7 @@ module srg_regs #(
     wire             write_irq_enable;
     wire             write_code_hdr;
     wire             write_isi_taps;
+    wire             write_isi_extra;
     wire             clear_cnt_admitted;
     wire             clear_cnt_decoded;
     wire             clear_cnt_converged;
@@ -465,6 +481,7 @@ module srg_regs #(
     assign write_irq_enable = apb_write_done & hit_irq_enable;
     assign write_code_hdr = apb_write_done & hit_code_hdr;
     assign write_isi_taps = apb_write_done & hit_isi_taps;
+    assign write_isi_extra = apb_write_done & hit_isi_extra;
     assign clear_cnt_admitted = apb_write_done & hit_cnt_admitted;
     assign clear_cnt_decoded = apb_write_done & hit_cnt_decoded;
     assign clear_cnt_converged = apb_write_done & hit_cnt_converged;
@@ -651,6 +668,24 @@ module srg_regs #(
         end
         if (write_isi_taps & taps_high) begin
             isi_taps_reg[taps_sel][TAPS_W-1:32] <= s_apb_pwdata;
+        end
+    end
+
+    // Extra taps, written only while the profile is invalid
+    integer prof_index;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            for (prof_index = 0; prof_index < PROFILES; prof_index = prof_index + 1) begin
+                isi_extra_reg[prof_index] <= {EXTRA_W{1'b0}};
+            end
+        end else begin
+            if (write_isi_extra & ~taps_high) begin
+                isi_extra_reg[taps_sel][31:0] <= s_apb_pwdata;
+            end
+            if (write_isi_extra & taps_high) begin
+                isi_extra_reg[taps_sel][EXTRA_W-1:32] <= s_apb_pwdata;
+            end
         end
     end
 

@@ -87,6 +87,7 @@ module srg_top (
     wire [3:0]                         isi_valid;
     wire [4*`SRG_HDR_W-1:0]            code_hdr_flat;
     wire [4*`SRG_TAPS_W-1:0]           isi_taps_flat;
+    wire [4*`SRG_EXTRA_W-1:0]          isi_extra_flat;
     wire                               prof_rd_en;
     wire [1:0]                         prof_rd_sel;
     wire [`SRG_ENT_ADDR_W-1:0]         prof_rd_addr;
@@ -107,6 +108,7 @@ module srg_top (
     wire [`SRG_SLOTS*`SRG_DESC_W-1:0]  slot_desc_flat;
     wire [`SRG_SLOTS*`SRG_HDR_W-1:0]   slot_hdr_flat;
     wire [`SRG_SLOTS*`SRG_TAPS_W-1:0]  slot_taps_flat;
+    wire [`SRG_SLOTS*`SRG_EXTRA_W-1:0] slot_extra_flat;
 
     // Frame hand-offs
     wire                               in_admit_valid;
@@ -191,24 +193,28 @@ module srg_top (
     reg  [`SRG_DESC_W-1:0]             eq_desc;
     reg  [`SRG_HDR_W-1:0]              eq_hdr;
     reg  [`SRG_TAPS_W-1:0]             eq_taps;
+    reg  [`SRG_EXTRA_W-1:0]            eq_extra;
     reg  [`SRG_HDR_W-1:0]              dec_hdr;
 
     always @(*) begin
         case (eq_slot)
             2'd0: begin
-                eq_desc = slot_desc_flat[0 +: `SRG_DESC_W];
-                eq_hdr  = slot_hdr_flat[0 +: `SRG_HDR_W];
-                eq_taps = slot_taps_flat[0 +: `SRG_TAPS_W];
+                eq_desc  = slot_desc_flat[0 +: `SRG_DESC_W];
+                eq_hdr   = slot_hdr_flat[0 +: `SRG_HDR_W];
+                eq_taps  = slot_taps_flat[0 +: `SRG_TAPS_W];
+                eq_extra = slot_extra_flat[0 +: `SRG_EXTRA_W];
             end
             2'd1: begin
-                eq_desc = slot_desc_flat[1*`SRG_DESC_W +: `SRG_DESC_W];
-                eq_hdr  = slot_hdr_flat[1*`SRG_HDR_W +: `SRG_HDR_W];
-                eq_taps = slot_taps_flat[1*`SRG_TAPS_W +: `SRG_TAPS_W];
+                eq_desc  = slot_desc_flat[1*`SRG_DESC_W +: `SRG_DESC_W];
+                eq_hdr   = slot_hdr_flat[1*`SRG_HDR_W +: `SRG_HDR_W];
+                eq_taps  = slot_taps_flat[1*`SRG_TAPS_W +: `SRG_TAPS_W];
+                eq_extra = slot_extra_flat[1*`SRG_EXTRA_W +: `SRG_EXTRA_W];
             end
             default: begin
-                eq_desc = slot_desc_flat[2*`SRG_DESC_W +: `SRG_DESC_W];
-                eq_hdr  = slot_hdr_flat[2*`SRG_HDR_W +: `SRG_HDR_W];
-                eq_taps = slot_taps_flat[2*`SRG_TAPS_W +: `SRG_TAPS_W];
+                eq_desc  = slot_desc_flat[2*`SRG_DESC_W +: `SRG_DESC_W];
+                eq_hdr   = slot_hdr_flat[2*`SRG_HDR_W +: `SRG_HDR_W];
+                eq_taps  = slot_taps_flat[2*`SRG_TAPS_W +: `SRG_TAPS_W];
+                eq_extra = slot_extra_flat[2*`SRG_EXTRA_W +: `SRG_EXTRA_W];
             end
         endcase
     end
@@ -240,6 +246,7 @@ module srg_top (
         .isi_valid         (isi_valid),
         .code_hdr_flat     (code_hdr_flat),
         .isi_taps_flat     (isi_taps_flat),
+        .isi_extra_flat    (isi_extra_flat),
         .prof_rd_en        (prof_rd_en),
         .prof_rd_sel       (prof_rd_sel),
         .prof_rd_addr      (prof_rd_addr),
@@ -272,6 +279,7 @@ module srg_top (
         .isi_valid         (isi_valid),
         .code_hdr_flat     (code_hdr_flat),
         .isi_taps_flat     (isi_taps_flat),
+        .isi_extra_flat    (isi_extra_flat),
         .prof_rd_en        (prof_rd_en),
         .prof_rd_sel       (prof_rd_sel),
         .prof_rd_addr      (prof_rd_addr),
@@ -284,6 +292,7 @@ module srg_top (
         .slot_desc_flat    (slot_desc_flat),
         .slot_hdr_flat     (slot_hdr_flat),
         .slot_taps_flat    (slot_taps_flat),
+        .slot_extra_flat   (slot_extra_flat),
         .in_admit_valid    (in_admit_valid),
         .in_admit_slot     (in_admit_slot),
         .in_fill_valid     (in_fill_valid),
@@ -408,6 +417,7 @@ module srg_top (
         .eq_desc           (eq_desc),
         .eq_hdr            (eq_hdr),
         .eq_taps           (eq_taps),
+        .eq_extra          (eq_extra),
         .eq_sym_rd_en      (eq_sym_rd_en),
         .eq_sym_rd_addr    (eq_sym_rd_addr),
         .eq_sym_rd_data    (eq_sym_rd_data),

@@ -22,12 +22,15 @@
 #define SRG_REG_CODE_HDR(p)     (0x040u + 0x4u * (uint32_t)(p))
 #define SRG_REG_ISI_TAPS_LO(q)  (0x060u + 0x8u * (uint32_t)(q))
 #define SRG_REG_ISI_TAPS_HI(q)  (0x064u + 0x8u * (uint32_t)(q))
+#define SRG_REG_ISI_EXTRA_LO(q) (0x080u + 0x8u * (uint32_t)(q))
+#define SRG_REG_ISI_EXTRA_HI(q) (0x084u + 0x8u * (uint32_t)(q))
 #define SRG_REG_CODE_ENT(p, e)  (0x400u + 0x400u * (uint32_t)(p) + 0x4u * (uint32_t)(e))
 
 /* Profile counts and limits */
 #define SRG_CODE_PROFILES       4u
 #define SRG_ISI_PROFILES        4u
 #define SRG_CODE_ENTRIES        256u
+#define SRG_EXTRA_TAPS          4u
 #define SRG_VALIDATE_CYCLES     300u
 
 /* ID */
@@ -107,7 +110,8 @@
 #define SRG_ENT_LAST_SHIFT      14u
 #define SRG_ENT_LAST_MASK       0x00004000u
 
-/* ISI_TAPS_LO holds taps 0 and 1, ISI_TAPS_HI taps 2 and 3, signed */
+/* ISI_TAPS_LO holds taps 0 and 1, ISI_TAPS_HI taps 2 and 3, signed.
+   ISI_EXTRA_LO and ISI_EXTRA_HI hold extra taps 0 to 3 the same way. */
 #define SRG_TAP_EVEN_I_SHIFT    0u
 #define SRG_TAP_EVEN_I_MASK     0x000000FFu
 #define SRG_TAP_EVEN_Q_SHIFT    8u

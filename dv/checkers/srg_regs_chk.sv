@@ -18,6 +18,8 @@ module srg_regs_chk #(
     input wire                       ctrl_enable,
     input wire                       ctrl_abort,
     input wire [                3:0] code_valid,
+    input wire [                3:0] isi_valid,
+    input wire [4*`SRG_EXTRA_W-1:0] isi_extra,
     input wire [     `SRG_IRQ_W-1:0] irq_status,
     input wire [     `SRG_IRQ_W-1:0] irq_enable,
     input wire [     `SRG_IRQ_W-1:0] irq_set,
@@ -38,6 +40,13 @@ module srg_regs_chk #(
 
     localparam int WALK_CYCLES_MAX = `SRG_NENT_MAX + 2;
 
+    // Writes that complete without error
+    logic                       write_done;
+    logic [`SRG_APB_ADDR_W-1:0] write_word;
+
+    assign write_done = rst_n && psel && penable && pwrite && pready && !pslverr;
+    assign write_word = {paddr[`SRG_APB_ADDR_W-1:2], 2'b00};
+
     // Values of the previous cycle
     logic                     prev_rst_n;
     logic                     prev_psel_wait;
@@ -51,6 +60,10 @@ module srg_regs_chk #(
     logic                     prev_abort;
     logic [              3:0] prev_code_valid;
     logic                     prev_pv_finish;
+    logic [              3:0] prev_isi_valid;
+    logic [4*`SRG_EXTRA_W-1:0] prev_isi_extra;
+    logic                     prev_write_done;
+    logic [`SRG_APB_ADDR_W-1:0] prev_write_word;
     logic [              3:0] valid_rose;
     logic                     reset_seen = 1'b0;
     logic                     armed;
@@ -68,6 +81,10 @@ module srg_regs_chk #(
         prev_abort          <= ctrl_abort;
         prev_code_valid     <= code_valid;
         prev_pv_finish      <= pv_finish;
+        prev_isi_valid      <= isi_valid;
+        prev_isi_extra      <= isi_extra;
+        prev_write_done     <= write_done;
+        prev_write_word     <= write_word;
     end
 
     // Compare with the previous cycle only once a reset cycle has filled it
@@ -110,12 +127,6 @@ module srg_regs_chk #(
     end
 
     // Clear strobes follow exactly the writes that complete without error
-    logic                     write_done;
-    logic [`SRG_APB_ADDR_W-1:0] write_word;
-
-    assign write_done = rst_n && psel && penable && pwrite && pready && !pslverr;
-    assign write_word = {paddr[`SRG_APB_ADDR_W-1:2], 2'b00};
-
     a_irq_clear_write :
     assert property (@(posedge clk) irq_clear_write == (write_done && write_word == `SRG_REG_IRQ_STATUS));
 
@@ -141,6 +152,25 @@ module srg_regs_chk #(
     // Valid bits rise only when a PROF_VALID write completes
     a_valid_rise :
     assert property (@(posedge clk) (armed && valid_rose != 4'd0) |-> prev_pv_finish);
+
+    // Extra taps are zero after reset and change only by a write to their
+    // own register while the profile is invalid
+    for (genvar prof = 0; prof < 4; prof++) begin : g_extra
+        logic [`SRG_EXTRA_W-1:0] extra;
+        logic [`SRG_EXTRA_W-1:0] prev_extra;
+
+        assign extra      = isi_extra[prof*`SRG_EXTRA_W+:`SRG_EXTRA_W];
+        assign prev_extra = prev_isi_extra[prof*`SRG_EXTRA_W+:`SRG_EXTRA_W];
+
+        a_extra_reset :
+        assert property (@(posedge clk) (reset_seen && !prev_rst_n) |-> (extra == '0));
+
+        a_extra_low_write :
+        assert property (@(posedge clk) (armed && extra[31:0] != prev_extra[31:0]) |-> (prev_write_done && prev_write_word == `SRG_REG_ISI_EXTRA + 13'(8 * prof) && !prev_isi_valid[prof]));
+
+        a_extra_high_write :
+        assert property (@(posedge clk) (armed && extra[`SRG_EXTRA_W-1:32] != prev_extra[`SRG_EXTRA_W-1:32]) |-> (prev_write_done && prev_write_word == `SRG_REG_ISI_EXTRA + 13'(8 * prof + 4) && !prev_isi_valid[prof]));
+    end
 
     // Entry RAM users: the copy reads a valid profile, the walk an invalid one
     a_copy_valid :
@@ -191,6 +221,8 @@ bind srg_regs srg_regs_chk #(
     .ctrl_enable(ctrl_enable),
     .ctrl_abort(ctrl_abort),
     .code_valid(code_valid),
+    .isi_valid(isi_valid),
+    .isi_extra(isi_extra_flat),
     .irq_status(irq_status_reg),
     .irq_enable(irq_enable_reg),
     .irq_set(irq_set),

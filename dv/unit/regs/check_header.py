@@ -115,6 +115,10 @@ def main():
         names.append(("ISI_TAPS_LO%d" % index, "SRG_REG_ISI_TAPS_LO(%d)" % index))
         expected["ISI_TAPS_HI%d" % index] = verilog_number(defs["SRG_REG_ISI_TAPS"]) + 8 * index + 4
         names.append(("ISI_TAPS_HI%d" % index, "SRG_REG_ISI_TAPS_HI(%d)" % index))
+        expected["ISI_EXTRA_LO%d" % index] = verilog_number(defs["SRG_REG_ISI_EXTRA"]) + 8 * index
+        names.append(("ISI_EXTRA_LO%d" % index, "SRG_REG_ISI_EXTRA_LO(%d)" % index))
+        expected["ISI_EXTRA_HI%d" % index] = verilog_number(defs["SRG_REG_ISI_EXTRA"]) + 8 * index + 4
+        names.append(("ISI_EXTRA_HI%d" % index, "SRG_REG_ISI_EXTRA_HI(%d)" % index))
         for entry in (0, 1, 255):
             key = "CODE_ENT%d_%d" % (index, entry)
             expected[key] = verilog_number(defs["SRG_REG_CODE_ENT"]) + 0x400 * index + 4 * entry
@@ -123,6 +127,8 @@ def main():
     names.append(("SRG_ID_VALUE", "SRG_ID_VALUE"))
     expected["SRG_CODE_ENTRIES"] = int(defs["SRG_NENT_MAX"])
     names.append(("SRG_CODE_ENTRIES", "SRG_CODE_ENTRIES"))
+    expected["SRG_EXTRA_TAPS"] = int(defs["SRG_EXTRA_TAPS"])
+    names.append(("SRG_EXTRA_TAPS", "SRG_EXTRA_TAPS"))
 
     # Single bits
     for vh_name, c_name in BITS:

@@ -49,6 +49,7 @@ module tb_regs;
     wire  [                3:0] isi_valid;
     wire  [   4*`SRG_HDR_W-1:0] code_hdr_flat;
     wire  [  4*`SRG_TAPS_W-1:0] isi_taps_flat;
+    wire  [ 4*`SRG_EXTRA_W-1:0] isi_extra_flat;
     wire  [          ENT_W-1:0] prof_rd_data;
 
     // Ingress side
@@ -86,6 +87,7 @@ module tb_regs;
         .isi_valid        (isi_valid),
         .code_hdr_flat    (code_hdr_flat),
         .isi_taps_flat    (isi_taps_flat),
+        .isi_extra_flat   (isi_extra_flat),
         .prof_rd_en       (prof_rd_en),
         .prof_rd_sel      (prof_rd_sel),
         .prof_rd_addr     (prof_rd_addr),
@@ -110,6 +112,7 @@ module tb_regs;
     wire [              3:0] small_isi_valid;
     wire [ 4*`SRG_HDR_W-1:0] small_code_hdr_flat;
     wire [4*`SRG_TAPS_W-1:0] small_isi_taps_flat;
+    wire [4*`SRG_EXTRA_W-1:0] small_isi_extra_flat;
     wire [        ENT_W-1:0] small_prof_rd_data;
 
     srg_regs #(
@@ -133,6 +136,7 @@ module tb_regs;
         .isi_valid        (small_isi_valid),
         .code_hdr_flat    (small_code_hdr_flat),
         .isi_taps_flat    (small_isi_taps_flat),
+        .isi_extra_flat   (small_isi_extra_flat),
         .prof_rd_en       (1'b0),
         .prof_rd_sel      (2'd0),
         .prof_rd_addr     ({`SRG_ENT_ADDR_W{1'b0}}),
@@ -500,7 +504,8 @@ module tb_regs;
             13'h03c,
             13'h050,
             13'h05c,
-            13'h080,
+            13'h0a0,
+            13'h0fc,
             13'h3fc,
             13'h1400,
             13'h1ffc
@@ -522,6 +527,11 @@ module tb_regs;
         for (int i = 0; i < 6; i++) begin
             expect_read(`SRG_REG_CNT_ADMITTED + 13'(4 * i), 32'd0, "counter reset");
         end
+        for (int q = 0; q < 4; q++) begin
+            expect_read(`SRG_REG_ISI_EXTRA + 13'(8 * q), 32'd0, "ISI_EXTRA_LO reset");
+            expect_read(`SRG_REG_ISI_EXTRA + 13'(8 * q + 4), 32'd0, "ISI_EXTRA_HI reset");
+        end
+        check(isi_extra_flat === '0, "extra taps output after reset");
 
         // Read-only registers refuse writes and keep their value
         expect_write(`SRG_REG_ID, 32'h0, 1'b1, "ID write");
@@ -589,6 +599,84 @@ module tb_regs;
         apb(1'b1, `SRG_REG_CODE_ENT + 13'(4 * 255), 32'd0, data, err, waits);
         check(waits == 0, $sformatf("entry write took %0d wait states", waits));
         ent_model[0][255] = 15'd0;
+    endtask
+
+    // Extra taps: storage while invalid, refused while valid
+    function automatic logic [31:0] extra_word(input int q, input bit high, input int round);
+        return 32'h8040_2010 ^ {4{8'(17 * q + 5 * round + (high ? 3 : 0))}};
+    endfunction
+
+    task automatic test_extra();
+        logic [31:0] low;
+        logic [31:0] high;
+        logic [63:0] kept [4];
+
+        $display("tb_regs: extra taps");
+        for (int q = 0; q < 4; q++) begin
+            low  = extra_word(q, 1'b0, 0);
+            high = extra_word(q, 1'b1, 0);
+            expect_write(`SRG_REG_ISI_EXTRA + 13'(8 * q), low, 1'b0, "ISI_EXTRA_LO write");
+            expect_write(`SRG_REG_ISI_EXTRA + 13'(8 * q + 4), high, 1'b0, "ISI_EXTRA_HI write");
+            kept[q] = {high, low};
+        end
+        for (int q = 0; q < 4; q++) begin
+            expect_read(`SRG_REG_ISI_EXTRA + 13'(8 * q), kept[q][31:0], "ISI_EXTRA_LO readback");
+            expect_read(`SRG_REG_ISI_EXTRA + 13'(8 * q + 4), kept[q][63:32],
+                        "ISI_EXTRA_HI readback");
+            check(isi_extra_flat[64*q+:64] === kept[q], $sformatf(
+                  "extra taps output of profile %0d is 0x%016h, expected 0x%016h", q,
+                  isi_extra_flat[64*q+:64], kept[q]));
+        end
+
+        // Each tap field lands in its own byte
+        expect_write(`SRG_REG_ISI_EXTRA + 13'd16, 32'h84_03_82_01, 1'b0, "extra taps 0 and 1");
+        expect_write(`SRG_REG_ISI_EXTRA + 13'd20, 32'h88_07_86_05, 1'b0, "extra taps 2 and 3");
+        kept[2] = 64'h88_07_86_05_84_03_82_01;
+        for (int j = 0; j < 4; j++) begin
+            check(isi_extra_flat[128+16*j+:8] === 8'(2 * j + 1) && isi_extra_flat[128+16*j+8+:8] === 8'(8'h82 + 2 * j),
+                  $sformatf("extra tap %0d of profile 2 in the wrong field", j));
+        end
+
+        // A valid profile refuses writes, the others still take them
+        expect_write(`SRG_REG_PROF_VALID, 32'h0a00, 1'b0, "ISI 1 and 3 valid");
+        for (int q = 0; q < 4; q++) begin
+            low  = extra_word(q, 1'b0, 1);
+            high = extra_word(q, 1'b1, 1);
+            if (q == 1 || q == 3) begin
+                expect_write(`SRG_REG_ISI_EXTRA + 13'(8 * q), low, 1'b1,
+                             "ISI_EXTRA_LO write of valid profile");
+                expect_write(`SRG_REG_ISI_EXTRA + 13'(8 * q + 4), high, 1'b1,
+                             "ISI_EXTRA_HI write of valid profile");
+            end else begin
+                expect_write(`SRG_REG_ISI_EXTRA + 13'(8 * q), low, 1'b0,
+                             "ISI_EXTRA_LO write of invalid profile");
+                expect_write(`SRG_REG_ISI_EXTRA + 13'(8 * q + 4), high, 1'b0,
+                             "ISI_EXTRA_HI write of invalid profile");
+                kept[q] = {high, low};
+            end
+        end
+        for (int q = 0; q < 4; q++) begin
+            expect_read(`SRG_REG_ISI_EXTRA + 13'(8 * q), kept[q][31:0], "ISI_EXTRA_LO kept");
+            expect_read(`SRG_REG_ISI_EXTRA + 13'(8 * q + 4), kept[q][63:32], "ISI_EXTRA_HI kept");
+            check(isi_extra_flat[64*q+:64] === kept[q], $sformatf(
+                  "extra taps output of profile %0d is 0x%016h, expected 0x%016h", q,
+                  isi_extra_flat[64*q+:64], kept[q]));
+        end
+
+        // Clearing the valid bit opens the registers again
+        expect_write(`SRG_REG_PROF_VALID, 32'h0000, 1'b0, "ISI bits clear");
+        expect_write(`SRG_REG_ISI_EXTRA + 13'd8, 32'h0, 1'b0, "write after the clear");
+        expect_read(`SRG_REG_ISI_EXTRA + 13'd8, 32'h0, "ISI_EXTRA_LO after the clear");
+        kept[1][31:0] = 32'h0;
+        check(isi_extra_flat[64+:64] === kept[1], "extra taps output after the clear");
+
+        // Check that the taps written before are untouched
+        for (int p = 0; p < 4; p++) begin
+            expect_read(`SRG_REG_ISI_TAPS + 13'(8 * p), 32'h0102_0304 * (p + 1),
+                        "taps low after extra tap writes");
+            expect_read(`SRG_REG_ISI_TAPS + 13'(8 * p + 4), 32'h1122_3344 + p,
+                        "taps high after extra tap writes");
+        end
     endtask
 
     // Abort pulse and flush
@@ -668,6 +756,14 @@ module tb_regs;
     // Reset in the middle of operation drops irq at once and clears state
     task automatic test_reset_again();
         $display("tb_regs: reset while irq is high");
+        for (int q = 0; q < 4; q++) begin
+            expect_write(`SRG_REG_ISI_TAPS + 13'(8 * q), 32'h5566_7788 + q, 1'b0, "taps before reset");
+            expect_write(`SRG_REG_ISI_EXTRA + 13'(8 * q), 32'h1357_9bdf + q, 1'b0,
+                         "extra taps low before reset");
+            expect_write(`SRG_REG_ISI_EXTRA + 13'(8 * q + 4), 32'hfdb9_7531 - q, 1'b0,
+                         "extra taps high before reset");
+        end
+        check(isi_extra_flat[63:0] === 64'hfdb9_7531_1357_9bdf, "extra taps before reset");
         expect_write(`SRG_REG_IRQ_ENABLE, 32'h1, 1'b0, "enable FRAME_DONE");
         expect_write(`SRG_REG_CTRL, 32'h5, 1'b0, "enable and flush");
         stat_event(0, 1'b0, 1);
@@ -687,6 +783,12 @@ module tb_regs;
         expect_read(`SRG_REG_PROF_VALID, 32'h0, "PROF_VALID after reset");
         for (int i = 0; i < 6; i++) begin
             expect_read(`SRG_REG_CNT_ADMITTED + 13'(4 * i), 32'd0, "counter after reset");
+        end
+        check(isi_extra_flat === '0, "extra taps output after reset");
+        for (int q = 0; q < 4; q++) begin
+            expect_read(`SRG_REG_ISI_EXTRA + 13'(8 * q), 32'd0, "ISI_EXTRA_LO after reset");
+            expect_read(`SRG_REG_ISI_EXTRA + 13'(8 * q + 4), 32'd0, "ISI_EXTRA_HI after reset");
+            expect_read(`SRG_REG_ISI_TAPS + 13'(8 * q), 32'h5566_7788 + q, "taps kept over reset");
         end
     endtask
 
@@ -1197,6 +1299,7 @@ module tb_regs;
             test_case_files(case_list);
         end else begin
             test_map();
+            test_extra();
             test_control();
             test_irq();
             test_counters();
