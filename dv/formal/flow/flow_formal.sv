@@ -65,9 +65,11 @@ module flow_formal (
 
     wire [4*`SRG_HDR_W-1:0]  code_hdr_flat;
     wire [4*`SRG_TAPS_W-1:0] isi_taps_flat;
+    wire [4*`SRG_EXTRA_W-1:0] isi_extra_flat;
 
     assign code_hdr_flat = {HDR, HDR, HDR, HDR};
     assign isi_taps_flat = {4 * `SRG_TAPS_W{1'b0}};
+    assign isi_extra_flat = {4 * `SRG_EXTRA_W{1'b0}};
 
     // Number the descriptors in order, so the tag names the admission
     //
@@ -212,6 +214,7 @@ module flow_formal (
     wire [SLOTS*`SRG_DESC_W-1:0]     slot_desc_flat;
     wire [SLOTS*`SRG_HDR_W-1:0]      slot_hdr_flat;
     wire [SLOTS*`SRG_TAPS_W-1:0]     slot_taps_flat;
+    wire [SLOTS*`SRG_EXTRA_W-1:0]    slot_extra_flat;
     wire                             in_admit_valid;
     wire [SLOT_W-1:0]                in_admit_slot;
     wire                             in_fill_valid;
@@ -273,6 +276,7 @@ module flow_formal (
         .isi_valid         (isi_valid),
         .code_hdr_flat     (code_hdr_flat),
         .isi_taps_flat     (isi_taps_flat),
+        .isi_extra_flat    (isi_extra_flat),
         .prof_rd_en        (prof_rd_en),
         .prof_rd_sel       (prof_rd_sel),
         .prof_rd_addr      (prof_rd_addr),
@@ -285,6 +289,7 @@ module flow_formal (
         .slot_desc_flat    (slot_desc_flat),
         .slot_hdr_flat     (slot_hdr_flat),
         .slot_taps_flat    (slot_taps_flat),
+        .slot_extra_flat   (slot_extra_flat),
         .in_admit_valid    (in_admit_valid),
         .in_admit_slot     (in_admit_slot),
         .in_fill_valid     (in_fill_valid),

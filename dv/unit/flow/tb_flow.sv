@@ -50,6 +50,7 @@ module tb_flow;
     logic [3:0]                        isi_valid;
     logic [4*`SRG_HDR_W-1:0]           code_hdr_flat;
     logic [4*`SRG_TAPS_W-1:0]          isi_taps_flat;
+    logic [4*`SRG_EXTRA_W-1:0]         isi_extra_flat;
     logic                              prof_rd_en;
     logic [1:0]                        prof_rd_sel;
     logic [`SRG_ENT_ADDR_W-1:0]        prof_rd_addr;
@@ -67,6 +68,7 @@ module tb_flow;
     logic [SLOTS*`SRG_DESC_W-1:0]      slot_desc_flat;
     logic [SLOTS*`SRG_HDR_W-1:0]       slot_hdr_flat;
     logic [SLOTS*`SRG_TAPS_W-1:0]      slot_taps_flat;
+    logic [SLOTS*`SRG_EXTRA_W-1:0]     slot_extra_flat;
 
     logic                              in_admit_valid;
     logic [`SRG_SLOT_ID_W-1:0]         in_admit_slot;
@@ -146,6 +148,7 @@ module tb_flow;
         .isi_valid         (isi_valid),
         .code_hdr_flat     (code_hdr_flat),
         .isi_taps_flat     (isi_taps_flat),
+        .isi_extra_flat    (isi_extra_flat),
         .prof_rd_en        (prof_rd_en),
         .prof_rd_sel       (prof_rd_sel),
         .prof_rd_addr      (prof_rd_addr),
@@ -158,6 +161,7 @@ module tb_flow;
         .slot_desc_flat    (slot_desc_flat),
         .slot_hdr_flat     (slot_hdr_flat),
         .slot_taps_flat    (slot_taps_flat),
+        .slot_extra_flat   (slot_extra_flat),
         .in_admit_valid    (in_admit_valid),
         .in_admit_slot     (in_admit_slot),
         .in_fill_valid     (in_fill_valid),
@@ -308,12 +312,14 @@ module tb_flow;
     // Resident profiles, as the registers would hold them
     logic [`SRG_HDR_W-1:0]   prof_hdr [4];
     logic [`SRG_TAPS_W-1:0]  prof_taps[4];
+    logic [`SRG_EXTRA_W-1:0] prof_extra[4];
     logic [`SRG_ENT_W-1:0]   prof_ent [4][MAX_ENT];
 
     always_comb begin
         for (int p = 0; p < 4; p++) begin
             code_hdr_flat[p*`SRG_HDR_W +: `SRG_HDR_W]   = prof_hdr[p];
             isi_taps_flat[p*`SRG_TAPS_W +: `SRG_TAPS_W] = prof_taps[p];
+            isi_extra_flat[p*`SRG_EXTRA_W +: `SRG_EXTRA_W] = prof_extra[p];
         end
     end
 
@@ -332,6 +338,8 @@ module tb_flow;
     task automatic set_profile(int p, int zdiv, int nb, int mb, int nent);
         prof_hdr[p]  = make_hdr(zdiv, nb, mb, nent);
         prof_taps[p] = {$urandom, $urandom};
+        // Derive the extra taps by hashing the taps, which draws no random number
+        prof_extra[p] = {mix(prof_taps[p][63:32] + 32'h3000_0000), mix(prof_taps[p][31:0] + 32'h3000_0000)};
         for (int e = 0; e < MAX_ENT; e++) begin
             prof_ent[p][e] = $urandom;
         end
@@ -360,6 +368,7 @@ module tb_flow;
     // What each frame took at acceptance
     logic [31:0] a_hdr      [MAX_FRAMES];
     logic [63:0] a_taps     [MAX_FRAMES];
+    logic [63:0] a_extra    [MAX_FRAMES];
     logic [14:0] a_ent      [MAX_FRAMES][MAX_ENT];
     int          a_result   [MAX_FRAMES];
     bit          a_aborted  [MAX_FRAMES];
@@ -513,6 +522,7 @@ module tb_flow;
             check(desc_tdata[`SRG_DESC_TAG] == f_tag[f], "descriptor order");
             a_hdr[f]  = prof_hdr[code];
             a_taps[f] = prof_taps[isi];
+            a_extra[f] = prof_extra[isi];
             for (int e = 0; e < MAX_ENT; e++) begin
                 a_ent[f][e] = prof_ent[code][e];
             end
@@ -671,6 +681,7 @@ module tb_flow;
                 check(a_ctx[f] == eq_ctx, "frame keeps its context");
                 check(slot_hdr_flat[eq_slot*32 +: 32] == a_hdr[f], $sformatf("header snapshot of frame %0d", f));
                 check(slot_taps_flat[eq_slot*64 +: 16*`SRG_TAPS] == a_taps[f][16*`SRG_TAPS-1:0], "taps snapshot");
+                check(slot_extra_flat[eq_slot*64 +: 64] == a_extra[f], "extra taps snapshot");
                 check(slot_desc_flat[eq_slot*64 +: 16] == f_tag[f], "descriptor snapshot");
                 a_phase[f]    = PH_NONE;
                 eq_frame      = f;
@@ -1060,6 +1071,7 @@ module tb_flow;
             code = desc_tdata[`SRG_DESC_CODE];
             prof_hdr[code][`SRG_HDR_SCALE] <= prof_hdr[code][`SRG_HDR_SCALE] ^ 5'h3;
             prof_taps[desc_tdata[`SRG_DESC_ISI]] <= ~prof_taps[desc_tdata[`SRG_DESC_ISI]];
+            prof_extra[desc_tdata[`SRG_DESC_ISI]] <= ~prof_extra[desc_tdata[`SRG_DESC_ISI]];
         end
         // Rewrite entries only where a clearing write would complete
         if (scramble && rst_n && !ev_admit && !(copy_busy && copy_code_sel == 0)) begin
