@@ -58,9 +58,9 @@ so they are low in the first cycle of a reset too. A transfer offered in the fir
 accepted later.
 
 Reset discards every frame, partial or admitted, clears the control,
-interrupt and counter registers, and marks every profile invalid. Profile
-contents are not cleared, but they cannot be used until software validates
-them again.
+interrupt and counter registers and the extra taps, and marks every profile
+invalid. Other profile contents are not cleared, but they cannot be used
+until software validates them again.
 
 Descriptors
 -----------
