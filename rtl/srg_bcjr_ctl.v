@@ -30,9 +30,10 @@ module srg_bcjr_ctl (
     input  wire table_done,
     output wire fwd_clear,
 
-    output wire [`SRG_EQ_STREAMS*`SRG_EQ_SAMPLE_W-1:0] m_sample,
-    output wire [    `SRG_EQ_STREAMS*2*`SRG_LLR_W-1:0] m_prior,
-    output wire [   `SRG_EQ_STREAMS*`SRG_EQ_TAG_W-1:0] m_tag,
+    output wire [ `SRG_EQ_STREAMS*`SRG_EQ_SAMPLE_W-1:0] m_sample,
+    output wire [     `SRG_EQ_STREAMS*2*`SRG_LLR_W-1:0] m_prior,
+    output wire [    `SRG_EQ_STREAMS*`SRG_EQ_TAG_W-1:0] m_tag,
+    output wire [`SRG_EQ_STREAMS*`SRG_EQ_CONTEXT_W-1:0] m_context,
 
     input wire [                     1:0] llr_valid,
     input wire [2*`SRG_EQ_TAG_WORD_W-1:0] llr_word,
@@ -59,6 +60,11 @@ module srg_bcjr_ctl (
     localparam PERIOD = `SRG_WIN + `SRG_WARMUP;
     localparam GROUPS = `SRG_WIN / `SRG_SYMS_PER_WORD;
     localparam INFO_W = 7 + WORD_W;
+    localparam LOWER = `SRG_EQ_LOWER;
+    localparam LOWER_W = LOWER * PRIOR_W;
+    localparam CONTEXT_W = `SRG_EQ_CONTEXT_W;
+    localparam PAIRS = `SRG_EXTRA_TAPS;
+    localparam WORD_PAIRS = `SRG_SYMS_PER_WORD;
 
     // Pass states
     localparam STATE_W = 2;
@@ -76,6 +82,7 @@ module srg_bcjr_ctl (
     localparam INFO_WORD = 7;
 
     genvar k;
+    genvar j;
 
     // Pass state
     reg  [STATE_W-1:0] state_reg;
@@ -173,6 +180,15 @@ module srg_bcjr_ctl (
     // Streams 0 to 3 are engine 0 forward, engine 0 backward, engine 1
     // forward and engine 1 backward. Each is served every 16 cycles and runs
     // behind the counters by its own fixed delay.
+    //
+    // Cycles 5 and 7 of a group read the lower context of backward streams 1
+    // and 3, the exchange word below the one just fetched. Cycle 0 of the
+    // pass reads the lower context of engine 1's forward warm-up instead of
+    // the engine 0 forward fetch, which never fetches in group 0.
+    wire               warmup_read;
+    wire               lower_read;
+    wire               extra_read;
+    wire               fetch_lowest;
     wire               fetch_slot;
     wire [        1:0] fetch_stream;
     wire               fetch_engine;
@@ -196,8 +212,11 @@ module srg_bcjr_ctl (
     wire               fetch_copy;
     wire               fetch_capture;
 
-    assign fetch_slot = running && (cycle_reg[3:2] == 2'd0);
-    assign fetch_stream = cycle_reg[1:0];
+    assign warmup_read = running && (phase_reg == {WIN_W{1'b0}}) && (cycle_reg == {CYCLE_W{1'b0}});
+    assign lower_read = running && (cycle_reg[3:2] == 2'd1) && cycle_reg[0];
+    assign extra_read = warmup_read || lower_read;
+    assign fetch_slot = running && (cycle_reg[3:2] == 2'd0) && !warmup_read;
+    assign fetch_stream = warmup_read ? 2'd2 : (lower_read ? {cycle_reg[1], 1'b1} : cycle_reg[1:0]);
     assign fetch_engine = fetch_stream[1];
     assign fetch_backward = fetch_stream[0];
     assign group = cycle_reg[7:4];
@@ -219,6 +238,7 @@ module srg_bcjr_ctl (
     assign fetch_first = fetch_backward && (group == 4'd0) && (phase_reg <= windows0);
     assign fetch_bank = fetch_backward ? !phase_reg[0] : phase_reg[0];
     assign fetch_high = fetch_backward ? 3'd0 - group[2:0] : group[2:0] - 3'd1;
+    assign fetch_lowest = fetch_backward && (group_wide == GROUPS);
 
     // Keep the a-priori word that engine 1 overwrites before engine 0 reads it
     assign fetch_copy    = fetch_backward && !fetch_engine && (group == 4'd0)
@@ -236,9 +256,16 @@ module srg_bcjr_ctl (
     reg  [SYM_HOLD*REQUEST_W-1:0] sym_request_reg;
     reg  [ XE_HOLD*REQUEST_W-1:0] xe_request_reg;
 
+    wire                          xe_fetch;
+    wire                          xe_extra;
+
+    assign xe_fetch = fetch_slot && !fetch_copy;
+    assign xe_extra = extra_read && !fetch_lowest;
+
     assign sym_request = {fetch_word[WORD_W-1:0], fetch_slot && fetch_valid};
     assign xe_request = {
-        fetch_word[WORD_W-1:0], fetch_slot && fetch_valid && !first_pass_reg && !fetch_copy
+        fetch_word[WORD_W-1:0] - {{(WORD_W - 1) {1'b0}}, extra_read},
+        (xe_fetch || xe_extra) && fetch_valid && !first_pass_reg
     };
     generate
         if (SYM_HOLD == 1) begin : g_sym_now
@@ -284,7 +311,7 @@ module srg_bcjr_ctl (
     assign xe_rd_addr     = xe_request_reg[(XE_HOLD-1)*REQUEST_W+1+:WORD_W];
 
     // Carry the group information to the cycle the data arrives
-    localparam FETCH_W = 5 + INFO_W;
+    localparam FETCH_W = 7 + INFO_W;
 
     wire [            FETCH_W-1:0] fetch_info;
     reg  [FETCH_DEPTH*FETCH_W-1:0] fetch_reg;
@@ -294,6 +321,8 @@ module srg_bcjr_ctl (
     wire [                    1:0] arrive_stream;
     wire                           arrive_copy;
     wire                           arrive_capture;
+    wire                           arrive_extra;
+    wire                           arrive_lowest;
     wire [             INFO_W-1:0] arrive_info;
 
     assign fetch_info = {
@@ -303,6 +332,8 @@ module srg_bcjr_ctl (
         fetch_first,
         fetch_window,
         fetch_valid,
+        fetch_lowest,
+        extra_read,
         fetch_capture && fetch_valid,
         fetch_copy,
         fetch_stream,
@@ -323,7 +354,9 @@ module srg_bcjr_ctl (
     assign arrive_stream  = arrive[2:1];
     assign arrive_copy    = arrive[3];
     assign arrive_capture = arrive[4];
-    assign arrive_info    = arrive[FETCH_W-1:5];
+    assign arrive_extra   = arrive[5];
+    assign arrive_lowest  = arrive[6];
+    assign arrive_info    = arrive[FETCH_W-1:7];
 
     // Copy of the boundary a-priori word
     reg [XC_W-1:0] copy_reg;
@@ -338,21 +371,43 @@ module srg_bcjr_ctl (
 
     assign prior_word = first_pass_reg ? {XC_W{1'b0}} : (arrive_copy ? copy_reg : xe_rd_data);
 
+    // Top pairs of the word below, the lower context of an extra read
+    wire [LOWER_W-1:0] below_pairs;
+
+    assign below_pairs = first_pass_reg ? {LOWER_W{1'b0}} : xe_rd_data[XC_W-LOWER_W+:LOWER_W];
+
+    // Hand-off of the pairs below each window, two entries an engine
+    //
+    // In phase p the forward stream writes entry p mod 2 for local window p,
+    // at the last step of the word below that window. The backward stream
+    // of window p copies the entry in phase p + 1 with its lowest word, 11
+    // cycles before the forward stream writes it again for window p + 2.
+    // Engine 0's entry 0 stays zero for the frame's first window.
+    reg  [4*LOWER_W-1:0] handoff_reg;
+    wire [4*LOWER_W-1:0] handoff_next;
+    wire [          1:0] handoff_write;
+    wire [2*LOWER_W-1:0] handoff_data;
+
     // Stream registers
     generate
         for (k = 0; k < STREAMS; k = k + 1) begin : g_stream
             localparam DELAY = k + FETCH_DEPTH + 1;
+            localparam ENGINE = k / 2;
 
-            reg  [SLOT_W-1:0] word_reg;
-            reg  [  XC_W-1:0] prior_reg;
-            reg  [INFO_W-1:0] info_reg;
-            wire              load;
-            wire [INFO_W-1:0] info_next;
-            wire [       3:0] step;
-            wire [       3:0] offset;
+            reg  [   SLOT_W-1:0] word_reg;
+            reg  [     XC_W-1:0] prior_reg;
+            reg  [   INFO_W-1:0] info_reg;
+            wire                 load;
+            wire                 lower_load;
+            wire [   INFO_W-1:0] info_next;
+            wire [          3:0] step;
+            wire [          3:0] offset;
+            wire [  PRIOR_W-1:0] prior;
+            wire [CONTEXT_W-1:0] context_pairs;
 
-            assign load      = arrive_load && (arrive_stream == k);
-            assign info_next = !busy ? {INFO_W{1'b0}} : (load ? arrive_info : info_reg);
+            assign load       = arrive_load && (arrive_stream == k);
+            assign lower_load = arrive_extra && (arrive_stream == k);
+            assign info_next  = !busy ? {INFO_W{1'b0}} : (load ? arrive_info : info_reg);
 
             always @(posedge clk) begin
                 if (!rst_n || eq_abort) begin
@@ -372,9 +427,10 @@ module srg_bcjr_ctl (
             // Pick the sample of this cycle, in reverse for the backward streams
             assign step = cycle_reg[3:0] - DELAY;
             assign offset = (k % 2 == 1) ? ~step : step;
+            assign prior = prior_reg[offset*PRIOR_W+:PRIOR_W];
 
             assign m_sample[k*SAMPLE_W+:SAMPLE_W] = word_reg[offset*SAMPLE_W+:SAMPLE_W];
-            assign m_prior[k*PRIOR_W+:PRIOR_W] = prior_reg[offset*PRIOR_W+:PRIOR_W];
+            assign m_prior[k*PRIOR_W+:PRIOR_W] = prior;
 
             assign m_tag[k*TAG_W+`SRG_EQ_TAG_VALID] = info_reg[INFO_VALID];
             assign m_tag[k*TAG_W+`SRG_EQ_TAG_WINDOW] = info_reg[INFO_WINDOW];
@@ -383,9 +439,101 @@ module srg_bcjr_ctl (
             assign m_tag[k*TAG_W+4+:4] = offset;
             assign m_tag[k*TAG_W+8+:3] = info_reg[INFO_HIGH+:3];
             assign m_tag[k*TAG_W+`SRG_EQ_TAG_WORD_LSB+:WORD_W] = info_reg[INFO_WORD+:WORD_W];
-            assign m_tag[k*TAG_W + `SRG_EQ_TAG_PRIOR_LSB +: PRIOR_W]  = prior_reg[offset*PRIOR_W +: PRIOR_W];
+            assign m_tag[k*TAG_W+`SRG_EQ_TAG_PRIOR_LSB+:PRIOR_W] = prior;
+
+            // Cancellation context, pair i is symbol n-L-4+i here
+            if (k % 2 == 0) begin : g_forward
+                reg  [LOWER_W-1:0] history_reg;
+                wire               frame_start;
+                wire               warmup_load;
+                wire               handoff_step;
+
+                // Start engine 0 on zero pairs, engine 1 on its warm-up read
+                assign frame_start = (ENGINE == 0) && start;
+                assign warmup_load = (ENGINE == 1) && lower_load;
+
+                // Shift in each valid step, the oldest pair drops out
+                always @(posedge clk) begin
+                    if (frame_start) begin
+                        history_reg <= {LOWER_W{1'b0}};
+                    end else if (warmup_load) begin
+                        history_reg <= below_pairs;
+                    end else if (info_reg[INFO_VALID]) begin
+                        history_reg <= {prior, history_reg[LOWER_W-1:PRIOR_W]};
+                    end
+                end
+
+                assign context_pairs = history_reg[0+:CONTEXT_W];
+
+                // Offer the top pairs of the last word below a window
+                assign handoff_step = info_reg[INFO_VALID] && (step == 4'd15)
+                                    && (info_reg[INFO_WORD+:3] == 3'd7);
+
+                assign handoff_write[ENGINE] = handoff_step;
+                assign handoff_data[ENGINE*LOWER_W+:LOWER_W] = prior_reg[XC_W-LOWER_W+:LOWER_W];
+            end else begin : g_backward
+                reg  [  LOWER_W-1:0] lower_reg;
+                reg  [CONTEXT_W-1:0] context_reg;
+                wire [  LOWER_W-1:0] handoff_pairs;
+                wire [     XC_W-1:0] reach;
+                wire [          3:0] reach_offset;
+                wire [  PRIOR_W-1:0] reach_pair;
+
+                // Load the pairs below the word, from the hand-off for a lowest word
+                assign handoff_pairs = phase_reg[0] ? handoff_reg[2*ENGINE*LOWER_W+:LOWER_W]
+                                                    : handoff_reg[(2*ENGINE+1)*LOWER_W+:LOWER_W];
+
+                always @(posedge clk) begin
+                    if (lower_load) begin
+                        lower_reg <= arrive_lowest ? handoff_pairs : below_pairs;
+                    end
+                end
+
+                // Step the context down one symbol a cycle, a new word sets it whole
+                assign reach = {prior_reg[0+:XC_W-LOWER_W], lower_reg};
+                assign reach_offset = 4'd14 - step;
+                assign reach_pair = reach[reach_offset*PRIOR_W+:PRIOR_W];
+
+                always @(posedge clk) begin
+                    if (load) begin
+                        context_reg <= prior_word[(WORD_PAIRS-1-LOWER)*PRIOR_W+:CONTEXT_W];
+                    end else begin
+                        context_reg <= {context_reg[0+:CONTEXT_W-PRIOR_W], reach_pair};
+                    end
+                end
+
+                assign context_pairs = context_reg;
+            end
+
+            // Put pair j on symbol n-L-1-j
+            for (j = 0; j < PAIRS; j = j + 1) begin : g_pair
+                assign m_context[k*CONTEXT_W+j*PRIOR_W+:PRIOR_W] = context_pairs[(PAIRS-1-j)*PRIOR_W+:PRIOR_W];
+            end
         end
     endgenerate
+
+    // Rotate the hand-off entries, entry p of engine e at 2e+p
+    //
+    // Only engine 0's entry 0 is read before the pass writes it, so only
+    // that entry is cleared at the start.
+    generate
+        for (k = 0; k < 4; k = k + 1) begin : g_handoff
+            localparam [0:0] PARITY = (k % 2 == 1);
+
+            wire write;
+            wire clear;
+
+            assign write = handoff_write[k/2] && (phase_reg[0] == PARITY);
+            assign clear = (k == 0) && start;
+            assign handoff_next[k*LOWER_W+:LOWER_W] = clear ? {LOWER_W{1'b0}}
+                                                    : write ? handoff_data[(k/2)*LOWER_W+:LOWER_W]
+                                                    : handoff_reg[k*LOWER_W+:LOWER_W];
+        end
+    endgenerate
+
+    always @(posedge clk) begin
+        handoff_reg <= handoff_next;
+    end
 
     // Gather extrinsic LLRs into words and write them
     reg [  2*XC_W-1:0] gather_reg;
