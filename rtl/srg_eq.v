@@ -7,15 +7,15 @@ module srg_eq (
     input wire clk,
     input wire rst_n,
 
-    input  wire                   eq_start,
-    input  wire                   eq_ctx,
-    input  wire                   eq_first_pass,
-    input  wire                   eq_abort,
-    output wire                   eq_done,
-    output wire                   eq_busy,
-    input  wire [`SRG_DESC_W-1:0] eq_desc,
-    input  wire [ `SRG_HDR_W-1:0] eq_hdr,
-    input  wire [`SRG_TAPS_W-1:0] eq_taps,
+    input  wire                    eq_start,
+    input  wire                    eq_ctx,
+    input  wire                    eq_first_pass,
+    input  wire                    eq_abort,
+    output wire                    eq_done,
+    output wire                    eq_busy,
+    input  wire [ `SRG_DESC_W-1:0] eq_desc,
+    input  wire [  `SRG_HDR_W-1:0] eq_hdr,
+    input  wire [ `SRG_TAPS_W-1:0] eq_taps,
     input  wire [`SRG_EXTRA_W-1:0] eq_extra,
 
     output wire                        eq_sym_rd_en,
@@ -37,20 +37,28 @@ module srg_eq (
     localparam WORD_W = `SRG_EQ_TAG_WORD_W;
     localparam PRIOR_W = 2 * `SRG_LLR_W;
     localparam STREAMS = `SRG_EQ_STREAMS;
+    localparam SAMPLE_W = `SRG_EQ_SAMPLE_W;
+    localparam CONTEXT_W = `SRG_EQ_CONTEXT_W;
+
+    genvar k;
 
     // Pass control and streams
-    wire                                table_start;
-    wire                                table_done;
-    wire                                fwd_clear;
-    wire [STREAMS*`SRG_EQ_SAMPLE_W-1:0] stream_sample;
-    wire [         STREAMS*PRIOR_W-1:0] stream_prior;
-    wire [           STREAMS*TAG_W-1:0] stream_tag;
-    wire [           STREAMS*TAG_W-1:0] metric_tag;
-    wire [         STREAMS*GAMMA_W-1:0] metric_gamma;
-    wire [                         1:0] llr_valid;
-    wire [                2*WORD_W-1:0] llr_word;
-    wire [                     2*4-1:0] llr_offset;
-    wire [               2*PRIOR_W-1:0] llr_ext;
+    wire                         table_start;
+    wire                         table_done;
+    wire                         fwd_clear;
+    wire [ STREAMS*SAMPLE_W-1:0] stream_sample;
+    wire [  STREAMS*PRIOR_W-1:0] stream_prior;
+    wire [    STREAMS*TAG_W-1:0] stream_tag;
+    wire [STREAMS*CONTEXT_W-1:0] stream_context;
+    wire [ STREAMS*SAMPLE_W-1:0] cancel_sample;
+    wire [  STREAMS*PRIOR_W-1:0] cancel_prior;
+    wire [    STREAMS*TAG_W-1:0] cancel_tag;
+    wire [    STREAMS*TAG_W-1:0] metric_tag;
+    wire [  STREAMS*GAMMA_W-1:0] metric_gamma;
+    wire [                  1:0] llr_valid;
+    wire [         2*WORD_W-1:0] llr_word;
+    wire [              2*4-1:0] llr_offset;
+    wire [        2*PRIOR_W-1:0] llr_ext;
 
     srg_bcjr_ctl u_ctl (
         .clk           (clk),
@@ -77,11 +85,31 @@ module srg_eq (
         .m_sample      (stream_sample),
         .m_prior       (stream_prior),
         .m_tag         (stream_tag),
+        .m_context     (stream_context),
         .llr_valid     (llr_valid),
         .llr_word      (llr_word),
         .llr_offset    (llr_offset),
         .llr_ext       (llr_ext)
     );
+
+    // Cancel the extra taps in each stream
+    generate
+        for (k = 0; k < STREAMS; k = k + 1) begin : g_cancel
+            srg_cancel u_cancel (
+                .clk        (clk),
+                .rst_n      (rst_n),
+                .table_start(table_start),
+                .extra      (eq_extra),
+                .s_sample   (stream_sample[k*SAMPLE_W+:SAMPLE_W]),
+                .s_prior    (stream_prior[k*PRIOR_W+:PRIOR_W]),
+                .s_tag      (stream_tag[k*TAG_W+:TAG_W]),
+                .s_context  (stream_context[k*CONTEXT_W+:CONTEXT_W]),
+                .m_sample   (cancel_sample[k*SAMPLE_W+:SAMPLE_W]),
+                .m_prior    (cancel_prior[k*PRIOR_W+:PRIOR_W]),
+                .m_tag      (cancel_tag[k*TAG_W+:TAG_W])
+            );
+        end
+    endgenerate
 
     srg_bmu u_bmu (
         .clk        (clk),
@@ -90,9 +118,9 @@ module srg_eq (
         .table_done (table_done),
         .sigma      (eq_desc[`SRG_DESC_SCALE]),
         .taps       (eq_taps),
-        .s_sample   (stream_sample),
-        .s_prior    (stream_prior),
-        .s_tag      (stream_tag),
+        .s_sample   (cancel_sample),
+        .s_prior    (cancel_prior),
+        .s_tag      (cancel_tag),
         .m_tag      (metric_tag),
         .m_gamma    (metric_gamma)
     );
