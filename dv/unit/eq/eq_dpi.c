@@ -19,6 +19,12 @@ enum {
     SAMPLES_CLEAN = 2
 };
 
+enum {
+    EXTRA_NONE = 0,
+    EXTRA_RANDOM = 1,
+    EXTRA_RAILS = 2
+};
+
 static struct {
     uint32_t rng;
     int isi_mem;
@@ -66,8 +72,9 @@ void eq_dpi_seed(int seed)
     (void)next_random();
 }
 
-/* Make one frame: taps, samples and a-priori LLRs */
-void eq_dpi_frame(int isi_mem, int nmax, int nsym, int sigma, int samples, int with_prior)
+/* Make one frame: taps, extra taps, samples and a-priori LLRs */
+void eq_dpi_frame(int isi_mem, int nmax, int nsym, int sigma, int samples, int with_prior,
+                  int extra)
 {
     int taps = isi_mem + 1;
     int k;
@@ -125,6 +132,25 @@ void eq_dpi_frame(int isi_mem, int nmax, int nsym, int sigma, int samples, int w
         frame.prior[2 * n] = (int8_t)(with_prior ? random_range(-31, 31) : 0);
         frame.prior[2 * n + 1] = (int8_t)(with_prior ? random_range(-31, 31) : 0);
     }
+
+    /* Draw the extra taps, and give half the LLRs small magnitudes on the soft value slope */
+    if (extra == EXTRA_NONE)
+        return;
+    for (k = 0; k < 4; k++) {
+        if (extra == EXTRA_RAILS) {
+            frame.isi.xi[k] = (int8_t)(random_range(0, 1) ? 127 : -128);
+            frame.isi.xq[k] = (int8_t)(random_range(0, 1) ? 127 : -128);
+        } else {
+            frame.isi.xi[k] = (int8_t)random_range(-48, 48);
+            frame.isi.xq[k] = (int8_t)random_range(-48, 48);
+        }
+    }
+    if (with_prior) {
+        for (n = 0; n < 2 * nsym; n++) {
+            if (random_range(0, 1))
+                frame.prior[n] = (int8_t)random_range(-9, 9);
+        }
+    }
 }
 
 /* Taps 0 and 1, or 2 and 3, as in the ISI_TAPS registers */
@@ -138,6 +164,21 @@ int eq_dpi_taps_word(int high)
 
         word |= (uint32_t)(uint8_t)frame.isi.hi[tap] << (16 * k);
         word |= (uint32_t)(uint8_t)frame.isi.hq[tap] << (16 * k + 8);
+    }
+    return (int)word;
+}
+
+/* Extra taps 0 and 1, or 2 and 3, as in the ISI_EXTRA registers */
+int eq_dpi_extra_word(int high)
+{
+    uint32_t word = 0;
+    int k;
+
+    for (k = 0; k < 2; k++) {
+        int tap = 2 * high + k;
+
+        word |= (uint32_t)(uint8_t)frame.isi.xi[tap] << (16 * k);
+        word |= (uint32_t)(uint8_t)frame.isi.xq[tap] << (16 * k + 8);
     }
     return (int)word;
 }

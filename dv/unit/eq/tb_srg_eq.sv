@@ -11,8 +11,9 @@ module tb_srg_eq;
   import "DPI-C" function int eq_dpi_random(input int lo, input int hi);
   import "DPI-C" function void eq_dpi_frame(input int isi_mem, input int nmax, input int nsym,
                                             input int sigma, input int samples,
-                                            input int with_prior);
+                                            input int with_prior, input int extra);
   import "DPI-C" function int eq_dpi_taps_word(input int high);
+  import "DPI-C" function int eq_dpi_extra_word(input int high);
   import "DPI-C" function int eq_dpi_sample(input int n);
   import "DPI-C" function int eq_dpi_prior(input int j);
   import "DPI-C" function int eq_dpi_symbol(input int n);
@@ -31,10 +32,18 @@ module tb_srg_eq;
   localparam int TagW = `SRG_EQ_TAG_W;
   localparam int BmW = `SRG_BM_W;
   localparam int GammaW = `SRG_EQ_GAMMA_W;
+  localparam int Streams = `SRG_EQ_STREAMS;
+  localparam int ContextW = `SRG_EQ_CONTEXT_W;
+  localparam int Pairs = `SRG_EXTRA_TAPS;
+  localparam int PairW = 2 * `SRG_LLR_W;
 
   localparam int SamplesRandom = 0;
   localparam int SamplesRails = 1;
   localparam int SamplesClean = 2;
+
+  localparam int ExtraNone = 0;
+  localparam int ExtraRandom = 1;
+  localparam int ExtraRails = 2;
 
   // Clock and reset
   logic clk = 1'b0;
@@ -52,6 +61,7 @@ module tb_srg_eq;
   logic [`SRG_DESC_W-1:0]        eq_desc = '0;
   logic [`SRG_HDR_W-1:0]         eq_hdr = '0;
   logic [`SRG_TAPS_W-1:0]        eq_taps = '0;
+  logic [`SRG_EXTRA_W-1:0]       eq_extra = '0;
   wire                           eq_sym_rd_en;
   wire  [`SRG_SLOT_ADDR_W-1:0]   eq_sym_rd_addr;
   wire  [SlotW-1:0]              eq_sym_rd_data;
@@ -74,6 +84,7 @@ module tb_srg_eq;
       .eq_desc       (eq_desc),
       .eq_hdr        (eq_hdr),
       .eq_taps       (eq_taps),
+      .eq_extra      (eq_extra),
       .eq_sym_rd_en  (eq_sym_rd_en),
       .eq_sym_rd_addr(eq_sym_rd_addr),
       .eq_sym_rd_data(eq_sym_rd_data),
@@ -150,6 +161,53 @@ module tb_srg_eq;
     end
   end
 
+  // Check every context pair against the pass-start a-priori words
+  logic [XcW-1:0] start_mem[Words];
+  bit start_later = 1'b0;
+  int context_checked;
+  int context_errors;
+
+  always @(posedge clk) begin
+    for (int k = 0; k < Streams; k++) begin
+      logic [TagW-1:0] tag;
+      tag = dut.u_ctl.m_tag[k*TagW+:TagW];
+      if (rst_n && tag[`SRG_EQ_TAG_VALID]) begin
+        int n;
+        n = int'(tag[`SRG_EQ_TAG_WORD_LSB+:`SRG_EQ_TAG_WORD_W]) * 16 + int'(tag[`SRG_EQ_TAG_OFFSET]);
+        for (int j = 0; j < Pairs; j++) begin
+          int m;
+          logic [PairW-1:0] expected;
+          logic [PairW-1:0] got;
+          m = n - IsiMem - 1 - j;
+          expected = (start_later && m >= 0) ? start_mem[m/16][PairW*(m%16)+:PairW] : '0;
+          got = dut.u_ctl.m_context[k*ContextW+j*PairW+:PairW];
+          context_checked++;
+          if (got !== expected) begin
+            if (context_errors == 0) begin
+              $error("stream %0d symbol %0d: context pair %0d (symbol %0d) is %h, pass start %h", k,
+                     n, j, m, got, expected);
+            end
+            context_errors++;
+          end
+        end
+      end
+    end
+  end
+
+  // Count the valid steps whose cancelled sample was limited
+  int limited_count;
+
+  wire [Streams-1:0] limited = {
+    dut.g_cancel[3].u_cancel.sample_limited,
+    dut.g_cancel[2].u_cancel.sample_limited,
+    dut.g_cancel[1].u_cancel.sample_limited,
+    dut.g_cancel[0].u_cancel.sample_limited
+  };
+
+  always @(posedge clk) begin
+    if (rst_n) limited_count += $countones(limited);
+  end
+
   // Handshake watch
   int done_count;
 
@@ -168,6 +226,8 @@ module tb_srg_eq;
   //
   // The testbench drives and samples the ports at the falling edge, away
   // from the edge the unit and the checkers use.
+  int extra_mode = ExtraNone;
+
   task automatic run_pass(input string name, input int nsym, input int sigma, input int samples,
                           input bit later, input int abort_after);
     int words;
@@ -183,7 +243,7 @@ module tb_srg_eq;
     zdiv = 1;
     while (words / zdiv > 127 || words % zdiv != 0) zdiv++;
     nb = words / zdiv;
-    eq_dpi_frame(IsiMem, Nmax, nsym, sigma, samples, int'(later));
+    eq_dpi_frame(IsiMem, Nmax, nsym, sigma, samples, int'(later), extra_mode);
 
     for (int w = 0; w < Words; w++) begin
       for (int i = 0; i < 16; i++) begin
@@ -194,7 +254,9 @@ module tb_srg_eq;
         else xe_mem[w][LlrW*r+:LlrW] = LlrW'(eq_dpi_random(-32, 31));
       end
       written[w] = 1'b0;
+      start_mem[w] = xe_mem[w];
     end
+    start_later = later;
     eq_dpi_run(int'(later));
 
     words_now = words;
@@ -204,6 +266,9 @@ module tb_srg_eq;
     write_outside = 0;
     done_count = 0;
     mismatches = 0;
+    context_checked = 0;
+    context_errors = 0;
+    limited_count = 0;
 
     repeat (eq_dpi_random(1, 7)) @(negedge clk);
     eq_desc = '0;
@@ -212,6 +277,7 @@ module tb_srg_eq;
     eq_hdr[`SRG_HDR_NB] = 7'(nb);
     eq_hdr[`SRG_HDR_ZDIV] = 4'(zdiv);
     eq_taps = {32'(eq_dpi_taps_word(1)), 32'(eq_dpi_taps_word(0))};
+    eq_extra = {32'(eq_dpi_extra_word(1)), 32'(eq_dpi_extra_word(0))};
     eq_first_pass = !later;
     eq_ctx = 1'(eq_dpi_random(0, 1));
     eq_start = 1'b1;
@@ -320,11 +386,18 @@ module tb_srg_eq;
       $error("%s: %0d of %0d LLRs differ", name, mismatches, 2 * nsym);
       errors++;
     end
+    if (context_errors != 0 || context_checked < 2 * Pairs * nsym) begin
+      $error("%s: %0d of %0d context pairs differ from the pass start", name, context_errors,
+             context_checked);
+      errors++;
+    end
     passes++;
-    if (2 * nsym == 10240) cycles_at_10240 = cycles;
+    if (2 * nsym == 10240 && extra_mode == ExtraNone) cycles_at_10240 = cycles;
     $display("tb_srg_eq: %s N=%0d windows=%0d %s pass, %0d cycles (0.4N = %0d), %0d mismatches",
              name, 2 * nsym, (nsym + 127) / 128, later ? "later" : "first", cycles,
              (4 * nsym) / 5, mismatches);
+    $display("tb_srg_eq: %s %0d context pairs checked, %0d limited samples", name,
+             context_checked, limited_count);
   endtask
 
   function automatic bit selected(input string test, input string name);
@@ -415,6 +488,35 @@ module tb_srg_eq;
       busy_start_at = eq_dpi_random(100, 450);
       run_pass("busy_start_run", 640, 100, SamplesRandom, 0, -1);
       busy_start_at = -1;
+    end
+
+    // Nonzero extra taps over 1 to 40 windows, odd counts and partial last windows
+    if (selected(test, "cancel")) begin
+      extra_mode = ExtraRandom;
+      run_pass("cancel_one_window_256", 128, 120, SamplesRandom, 1, -1);
+      run_pass("cancel_one_window_64", 32, 90, SamplesRandom, 1, -1);
+      run_pass("cancel_two_windows_512", 256, 140, SamplesRandom, 1, -1);
+      run_pass("cancel_two_windows_320", 160, 100, SamplesRandom, 1, -1);
+      run_pass("cancel_three_windows_768", 384, 80, SamplesRandom, 1, -1);
+      run_pass("cancel_four_windows_1024", 512, 160, SamplesRandom, 1, -1);
+      run_pass("cancel_five_windows_1120", 128 * 4 + 48, 110, SamplesRandom, 1, -1);
+      run_pass("cancel_six_windows_1536", 768, 70, SamplesRandom, 1, -1);
+      run_pass("cancel_seven_windows_1568", 128 * 6 + 16, 200, SamplesRandom, 1, -1);
+      run_pass("cancel_eight_windows_2048", 1024, 130, SamplesRandom, 1, -1);
+      if (SymbolsMax >= 128 * 8 + 80) begin
+        run_pass("cancel_nine_windows_2208", 128 * 8 + 80, 90, SamplesRandom, 1, -1);
+      end
+      if (SymbolsMax >= 5120) run_pass("cancel_many_10240", 5120, 100, SamplesRandom, 1, -1);
+      run_pass("cancel_first_pass_1024", 512, 120, SamplesRandom, 0, -1);
+      run_pass("cancel_abort_1280", 640, 100, SamplesRandom, 1, eq_dpi_random(2, 580));
+      run_pass("cancel_after_abort_1280", 640, 100, SamplesRandom, 1, -1);
+      extra_mode = ExtraRails;
+      run_pass("cancel_rails_1024", 512, 255, SamplesRails, 1, -1);
+      if (limited_count == 0) begin
+        $error("cancel_rails_1024: no cancelled sample reached a limit");
+        errors++;
+      end
+      extra_mode = ExtraNone;
     end
 
     if (cycles_at_10240 >= 0) begin
