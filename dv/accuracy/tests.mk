@@ -23,11 +23,25 @@ ACCURACY_RESULTS         ?= dv/accuracy/results.rst
 # the same settings resumes, and ACCURACY_MINUTES=0 only writes the report.
 ACCURACY_MINUTES         ?=
 
+# Cancellation run: the tightest set with extra taps, with and without them
+# in the receiver. Point lists may add float-noextra=E,E and fixed-noextra=E,E
+# beside float= and fixed=.
+CANCEL_CODES           ?= t10240 r05_2048
+CANCEL_ISI             ?= ftn050_m3
+CANCEL_POINTS_t10240   ?= float=4.76,4.80,4.83,4.86 fixed=4.70,4.74,4.77,4.80 \
+                          fixed-noextra=4.76,4.80,4.83,4.86,4.90
+CANCEL_POINTS_r05_2048 ?= float=3.75,3.79,3.82,3.86 fixed=3.70,3.74,3.77,3.80 \
+                          float-noextra=3.75,3.79,3.82,3.86,3.90 fixed-noextra=3.72,3.76,3.80,3.84,3.88
+
 accuracy_vars = ACCURACY_CODES='$(ACCURACY_CODES)' \
     $(foreach code,$(ACCURACY_CODES),ACCURACY_POINTS_$(code)='$(ACCURACY_POINTS_$(code))') \
     ACCURACY_ERRORS=$(ACCURACY_ERRORS) ACCURACY_BATCHES=$(ACCURACY_BATCHES) ACCURACY_SEED=$(ACCURACY_SEED)
 
-.PHONY: accuracy
+cancel_vars = CANCEL_CODES='$(CANCEL_CODES)' CANCEL_ISI=$(CANCEL_ISI) \
+    $(foreach code,$(CANCEL_CODES),CANCEL_POINTS_$(code)='$(CANCEL_POINTS_$(code))') \
+    ACCURACY_ERRORS=$(ACCURACY_ERRORS) ACCURACY_BATCHES=$(ACCURACY_BATCHES) ACCURACY_SEED=$(ACCURACY_SEED)
+
+.PHONY: accuracy accuracy-cancel
 
 $(ACCURACY_BUILDER): dv/model/srg_frames.c
 	@mkdir -p $(ACCURACY_DIR)
@@ -46,6 +60,22 @@ accuracy: $(ACCURACY_BUILDER) $(ACCURACY_CLI)
 	    --errors $(ACCURACY_ERRORS) --seed $(ACCURACY_SEED) --jobs $(ACCURACY_JOBS) \
 	    $(if $(ACCURACY_MINUTES),--minutes $(ACCURACY_MINUTES)) --make-vars "$(strip $(accuracy_vars))" \
 	    --builder $(ACCURACY_BUILDER) --cli $(ACCURACY_CLI) --work $(ACCURACY_DIR) \
-	    --results $(ACCURACY_RESULTS) 2>&1; \
+	    --results $(ACCURACY_RESULTS) --section release 2>&1; \
 	    echo $$? > $(ACCURACY_DIR)/rc; } | tee $(ACCURACY_DIR)/accuracy.log
 	@exit $$(cat $(ACCURACY_DIR)/rc)
+
+# Run the cancellation models and write their own section of ACCURACY_RESULTS.
+# It shares the batch folder with the run above, so run one at a time.
+accuracy-cancel: $(ACCURACY_BUILDER) $(ACCURACY_CLI)
+	@rm -rf $(ACCURACY_DIR)/tmp
+	@{ python3 dv/accuracy/accuracy.py \
+	    $(foreach code,$(CANCEL_CODES),--case $(code) $(CANCEL_POINTS_$(code))) \
+	    --isi $(CANCEL_ISI) --outer 4 --inner 2 --max-batches $(ACCURACY_BATCHES) \
+	    --errors $(ACCURACY_ERRORS) --seed $(ACCURACY_SEED) --jobs $(ACCURACY_JOBS) \
+	    $(if $(ACCURACY_MINUTES),--minutes $(ACCURACY_MINUTES)) --make-vars "$(strip $(cancel_vars))" \
+	    --target accuracy-cancel --section cancellation \
+	    --title "Fixed-point accuracy with interference cancellation" \
+	    --builder $(ACCURACY_BUILDER) --cli $(ACCURACY_CLI) --work $(ACCURACY_DIR) \
+	    --results $(ACCURACY_RESULTS) 2>&1; \
+	    echo $$? > $(ACCURACY_DIR)/cancel_rc; } | tee $(ACCURACY_DIR)/accuracy_cancel.log
+	@exit $$(cat $(ACCURACY_DIR)/cancel_rc)
