@@ -512,13 +512,13 @@ def judge(opts, groups_of_code, rng):
 def store_section(path, name, lines):
     begin, end = ".. accuracy section %s" % name, ".. end of accuracy section %s" % name
     text = open(path).read().split("\n") if os.path.exists(path) else []
+    while text and text[-1] == "":
+        text.pop()
     block = [begin] + lines + [end]
     if begin in text and end in text:
         first, last = text.index(begin), text.index(end)
         text = text[:first] + block + text[last + 1:]
     else:
-        while text and text[-1] == "":
-            text.pop()
         text = text + ([""] if text else []) + block
     with open(path, "w") as f:
         f.write("\n".join(text) + "\n")
@@ -656,7 +656,7 @@ def write_results(opts, cases, groups, verdicts):
                          "to %.3f dB) on the same frames." % (gain, low, high))
             elif gain > 0:
                 text += (" Cancellation gains the bit-exact model %.3f dB on the same frames, "
-                         "but the 95 %% interval (%.3f to %.3f dB) includes no gain."
+                         "but the 95 %% interval (%.3f to %.3f dB) reaches below zero."
                          % (gain, low, high))
             else:
                 text += (" Cancellation gains the bit-exact model nothing: its crossing lies "
