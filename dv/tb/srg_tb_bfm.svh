@@ -33,9 +33,24 @@
     sb.clear();
     code_valid = '0;
     isi_valid = '0;
+    clear_extra_shadow();
     ctrl_shadow = '0;
     clear_counts();
   endtask
+
+  // Zero the extra taps of the shadow, as reset does in the registers
+  //
+  // The profile objects are replaced, not changed, because frames keep a
+  // reference to the profile they were sent with.
+  function automatic void clear_extra_shadow();
+    foreach (isi_prof[q]) begin
+      if (isi_prof[q] != null) begin
+        isi_prof[q] = isi_prof[q].copy();
+        isi_prof[q].extra_lo = 0;
+        isi_prof[q].extra_hi = 0;
+      end
+    end
+  endfunction
 
   task automatic reset_dut(int cycles);
     enter_reset();
@@ -190,20 +205,58 @@
     validate_code(p);
   endtask
 
+  // Write the extra taps of an ISI profile
+  //
+  // A write to a valid profile must return PSLVERR and leave both words as
+  // they were.
+  task automatic write_extra(int q, bit [31:0] lo, bit [31:0] hi);
+    srg_isi isi;
+    apb_write(extra_addr(q, 0), lo, isi_valid[q]);
+    apb_write(extra_addr(q, 1), hi, isi_valid[q]);
+    if (isi_valid[q]) begin
+      apb_check(extra_addr(q, 0), isi_prof[q].extra_lo, '1, $sformatf("ISI_EXTRA_LO[%0d] after refused write", q));
+      apb_check(extra_addr(q, 1), isi_prof[q].extra_hi, '1, $sformatf("ISI_EXTRA_HI[%0d] after refused write", q));
+      return;
+    end
+    isi = isi_prof[q].copy();
+    isi.extra_lo = lo;
+    isi.extra_hi = hi;
+    isi_prof[q] = isi;
+    $display("[%0d] ISI profile %0d extra taps %08h %08h written", cycle, q, hi, lo);
+  endtask
+
+  task automatic validate_isi(int q);
+    bit [31:0] value;
+    value = prof_valid_word();
+    value[8+q] = 1'b1;
+    apb_write(`SRG_REG_PROF_VALID, value);
+    isi_valid[q] = 1'b1;
+  endtask
+
+  // Load an ISI profile from a case file
+  //
+  // With isi_extra_writes clear, the load follows the release 1.0 sequence
+  // and never writes the extra taps, so the profile keeps the extra taps
+  // that the registers hold.
+  bit isi_extra_writes = 1;
+
   task automatic load_isi(int q, string name);
     srg_isi isi;
-    bit [31:0] value;
     isi = new(name);
     if (!isi.load({cases_dir, "/", name, ".isi"})) sb.fail($sformatf("cannot load ISI profile %s", name));
     if (isi_valid[q]) invalidate_isi(q);
     apb_write(taps_addr(q, 0), isi.lo);
     apb_write(taps_addr(q, 1), isi.hi);
+    if (isi_extra_writes) begin
+      apb_write(extra_addr(q, 0), isi.extra_lo);
+      apb_write(extra_addr(q, 1), isi.extra_hi);
+    end else begin
+      isi.extra_lo = isi_prof[q].extra_lo;
+      isi.extra_hi = isi_prof[q].extra_hi;
+    end
     isi_prof[q] = isi;
-    value = prof_valid_word();
-    value[8+q] = 1'b1;
-    apb_write(`SRG_REG_PROF_VALID, value);
-    isi_valid[q] = 1'b1;
-    $display("[%0d] ISI profile %0d (%s) valid", cycle, q, name);
+    validate_isi(q);
+    $display("[%0d] ISI profile %0d (%s) valid, extra taps %08h %08h", cycle, q, name, isi.extra_hi, isi.extra_lo);
   endtask
 
   // Set reserved descriptor bits at random where a test asks for it
@@ -264,9 +317,10 @@
     isi_valid_at_send[frame.id] = isi_valid;
     frame.expect_outcome(code_valid[frame.code_id()], isi_valid[frame.isi_id()]);
     desc_q.push_back(frame);
-    $display("[%0d] frame %0d tag %04h %s sent: descriptor %016h, N %0d, %0d samples, outer %0d, inner %0d", cycle,
+    $display("[%0d] frame %0d tag %04h %s sent: descriptor %016h, N %0d, %0d samples, outer %0d, inner %0d%s", cycle,
              frame.id, frame.tag(), frame.name, frame.desc, frame.code.n(), frame.sample.size(),
-             frame.desc[`SRG_DESC_OUTER] + 1, frame.inner_iters());
+             frame.desc[`SRG_DESC_OUTER] + 1, frame.inner_iters(),
+             frame.isi.has_extra() ? $sformatf(", extra taps %08h %08h", frame.isi.extra_hi, frame.isi.extra_lo) : "");
   endfunction
 
   // Queue samples first to last - 1 of a frame, with tlast on its final sample

@@ -160,26 +160,50 @@ package srg_tb_pkg;
     endfunction
   endclass
 
-  // ISI profile
+  // ISI profile, with the extra taps that the frame takes at admission
   class srg_isi;
     string name;
     bit [31:0] lo;
     bit [31:0] hi;
+    bit [31:0] extra_lo;
+    bit [31:0] extra_hi;
 
     function new(string name = "");
       this.name = name;
     endfunction
 
+    // Read two tap words, or four with the extra taps
     function bit load(string path);
       bit [31:0] words[$];
       if (!read_hex_words(path, words)) return 0;
-      if (words.size() != 2) begin
-        $error("%s: expected two tap words, found %0d", path, words.size());
+      if (words.size() != 2 && words.size() != 4) begin
+        $error("%s: expected two or four tap words, found %0d", path, words.size());
         return 0;
       end
       lo = words[0];
       hi = words[1];
+      extra_lo = words.size() == 4 ? words[2] : 32'h0;
+      extra_hi = words.size() == 4 ? words[3] : 32'h0;
       return 1;
+    endfunction
+
+    function srg_isi copy();
+      srg_isi other;
+      other = new(name);
+      other.lo = lo;
+      other.hi = hi;
+      other.extra_lo = extra_lo;
+      other.extra_hi = extra_hi;
+      return other;
+    endfunction
+
+    function bit has_extra();
+      return extra_lo != 0 || extra_hi != 0;
+    endfunction
+
+    function bit same(srg_isi other);
+      return other != null && lo == other.lo && hi == other.hi && extra_lo == other.extra_lo
+          && extra_hi == other.extra_hi;
     endfunction
   endclass
 
@@ -203,6 +227,7 @@ package srg_tb_pkg;
     longint admit_cycle;
     longint first_valid_cycle;
     longint last_sample_cycle;
+    longint stalls_at_last;
     longint stat_cycle;
     bit may_abort;
     bit abort_optional;
@@ -256,6 +281,7 @@ package srg_tb_pkg;
       srg_dpi_code_hdr(int'(code.hdr));
       foreach (code.ent[e]) srg_dpi_code_ent(e, int'(code.ent[e]));
       srg_dpi_taps(int'(isi.lo), int'(isi.hi));
+      srg_dpi_extra_taps(int'(isi.extra_lo), int'(isi.extra_hi));
       srg_dpi_desc(longint'(desc));
       foreach (sample[i]) srg_dpi_sample(int'(sample[i]));
       k32 = srg_dpi_frame_run();
@@ -303,6 +329,9 @@ package srg_tb_pkg;
   endfunction
   function automatic bit [12:0] taps_addr(int q, int high);
     return 13'(int'(`SRG_REG_ISI_TAPS) + 8 * q + 4 * high);
+  endfunction
+  function automatic bit [12:0] extra_addr(int q, int high);
+    return 13'(int'(`SRG_REG_ISI_EXTRA) + 8 * q + 4 * high);
   endfunction
 
   // Descriptor word

@@ -125,6 +125,7 @@ module tb;
   longint first_sample_cycle = -1;
   longint last_sample_cycle = -1;
   longint sym_stall_cycles = 0;
+  longint sym_backlog_max = 0;
   longint desc_taken = 0;
   longint desc_since_reset = 0;
   longint frames_filled = 0;
@@ -169,7 +170,17 @@ module tb;
       samples_taken++;
       if (first_sample_cycle < 0) first_sample_cycle = cycle;
       last_sample_cycle = cycle;
-      if (item.last && item.frame != null) item.frame.last_sample_cycle = cycle;
+      if (item.last && item.frame != null) begin
+        item.frame.last_sample_cycle = cycle;
+        item.frame.stalls_at_last = sym_stall_cycles;
+      end
+    end
+
+    // Track how far a paced source falls behind its schedule
+    if (sym_paced && first_sample_cycle >= 0 && sym_q.size() > 0) begin
+      longint backlog;
+      backlog = (cycle - first_sample_cycle) * pace_num / pace_den + 1 - samples_taken;
+      if (backlog > sym_backlog_max) sym_backlog_max = backlog;
     end
     if (sym_paced && first_sample_cycle >= 0) credit = credit + pace_num;
     if (!sources_idle() && !(sym_tvalid && !sym_tready)) begin
@@ -241,6 +252,8 @@ module tb;
   int eq_passes = 0;
   int dec_passes = 0;
   bit pass_trace = 0;
+  longint dec_pass_start[$];
+  longint dec_pass_end[$];
 
   always @(posedge clk) begin : pass_monitor
     if (!rst_n) begin
@@ -259,6 +272,8 @@ module tb;
         dec_passes++;
         if (cycle - dec_start_cycle > dec_pass_max) dec_pass_max = cycle - dec_start_cycle;
         if (u_dut.dec_stop && first_stop_cycle < 0) first_stop_cycle = cycle;
+        dec_pass_start.push_back(dec_start_cycle);
+        dec_pass_end.push_back(cycle);
         if (pass_trace) $display("[%0d] decoder pass %0d: %0d cycles", cycle, dec_passes, cycle - dec_start_cycle);
         dec_start_cycle = -1;
       end
@@ -290,6 +305,9 @@ module tb;
     if (code_valid[frame.code_id()] != code_valid_at_send[frame.id][frame.code_id()]
         || isi_valid[frame.isi_id()] != isi_valid_at_send[frame.id][frame.isi_id()])
       sb.fail($sformatf("testbench: profiles of frame %0d changed between send and admission", frame.id));
+    if (isi_valid[frame.isi_id()] && !frame.isi.same(isi_prof[frame.isi_id()]))
+      sb.fail($sformatf("testbench: ISI profile %0d of frame %0d rewritten between send and admission",
+                        frame.isi_id(), frame.id));
   endfunction
 
   `include "srg_tb_bfm.svh"
