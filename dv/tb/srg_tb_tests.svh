@@ -500,20 +500,41 @@
     apb_check(`SRG_REG_IRQ_STATUS, 32'h1, 32'h7, "FRAME_DONE after a W1C met a status word");
   endtask
 
-  // Measure rate and latency in the throughput case
-  task automatic test_throughput();
+  // Count the decoder's busy cycles between two cycles
+  function automatic longint dec_busy_between(longint from_cycle, longint to_cycle);
+    longint busy;
+    busy = 0;
+    foreach (dec_pass_start[i]) begin
+      longint first;
+      longint last;
+      first = dec_pass_start[i] > from_cycle ? dec_pass_start[i] : from_cycle;
+      last = dec_pass_end[i] < to_cycle ? dec_pass_end[i] : to_cycle;
+      if (last > first) busy += last - first;
+    end
+    return busy;
+  endfunction
+
+  // Measure rate and latency at 4 by 2 iterations with no early stop
+  //
+  // The sustained figures start at the last sample of the first third of the
+  // frames, when the loop holds frames in both contexts.
+  task automatic measure_throughput(string code, string isi, string set, int count);
     srg_frame frame[$];
     int n;
+    int fill;
     longint span;
     longint worst;
+    longint steady_span;
+    longint steady_samples;
     real rate;
+    real steady_rate;
 
-    setup_block('{"t10240"}, '{isi_name[1]});
+    setup_block('{code}, '{isi});
     n = code_prof[0].n();
     sym_paced = 1;
     pass_trace = 1;
-    for (int i = 0; i < 5; i++) begin
-      frame.push_back(file_frame("tput", i, 0, 0, 4, 2));
+    for (int i = 0; i < count; i++) begin
+      frame.push_back(file_frame(set, i, 0, 0, 4, 2));
       send_frame(frame[i]);
       if (frame[i].exp_stat[`SRG_STAT_CONVERGED] || frame[i].exp_stat[`SRG_STAT_OUTER] != 4)
         sb.fail($sformatf("throughput frame %0d stops early in the model", i));
@@ -523,9 +544,31 @@
     // Check the accepted sample rate over the whole run
     span = last_sample_cycle - first_sample_cycle + 1;
     rate = real'(samples_taken) / real'(span);
-    $display("throughput: %0d samples in %0d cycles, %f samples a cycle, one every %f cycles, %0d cycles stalled",
-             samples_taken, span, rate, 1.0 / rate, sym_stall_cycles);
+    $display("throughput: %0d frames, %0d samples in %0d cycles, %f samples a cycle, one every %f cycles, %0d cycles stalled",
+             count, samples_taken, span, rate, 1.0 / rate, sym_stall_cycles);
+    $display("throughput: the source fell at most %0d samples behind one sample every %f cycles", sym_backlog_max,
+             real'(pace_den) / real'(pace_num));
     if (samples_taken * 32 < span * 10) sb.fail($sformatf("sample rate %f below one every 3.2 cycles", rate));
+
+    // Report the rate and the decoder's share once the loop has filled
+    fill = count / 3;
+    if (fill >= 1 && fill < count) begin
+      steady_span = frame[count-1].last_sample_cycle - frame[fill-1].last_sample_cycle;
+      steady_samples = 0;
+      for (int i = fill; i < count; i++) steady_samples += frame[i].sample.size();
+      steady_rate = real'(steady_samples) / real'(steady_span);
+      $display("throughput: sustained over frames %0d to %0d, %0d samples in %0d cycles, one every %f cycles, %0d cycles stalled",
+               fill, count - 1, steady_samples, steady_span, 1.0 / steady_rate,
+               frame[count-1].stalls_at_last - frame[fill-1].stalls_at_last);
+      $display("throughput: decoder busy %0d of %0d cycles (%f) over frames %0d to %0d, %0d of %0d cycles (%f) over the whole arrival",
+               dec_busy_between(frame[fill-1].last_sample_cycle, frame[count-1].last_sample_cycle), steady_span,
+               real'(dec_busy_between(frame[fill-1].last_sample_cycle, frame[count-1].last_sample_cycle))
+                   / real'(steady_span), fill, count - 1,
+               dec_busy_between(first_sample_cycle, last_sample_cycle), span,
+               real'(dec_busy_between(first_sample_cycle, last_sample_cycle)) / real'(span));
+      if (steady_samples * 32 < steady_span * 10)
+        sb.fail($sformatf("sustained sample rate, one every %f cycles, below one every 3.2 cycles", 1.0 / steady_rate));
+    end
 
     // Check the pass lengths
     $display("throughput: %0d equalizer passes, longest %0d cycles; %0d decoder passes, longest %0d cycles",
@@ -546,6 +589,14 @@
       if (latency > worst) worst = latency;
     end
     if (worst * 10 > n * 48) sb.fail($sformatf("status word %0d cycles after the last sample, above 4.8 N", worst));
+  endtask
+
+  // Run the throughput case, five frames unless +tput_frames gives a count
+  task automatic test_throughput();
+    int count;
+    count = 5;
+    void'($value$plusargs("tput_frames=%d", count));
+    measure_throughput("t10240", isi_name[1], "tput", count);
   endtask
 
   // Send a frame and check that the model stops it at the wanted pass and iteration
@@ -598,6 +649,14 @@
       "throughput": test_throughput();
       "stops": test_stops();
       "random": test_random();
+      "cancel_windows": test_cancel_windows();
+      "cancel_profiles": test_cancel_profiles();
+      "cancel_abort": test_cancel_abort();
+      "cancel_early": test_cancel_early();
+      "cancel_rails": test_cancel_rails();
+      "cancel_legacy": test_cancel_legacy();
+      "cancel_tap3": test_cancel_tap3();
+      "cancel_throughput": test_cancel_throughput();
       default: sb.fail($sformatf("unknown test %s", test_name));
     endcase
   endtask

@@ -313,6 +313,7 @@ module tb;
   `include "srg_tb_bfm.svh"
   `include "srg_tb_tests.svh"
   `include "srg_tb_random.svh"
+  `include "srg_tb_cancel.svh"
 
   // Read the plusargs and run the selected test
   initial begin

@@ -7,11 +7,13 @@ TB_BUILDER  := $(TB_DIR)/srg_frames
 TB_FILES    := rtl/srg_full_sim.f dv/tb/tb.f
 TB_CFILES   := $(filter-out %_cli.c,$(wildcard dv/model/srg_model_*.c)) dv/model/srg_dpi.c
 TB_SEED     ?= 1
-TB_TESTS    := smoke main reject profiles abort reset short rails early flush throughput stops
+TB_CANCEL_TESTS := cancel_windows cancel_profiles cancel_abort cancel_early cancel_rails cancel_legacy
+TB_TESTS    := smoke main reject profiles abort reset short rails early flush throughput stops \
+    $(TB_CANCEL_TESTS) cancel_throughput
 
 # Reduced build: the tests whose codes fit N = 2048, on sets built for ISI memory 2
 TB_RED_FILES := rtl/srg_reduced_sim.f dv/tb/tb.f
-TB_RED_TESTS := smoke reject profiles abort reset short rails early flush stops
+TB_RED_TESTS := smoke reject profiles abort reset short rails early flush stops $(TB_CANCEL_TESTS) cancel_tap3
 TB_RED_CODES := r05_2048 c64_z32 c192_z96 c256_z64 c320_z32 c576_z96 c640_z160 c960_z192 c288_z96 c480_z160 \
     c1088_l32 c1536_z256 c1792_z224
 
@@ -19,9 +21,10 @@ TB_RED_CODES := r05_2048 c64_z32 c192_z96 c256_z64 c320_z32 c576_z96 c640_z160 c
 TB_RANDOM_INIT ?= 0
 TB_SIM_INIT := $(if $(filter 1,$(TB_RANDOM_INIT)),srg_top)
 
-TESTS += $(addprefix tb-,$(TB_TESTS)) tb-smoke-vl $(addsuffix -reduced,$(addprefix tb-,$(TB_RED_TESTS)))
+TESTS += $(addprefix tb-,$(TB_TESTS)) tb-smoke-vl tb-cancel-vl $(addsuffix -reduced,$(addprefix tb-,$(TB_RED_TESTS)))
 
-.PHONY: $(addprefix test-tb-,$(TB_TESTS)) test-tb-smoke-vl $(addsuffix -reduced,$(addprefix test-tb-,$(TB_RED_TESTS)))
+.PHONY: $(addprefix test-tb-,$(TB_TESTS)) test-tb-smoke-vl test-tb-cancel-vl \
+    $(addsuffix -reduced,$(addprefix test-tb-,$(TB_RED_TESTS)))
 
 $(TB_BUILDER): dv/model/srg_frames.c
 	@mkdir -p $(TB_DIR)
@@ -89,6 +92,40 @@ $(call tb_set_mem,stop_i3_p2,r05_2048,ftn080_m2,2.5,1,1,2)
 $(call tb_set_mem,stop_i4_p2,r05_2048,ftn080_m2,2.5,19,3,2)
 $(call tb_set_mem,stop_i4_mid,r05_2048,ftn080_m2,1.5,13,2,2)
 
+# Cancellation sets
+#
+# xtaps_m3 and xtaps_m2 are hand-made tap sets with strong extra taps in I
+# and Q. The noise levels are low enough that the model runs every frame for
+# at least three outer passes, which the tests check. The window sets cover
+# one and two windows, three windows an engine, odd counts and partial last
+# windows.
+$(call tb_set,xwin_c256_z64,c256_z64,xtaps_m3,3,301,2)
+$(call tb_set,xwin_c320_z32,c320_z32,xtaps_m3,2,302,2)
+$(call tb_set,xwin_c480_z160,c480_z160,xtaps_m3,6,303,2)
+$(call tb_set,xwin_c576_z96,c576_z96,xtaps_m3,3,304,2)
+$(call tb_set,xwin_c960_z192,c960_z192,xtaps_m3,3,305,2)
+$(call tb_set,xwin_c1088_l32,c1088_l32,xtaps_m3,6,306,2)
+$(call tb_set,xwin_c1536_z256,c1536_z256,xtaps_m3,5,307,2)
+$(call tb_set,xwin_c1792_z224,c1792_z224,xtaps_m3,4,308,2)
+$(call tb_set,xwin_r05_2048,r05_2048,xtaps_m3,4,309,2)
+$(call tb_set,xprof_c576_z96,c576_z96,xtaps_m3,3,311,3)
+$(call tb_set,xprof_c960_z192,c960_z192,xtaps_m3,3,312,3)
+$(call tb_set,xprof_r05_2048,r05_2048,xtaps_m3,3,313,4)
+$(call tb_set,xabort_r05_2048,r05_2048,xtaps_m3,0,314,6)
+$(call tb_set,xabort_c1536_z256,c1536_z256,xtaps_m3,0,315,2)
+$(call tb_set,xearly_noisy,r05_2048,xtaps_m3,0,316,1)
+$(call tb_set,xearly_mid,r05_2048,xtaps_m3,4,317,4)
+$(call tb_set,xrails_r05_2048,r05_2048,xtaps_m3,3,318,2,--rails)
+$(call tb_set,xrails_c640_z160,c640_z160,xtaps_m3,3,319,2,--rails)
+$(call tb_set,xlegacy_r05_2048,r05_2048,xtaps_m3,4,320,2)
+$(call tb_set,xlegacy_c1536_z256,c1536_z256,xtaps_m3,6,321,1)
+$(call tb_set,xtput,t10240,ftn050_m3,1,322,4)
+
+# Reduced build only: frames of taps 0 to 2 and the extra taps, with tap 3
+# set in the profile's ISI_TAPS_HI, which that build ignores
+$(eval $(call tb_set_one,xtap3_r05_2048_m2,r05_2048,xtaps_tap3_m2,4,331,2,,2))
+$(eval $(call tb_set_one,xtap3_c1792_z224_m2,c1792_z224,xtaps_tap3_m2,4,332,1,,2))
+
 # Random regression sets: every code of the reduced build at five noise levels
 TB_RANDOM_CODES := r05_2048 c1536_z256 c1792_z224 c1088_l32 c960_z192 c640_z160 c576_z96 c480_z160 c320_z32 \
     c288_z96 c256_z64 c192_z96 c64_z32
@@ -116,11 +153,22 @@ TB_CYCLES_early      := 200000
 TB_CYCLES_flush      := 40000
 TB_CYCLES_throughput := 450000
 TB_CYCLES_stops      := 100000
+TB_CYCLES_cancel_windows    := 400000
+TB_CYCLES_cancel_profiles   := 400000
+TB_CYCLES_cancel_abort      := 400000
+TB_CYCLES_cancel_early      := 400000
+TB_CYCLES_cancel_rails      := 400000
+TB_CYCLES_cancel_legacy     := 400000
+TB_CYCLES_cancel_tap3       := 400000
+TB_CYCLES_cancel_throughput := 450000
+
+# The release 1.0 sequence runs from a random start state on a seed of its own
+TB_SEED_cancel_legacy := 21
 
 define tb_test
 test-tb-$(1): tb-frames
 	@echo "tb-$(1): running"
-	$$(call sim_run,$(TB_FILES),$(TB_CFILES),tb,$(TB_SEED),$(TB_DIR)/$(1),+test=$(1) \
+	$$(call sim_run,$(TB_FILES),$(TB_CFILES),tb,$(or $(TB_SEED_$(1)),$(TB_SEED)),$(TB_DIR)/$(1),+test=$(1) \
 	    +frames=$(TB_FRAMES) +cases=$(TB_CASES) +max_cycles=$(TB_CYCLES_$(1)))
 endef
 
@@ -131,13 +179,16 @@ $(addprefix test-tb-,$(TB_TESTS)): SIM_RANDOM_INIT = $(TB_SIM_INIT)
 define tb_red_test
 test-tb-$(1)-reduced: tb-frames
 	@echo "tb-$(1)-reduced: running"
-	$$(call sim_run,$(TB_RED_FILES),$(TB_CFILES),tb,$(TB_SEED),$(TB_DIR)/$(1)_reduced,+test=$(1) \
+	$$(call sim_run,$(TB_RED_FILES),$(TB_CFILES),tb,$(or $(TB_SEED_$(1)),$(TB_SEED)),$(TB_DIR)/$(1)_reduced,+test=$(1) \
 	    +frames=$(TB_FRAMES) +cases=$(TB_CASES) +max_cycles=$(TB_CYCLES_$(1)))
 endef
 
 $(foreach t,$(TB_RED_TESTS),$(eval $(call tb_red_test,$(t))))
 
 $(addsuffix -reduced,$(addprefix test-tb-,$(TB_RED_TESTS))): SIM_RANDOM_INIT = $(TB_SIM_INIT)
+
+# Start the release 1.0 sequence from random register values in both builds
+test-tb-cancel_legacy test-tb-cancel_legacy-reduced: SIM_RANDOM_INIT = srg_top
 
 # Random regression on fixed seeds, and its Verilator variant on the reduced
 # build. The watchdog limit is about four times the longest run seen over
@@ -171,10 +222,21 @@ test-tb-random-reduced-vl: tb-frames
 	@echo "tb-random-reduced-vl: running"
 	$(call vl_run,$(TB_RED_FILES),$(TB_CFILES),tb,11,$(TB_DIR)/vl_random_reduced,$(tb_random_args))
 
+# Two Verilator runs of the full build share one build folder
+#
+# A lock keeps them apart. The second run finds the build up to date, so
+# the build is made once when both run in parallel.
+TB_VL_LOCK = mkdir -p $(TB_DIR) && exec 9> $(TB_DIR)/vl.lock && flock 9
+
 test-tb-smoke-vl: tb-frames
 	@echo "tb-smoke-vl: running"
-	$(call vl_run,$(TB_FILES),$(TB_CFILES),tb,$(TB_SEED),$(TB_DIR)/vl,+test=smoke \
+	$(TB_VL_LOCK) && $(call vl_run,$(TB_FILES),$(TB_CFILES),tb,$(TB_SEED),$(TB_DIR)/vl,+test=smoke \
 	    +frames=$(TB_FRAMES) +cases=$(TB_CASES) +max_cycles=$(TB_CYCLES_smoke))
+
+test-tb-cancel-vl: tb-frames
+	@echo "tb-cancel-vl: running"
+	$(TB_VL_LOCK) && $(call vl_run,$(TB_FILES),$(TB_CFILES),tb,$(TB_SEED),$(TB_DIR)/vl,+test=cancel_windows \
+	    +frames=$(TB_FRAMES) +cases=$(TB_CASES) +max_cycles=$(TB_CYCLES_cancel_windows))
 
 .PHONY: tb-frames
 
@@ -237,23 +299,28 @@ test-tb-start-state: $(foreach t,$(TB_START_TESTS),$(foreach r,$(TB_START_RUNS),
 # it takes both folders from plusargs. This run points them at folders where
 # those names hold n16384 and frames of it, so the same measurement runs at
 # N = 16,384 with the same ISI profile, 4 by 2 iterations and no early stop.
+# Twelve frames let the test measure the rate and the decoder's busy share
+# after the loop has filled.
 TB_N16384_DIR    := $(TB_DIR)/n16384
 TB_N16384_CASES  := $(TB_N16384_DIR)/cases
 TB_N16384_FRAMES := $(TB_N16384_DIR)/frames
-TB_CYCLES_n16384 := 1000000
+TB_N16384_COUNT  := 12
+TB_CYCLES_n16384 := 1500000
 
 TESTS += tb-throughput-n16384
 
 .PHONY: test-tb-throughput-n16384
 
-$(TB_N16384_FRAMES)/tput.sigma: $(TB_BUILDER) $(TB_CASES)/n16384.code $(TB_CASES)/n16384.gen $(TB_CASES)/ftn070_m3.isi
+$(TB_N16384_FRAMES)/tput.sigma: $(TB_BUILDER) $(TB_CASES)/n16384.code $(TB_CASES)/n16384.gen $(TB_CASES)/ftn070_m3.isi \
+    dv/tb/tests.mk
 	@mkdir -p $(TB_N16384_FRAMES) $(TB_N16384_CASES)
 	cp $(TB_CASES)/n16384.code $(TB_N16384_CASES)/t10240.code
 	cp $(TB_CASES)/ftn070_m3.isi $(TB_N16384_CASES)/ftn070_m3.isi
 	$(TB_BUILDER) --code $(TB_CASES)/n16384.code --gen $(TB_CASES)/n16384.gen --isi $(TB_CASES)/ftn070_m3.isi \
-	    --ebn0 1 --seed 117 --frames 5 --mem 3 --out $(TB_N16384_FRAMES)/tput
+	    --ebn0 1 --seed 117 --frames $(TB_N16384_COUNT) --mem 3 --out $(TB_N16384_FRAMES)/tput
 
 test-tb-throughput-n16384: $(TB_N16384_FRAMES)/tput.sigma
 	@echo "tb-throughput-n16384: running the throughput test on n16384, loaded as profile t10240"
 	$(call sim_run,$(TB_FILES),$(TB_CFILES),tb,$(TB_SEED),$(TB_N16384_DIR)/run,+test=throughput \
-	    +frames=$(TB_N16384_FRAMES) +cases=$(TB_N16384_CASES) +max_cycles=$(TB_CYCLES_n16384))
+	    +frames=$(TB_N16384_FRAMES) +cases=$(TB_N16384_CASES) +max_cycles=$(TB_CYCLES_n16384) \
+	    +tput_frames=$(TB_N16384_COUNT))
