@@ -235,9 +235,10 @@
 
   // Load an ISI profile from a case file
   //
-  // With isi_extra_writes clear, the load follows the release 1.0 sequence
-  // and never writes the extra taps, so the profile keeps the extra taps
-  // that the registers hold.
+  // The extra taps are written only when they differ from the registers, so
+  // a load of taps without extra taps over zero extra taps follows the
+  // release 1.0 sequence. With isi_extra_writes clear they are never
+  // written, and the profile keeps the extra taps that the registers hold.
   bit isi_extra_writes = 1;
 
   task automatic load_isi(int q, string name);
@@ -247,7 +248,7 @@
     if (isi_valid[q]) invalidate_isi(q);
     apb_write(taps_addr(q, 0), isi.lo);
     apb_write(taps_addr(q, 1), isi.hi);
-    if (isi_extra_writes) begin
+    if (isi_extra_writes && (isi.extra_lo != isi_prof[q].extra_lo || isi.extra_hi != isi_prof[q].extra_hi)) begin
       apb_write(extra_addr(q, 0), isi.extra_lo);
       apb_write(extra_addr(q, 1), isi.extra_hi);
     end else begin
