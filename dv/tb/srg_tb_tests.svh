@@ -584,8 +584,9 @@
     foreach (frame[i]) begin
       longint latency;
       latency = frame[i].stat_cycle - frame[i].last_sample_cycle;
-      $display("throughput: frame %0d, last sample to status word %0d cycles (%f N)", i, latency,
-               real'(latency) / real'(n));
+      $display("throughput: frame %0d, last sample to status word %0d cycles (%f N), input stalled %0d cycles", i,
+               latency, real'(latency) / real'(n),
+               frame[i].stalls_at_last - (i == 0 ? longint'(0) : frame[i-1].stalls_at_last));
       if (latency > worst) worst = latency;
     end
     if (worst * 10 > n * 48) sb.fail($sformatf("status word %0d cycles after the last sample, above 4.8 N", worst));

@@ -101,9 +101,9 @@ $(call tb_set_mem,stop_i4_mid,r05_2048,ftn080_m2,1.5,13,2,2)
 # windows.
 $(call tb_set,xwin_c256_z64,c256_z64,xtaps_m3,3,301,2)
 $(call tb_set,xwin_c320_z32,c320_z32,xtaps_m3,2,302,2)
-$(call tb_set,xwin_c480_z160,c480_z160,xtaps_m3,6,303,2)
+$(call tb_set,xwin_c480_z160,c480_z160,xtaps_m3,5,303,2)
 $(call tb_set,xwin_c576_z96,c576_z96,xtaps_m3,3,304,2)
-$(call tb_set,xwin_c960_z192,c960_z192,xtaps_m3,3,305,2)
+$(call tb_set,xwin_c960_z192,c960_z192,xtaps_m3,4,305,2)
 $(call tb_set,xwin_c1088_l32,c1088_l32,xtaps_m3,6,306,2)
 $(call tb_set,xwin_c1536_z256,c1536_z256,xtaps_m3,5,307,2)
 $(call tb_set,xwin_c1792_z224,c1792_z224,xtaps_m3,4,308,2)
@@ -153,14 +153,14 @@ TB_CYCLES_early      := 200000
 TB_CYCLES_flush      := 40000
 TB_CYCLES_throughput := 450000
 TB_CYCLES_stops      := 100000
-TB_CYCLES_cancel_windows    := 400000
+TB_CYCLES_cancel_windows    := 270000
 TB_CYCLES_cancel_profiles   := 400000
-TB_CYCLES_cancel_abort      := 400000
-TB_CYCLES_cancel_early      := 400000
-TB_CYCLES_cancel_rails      := 400000
-TB_CYCLES_cancel_legacy     := 400000
-TB_CYCLES_cancel_tap3       := 400000
-TB_CYCLES_cancel_throughput := 450000
+TB_CYCLES_cancel_abort      := 200000
+TB_CYCLES_cancel_early      := 270000
+TB_CYCLES_cancel_rails      := 110000
+TB_CYCLES_cancel_legacy     := 110000
+TB_CYCLES_cancel_tap3       := 230000
+TB_CYCLES_cancel_throughput := 370000
 
 # The release 1.0 sequence runs from a random start state on a seed of its own
 TB_SEED_cancel_legacy := 21
