@@ -130,6 +130,50 @@ Test            Case
 ``random``      Random mix on fixed seeds, described below
 ==============  ==================================================================
 
+The cancellation tests run frames through nonzero extra taps, and each
+frame must run at least three outer passes in the model, so that at least two
+of them cancel. They run on both builds, except where the table says.
+
+=====================  ===========================================================
+Test                   Case
+=====================  ===========================================================
+``cancel_windows``     Frames of one and two windows, three windows on each
+                       engine, odd window counts and partial last windows, at 4
+                       by 2 and 4 by 1 iterations
+``cancel_profiles``    Frames with and without extra taps and of three codes back
+                       to back, extra taps cleared and rewritten twice while a
+                       frame that took them is in flight, writes to a valid
+                       profile refused, extra taps at both ends of their range
+``cancel_abort``       Abort of two cancelling frames in their second passes, and
+                       of two more in later passes with a third filling
+``cancel_early``       A cancelling frame that stops at a later pass while an
+                       older frame iterates
+``cancel_rails``       Inputs saturated at the rails at noise scale 255
+``cancel_legacy``      The release 1.0 programming sequence, which never writes
+                       the extra taps, from a random start state (seed 21)
+``cancel_tap3``        Reduced build only: tap 3 set in ``ISI_TAPS_HI``, which
+                       that build ignores, with nonzero extra taps
+``cancel_throughput``  Full build only: the throughput case on the tau 0.5 set
+                       ``ftn050_m3``, measured as in ``throughput``
+=====================  ===========================================================
+
+The testbench keeps a copy of the extra tap registers, zero after reset,
+and gives the model the extra taps of the frame's ISI profile as the frame
+is sent. It checks at admission that the profile has not been rewritten
+since, so the model sees the snapshot that the block takes. A profile loaded
+from a two-word ``.isi`` file over zero extra taps writes no extra tap
+register, so every other top-level test follows the release 1.0 sequence.
+
+Most cancellation frames use ``xtaps_m3`` and ``xtaps_m2``, tap sets made by
+hand with large extra taps in I and Q. ``cancel_windows`` checks that its
+codes give every window shape it names. ``cancel_legacy`` loads
+``xtaps_m3``, builds its frames through the extra taps, and programs only
+the taps, so the frames must decode as with zero extra taps.
+``cancel_tap3`` sends every frame on two profiles that differ only in the tap
+3 field, and checks that the model gives both the same result.
+``tb-cancel-vl`` runs ``cancel_windows`` in Verilator. It shares the build
+folder of ``tb-smoke-vl`` under a lock, so the two runs build once.
+
 The frames of ``stops`` were chosen with ``dv/tests/cases/find_stops.py``,
 which decodes the frame builder's frames with the model's command line. Each
 build has its own seeds, named in ``dv/tb/tests.mk``, and the test fails if
@@ -173,24 +217,39 @@ specification's 0.4 ``N`` pass limit applies to the throughput case only, but
 the test checks it on both codes, so ``tb-throughput-n16384`` is listed in
 ``dv/known_issues.txt``.
 
-==========================  ============================  =============================
-Figure                      ``t10240``                    ``n16384``
-==========================  ============================  =============================
-Make target                 ``test-tb-throughput``        ``test-tb-throughput-n16384``
-Input rate                  one sample per 3.1999 cycles  one sample per 3.19995 cycles
-Equalizer pass              3,109 cycles                  4,837 cycles
-Decoder pass, first         2,164 cycles                  4,657 cycles
-Decoder pass, middle        2,746 cycles                  6,197 cycles
-Decoder pass, final         3,651 cycles                  8,251 cycles
-Last sample to status word  27,196 cycles (2.66 N)        57,945 cycles (3.54 N)
-==========================  ============================  =============================
+==========================  =============================  ==============================
+Figure                      ``t10240``                     ``n16384``
+==========================  =============================  ==============================
+Make target                 ``test-tb-throughput``         ``test-tb-throughput-n16384``
+Frames                      5                              12
+Input rate, whole run       one sample per 3.19992 cycles  one sample per 3.19998 cycles
+Input rate, after the fill  one sample per 3.20000 cycles  one sample per 3.199997 cycles
+Input stalled               1 cycle                        22,063 cycles
+Largest source backlog      0 samples                      1,724 samples
+Decoder busy, after fill    60.2 %                         96.1 %
+Equalizer pass              3,109 cycles                   4,837 cycles
+Decoder pass, first         2,164 cycles                   4,657 cycles
+Decoder pass, middle        2,746 cycles                   6,197 cycles
+Decoder pass, final         3,651 cycles                   8,251 cycles
+Last sample to status word  27,196 cycles (2.66 N)         57,945 cycles (3.54 N)
+==========================  =============================  ==============================
 
-Both runs take 5 frames at 4 outer by 2 inner iterations with no early stop,
-and the status word figure is the worst of the 5 frames. At ``N = 16,384``
-the input stalled for one cycle in the whole run. The four decoder passes of
-a frame take 25,302 cycles together, against 26,214 cycles of input at the
-line rate, so a longer run is expected to keep up with a margin of about
-3.5 %. No run longer than 5 frames was made.
+Both runs take frames at 4 outer by 2 inner iterations with no early stop,
+and the status word figure is the worst frame's. The figures after the fill
+count from the last sample of the first third of the frames (frame 1 of 5,
+frame 4 of 12) to the last sample of the run. The decoder's busy share is the
+share of those cycles in which a decoder pass runs. The source offers one
+sample every 3.2 cycles on average and makes up a stall by offering a sample
+every cycle until it is back on schedule. Its backlog is the number of samples
+by which it fell behind that schedule.
+
+At ``N = 16,384`` the input does not stall until frame 5. From then on it
+stalls 5,516 cycles in every second frame, which puts the source up to 1,724
+samples behind, and it catches up before the next stall. The rate after the
+fill therefore meets one sample every 3.2 cycles only for a source that can
+hold about 1,700 samples and then deliver them faster than the line rate. The
+four decoder passes of a frame take 25,302 cycles together, against 26,214
+cycles of input at the line rate.
 
 ``tb-start-state`` runs the early and throughput tests from an x start and
 from random starts with seeds 2, 3 and 4. Every pass must take the same
