@@ -555,7 +555,7 @@
     if (fill >= 1 && fill < count) begin
       steady_span = frame[count-1].last_sample_cycle - frame[fill-1].last_sample_cycle;
       steady_samples = 0;
-      for (int i = fill; i < count; i++) steady_samples += frame[i].sample.size();
+      for (int i = fill; i < count; i++) steady_samples += longint'(frame[i].sample.size());
       steady_rate = real'(steady_samples) / real'(steady_span);
       $display("throughput: sustained over frames %0d to %0d, %0d samples in %0d cycles, one every %f cycles, %0d cycles stalled",
                fill, count - 1, steady_samples, steady_span, 1.0 / steady_rate,

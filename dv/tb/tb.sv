@@ -179,7 +179,7 @@ module tb;
     // Track how far a paced source falls behind its schedule
     if (sym_paced && first_sample_cycle >= 0 && sym_q.size() > 0) begin
       longint backlog;
-      backlog = (cycle - first_sample_cycle) * pace_num / pace_den + 1 - samples_taken;
+      backlog = (cycle - first_sample_cycle) * longint'(pace_num) / longint'(pace_den) + 1 - longint'(samples_taken);
       if (backlog > sym_backlog_max) sym_backlog_max = backlog;
     end
     if (sym_paced && first_sample_cycle >= 0) credit = credit + pace_num;
