@@ -217,34 +217,35 @@ specification's 0.4 ``N`` pass limit applies to the throughput case only, but
 the test checks it on both codes, so ``tb-throughput-n16384`` is listed in
 ``dv/known_issues.txt``.
 
-==========================  =============================  ==============================
-Figure                      ``t10240``                     ``n16384``
-==========================  =============================  ==============================
-Make target                 ``test-tb-throughput``         ``test-tb-throughput-n16384``
-Frames                      5                              12
-Input rate, whole run       one sample per 3.19992 cycles  one sample per 3.19998 cycles
-Input rate, after the fill  one sample per 3.20000 cycles  one sample per 3.199997 cycles
-Input stalled               1 cycle                        22,063 cycles
-Largest source backlog      0 samples                      1,724 samples
-Decoder busy, after fill    60.2 %                         96.1 %
-Equalizer pass              3,109 cycles                   4,837 cycles
-Decoder pass, first         2,164 cycles                   4,657 cycles
-Decoder pass, middle        2,746 cycles                   6,197 cycles
-Decoder pass, final         3,651 cycles                   8,251 cycles
-Last sample to status word  27,196 cycles (2.66 N)         57,945 cycles (3.54 N)
-==========================  =============================  ==============================
+==========================  =============================  =============================  ==============================
+Figure                      ``t10240``                     ``t10240``, cancelling         ``n16384``
+==========================  =============================  =============================  ==============================
+Make target                 ``test-tb-throughput``         ``test-tb-cancel_throughput``  ``test-tb-throughput-n16384``
+Tap set                     ``ftn070_m3``                  ``ftn050_m3``                  ``ftn070_m3``
+Frames                      5                              4                              12
+Input rate, whole run       one sample per 3.19992 cycles  one sample per 3.19990 cycles  one sample per 3.19998 cycles
+Input rate, after the fill  one sample per 3.20000 cycles  one sample per 3.20000 cycles  one sample per 3.199997 cycles
+Input stalled               1 cycle                        1 cycle                        22,079 cycles
+Largest source backlog      0 samples                      0 samples                      1,725 samples
+Decoder busy, after fill    60.2 %                         57.3 %                         96.1 %
+Equalizer pass              3,111 cycles                   3,111 cycles                   4,839 cycles
+Decoder pass, first         2,164 cycles                   2,164 cycles                   4,657 cycles
+Decoder pass, middle        2,746 cycles                   2,746 cycles                   6,197 cycles
+Decoder pass, final         3,651 cycles                   3,651 cycles                   8,251 cycles
+Last sample to status word  27,200 cycles (2.66 N)         27,200 cycles (2.66 N)         57,949 cycles (3.54 N)
+==========================  =============================  =============================  ==============================
 
-Both runs take frames at 4 outer by 2 inner iterations with no early stop,
+Every run takes frames at 4 outer by 2 inner iterations with no early stop,
 and the status word figure is the worst frame's. The figures after the fill
-count from the last sample of the first third of the frames (frame 1 of 5,
-frame 4 of 12) to the last sample of the run. The decoder's busy share is the
+count from the last sample of the first third of the frames (frame 1 of 4 or
+5, frame 4 of 12) to the last sample of the run. The decoder's busy share is the
 share of those cycles in which a decoder pass runs. The source offers one
 sample every 3.2 cycles on average and makes up a stall by offering a sample
 every cycle until it is back on schedule. Its backlog is the number of samples
 by which it fell behind that schedule.
 
-At ``N = 16,384`` the input does not stall until frame 5. From then on it
-stalls 5,516 cycles in every second frame, which puts the source up to 1,724
+At ``N = 16,384`` the input does not stall before frame 5 (the sixth). From then on it
+stalls 5,520 cycles in every second frame, which puts the source up to 1,725
 samples behind, and it catches up before the next stall. The rate after the
 fill therefore meets one sample every 3.2 cycles only for a source that can
 hold about 1,700 samples and then deliver them faster than the line rate. The
