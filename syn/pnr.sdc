@@ -22,7 +22,15 @@ if {[llength $port_reference] == 0} {
 if {[llength $port_reference] != 1} {
     error "pnr.sdc: no single port reference register"
 }
-set_clock_uncertainty 60 [get_clocks clk]
+
+# Clock uncertainty
+#
+# Setup keeps 60 ps. Hold launches and captures on the same clock edge
+# with the tree propagated, so cycle-to-cycle jitter does not apply to it
+# and it takes 20 ps of its own. With 60 ps on hold as well, almost every
+# register that feeds another needed padding at BC (syn/README.rst, Hold).
+set_clock_uncertainty -setup 60 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # Port budgets
 #

@@ -5,7 +5,14 @@
 # Clock, 320 MHz
 set clock_period 3125
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty 60 [get_clocks clk]
+
+# Clock uncertainty
+#
+# Setup keeps 60 ps. Hold launches and captures on the same clock edge,
+# which the layout times with propagated clocks, so cycle-to-cycle jitter
+# does not apply to it and it takes 20 ps of its own.
+set_clock_uncertainty -setup 60 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # Port budgets
 #
