@@ -106,6 +106,7 @@ module srg_dec (
         .xe_wr_data(xe_wr_data),
         .dec_ctx   (dp_ctx),
         .dec_hdr   (dec_hdr),
+        .dec_abort (dec_abort),
         .xd_rd_en  (xd_rd_en),
         .xd_rd_addr(xd_rd_addr),
         .xd_rd_data(xd_rd_data),

@@ -17,6 +17,7 @@ module srg_ileave (
 
     input  wire                             dec_ctx,
     input  wire [           `SRG_HDR_W-1:0] dec_hdr,
+    input  wire                             dec_abort,
     input  wire                             xd_rd_en,
     input  wire [       `SRG_DM_ADDR_W-1:0] xd_rd_addr,
     output wire [`SRG_LANES*`SRG_LLR_W-1:0] xd_rd_data,
@@ -161,19 +162,15 @@ module srg_ileave (
     wire [     BANKS*ADDR_W-1:0] dec_bank_wr_addr;
     wire [     BANKS*BANK_W-1:0] dec_bank_wr_data;
 
-    // Read side state between the RAM read and the output register
+    // Read side state of the RAM reads
     reg                          eq_rd_valid_reg;
     wire                         eq_rd_valid_next;
     reg                          eq_rd_ctx_reg;
     wire                         eq_rd_ctx_next;
-    reg                          dec_rd_valid_reg;
-    wire                         dec_rd_valid_next;
     reg                          dec_rd_ctx_reg;
     wire                         dec_rd_ctx_next;
     reg  [           WORD_W-1:0] xe_rd_data_reg;
     wire [           WORD_W-1:0] xe_rd_data_next;
-    reg  [          LANES_W-1:0] xd_rd_data_reg;
-    wire [          LANES_W-1:0] xd_rd_data_next;
 
     // RAM read data of the context each side reads
     wire [CTXS*BANKS*BANK_W-1:0] ram_rd_data;
@@ -264,8 +261,6 @@ module srg_ileave (
             wire [DM_ADDR_W-1:0] wr_block_row;
             wire [          1:0] rd_phase;
             wire [          1:0] wr_phase;
-            wire [   SIZE_W-1:0] rd_base;
-            wire [   SIZE_W-1:0] wr_base;
             reg  [          1:0] dec_rd_ilv_reg;
             wire [          1:0] dec_rd_ilv_next;
             reg  [          1:0] dec_rd_phase_reg;
@@ -275,8 +270,6 @@ module srg_ileave (
             assign wr_block_row = wr_quot >> dec_ilv_reg;
             assign rd_phase = rd_quot[1:0] & dec_phase_mask_reg;
             assign wr_phase = wr_quot[1:0] & dec_phase_mask_reg;
-            assign rd_base = rd_rem_words + {{(SIZE_W - DM_ADDR_W) {1'b0}}, rd_block_row};
-            assign wr_base = wr_rem_words + {{(SIZE_W - DM_ADDR_W) {1'b0}}, wr_block_row};
             assign dec_rd_ilv_next = dec_ilv_reg;
             assign dec_rd_phase_next = rd_phase;
 
@@ -303,6 +296,8 @@ module srg_ileave (
                 wire    [       1:0] wr_piece;
                 reg     [SIZE_W-1:0] rd_offset;
                 reg     [SIZE_W-1:0] wr_offset;
+                wire    [SIZE_W-1:0] rd_group_addr;
+                wire    [SIZE_W-1:0] wr_group_addr;
                 wire    [SIZE_W-1:0] rd_addr;
                 wire    [SIZE_W-1:0] wr_addr;
                 wire    [BANK_W-1:0] wr_data;
@@ -333,8 +328,11 @@ module srg_ileave (
                     endcase
                 end
 
-                assign rd_addr = rd_base + rd_offset;
-                assign wr_addr = wr_base + wr_offset;
+                // Add the remainder's words last, because they settle last
+                assign rd_group_addr = {{(SIZE_W - DM_ADDR_W) {1'b0}}, rd_block_row} + rd_offset;
+                assign wr_group_addr = {{(SIZE_W - DM_ADDR_W) {1'b0}}, wr_block_row} + wr_offset;
+                assign rd_addr = rd_rem_words + rd_group_addr;
+                assign wr_addr = wr_rem_words + wr_group_addr;
                 assign dec_bank_rd_en[bank] = xd_rd_en;
                 assign dec_bank_wr_en[bank] = xd_wr_en;
                 assign dec_bank_rd_addr[bank*ADDR_W+:ADDR_W] = rd_addr[ADDR_W-1:0];
@@ -360,23 +358,47 @@ module srg_ileave (
                 assign wr_data = wr_data_of_phase[wr_phase*BANK_W+:BANK_W];
             end
 
+            // Find the sub-bank slot of each lane a cycle ahead of the data
+            //
+            // The read data leaves the interleaver without a register, so the
+            // lane mux takes a registered select.
+            localparam SOURCE_W = 5;
+
+            reg     [LANES*SOURCE_W-1:0] dec_data_source_reg;
+            reg     [LANES*SOURCE_W-1:0] dec_data_source_next;
+            reg     [               4:0] source_llr;
+            reg     [               1:0] source_piece;
+            reg     [               1:0] source_bank;
+            integer                      source_lane;
+
+            always @(*) begin
+                for (source_lane = 0; source_lane < LANES; source_lane = source_lane + 1) begin
+                    source_piece = source_lane[1:0] & ~(2'b11 << dec_rd_ilv_reg);
+                    source_llr = (source_lane[4:0] >> dec_rd_ilv_reg) + ({3'd0, dec_rd_phase_reg} << (3'd5 - {1'b0, dec_rd_ilv_reg}));
+                    source_bank = source_llr[4:3] + (source_piece << (2'd2 - dec_rd_ilv_reg));
+                    dec_data_source_next[source_lane*SOURCE_W+:SOURCE_W] = {source_bank, source_llr[2:0]};
+                end
+            end
+
+            always @(posedge clk) begin
+                if (!rst_n) begin
+                    dec_data_source_reg <= {(LANES * SOURCE_W) {1'b0}};
+                end else begin
+                    dec_data_source_reg <= dec_data_source_next;
+                end
+            end
+
             // Spread the sub-banks over the lanes
             reg     [LANES_W-1:0] rd_lanes;
-            reg     [        4:0] rd_llr;
-            reg     [        1:0] rd_piece_of_lane;
-            reg     [        1:0] rd_bank;
             integer               rd_lane;
 
             always @(*) begin
                 for (rd_lane = 0; rd_lane < LANES; rd_lane = rd_lane + 1) begin
-                    rd_piece_of_lane = rd_lane[1:0] & ~(2'b11 << dec_rd_ilv_reg);
-                    rd_llr = (rd_lane[4:0] >> dec_rd_ilv_reg) + ({3'd0, dec_rd_phase_reg} << (3'd5 - {1'b0, dec_rd_ilv_reg}));
-                    rd_bank = rd_llr[4:3] + (rd_piece_of_lane << (2'd2 - dec_rd_ilv_reg));
-                    rd_lanes[rd_lane*LLR_W+:LLR_W] = dec_bank_rd_data[{rd_bank, rd_llr[2:0]}*LLR_W+:LLR_W];
+                    rd_lanes[rd_lane*LLR_W+:LLR_W] = dec_bank_rd_data[dec_data_source_reg[rd_lane*SOURCE_W+:SOURCE_W]*LLR_W+:LLR_W];
                 end
             end
 
-            assign xd_rd_data_next = rd_lanes;
+            assign xd_rd_data = rd_lanes;
         end else begin : g_narrow
             // Bank layout by interleaver width
             //
@@ -435,10 +457,13 @@ module srg_ileave (
             wire [          1:0] wr_bank;
             reg  [   SIZE_W-1:0] rd_offset;
             reg  [   SIZE_W-1:0] wr_offset;
+            wire [   SIZE_W-1:0] rd_group_addr;
+            wire [   SIZE_W-1:0] wr_group_addr;
             wire [   SIZE_W-1:0] rd_addr;
             wire [   SIZE_W-1:0] wr_addr;
             reg  [          1:0] dec_rd_bank_reg;
             wire [          1:0] dec_rd_bank_next;
+            reg  [          1:0] dec_data_bank_reg;
 
             assign rd_block_row = rd_quot >> ({1'b0, dec_ilv_reg} + 3'd2);
             assign wr_block_row = wr_quot >> ({1'b0, dec_ilv_reg} + 3'd2);
@@ -463,15 +488,20 @@ module srg_ileave (
                 endcase
             end
 
-            assign rd_addr          = rd_rem_words + {{(SIZE_W - DM_ADDR_W) {1'b0}}, rd_block_row} + rd_offset;
-            assign wr_addr          = wr_rem_words + {{(SIZE_W - DM_ADDR_W) {1'b0}}, wr_block_row} + wr_offset;
+            // Add the remainder's words last, because they settle last
+            assign rd_group_addr    = {{(SIZE_W - DM_ADDR_W) {1'b0}}, rd_block_row} + rd_offset;
+            assign wr_group_addr    = {{(SIZE_W - DM_ADDR_W) {1'b0}}, wr_block_row} + wr_offset;
+            assign rd_addr          = rd_rem_words + rd_group_addr;
+            assign wr_addr          = wr_rem_words + wr_group_addr;
             assign dec_rd_bank_next = rd_bank;
 
             always @(posedge clk) begin
                 if (!rst_n) begin
-                    dec_rd_bank_reg <= 2'd0;
+                    dec_rd_bank_reg   <= 2'd0;
+                    dec_data_bank_reg <= 2'd0;
                 end else begin
-                    dec_rd_bank_reg <= dec_rd_bank_next;
+                    dec_rd_bank_reg   <= dec_rd_bank_next;
+                    dec_data_bank_reg <= dec_rd_bank_reg;
                 end
             end
 
@@ -484,9 +514,45 @@ module srg_ileave (
                 assign dec_bank_wr_data[bank*BANK_W+:BANK_W] = xd_wr_data;
             end
 
-            assign xd_rd_data_next = dec_bank_rd_data[dec_rd_bank_reg*BANK_W+:BANK_W];
+            assign xd_rd_data = dec_bank_rd_data[dec_data_bank_reg*BANK_W+:BANK_W];
         end
     endgenerate
+
+    // Decoder stage ahead of the RAMs
+    //
+    // The address split and the lane placement fill most of a cycle, so the
+    // decoder's sub-bank reads and writes are registered here and reach the
+    // RAMs one cycle after the port. Its read data leaves without an output
+    // register, which keeps the read latency at two cycles, and a decoder
+    // read still sees every decoder write of an earlier cycle. An abort drops
+    // the write that is being staged.
+    reg  [       BANKS-1:0] dec_rd_en_reg;
+    reg  [BANKS*ADDR_W-1:0] dec_rd_addr_reg;
+    reg  [       BANKS-1:0] dec_wr_en_reg;
+    wire [       BANKS-1:0] dec_wr_en_next;
+    reg  [BANKS*ADDR_W-1:0] dec_wr_addr_reg;
+    reg  [BANKS*BANK_W-1:0] dec_wr_data_reg;
+    reg                     dec_stage_ctx_reg;
+
+    assign dec_wr_en_next = dec_bank_wr_en & {BANKS{~dec_abort}};
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            dec_rd_en_reg     <= {BANKS{1'b0}};
+            dec_wr_en_reg     <= {BANKS{1'b0}};
+            dec_stage_ctx_reg <= 1'b0;
+        end else begin
+            dec_rd_en_reg     <= dec_bank_rd_en;
+            dec_wr_en_reg     <= dec_wr_en_next;
+            dec_stage_ctx_reg <= dec_ctx;
+        end
+    end
+
+    always @(posedge clk) begin
+        dec_rd_addr_reg <= dec_bank_rd_addr;
+        dec_wr_addr_reg <= dec_bank_wr_addr;
+        dec_wr_data_reg <= dec_bank_wr_data;
+    end
 
     // Context RAMs, each sub-bank served by the side that owns its context
     genvar ctx;
@@ -506,13 +572,13 @@ module srg_ileave (
 
                 assign eq_rd_sel = xe_rd_en & (eq_ctx == ctx);
                 assign eq_wr_sel = eq_bank_wr_en[sub] & (eq_ctx == ctx);
-                assign dec_rd_sel = dec_bank_rd_en[sub] & (dec_ctx == ctx);
-                assign dec_wr_sel = dec_bank_wr_en[sub] & (dec_ctx == ctx);
+                assign dec_rd_sel = dec_rd_en_reg[sub] & (dec_stage_ctx_reg == ctx);
+                assign dec_wr_sel = dec_wr_en_reg[sub] & (dec_stage_ctx_reg == ctx);
                 assign ram_rd_en = eq_rd_sel | dec_rd_sel;
-                assign ram_rd_addr = eq_rd_sel ? xe_rd_addr : dec_bank_rd_addr[sub*ADDR_W+:ADDR_W];
+                assign ram_rd_addr = eq_rd_sel ? xe_rd_addr : dec_rd_addr_reg[sub*ADDR_W+:ADDR_W];
                 assign ram_wr_en = eq_wr_sel | dec_wr_sel;
-                assign ram_wr_addr = eq_wr_sel ? xe_wr_addr : dec_bank_wr_addr[sub*ADDR_W+:ADDR_W];
-                assign ram_wr_data = eq_wr_sel ? eq_bank_wr_data[sub*BANK_W+:BANK_W] : dec_bank_wr_data[sub*BANK_W+:BANK_W];
+                assign ram_wr_addr = eq_wr_sel ? xe_wr_addr : dec_wr_addr_reg[sub*ADDR_W+:ADDR_W];
+                assign ram_wr_data = eq_wr_sel ? eq_bank_wr_data[sub*BANK_W+:BANK_W] : dec_wr_data_reg[sub*BANK_W+:BANK_W];
 
                 srg_ram_1r1w #(
                     .DEPTH(DEPTH),
@@ -531,36 +597,29 @@ module srg_ileave (
     endgenerate
 
     // Read pipeline
-    assign eq_rd_valid_next  = xe_rd_en;
-    assign eq_rd_ctx_next    = eq_ctx;
-    assign dec_rd_valid_next = xd_rd_en;
-    assign dec_rd_ctx_next   = dec_ctx;
+    assign eq_rd_valid_next = xe_rd_en;
+    assign eq_rd_ctx_next   = eq_ctx;
+    assign dec_rd_ctx_next  = dec_stage_ctx_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            eq_rd_valid_reg  <= 1'b0;
-            eq_rd_ctx_reg    <= 1'b0;
-            dec_rd_valid_reg <= 1'b0;
-            dec_rd_ctx_reg   <= 1'b0;
+            eq_rd_valid_reg <= 1'b0;
+            eq_rd_ctx_reg   <= 1'b0;
+            dec_rd_ctx_reg  <= 1'b0;
         end else begin
-            eq_rd_valid_reg  <= eq_rd_valid_next;
-            eq_rd_ctx_reg    <= eq_rd_ctx_next;
-            dec_rd_valid_reg <= dec_rd_valid_next;
-            dec_rd_ctx_reg   <= dec_rd_ctx_next;
+            eq_rd_valid_reg <= eq_rd_valid_next;
+            eq_rd_ctx_reg   <= eq_rd_ctx_next;
+            dec_rd_ctx_reg  <= dec_rd_ctx_next;
         end
     end
 
-    // Output registers, loaded only after a read
+    // Equalizer output register, loaded only after a read
     always @(posedge clk) begin
         if (eq_rd_valid_reg) begin
             xe_rd_data_reg <= xe_rd_data_next;
         end
-        if (dec_rd_valid_reg) begin
-            xd_rd_data_reg <= xd_rd_data_next;
-        end
     end
 
     assign xe_rd_data = xe_rd_data_reg;
-    assign xd_rd_data = xd_rd_data_reg;
 
 endmodule

@@ -17,6 +17,8 @@ module srg_ileave_chk (
     input wire [`SRG_DM_ADDR_W-1:0] xd_rd_addr,
     input wire                      xd_wr_en,
     input wire [`SRG_DM_ADDR_W-1:0] xd_wr_addr,
+    input wire                      dec_staged,
+    input wire                      dec_stage_ctx,
     input wire [               7:0] ram_eq_rd,
     input wire [               7:0] ram_dec_rd,
     input wire [               7:0] ram_eq_wr,
@@ -45,6 +47,14 @@ module srg_ileave_chk (
     a_ctx_exclusive :
     assert property (@(posedge clk) disable iff (!rst_n)
         (eq_active && dec_active) |-> (eq_ctx != dec_ctx));
+
+    // Check a staged decoder access stays outside the equalizer's context
+    //
+    // Decoder reads and writes reach the RAMs a cycle after the port, so a
+    // context must not pass to the equalizer in between.
+    a_staged_ctx_exclusive :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (eq_active && dec_staged) |-> (eq_ctx != dec_stage_ctx));
 
     // Check each sub-bank port serves one side at a time
     for (genvar ram = 0; ram < 8; ram++) begin : g_ram
@@ -119,6 +129,8 @@ bind srg_ileave srg_ileave_chk u_ileave_chk (
     .xd_rd_addr(xd_rd_addr),
     .xd_wr_en(xd_wr_en),
     .xd_wr_addr(xd_wr_addr),
+    .dec_staged(|{dec_rd_en_reg, dec_wr_en_reg}),
+    .dec_stage_ctx(dec_stage_ctx_reg),
     .ram_eq_rd({
         g_ctx[1].g_sub[3].eq_rd_sel,
         g_ctx[1].g_sub[2].eq_rd_sel,

@@ -24,6 +24,7 @@ module tb_ileave;
     logic [`SRG_XC_DATA_W-1:0] xe_wr_data = '0;
     logic                      dec_ctx = 1'b1;
     logic [    `SRG_HDR_W-1:0] dec_hdr = '0;
+    logic                      dec_abort = 1'b0;
     logic                      xd_rd_en = 1'b0;
     logic [`SRG_DM_ADDR_W-1:0] xd_rd_addr = '0;
     wire  [   LANES*LLR_W-1:0] xd_rd_data;
@@ -46,6 +47,7 @@ module tb_ileave;
         .xe_wr_data(xe_wr_data),
         .dec_ctx   (dec_ctx),
         .dec_hdr   (dec_hdr),
+        .dec_abort (dec_abort),
         .xd_rd_en  (xd_rd_en),
         .xd_rd_addr(xd_rd_addr),
         .xd_rd_data(xd_rd_data),
@@ -115,19 +117,34 @@ module tb_ileave;
     int                           model            [2] [NMAX];
 
     // Reads in flight, checked two cycles after the request
-    logic                         eq_pipe_valid    [3];
-    logic   [WORD_LLRS*LLR_W-1:0] eq_pipe_data     [3];
-    logic   [      WORD_LLRS-1:0] eq_pipe_known    [3];
-    logic                         dec_pipe_valid   [3];
-    logic   [    LANES*LLR_W-1:0] dec_pipe_data    [3];
-    logic   [          LANES-1:0] dec_pipe_known   [3];
+    logic                         eq_pipe_valid    [2];
+    logic   [WORD_LLRS*LLR_W-1:0] eq_pipe_data     [2];
+    logic   [      WORD_LLRS-1:0] eq_pipe_known    [2];
+    logic                         dec_pipe_valid;
+    logic   [    LANES*LLR_W-1:0] dec_pipe_data;
+    logic   [          LANES-1:0] dec_pipe_known;
+
+    // Decoder accesses in the interleaver's stage, reaching the RAMs at the next edge
+    logic                         dec_stage_rd = 1'b0;
+    int                           dec_stage_rd_ctx;
+    logic   [      DM_ADDR_W-1:0] dec_stage_rd_addr;
+    logic                         dec_stage_wr = 1'b0;
+    int                           dec_stage_wr_ctx;
+    logic   [      DM_ADDR_W-1:0] dec_stage_wr_addr;
+    logic   [    LANES*LLR_W-1:0] dec_stage_wr_data;
     string                        phase = "reset";
     int                           checks = 0;
     int                           collisions = 0;
+    int                           dec_after_write = 0;
+    int                           dropped = 0;
     int                           errors = 0;
     longint                       cycle = 0;
 
-    // Sample each request at the clock edge, before writes land
+    // Model the RAMs at each clock edge
+    //
+    // Equalizer accesses reach the RAMs at the edge that samples them and
+    // decoder accesses one edge later. A read returns the contents before
+    // the writes of its own edge.
     always @(posedge clk) begin
         logic [WORD_LLRS*LLR_W-1:0] eq_expect;
         logic [      WORD_LLRS-1:0] eq_known;
@@ -157,33 +174,30 @@ module tb_ileave;
                 end
             end
         end
-        if (dec_pipe_valid[1]) begin
+        if (dec_pipe_valid) begin
             for (int p = 0; p < LANES; p++) begin
-                if (dec_pipe_known[1][p]) begin
+                if (dec_pipe_known[p]) begin
                     checks++;
-                    if (xd_rd_data[p*LLR_W+:LLR_W] !== dec_pipe_data[1][p*LLR_W+:LLR_W]) begin
+                    if (xd_rd_data[p*LLR_W+:LLR_W] !== dec_pipe_data[p*LLR_W+:LLR_W]) begin
                         errors++;
                         if (errors < 20) begin
                             $error("tb_ileave: %s, dec read ctx %0d lane %0d got %0d expected %0d",
                                    phase, dec_ctx, p, xd_rd_data[p*LLR_W+:LLR_W],
-                                   dec_pipe_data[1][p*LLR_W+:LLR_W]);
+                                   dec_pipe_data[p*LLR_W+:LLR_W]);
                         end
                     end
                 end
             end
         end
         eq_pipe_valid[1] = eq_pipe_valid[0];
-        eq_pipe_data[1] = eq_pipe_data[0];
+        eq_pipe_data[1]  = eq_pipe_data[0];
         eq_pipe_known[1] = eq_pipe_known[0];
-        dec_pipe_valid[1] = dec_pipe_valid[0];
-        dec_pipe_data[1] = dec_pipe_data[0];
-        dec_pipe_known[1] = dec_pipe_known[0];
 
         // Expect the contents before this edge's writes
-        eq_expect = '0;
-        eq_known = '0;
+        eq_expect  = '0;
+        eq_known   = '0;
         dec_expect = '0;
-        dec_known = '0;
+        dec_known  = '0;
         if (rst_n && xe_rd_en) begin
             for (int r = 0; r < WORD_LLRS; r++) begin
                 value = model[eq_ctx][int'(xe_rd_addr)*WORD_LLRS+r];
@@ -191,41 +205,58 @@ module tb_ileave;
                 eq_expect[r*LLR_W+:LLR_W] = value[LLR_W-1:0];
             end
         end
-        if (rst_n && xd_rd_en) begin
+        if (rst_n && dec_stage_rd) begin
             for (int p = 0; p < LANES; p++) begin
-                position = pi_pos(int'(dec_ctx), dec_bit(int'(dec_ctx), int'(xd_rd_addr), p));
-                value = model[dec_ctx][position];
+                position = pi_pos(dec_stage_rd_ctx, dec_bit(dec_stage_rd_ctx, int'(dec_stage_rd_addr), p));
+                value = model[dec_stage_rd_ctx][position];
                 dec_known[p] = (value >= 0);
                 dec_expect[p*LLR_W+:LLR_W] = value[LLR_W-1:0];
             end
         end
-        eq_pipe_valid[0]  = rst_n && xe_rd_en;
-        eq_pipe_data[0]   = eq_expect;
-        eq_pipe_known[0]  = eq_known;
-        dec_pipe_valid[0] = rst_n && xd_rd_en;
-        dec_pipe_data[0]  = dec_expect;
-        dec_pipe_known[0] = dec_known;
+        eq_pipe_valid[0] = rst_n && xe_rd_en;
+        eq_pipe_data[0]  = eq_expect;
+        eq_pipe_known[0] = eq_known;
+        dec_pipe_valid   = rst_n && dec_stage_rd;
+        dec_pipe_data    = dec_expect;
+        dec_pipe_known   = dec_known;
 
         // Count reads that meet a write of the same word
         if (rst_n && xe_rd_en && xe_wr_en && xe_rd_addr == xe_wr_addr) begin
             collisions++;
         end
-        if (rst_n && xd_rd_en && xd_wr_en && xd_rd_addr == xd_wr_addr) begin
+        if (rst_n && dec_stage_rd && dec_stage_wr && dec_stage_rd_ctx == dec_stage_wr_ctx &&
+            dec_stage_rd_addr == dec_stage_wr_addr) begin
             collisions++;
         end
+        if (rst_n && xd_rd_en && dec_stage_wr && dec_stage_wr_ctx == int'(dec_ctx) &&
+            xd_rd_addr == dec_stage_wr_addr) begin
+            dec_after_write++;
+        end
 
-        // Apply this edge's writes
+        // Apply the equalizer write of this edge and the staged decoder write
         if (rst_n && xe_wr_en) begin
             for (int r = 0; r < WORD_LLRS; r++) begin
                 model[eq_ctx][int'(xe_wr_addr)*WORD_LLRS+r] = int'(xe_wr_data[r*LLR_W+:LLR_W]);
             end
         end
-        if (rst_n && xd_wr_en) begin
+        if (rst_n && dec_stage_wr) begin
             for (int p = 0; p < LANES; p++) begin
-                position = pi_pos(int'(dec_ctx), dec_bit(int'(dec_ctx), int'(xd_wr_addr), p));
-                model[dec_ctx][position] = int'(xd_wr_data[p*LLR_W+:LLR_W]);
+                position = pi_pos(dec_stage_wr_ctx, dec_bit(dec_stage_wr_ctx, int'(dec_stage_wr_addr), p));
+                model[dec_stage_wr_ctx][position] = int'(dec_stage_wr_data[p*LLR_W+:LLR_W]);
             end
         end
+
+        // Stage this edge's decoder accesses, dropping a write under an abort
+        if (rst_n && xd_wr_en && dec_abort) begin
+            dropped++;
+        end
+        dec_stage_rd      = rst_n && xd_rd_en;
+        dec_stage_rd_ctx  = int'(dec_ctx);
+        dec_stage_rd_addr = xd_rd_addr;
+        dec_stage_wr      = rst_n && xd_wr_en && !dec_abort;
+        dec_stage_wr_ctx  = int'(dec_ctx);
+        dec_stage_wr_addr = xd_wr_addr;
+        dec_stage_wr_data = xd_wr_data;
     end
 
     function automatic logic [WORD_LLRS*LLR_W-1:0] random_word();
@@ -359,12 +390,14 @@ module tb_ileave;
             xd_wr_en   <= rand_below(2) != 0;
             xd_wr_addr <= DM_ADDR_W'(rand_below(4) == 0 ? rand_below(dec_count) : dec_addr);
             xd_wr_data <= random_lanes();
+            dec_abort  <= rand_below(16) == 0;
         end
         @(posedge clk);
-        xe_rd_en <= 1'b0;
-        xe_wr_en <= 1'b0;
-        xd_rd_en <= 1'b0;
-        xd_wr_en <= 1'b0;
+        xe_rd_en  <= 1'b0;
+        xe_wr_en  <= 1'b0;
+        xd_rd_en  <= 1'b0;
+        xd_wr_en  <= 1'b0;
+        dec_abort <= 1'b0;
     endtask
 
     // Hand each context to the other side, as the loop does between passes
@@ -419,9 +452,9 @@ module tb_ileave;
             rng_state = 1;
         end
         for (int i = 0; i < 2; i++) begin
-            eq_pipe_valid[i]  = 1'b0;
-            dec_pipe_valid[i] = 1'b0;
+            eq_pipe_valid[i] = 1'b0;
         end
+        dec_pipe_valid = 1'b0;
         for (int ilv = 0; ilv < 3; ilv++) begin
             for (int zdiv = 1; zdiv <= 8; zdiv++) begin
                 nb_max = NMAX / (32 * zdiv);
@@ -465,7 +498,15 @@ module tb_ileave;
         if (collisions == 0) begin
             $error("tb_ileave: no read met a write of the same word");
         end
-        $display("tb_ileave: %0d reads met a write of the same word", collisions);
+        if (dec_after_write == 0) begin
+            $error("tb_ileave: no decoder read followed a write of the same word");
+        end
+        if (dropped == 0) begin
+            $error("tb_ileave: no abort dropped a decoder write");
+        end
+        $display("tb_ileave: %0d reads met a write of the same word, %0d decoder reads followed one",
+                 collisions, dec_after_write);
+        $display("tb_ileave: %0d decoder writes dropped by an abort", dropped);
         if (errors != 0) begin
             $error("tb_ileave: FAIL, %0d errors in %0d checks", errors, checks);
         end else begin
