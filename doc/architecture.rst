@@ -184,6 +184,18 @@ side accesses a context, and an equalizer-side access in the cycle in which
 ``eq_hdr`` changes must be to word 0. The bound checker of ``srg_ileave``
 asserts both.
 
+The interleaver also registers every decoder read and write after the
+address split, so a decoder access reaches the context RAMs one cycle after
+the decoder's port, while an equalizer access reaches them in its own cycle.
+The decoder's read latency stays at two cycles, and a decoder read still
+sees every decoder write of an earlier cycle. A context must not be
+accessed by the equalizer in the cycle after the decoder's last access to
+it. The last extrinsic write of a pass comes at least two cycles before
+``dec_done``, so a context handed over at ``dec_done`` meets this. A
+``dec_abort`` drops the decoder write of its own cycle. The bound checker
+asserts that no staged decoder access meets an equalizer access to the same
+context.
+
 ``dec_busy`` is high from the cycle after ``dec_start`` through the cycle of
 ``dec_done``, and a ``dec_start`` while busy is ignored. After ``dec_abort``
 the decoder is idle in the next cycle, and the aborted frame's context must
