@@ -232,15 +232,42 @@ warm-up word included       lies in the window being stepped, or below the
 ==========================  ===================================================
 
 The hand-off carries the pairs of the last ``L+4`` symbols below each window
-from the forward stream of an engine to its backward stream. The forward
-stream writes entry ``(l+1) mod 3`` when it loads the last word of the
-engine's local window ``l``, and the backward stream reads entry ``l mod 3``
-when it loads the lowest word of local window ``l``, two window periods
-later. In the period between, the forward stream fills the third entry, so
-three entries are needed. Engine 1's forward warm-up word is the last word
-below its first window, so the warm-up fills engine 1's entry 0. Engine 0's
-last backward warm-up takes its pairs from the boundary copy, and the copy
-is the whole word, so it also covers the contexts of the warm-up steps.
+from the forward stream of an engine to its backward stream, in two entries
+an engine. The forward stream writes entry ``l mod 2`` for local window
+``l`` at the last step of the word below that window, in phase ``l``. The
+backward stream of window ``l`` copies the entry into its lower context in
+phase ``l+1``, with the window's lowest word, 11 cycles before the forward
+stream writes the same entry for window ``l+2``. Engine 1's forward warm-up
+word is the last word below its first window, so the warm-up's last step
+fills engine 1's entry 0. Engine 0's entry 0 is cleared at the pass start
+and serves the frame's first window. Engine 0's last backward warm-up takes
+its pairs from the boundary copy, and the copy is the whole word, so it also
+covers the contexts of the warm-up steps.
+
+Each phase has 144 cycles, numbered from 0, in nine groups of 16. Stream
+``k`` takes step ``s`` (0 to 15) of the word it fetched in a group in cycle
+``k+4+s`` of that group, so its last steps run into the next group. The
+exchange reads of a group are:
+
+=================================  ===============  ===============
+Read                               ``xe_rd_en``     Data loaded
+=================================  ===============  ===============
+Word of stream ``k``               ``k+1``          ``k+3``
+Lower context of stream 1          6                8
+Lower context of stream 3          8                10
+Lower context of engine 1's        1 (phase 0,      3
+forward warm-up                    group 0 only)
+=================================  ===============  ===============
+
+The cycles are those of the group, and data is loaded at the end of the
+cycle given. A lowest word takes its hand-off entry in the data cycle of its
+lower context read, and no read is made. A backward stream uses its lower
+context in cycles ``k+15-L`` to ``k+18`` of the group, after the previous
+word's last use in cycle ``k+2``, so you can move its read to any free read
+cycle whose data cycle lies from ``k+2`` to ``k+14-L``. A forward stream
+keeps the last ``L+4`` pairs it stepped through in a shift register, which
+holds across the idle group 0 of every phase. ``m_context`` is taken from
+registers in all four streams.
 
 Two bound checkers in ``dv/checkers`` assert that no exchange read of the
 equalizer returns a word that the pass has already written, and that every
