@@ -8,9 +8,9 @@ import subprocess
 import sys
 from collections import defaultdict
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), os.pardir))
 
-# Known issue entries that name a cover point rather than a test
-COVER_PREFIX = "cover:"
+from known_issues import KnownIssues  # noqa: E402
 
 
 def fail(message):
@@ -116,21 +116,10 @@ def read_exclusions(path, rtl):
 
 def read_known_points(path):
     """Missed cover points listed as known issues, as a map from name to reason"""
-    known = {}
-    problems = []
-    if not os.path.isfile(path):
-        return known, [f"known issue file {path} missing"]
-    with open(path) as handle:
-        for number, text in enumerate(handle, 1):
-            text = text.strip()
-            if not text.startswith(COVER_PREFIX):
-                continue
-            parts = text.split(None, 1)
-            if len(parts) < 2:
-                problems.append(f"{path}:{number}: a known cover point needs a reason")
-                continue
-            known[parts[0][len(COVER_PREFIX):]] = parts[1]
-    return known, problems
+    issues = KnownIssues(path)
+    if not issues.exists:
+        return {}, [f"known issue file {path} missing"]
+    return issues.cover_points, issues.cover_problems
 
 
 def ranges(lines):
