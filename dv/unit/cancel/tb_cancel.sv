@@ -1,0 +1,404 @@
+// Cancellation front end unit testbench
+
+`include "srg_defs.vh"
+`include "srg_eq_tags.vh"
+
+module tb_cancel;
+
+  import "DPI-C" function void cancel_dpi_seed(input int seed);
+  import "DPI-C" function int cancel_dpi_random(
+    input int lo,
+    input int hi
+  );
+  import "DPI-C" function int cancel_dpi_table_errors();
+  import "DPI-C" function int cancel_dpi_soft(input int llr);
+  import "DPI-C" function void cancel_dpi_taps(
+    input int isi_mem,
+    input longint extra
+  );
+  import "DPI-C" function int cancel_dpi_sample(
+    input int sample,
+    input longint context_word
+  );
+  import "DPI-C" function int cancel_dpi_formula(
+    input int sample,
+    input longint context_word
+  );
+
+  localparam int IsiMem = `SRG_ISI_MEM;
+  localparam int Lat = `SRG_CANCEL_LAT;
+  localparam int TagW = `SRG_EQ_TAG_W;
+  localparam int SampleW = `SRG_EQ_SAMPLE_W;
+  localparam int PriorW = 2 * `SRG_LLR_W;
+  localparam int ContextW = `SRG_EQ_CONTEXT_W;
+  localparam int ExtraW = `SRG_EXTRA_W;
+  localparam int Taps = `SRG_EXTRA_TAPS;
+  localparam int LlrW = `SRG_LLR_W;
+  localparam int LlrMax = `SRG_LLR_MAX;
+  localparam string ComponentNames[2] = '{"I", "Q"};
+  localparam string RailNames[2] = '{"lower", "upper"};
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  // Front end ports
+  logic                table_start = 1'b0;
+  logic [  ExtraW-1:0] extra = '0;
+  logic [ SampleW-1:0] s_sample = '0;
+  logic [  PriorW-1:0] s_prior = '0;
+  logic [    TagW-1:0] s_tag = '0;
+  logic [ContextW-1:0] s_context = '0;
+  wire  [ SampleW-1:0] m_sample;
+  wire  [  PriorW-1:0] m_prior;
+  wire  [    TagW-1:0] m_tag;
+
+  srg_cancel dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .table_start(table_start),
+      .extra      (extra),
+      .s_sample   (s_sample),
+      .s_prior    (s_prior),
+      .s_tag      (s_tag),
+      .s_context  (s_context),
+      .m_sample   (m_sample),
+      .m_prior    (m_prior),
+      .m_tag      (m_tag)
+  );
+
+  // Step as driven, with the expected output
+  typedef struct {
+    bit                         valid;
+    logic [TagW-1:0]            tag;
+    logic [PriorW-1:0]          prior;
+    logic [SampleW-1:0] sample;
+    bit                         limited;
+  } step_t;
+
+  step_t in_flight[$];
+
+  int errors = 0;
+  int steps = 0;
+  int compared = 0;
+  int limited_steps = 0;
+
+  // Cover counts of the directed cases
+  int llr_hits[-LlrMax:LlrMax];
+  int rail_limited[2][2];
+  int rail_exact[2][2];
+  int tap_low_hits[2*Taps];
+  int tap_high_hits[2*Taps];
+  logic [ExtraW-1:0] taps_now = '0;
+
+  // Count an error and report the first ones
+  function automatic void fail(input string message);
+    errors++;
+    if (errors <= 20) $error("%s", message);
+    else if (errors == 21) $display("tb_cancel: further errors are counted only");
+  endfunction
+
+  function automatic logic [31:0] random_word();
+    return {16'(cancel_dpi_random(0, 65535)), 16'(cancel_dpi_random(0, 65535))};
+  endfunction
+
+  function automatic logic [LlrW-1:0] random_llr();
+    return LlrW'(cancel_dpi_random(-LlrMax, LlrMax));
+  endfunction
+
+  function automatic logic [ContextW-1:0] random_context();
+    logic [ContextW-1:0] context_value;
+    for (int i = 0; i < 2 * Taps; i++) context_value[i*LlrW+:LlrW] = random_llr();
+    return context_value;
+  endfunction
+
+  // Count the cases that a valid step reaches
+  function automatic void count_step(input logic [ContextW-1:0] context_value, input int formula);
+    for (int i = 0; i < 2 * Taps; i++) begin
+      int llr;
+      llr = int'($signed(context_value[i*LlrW+:LlrW]));
+      if (llr >= -LlrMax && llr <= LlrMax) llr_hits[llr]++;
+    end
+
+    // A tap reaches the sum through the soft values of both bits of its pair
+    for (int j = 0; j < Taps; j++) begin
+      bit active;
+      active = cancel_dpi_soft(int'($signed(context_value[2*j*LlrW+:LlrW]))) != 0 ||
+          cancel_dpi_soft(int'($signed(context_value[(2*j+1)*LlrW+:LlrW]))) != 0;
+      for (int c = 0; c < 2; c++) begin
+        int tap;
+        tap = int'($signed(taps_now[16*j+8*c+:8]));
+        if (active && tap == -128) tap_low_hits[2*j+c]++;
+        if (active && tap == 127) tap_high_hits[2*j+c]++;
+      end
+    end
+
+    for (int c = 0; c < 2; c++) begin
+      int out;
+      out = int'($signed(formula[16+8*c+:8]));
+      if (formula[c]) rail_limited[c][out>0]++;
+      else if (out == `SRG_SAMPLE_MIN || out == `SRG_SAMPLE_MAX) rail_exact[c][out>0]++;
+    end
+  endfunction
+
+  // Compare the outputs with the step driven Lat cycles ago
+  task automatic compare_outputs();
+    step_t expected;
+    if (in_flight.size() < Lat) return;
+    expected = in_flight.pop_front();
+    compared++;
+    if (m_tag[`SRG_EQ_TAG_VALID] !== expected.valid) begin
+      fail($sformatf("output valid %b, expected %b", m_tag[`SRG_EQ_TAG_VALID], expected.valid));
+    end
+    if (dut.sample_limited !== (expected.valid && expected.limited)) begin
+      fail($sformatf("sample_limited %b, tag valid %b", dut.sample_limited, expected.valid));
+    end
+    if (expected.valid) begin
+      if (m_tag !== expected.tag) begin
+        fail($sformatf("m_tag %h, expected %h", m_tag, expected.tag));
+      end
+      if (m_prior !== expected.prior) begin
+        fail($sformatf("m_prior %h, expected %h", m_prior, expected.prior));
+      end
+      if (m_sample !== expected.sample) begin
+        fail($sformatf("m_sample %h, expected %h", m_sample, expected.sample));
+      end
+    end
+  endtask
+
+  // Drive one cycle: a step, a bubble or a table start
+  //
+  // The testbench drives and samples at the falling edge, away from the edge
+  // the unit uses. Data of a bubble is random, and so is the taps bus outside
+  // a table start, because the unit must read it only at table_start.
+  task automatic drive(input bit valid, input logic [SampleW-1:0] sample,
+                       input logic [ContextW-1:0] context_value, input bit start,
+                       input logic [ExtraW-1:0] taps);
+    step_t next;
+    compare_outputs();
+
+    // Drop the steps that a reset edge will meet
+    if (!rst_n) foreach (in_flight[i]) in_flight[i].valid = 1'b0;
+
+    next.valid = valid && rst_n;
+    next.tag = TagW'(random_word());
+    next.tag[`SRG_EQ_TAG_VALID] = valid;
+    next.prior = PriorW'(random_word());
+    next.limited = 1'b0;
+    next.sample = 'x;
+    if (valid) begin
+      int formula;
+      int model;
+      formula = cancel_dpi_formula(int'(sample), longint'(context_value));
+      model = cancel_dpi_sample(int'(sample), longint'(context_value));
+      next.sample = SampleW'(model);
+      next.limited = formula[0] || formula[1];
+      if (formula[31:16] != model[15:0]) begin
+        fail($sformatf(
+             "model %h and formula %h differ for sample %h, context %h",
+             model[15:0],
+             formula[31:16],
+             sample,
+             context_value
+             ));
+      end
+      count_step(context_value, formula);
+      steps++;
+      if (next.limited) limited_steps++;
+    end
+
+    table_start = start;
+    extra = start ? taps : {random_word(), random_word()};
+    s_sample = valid ? sample : SampleW'(random_word());
+    s_context = valid ? context_value : ContextW'({random_word(), random_word()});
+    s_prior = next.prior;
+    s_tag = next.tag;
+    in_flight.push_back(next);
+    @(negedge clk);
+  endtask
+
+  task automatic bubble();
+    drive(1'b0, '0, '0, 1'b0, '0);
+  endtask
+
+  task automatic step(input logic [SampleW-1:0] sample, input logic [ContextW-1:0] context_value);
+    drive(1'b1, sample, context_value, 1'b0, '0);
+  endtask
+
+  // Load new taps with the unit drained, then wait one to three cycles
+  task automatic load_taps(input logic [ExtraW-1:0] taps);
+    repeat (Lat) bubble();
+    cancel_dpi_taps(IsiMem, longint'(taps));
+    taps_now = taps;
+    drive(1'b0, '0, '0, 1'b1, taps);
+    repeat (cancel_dpi_random(1, 3)) bubble();
+  endtask
+
+  function automatic logic [ExtraW-1:0] random_taps();
+    return {random_word(), random_word()};
+  endfunction
+
+  // Reset in mid traffic, dropping the steps in flight
+  task automatic reset_pulse(input int cycles);
+    rst_n = 1'b0;
+    repeat (cycles) bubble();
+    rst_n = 1'b1;
+  endtask
+
+  string test;
+  int seed;
+
+  function automatic bit selected(input string name);
+    return test == "all" || test == name;
+  endfunction
+
+  initial begin
+    logic [ContextW-1:0] context_value;
+    logic [  ExtraW-1:0] taps;
+
+    if (!$value$plusargs("test=%s", test)) test = "all";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    cancel_dpi_seed(seed);
+    $display("tb_cancel: ISI memory %0d, latency %0d, test %s, seed %0d", IsiMem, Lat, test, seed);
+
+    if (cancel_dpi_table_errors() != 0) begin
+      fail("the model's soft values differ from round(16 tanh(A / 4))");
+    end
+
+    // Reset with random data and no valid step
+    repeat (2) @(negedge clk);
+    reset_pulse(4);
+    repeat (Lat + 1) bubble();
+
+    // Zero taps pass the sample through
+    if (selected("zero")) begin
+      load_taps('0);
+      repeat (300) step(SampleW'(random_word()), random_context());
+      $display("tb_cancel: zero taps, %0d steps", steps);
+    end
+
+    // Every LLR in every pair position, on taps at both limits
+    if (selected("table")) begin
+      load_taps(64'h807f_7f80_7f7f_8080);
+      for (int position = 0; position < 2 * Taps; position++) begin
+        for (int llr = -LlrMax; llr <= LlrMax; llr++) begin
+          context_value = '0;
+          context_value[position*LlrW+:LlrW] = LlrW'(llr);
+          step(SampleW'(random_word()), context_value);
+        end
+      end
+      load_taps(random_taps());
+      for (int llr = -LlrMax; llr <= LlrMax; llr++) begin
+        for (int i = 0; i < 2 * Taps; i++) context_value[i*LlrW+:LlrW] = LlrW'(llr);
+        step(SampleW'(random_word()), context_value);
+      end
+      $display("tb_cancel: soft table, %0d steps so far", steps);
+    end
+
+    // Rails: taps at -128 and 127, contexts at +-31, samples at the rails
+    if (selected("rails")) begin
+      logic [7:0] patterns[4];
+      patterns = '{8'h00, 8'hff, 8'h55, 8'h96};
+      for (int p = 0; p < 4; p++) begin
+        for (int f = 0; f < 2 * Taps; f++) taps[8*f+:8] = patterns[p][f] ? 8'sd127 : -8'sd128;
+        load_taps(taps);
+        for (int signs = 0; signs < 256; signs++) begin
+          for (int i = 0; i < 2 * Taps; i++) begin
+            context_value[i*LlrW+:LlrW] = signs[i] ? LlrW'(-LlrMax) : LlrW'(LlrMax);
+          end
+          step({8'h7f, 8'h80}, context_value);
+          step({8'h80, 8'h7f}, context_value);
+          step(SampleW'(random_word()), context_value);
+        end
+      end
+      $display("tb_cancel: rails, %0d steps so far", steps);
+    end
+
+    // Each component across its limits, shifted by 16 either way
+    if (selected("edges")) begin
+      logic [ExtraW-1:0] edge_taps[4];
+      edge_taps = '{
+          64'h0000_0000_0000_0020,
+          64'h0000_0000_0000_00e0,
+          64'h0000_0000_0000_2000,
+          64'h0000_0000_0000_e000
+      };
+      context_value = '0;
+      context_value[0+:LlrW] = LlrW'(LlrMax);
+      for (int e = 0; e < 4; e++) begin
+        load_taps(edge_taps[e]);
+        for (int y = -128; y <= 127; y++) begin
+          logic [7:0] other;
+          other = 8'(cancel_dpi_random(0, 255));
+          step(e < 2 ? {other, 8'(y)} : {8'(y), other}, context_value);
+        end
+      end
+      $display("tb_cancel: limit edges, %0d steps so far", steps);
+    end
+
+    // Random steps, bubbles, tap loads and a reset in mid traffic
+    if (selected("random")) begin
+      load_taps(random_taps());
+      for (int i = 0; i < 6000; i++) begin
+        int choice;
+        choice = cancel_dpi_random(0, 99);
+        if (choice < 70) begin
+          context_value = random_context();
+          for (int f = 0; f < 2 * Taps; f++) begin
+            if (cancel_dpi_random(0, 7) == 0) begin
+              context_value[f*LlrW+:LlrW] = LlrW'(cancel_dpi_random(0, 1) != 0 ? LlrMax : -LlrMax);
+            end
+          end
+          step(SampleW'(random_word()), context_value);
+        end else if (choice < 98) begin
+          bubble();
+        end else if (choice == 98) begin
+          load_taps(random_taps());
+        end else if (i > 3000 && i < 3100) begin
+          reset_pulse(cancel_dpi_random(1, 3));
+          load_taps(random_taps());
+        end
+      end
+      $display("tb_cancel: random, %0d steps so far", steps);
+    end
+
+    repeat (Lat + 2) bubble();
+
+    // Check the directed cases were reached
+    if (test == "all") begin
+      for (int llr = -LlrMax; llr <= LlrMax; llr++) begin
+        if (llr_hits[llr] == 0) begin
+          fail($sformatf("no step with an LLR of %0d", llr));
+        end
+      end
+      for (int c = 0; c < 2; c++) begin
+        for (int high = 0; high < 2; high++) begin
+          $display("tb_cancel: %s %s rail: %0d limited, %0d exact", ComponentNames[c],
+                   RailNames[high], rail_limited[c][high], rail_exact[c][high]);
+          if (rail_limited[c][high] == 0 || rail_exact[c][high] == 0) begin
+            fail($sformatf(
+                 "%s %s rail not both limited and met exactly", ComponentNames[c], RailNames[high]
+                 ));
+          end
+        end
+      end
+      for (int f = 0; f < 2 * Taps; f++) begin
+        if (tap_low_hits[f] == 0 || tap_high_hits[f] == 0) begin
+          fail($sformatf("extra tap field %0d not used at both -128 and 127", f));
+        end
+      end
+    end
+
+    $display("tb_cancel: %0d steps, %0d limited, %0d cycles compared", steps, limited_steps,
+             compared);
+    if (steps == 0) begin
+      fail($sformatf("no step ran for test %s", test));
+    end
+    if (errors == 0) $display("tb_cancel: PASS");
+    else $error("tb_cancel: FAIL, %0d errors", errors);
+    $finish;
+  end
+
+endmodule
