@@ -98,6 +98,12 @@ $(eval $(call cov_config,eq_reduced,$(EQ_REDUCED) $(EQ_TB_FILES),$(COV_EQ_CFILES
 $(eval $(call cov_test,eq-full-vl,eq,tb_srg_eq,+test=all,tb_srg_eq: PASS))
 $(eval $(call cov_test,eq-reduced-vl,eq_reduced,tb_srg_eq,+test=all,tb_srg_eq: PASS))
 
+# Cancellation front end, on the equalizer's model object
+COV_CANCEL_CFILES := dv/unit/cancel/cancel_dpi.c $(COV_EQ_MODEL_OBJ)
+
+$(eval $(call cov_config,cancel,$(CANCEL_FILES),$(COV_CANCEL_CFILES),tb_cancel,,$(COV_UNIT_JOBS),$(COV_EQ_MODEL_OBJ)))
+$(eval $(call cov_test,cancel-full-vl,cancel,tb_cancel,+test=all,tb_cancel: PASS))
+
 # Frame flow
 $(eval $(call cov_config,flow,$(FLOW_FILES),,tb_flow,$(FLOW_VL_FLAGS),$(COV_UNIT_JOBS)))
 $(foreach test,$(FLOW_VL_TESTS),$(eval $(call cov_test,flow-vl-$(test),flow,tb_flow,+test=$(test),tb_flow: PASS)))
