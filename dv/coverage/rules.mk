@@ -86,6 +86,11 @@ $(foreach test,$(DEC_VL_TESTS),$(eval $(call cov_test,dec-$(test)-vl,dec,tb_dec,
 $(foreach test,$(DEC_RVL_TESTS),$(eval $(call cov_test,dec-reduced-$(test)-vl,dec_reduced,tb_dec,$(call dec_args,$(test)),all match the model)))
 
 # Equalizer, with the C model built beforehand as in its own tests
+#
+# The equalizer and front end builds also take the cover points, whose
+# cancellation points are bound into srg_bcjr_ctl and srg_cancel.
+COV_CANCEL_COVER := dv/coverage/srg_cover.sv
+
 COV_EQ_MODEL_OBJ := $(COV_DIR)/eq_model/srg_model_eq.o
 COV_EQ_CFILES    := dv/unit/eq/eq_dpi.c $(COV_EQ_MODEL_OBJ)
 
@@ -93,15 +98,15 @@ $(COV_EQ_MODEL_OBJ): dv/model/srg_model_eq.c dv/model/srg_model.h
 	mkdir -p $(@D)
 	$(CC) -std=c99 -O2 -c dv/model/srg_model_eq.c -o $@
 
-$(eval $(call cov_config,eq,$(EQ_TB_FILES),$(COV_EQ_CFILES),tb_srg_eq,,$(COV_UNIT_JOBS),$(COV_EQ_MODEL_OBJ)))
-$(eval $(call cov_config,eq_reduced,$(EQ_REDUCED) $(EQ_TB_FILES),$(COV_EQ_CFILES),tb_srg_eq,,$(COV_UNIT_JOBS),$(COV_EQ_MODEL_OBJ)))
+$(eval $(call cov_config,eq,$(EQ_TB_FILES) $(COV_CANCEL_COVER),$(COV_EQ_CFILES),tb_srg_eq,,$(COV_UNIT_JOBS),$(COV_EQ_MODEL_OBJ)))
+$(eval $(call cov_config,eq_reduced,$(EQ_REDUCED) $(EQ_TB_FILES) $(COV_CANCEL_COVER),$(COV_EQ_CFILES),tb_srg_eq,,$(COV_UNIT_JOBS),$(COV_EQ_MODEL_OBJ)))
 $(eval $(call cov_test,eq-full-vl,eq,tb_srg_eq,+test=all,tb_srg_eq: PASS))
 $(eval $(call cov_test,eq-reduced-vl,eq_reduced,tb_srg_eq,+test=all,tb_srg_eq: PASS))
 
 # Cancellation front end, on the equalizer's model object
 COV_CANCEL_CFILES := dv/unit/cancel/cancel_dpi.c $(COV_EQ_MODEL_OBJ)
 
-$(eval $(call cov_config,cancel,$(CANCEL_FILES),$(COV_CANCEL_CFILES),tb_cancel,,$(COV_UNIT_JOBS),$(COV_EQ_MODEL_OBJ)))
+$(eval $(call cov_config,cancel,$(CANCEL_FILES) $(COV_CANCEL_COVER),$(COV_CANCEL_CFILES),tb_cancel,,$(COV_UNIT_JOBS),$(COV_EQ_MODEL_OBJ)))
 $(eval $(call cov_test,cancel-full-vl,cancel,tb_cancel,+test=all,tb_cancel: PASS))
 
 # Frame flow

@@ -1,6 +1,7 @@
 // Srirangam-FTN cover points
 
 `include "srg_defs.vh"
+`include "srg_eq_tags.vh"
 
 module srg_cover (
     input wire                       clk,
@@ -211,4 +212,113 @@ bind srg_top srg_cover u_cover (
     .dec_stop          (dec_stop),
     .dec_stop_prev     (dec_stop_prev),
     .dec_stop_iter     (dec_stop_iter)
+);
+
+// Cancellation cover points of the equalizer streams
+//
+// Streams 0 to 3 are engine 0 forward and backward, then engine 1 forward
+// and backward. The engine boundary word is the one above engine 1's forward
+// warm-up word, which comes at the start of every pass with two engines.
+module srg_cover_cancel (
+    input wire                                          clk,
+    input wire                                          rst_n,
+    input wire                                          eq_start,
+    input wire                                          eq_first_pass,
+    input wire                                          eq_busy,
+    input wire [  `SRG_EQ_STREAMS*`SRG_EQ_TAG_W-1:0]    m_tag,
+    input wire [`SRG_EQ_STREAMS*`SRG_EQ_CONTEXT_W-1:0]  m_context
+);
+
+    localparam TAG_W        = `SRG_EQ_TAG_W;
+    localparam CONTEXT_W    = `SRG_EQ_CONTEXT_W;
+    localparam WORD_W       = `SRG_EQ_TAG_WORD_W;
+    localparam WINDOW_SHIFT = `SRG_WIN_LOG2 - 4;
+    localparam OFFSET_W     = 4;
+
+    // Split the streams
+    wire [            3:0] step_valid;
+    wire [            3:0] step_window;
+    wire [            3:0] step_context;
+    wire [   WORD_W-1:0]   step_word   [0:3];
+    wire [ OFFSET_W-1:0]   step_offset [0:3];
+    wire [            3:0] window_bottom;
+
+    genvar k;
+
+    generate
+        for (k = 0; k < 4; k = k + 1) begin : g_stream
+            wire [    TAG_W-1:0] tag = m_tag[k*TAG_W +: TAG_W];
+
+            assign step_valid[k]    = tag[`SRG_EQ_TAG_VALID];
+            assign step_window[k]   = tag[`SRG_EQ_TAG_WINDOW];
+            assign step_context[k]  = |m_context[k*CONTEXT_W +: CONTEXT_W];
+            assign step_word[k]     = tag[`SRG_EQ_TAG_WORD_LSB +: WORD_W];
+            assign step_offset[k]   = tag[`SRG_EQ_TAG_OFFSET];
+            assign window_bottom[k] = step_word[k][WINDOW_SHIFT-1:0] == {WINDOW_SHIFT{1'b0}} &&
+                                      step_word[k][WORD_W-1:WINDOW_SHIFT] != {(WORD_W-WINDOW_SHIFT){1'b0}} &&
+                                      step_offset[k] < `SRG_EQ_LOWER;
+        end
+    endgenerate
+
+    // Track the pass kind and the engine boundary
+    reg              first_pass_reg;
+    reg              boundary_valid_reg;
+    reg [WORD_W-1:0] boundary_word_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            first_pass_reg     <= 1'b1;
+            boundary_valid_reg <= 1'b0;
+            boundary_word_reg  <= {WORD_W{1'b0}};
+        end else if (eq_start && !eq_busy) begin
+            first_pass_reg     <= eq_first_pass;
+            boundary_valid_reg <= 1'b0;
+        end else if (step_valid[2] && !step_window[2]) begin
+            boundary_valid_reg <= 1'b1;
+            boundary_word_reg  <= step_word[2] + 1'b1;
+        end
+    end
+
+    // Backward step on the lowest word of window 1 or above, with pairs from below
+    wire backward_boundary;
+
+    assign backward_boundary = (step_valid[1] && step_window[1] && window_bottom[1] && step_context[1]) ||
+                               (step_valid[3] && step_window[3] && window_bottom[3] && step_context[3]);
+
+    cov_cancel_backward_boundary: cover property (@(posedge clk) disable iff (!rst_n)
+        backward_boundary);
+    cov_cancel_engine1_warmup: cover property (@(posedge clk) disable iff (!rst_n)
+        step_valid[2] && !step_window[2] && step_context[2]);
+    cov_cancel_engine_boundary: cover property (@(posedge clk) disable iff (!rst_n)
+        step_valid[1] && !step_window[1] && step_context[1] && !first_pass_reg &&
+        boundary_valid_reg && step_word[1] == boundary_word_reg);
+
+endmodule
+
+// Cancelled sample at a limit
+module srg_cover_cancel_limit (
+    input wire clk,
+    input wire rst_n,
+    input wire sample_limited
+);
+
+    cov_cancel_sample_limited: cover property (@(posedge clk) disable iff (!rst_n)
+        sample_limited);
+
+endmodule
+
+bind srg_bcjr_ctl srg_cover_cancel u_cover_cancel (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .eq_start     (eq_start),
+    .eq_first_pass(eq_first_pass),
+    .eq_busy      (eq_busy),
+    .m_tag        (m_tag),
+    .m_context    (m_context)
+);
+
+bind srg_cancel srg_cover_cancel_limit u_cover_limit (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .sample_limited(sample_limited)
 );
