@@ -94,6 +94,10 @@ Tests                   What they check
 ``eq-*``                Equalizer passes against the model's ``srg_eq_pass``: short,
                         partial, odd and largest frames, later passes with a-priori LLRs,
                         rails at scale 255, clean frames, abort, both ISI memories
+``cancel-*``            Cancellation front end against the model's ``srg_cancel``: every
+                        a-priori LLR in every pair, taps at -128 and 127, both limits,
+                        random steps with bubbles, tap loads and a reset, both ISI
+                        memories
 ``dec-*``               Decoder passes against the model's ``srg_dec_pass``: every
                         ``Z``, 1 to 4 iterations, every stop class, two contexts,
                         random start state, throughput code cycles
@@ -159,6 +163,64 @@ A converged frame is also checked for a zero syndrome by the testbench's own
 parity check over the profile. The top-level testbench binds every unit
 checker (``dv/checkers``), so their assertions run in the top-level tests as
 well.
+
+Interference cancellation
+-------------------------
+
+Every a-priori value used in an equalizer pass must be the one held at the
+pass start. ``srg_cancel_chk`` (``dv/checkers/srg_cancel_chk.sv``), bound
+into ``srg_bcjr_ctl``, checks this rule in every test that builds the
+equalizer. Its assertions are:
+
+======================  ============================================================
+Assertion               Fails when
+======================  ============================================================
+``a_read_unwritten``    An exchange read names a word that the pass has written
+``a_read_not_writing``  An exchange read and write name the same word in one cycle
+``a_reread_same``       A word read twice in a pass returns different data
+``a_context_read``      A stream uses a context pair whose word the pass never read
+``a_context_value``     A context pair differs from the pass-start value of its
+                        symbol
+======================  ============================================================
+
+The checker keeps the data of every exchange read of the pass, which is the
+pass-start word as long as ``a_read_unwritten`` holds. ``a_context_value``
+compares each pair of ``m_context`` in a cycle in which the stream's tag is
+valid with that data, and with zero for a symbol before the frame or on a
+first pass. The comparison is made where the stream uses the pair, so it
+also covers the hand-off registers and the boundary copy, which no exchange
+read shows.
+
+``cancel-*`` runs ``srg_cancel`` alone and compares ``m_sample``,
+``m_prior`` and ``m_tag`` exactly ``SRG_CANCEL_LAT`` cycles after each step
+with the model's ``srg_cancel``. It also compares the internal wire
+``sample_limited`` with the limit rule of :doc:`algorithm`, computed in the
+testbench from the model's soft values, and checks those soft values against
+``round(16 tanh(a/4))``. The taps bus carries random values except at
+``table_start``, and the unit is drained before each tap load. The test
+fails unless every LLR from -31 to 31, both limits of each component (met
+exactly and passed) and both tap extremes of every field were reached. The
+LLR value -32, which lies outside the a-priori range, is not driven.
+
+The cover points of cancellation are:
+
+================================  ==================================================
+Cover point                       Case
+================================  ==================================================
+``cov_cancel_backward_boundary``  A backward step on the lowest word of window 1 or
+                                  above, at an offset below ``L+4``, with a nonzero
+                                  context, which comes from the hand-off
+``cov_cancel_engine1_warmup``     A step of engine 1's forward warm-up with a
+                                  nonzero context
+``cov_cancel_engine_boundary``    A backward warm-up step of engine 0's last window
+                                  with a nonzero context on a later pass, which
+                                  comes from the boundary copy
+``cov_cancel_sample_limited``     ``sample_limited`` high in any stream
+================================  ==================================================
+
+They are bound into ``srg_bcjr_ctl`` and ``srg_cancel``, so ``make
+coverage`` counts them in the equalizer and front end unit runs as well as
+in the top-level runs.
 
 Measurements
 ------------
