@@ -169,8 +169,8 @@ Interference cancellation
 
 Every a-priori value used in an equalizer pass must be the one held at the
 pass start. ``srg_cancel_chk`` (``dv/checkers/srg_cancel_chk.sv``), bound
-into ``srg_bcjr_ctl``, checks this rule in every test that builds the
-equalizer. Its assertions are:
+into ``srg_bcjr_ctl``, checks this rule in the top-level RTL tests and the
+``eq-*`` tests. Its assertions are:
 
 ======================  ============================================================
 Assertion               Fails when
@@ -197,7 +197,8 @@ with the model's ``srg_cancel``. It also compares the internal wire
 ``sample_limited`` with the limit rule of :doc:`algorithm`, computed in the
 testbench from the model's soft values, and checks those soft values against
 ``round(16 tanh(a/4))``. The taps bus carries random values except at
-``table_start``, and the unit is drained before each tap load. The test
+``table_start``, the unit is drained before each tap load, and the first
+step follows the load by one to three cycles. The test
 fails unless every LLR from -31 to 31, both limits of each component (met
 exactly and passed) and both tap extremes of every field were reached. The
 LLR value -32, which lies outside the a-priori range, is not driven.
