@@ -153,3 +153,78 @@ Second review
      - :doc:`algorithm` defines the metric once as ``sigma |2y - S|^2 / 4096``
        through its expansion, with the rounding point of each term.
      - ``test-model``, ``test-eq-full-sim``, ``test-eq-reduced-sim``
+
+Review of interference cancellation
+-----------------------------------
+
+Interference cancellation changed the equalizer's data flow, so its plan
+had a review of the same kind before design work. The reviewer saw the
+requirements, the plan and the specification of the previous release, and
+worked cases through the new section. Every finding below was fixed before
+the RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - A hand-off of two entries, written by the forward stream and read
+       in place by the backward stream. The forward stream of window 2
+       captures symbols 377 to 383 into the entry that still holds symbols
+       121 to 127, which the backward stream of window 1 needs 16 cycles
+       later. From window 1 on, every later pass cancels with the wrong soft
+       symbols.
+     - high
+     - Two entries an engine, and each backward stream copies its entry
+       into its own lower-context register when it loads the lowest word of
+       its window, 11 cycles before the forward stream writes that entry
+       again (:doc:`architecture`, Interference cancellation).
+     - ``test-tb-cancel_windows`` (three or more windows an engine, passes 2
+       to 4), ``test-eq-full-sim``, the context checker of
+       ``srg_cancel_chk``, cover point ``cov_cancel_backward_boundary``
+   * - C2
+     - A frame of two windows, one an engine, on its second pass. Engine 1's
+       backward stream reaches symbols 134 to 128 and needs the a-priori
+       values of symbols 121 to 127, which engine 0's backward stream has
+       already overwritten.
+     - high
+     - Engine 1's forward warm-up reads those symbols at the pass start and
+       fills engine 1's first hand-off entry.
+     - ``test-tb-cancel_windows`` (two windows, odd window counts),
+       ``test-eq-full-sim``, cover point ``cov_cancel_engine1_warmup``
+   * - C3
+     - Profile contents are not reset. Software written for release 1.0
+       never writes the new registers, so after power-up it cancels with
+       random extra taps from pass 2 on, and from unknown state the status
+       is unknown.
+     - high
+     - The extra taps alone are reset to zero.
+     - ``test-tb-cancel_legacy`` (random initial state), ``test-regs-sim``,
+       ``make gls-known``
+   * - C4
+     - A buffer of cancelled samples, written by the forward stream, cannot
+       feed the backward warm-up, which needs sample 271 at cycle 288 when
+       the forward stream produces sample 256. Delaying every backward pass
+       to wait for it lengthens the window period to 160 cycles.
+     - medium
+     - Every stream has its own cancellation front end.
+     - ``test-tb-cancel_throughput`` (equalizer pass within 0.4 N with
+       cancellation active)
+   * - C5
+     - Reduced build. Tap 3 sits in the tap 3 field of the existing
+       registers, which the build ignores, and in the new registers, so a
+       reused four-tap set can put it at the wrong delay.
+     - low
+     - The extra tap fields count from the trellis memory in both builds
+       (extra tap ``j`` is tap ``L+1+j``), and the reduced build still
+       ignores the old tap 3 field.
+     - ``test-tb-cancel_tap3-reduced``
+
+The budgets were recomputed and none fails. A pass gains the two cycles of
+the front end's pipeline, no array over 4,096 bits is added, and the
+cancellation path is feed-forward.
