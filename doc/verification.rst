@@ -22,12 +22,14 @@ Reference model
 File                   Contents
 =====================  =========================================================
 ``srg_model_code.c``   Header fields, profile checks, interleaver, file loaders
-``srg_model_eq.c``     Equalizer pass: branch metrics, windows, recursions, LLRs
+``srg_model_eq.c``     Equalizer pass: cancellation, branch metrics, windows,
+                       recursions, LLRs
 ``srg_model_dec.c``    Layered min-sum pass with persistent compressed messages
 ``srg_model_frame.c``  Outer loop, stop rule, status fields, information words
 ``srg_dpi.c``          Scalar DPI-C layer for the SystemVerilog testbenches
 ``srg_model_cli.c``    Command line, used by the accuracy run
-``srg_frames.c``       Frame builder: encoder, interleaver, QPSK, ISI, AWGN
+``srg_frames.c``       Frame builder: encoder, interleaver, QPSK, ISI with extra
+                       taps, AWGN
 ``float_model.py``     Floating-point full-frame receiver, NumPy
 =====================  =========================================================
 
@@ -37,6 +39,36 @@ values), against an exhaustive search over every symbol sequence on short
 frames, and against codewords found by elimination on the parity matrix.
 ``test-model_frames`` decodes the frame builder's frames and compares the
 bits with the transmitted information bits.
+
+The model cancels the extra taps in a step ahead of the branch metrics.
+``srg_cancel`` forms ``y'`` of every symbol of a pass from the samples and
+the a-priori LLRs held at the pass start, and ``srg_eq_pass`` computes the
+branch metrics from ``y'``. A first pass has no a-priori LLRs and skips the
+step. An ``.isi`` file holds two or four tap words, and a file with two has
+zero extra taps. The command line's option ``--no-extra`` decodes with the
+extra taps left out, which gives the accuracy run its comparison without
+cancellation.
+
+``test-model`` checks the soft values against ``round(16 tanh(a/4))``, the
+cancelled sample on hand-worked cases (rounding of halves and of negative
+sums, both limits, symbols before the frame) and against a second reading of
+the formulas on random inputs. It also checks that zero extra taps, a first
+pass and zero a-priori LLRs each give the extrinsic LLRs of the model
+without cancellation, by checksums taken from that model on the same inputs.
+
+The frame builder passes the symbols through taps 0 to ``L`` and the extra
+taps as taps ``L+1`` to ``L+4``, so
+``2y_n = sum_k h_k x_(n-k) + sum_j g_j x_(n-L-1-j)``. When it sets the noise
+for an Eb/N0, it counts the energy of every tap, the extra taps included,
+because they belong to the physical channel. The symbols four to seven
+before the frame, which only extra taps reach, come from a second random
+stream, seeded from the next four splitmix64 outputs after the frame's own
+seed. The information bits and the noise of a frame therefore do not depend
+on the extra taps, and a two-word file builds the same frames as before.
+``test-model_frames`` also decodes frames through the extra taps
+``-20+16j``, ``12-8j``, ``-10+12j`` and ``6-4j`` at 10 dB with and without
+cancellation, and checks that two zero extra tap words build the same frames
+as the two-word file.
 
 Test inputs
 -----------
@@ -62,6 +94,10 @@ Tests                   What they check
 ``eq-*``                Equalizer passes against the model's ``srg_eq_pass``: short,
                         partial, odd and largest frames, later passes with a-priori LLRs,
                         rails at scale 255, clean frames, abort, both ISI memories
+``cancel-*``            Cancellation front end against the model's ``srg_cancel``: every
+                        a-priori LLR in every pair, taps at -128 and 127, both limits,
+                        random steps with bubbles, tap loads and a reset, both ISI
+                        memories
 ``dec-*``               Decoder passes against the model's ``srg_dec_pass``: every
                         ``Z``, 1 to 4 iterations, every stop class, two contexts,
                         random start state, throughput code cycles
@@ -98,6 +134,50 @@ Test            Case
 ``random``      Random mix on fixed seeds, described below
 ==============  ==================================================================
 
+The cancellation tests run frames through nonzero extra taps, and each
+frame must run at least three outer passes in the model, so that at least two
+of them cancel. They run on both builds, except where the table says.
+
+=====================  ===========================================================
+Test                   Case
+=====================  ===========================================================
+``cancel_windows``     Frames of one and two windows, three windows on each
+                       engine, odd window counts and partial last windows, at 4
+                       by 2 and 4 by 1 iterations
+``cancel_profiles``    Frames with and without extra taps and of three codes back
+                       to back, extra taps cleared and rewritten twice while a
+                       frame that took them is in flight, writes to a valid
+                       profile refused, extra taps at both ends of their range
+``cancel_abort``       Abort of two cancelling frames in their second passes, and
+                       of two more in later passes with a third filling
+``cancel_early``       A cancelling frame that stops at a later pass while an
+                       older frame iterates
+``cancel_rails``       Inputs saturated at the rails at noise scale 255
+``cancel_legacy``      The release 1.0 programming sequence, which never writes
+                       the extra taps, from a random start state (seed 21)
+``cancel_tap3``        Reduced build only: tap 3 set in ``ISI_TAPS_HI``, which
+                       that build ignores, with nonzero extra taps
+``cancel_throughput``  Full build only: the throughput case on the tau 0.5 set
+                       ``ftn050_m3``, measured as in ``throughput``
+=====================  ===========================================================
+
+The testbench keeps a copy of the extra tap registers, zero after reset,
+and gives the model the extra taps of the frame's ISI profile as the frame
+is sent. It checks at admission that the profile has not been rewritten
+since, so the model sees the snapshot that the block takes. A profile loaded
+from a two-word ``.isi`` file over zero extra taps writes no extra tap
+register, so every other top-level test follows the release 1.0 sequence.
+
+Most cancellation frames use ``xtaps_m3`` and ``xtaps_m2``, tap sets made by
+hand with large extra taps in I and Q. ``cancel_windows`` checks that its
+codes give every window shape it names. ``cancel_legacy`` loads
+``xtaps_m3``, builds its frames through the extra taps, and programs only
+the taps, so the frames must decode as with zero extra taps.
+``cancel_tap3`` sends every frame on two profiles that differ only in the tap
+3 field, and checks that the model gives both the same result.
+``tb-cancel-vl`` runs ``cancel_windows`` in Verilator. It shares the build
+folder of ``tb-smoke-vl`` under a lock, so the two runs build once.
+
 The frames of ``stops`` were chosen with ``dv/tests/cases/find_stops.py``,
 which decodes the frame builder's frames with the model's command line. Each
 build has its own seeds, named in ``dv/tb/tests.mk``, and the test fails if
@@ -128,6 +208,65 @@ parity check over the profile. The top-level testbench binds every unit
 checker (``dv/checkers``), so their assertions run in the top-level tests as
 well.
 
+Interference cancellation
+-------------------------
+
+Every a-priori value used in an equalizer pass must be the one held at the
+pass start. ``srg_cancel_chk`` (``dv/checkers/srg_cancel_chk.sv``), bound
+into ``srg_bcjr_ctl``, checks this rule in the top-level RTL tests and the
+``eq-*`` tests. Its assertions are:
+
+======================  ============================================================
+Assertion               Fails when
+======================  ============================================================
+``a_read_unwritten``    An exchange read names a word that the pass has written
+``a_read_not_writing``  An exchange read and write name the same word in one cycle
+``a_reread_same``       A word read twice in a pass returns different data
+``a_context_read``      A stream uses a context pair whose word the pass never read
+``a_context_value``     A context pair differs from the pass-start value of its
+                        symbol
+======================  ============================================================
+
+The checker keeps the data of every exchange read of the pass, which is the
+pass-start word as long as ``a_read_unwritten`` holds. ``a_context_value``
+compares each pair of ``m_context`` in a cycle in which the stream's tag is
+valid with that data, and with zero for a symbol before the frame or on a
+first pass. The comparison is made where the stream uses the pair, so it
+also covers the hand-off registers and the boundary copy, which no exchange
+read shows.
+
+``cancel-*`` runs ``srg_cancel`` alone and compares ``m_sample``,
+``m_prior`` and ``m_tag`` exactly ``SRG_CANCEL_LAT`` cycles after each step
+with the model's ``srg_cancel``. It also compares the internal wire
+``sample_limited`` with the limit rule of :doc:`algorithm`, computed in the
+testbench from the model's soft values, and checks those soft values against
+``round(16 tanh(a/4))``. The taps bus carries random values except at
+``table_start``, the unit is drained before each tap load, and the first
+step follows the load by one to three cycles. The test
+fails unless every LLR from -31 to 31, both limits of each component (met
+exactly and passed) and both tap extremes of every field were reached. The
+LLR value -32, which lies outside the a-priori range, is not driven.
+
+The cover points of cancellation are:
+
+================================  ==================================================
+Cover point                       Case
+================================  ==================================================
+``cov_cancel_backward_boundary``  A backward step on the lowest word of window 1 or
+                                  above, at an offset below ``L+4``, with a nonzero
+                                  context, which comes from the hand-off
+``cov_cancel_engine1_warmup``     A step of engine 1's forward warm-up with a
+                                  nonzero context
+``cov_cancel_engine_boundary``    A backward warm-up step of engine 0's last window
+                                  with a nonzero context on a later pass, which
+                                  comes from the boundary copy
+``cov_cancel_sample_limited``     ``sample_limited`` high in any stream
+================================  ==================================================
+
+They are bound into ``srg_bcjr_ctl`` and ``srg_cancel``, so ``make
+coverage`` counts them in the equalizer and front end unit runs as well as
+in the top-level runs.
+
 Measurements
 ------------
 
@@ -141,24 +280,39 @@ specification's 0.4 ``N`` pass limit applies to the throughput case only, but
 the test checks it on both codes, so ``tb-throughput-n16384`` is listed in
 ``dv/known_issues.txt``.
 
-==========================  ============================  =============================
-Figure                      ``t10240``                    ``n16384``
-==========================  ============================  =============================
-Make target                 ``test-tb-throughput``        ``test-tb-throughput-n16384``
-Input rate                  one sample per 3.1999 cycles  one sample per 3.19995 cycles
-Equalizer pass              3,109 cycles                  4,837 cycles
-Decoder pass, first         2,164 cycles                  4,657 cycles
-Decoder pass, middle        2,746 cycles                  6,197 cycles
-Decoder pass, final         3,651 cycles                  8,251 cycles
-Last sample to status word  27,196 cycles (2.66 N)        57,945 cycles (3.54 N)
-==========================  ============================  =============================
+==========================  =============================  ==============================
+Figure                      ``t10240``                     ``n16384``
+==========================  =============================  ==============================
+Make target                 ``test-tb-throughput``         ``test-tb-throughput-n16384``
+Frames                      5                              12
+Input rate, whole run       one sample per 3.19992 cycles  one sample per 3.19998 cycles
+Input rate, after the fill  one sample per 3.20000 cycles  one sample per 3.199997 cycles
+Input stalled               1 cycle                        22,063 cycles
+Largest source backlog      0 samples                      1,724 samples
+Decoder busy, after fill    60.2 %                         96.1 %
+Equalizer pass              3,109 cycles                   4,837 cycles
+Decoder pass, first         2,164 cycles                   4,657 cycles
+Decoder pass, middle        2,746 cycles                   6,197 cycles
+Decoder pass, final         3,651 cycles                   8,251 cycles
+Last sample to status word  27,196 cycles (2.66 N)         57,945 cycles (3.54 N)
+==========================  =============================  ==============================
 
-Both runs take 5 frames at 4 outer by 2 inner iterations with no early stop,
-and the status word figure is the worst of the 5 frames. At ``N = 16,384``
-the input stalled for one cycle in the whole run. The four decoder passes of
-a frame take 25,302 cycles together, against 26,214 cycles of input at the
-line rate, so a longer run is expected to keep up with a margin of about
-3.5 %. No run longer than 5 frames was made.
+Both runs take frames at 4 outer by 2 inner iterations with no early stop,
+and the status word figure is the worst frame's. The figures after the fill
+count from the last sample of the first third of the frames (frame 1 of 5,
+frame 4 of 12) to the last sample of the run. The decoder's busy share is the
+share of those cycles in which a decoder pass runs. The source offers one
+sample every 3.2 cycles on average and makes up a stall by offering a sample
+every cycle until it is back on schedule. Its backlog is the number of samples
+by which it fell behind that schedule.
+
+At ``N = 16,384`` the input does not stall until frame 5. From then on it
+stalls 5,516 cycles in every second frame, which puts the source up to 1,724
+samples behind, and it catches up before the next stall. The rate after the
+fill therefore meets one sample every 3.2 cycles only for a source that can
+hold about 1,700 samples and then deliver them faster than the line rate. The
+four decoder passes of a frame take 25,302 cycles together, against 26,214
+cycles of input at the line rate.
 
 ``tb-start-state`` runs the early and throughput tests from an x start and
 from random starts with seeds 2, 3 and 4. Every pass must take the same
