@@ -76,6 +76,8 @@ module srg_egress (
     localparam K_SHIFT = 5 - `SRG_LANES_LOG2;
     localparam BLK_W = 6;
 
+    `include "srg_slot_entry.vh"
+
     // Slot states
     localparam [1:0] SLOT_FREE = 2'd0;
     localparam [1:0] SLOT_WAIT = 2'd1;
@@ -223,16 +225,15 @@ module srg_egress (
     wire [    UNSAT_W-1:0] head_unsat;
     wire                   committed;
 
-    // Slot ids are two bits over three slots. Bit 1 alone selects slot 2, so
-    // the unused id 3 reads slot 2 and no read passes the end of an array.
-    assign head_desc = head_reg[1] ? slot_desc_flat[(SLOTS-1)*`SRG_DESC_W+:`SRG_DESC_W] : slot_desc_flat[head_reg[0]*`SRG_DESC_W+:`SRG_DESC_W];
-    assign head_hdr = head_reg[1] ? slot_hdr_flat[(SLOTS-1)*`SRG_HDR_W+:`SRG_HDR_W] : slot_hdr_flat[head_reg[0]*`SRG_HDR_W+:`SRG_HDR_W];
-    assign head_state = head_reg[1] ? slot_state_reg[SLOTS-1] : slot_state_reg[{1'b0, head_reg[0]}];
-    assign head_res = head_reg[1] ? slot_res_reg[SLOTS-1] : slot_res_reg[{1'b0, head_reg[0]}];
-    assign head_conv = head_reg[1] ? slot_conv_reg[SLOTS-1] : slot_conv_reg[{1'b0, head_reg[0]}];
-    assign head_outer = head_reg[1] ? slot_outer_reg[SLOTS-1] : slot_outer_reg[{1'b0, head_reg[0]}];
-    assign head_inner = head_reg[1] ? slot_inner_reg[SLOTS-1] : slot_inner_reg[{1'b0, head_reg[0]}];
-    assign head_unsat = head_reg[1] ? slot_unsat_reg[SLOTS-1] : slot_unsat_reg[{1'b0, head_reg[0]}];
+    // Select the head slot's fields
+    assign head_desc = slot_desc_flat[slot_entry(head_reg)*`SRG_DESC_W+:`SRG_DESC_W];
+    assign head_hdr = slot_hdr_flat[slot_entry(head_reg)*`SRG_HDR_W+:`SRG_HDR_W];
+    assign head_state = slot_state_reg[slot_entry(head_reg)];
+    assign head_res = slot_res_reg[slot_entry(head_reg)];
+    assign head_conv = slot_conv_reg[slot_entry(head_reg)];
+    assign head_outer = slot_outer_reg[slot_entry(head_reg)];
+    assign head_inner = slot_inner_reg[slot_entry(head_reg)];
+    assign head_unsat = slot_unsat_reg[slot_entry(head_reg)];
 
     assign head_blocks = head_hdr[`SRG_HDR_NB] - {2'b00, head_hdr[`SRG_HDR_MB]};
     assign head_words = head_blocks * head_hdr[`SRG_HDR_ZDIV];
@@ -278,7 +279,7 @@ module srg_egress (
     wire                  emit_frame_end;
     wire                  arr_now;
 
-    assign pend_hdr       = copy_pend_slot_reg[1] ? slot_hdr_flat[(SLOTS-1)*`SRG_HDR_W+:`SRG_HDR_W] : slot_hdr_flat[copy_pend_slot_reg[0]*`SRG_HDR_W+:`SRG_HDR_W];
+    assign pend_hdr       = slot_hdr_flat[slot_entry(copy_pend_slot_reg)*`SRG_HDR_W+:`SRG_HDR_W];
     assign pend_blocks    = pend_hdr[`SRG_HDR_NB] - {2'b00, pend_hdr[`SRG_HDR_MB]} - 1'b1;
     assign pend_k         = {pend_hdr[`SRG_HDR_ZDIV], {K_SHIFT{1'b0}}} - 1'b1;
     assign copy_go        = copy_pend_reg & (copy_phase_reg == COPY_IDLE) & ~ctrl_abort;

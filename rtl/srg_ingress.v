@@ -86,6 +86,8 @@ module srg_ingress (
     localparam PROF_LAT = `SRG_PROF_RD_LAT;
     localparam ENT_W = `SRG_ENT_ADDR_W;
 
+    `include "srg_slot_entry.vh"
+
     genvar s;
     integer                   i;
 
@@ -195,10 +197,7 @@ module srg_ingress (
     wire                   desc_fire;
     wire                   copy_start;
 
-    // Slot ids and queue pointers are two bits over three entries. Bit 1
-    // alone selects entry 2, so the unused code 3 reads entry 2 and no read
-    // passes the end of an array.
-    assign alloc_busy  = alloc_reg[1] ? busy_reg[SLOTS-1] : busy_reg[{1'b0, alloc_reg[0]}];
+    assign alloc_busy  = busy_reg[slot_entry(alloc_reg)];
     assign copy_active = copy_run_reg | (|copy_pipe_valid_reg);
     assign queue_full = (queue_count_reg == QUEUE_DEPTH);
     assign drop_room = (drop_count_reg <= DROP_LIMIT);
@@ -224,11 +223,11 @@ module srg_ingress (
     // The frame length comes from the header snapshot of the head slot, so
     // the multiply sits behind registers and off the descriptor port.
     assign head_valid        = (queue_count_reg != 0);
-    assign head_slot         = queue_rd_reg[1] ? queue_slot_reg[QUEUE_DEPTH-1] : queue_slot_reg[{1'b0, queue_rd_reg[0]}];
-    assign head_nb           = head_slot[1] ? snap_hdr_reg[2][`SRG_HDR_NB] : head_slot[0] ? snap_hdr_reg[1][`SRG_HDR_NB] : snap_hdr_reg[0][`SRG_HDR_NB];
-    assign head_zdiv         = head_slot[1] ? snap_hdr_reg[2][`SRG_HDR_ZDIV] : head_slot[0] ? snap_hdr_reg[1][`SRG_HDR_ZDIV] : snap_hdr_reg[0][`SRG_HDR_ZDIV];
+    assign head_slot         = queue_slot_reg[slot_entry(queue_rd_reg)];
+    assign head_nb           = snap_hdr_reg[slot_entry(head_slot)][`SRG_HDR_NB];
+    assign head_zdiv         = snap_hdr_reg[slot_entry(head_slot)][`SRG_HDR_ZDIV];
     assign head_words        = head_nb * head_zdiv;
-    assign head_drop         = (queue_rd_reg[1] ? queue_drop_reg[QUEUE_DEPTH-1] : queue_drop_reg[{1'b0, queue_rd_reg[0]}]) | head_long_reg;
+    assign head_drop         = queue_drop_reg[slot_entry(queue_rd_reg)] | head_long_reg;
     assign s_axis_sym_tready = ((drop_count_reg != 0) | head_valid) & ~ctrl_abort;
     assign sym_fire          = s_axis_sym_tvalid & s_axis_sym_tready;
     assign sym_store         = sym_fire & (drop_count_reg == 0) & ~head_drop;
@@ -414,7 +413,7 @@ module srg_ingress (
 
     assign in_rej_valid = (|rej_pend_reg) & ~ctrl_abort;
     assign in_rej_slot = rej_slot;
-    assign in_rej_result = rej_slot[1] ? rej_res_reg[SLOTS-1] : rej_res_reg[{1'b0, rej_slot[0]}];
+    assign in_rej_result = rej_res_reg[slot_entry(rej_slot)];
 
     // The fill waits while the profile copy of its slot is still running.
     assign in_fill_valid = fill_pend_reg & ~(copy_active & (copy_slot_reg == fill_slot_reg)) & ~ctrl_abort;
@@ -615,10 +614,10 @@ module srg_ingress (
         eq_rd_slot_reg <= eq_slot;
         eg_rd_slot_reg <= eg_rd_slot;
         if (eq_rd_pend_reg) begin
-            eq_rd_data_reg <= eq_rd_slot_reg[1] ? slot_rd_data[(SLOTS-1)*DATA_W+:DATA_W] : slot_rd_data[eq_rd_slot_reg[0]*DATA_W+:DATA_W];
+            eq_rd_data_reg <= slot_rd_data[slot_entry(eq_rd_slot_reg)*DATA_W+:DATA_W];
         end
         if (eg_rd_pend_reg) begin
-            eg_rd_data_reg <= eg_rd_slot_reg[1] ? slot_rd_data[(SLOTS-1)*DATA_W+:DATA_W] : slot_rd_data[eg_rd_slot_reg[0]*DATA_W+:DATA_W];
+            eg_rd_data_reg <= slot_rd_data[slot_entry(eg_rd_slot_reg)*DATA_W+:DATA_W];
         end
     end
 

@@ -53,6 +53,8 @@ module srg_loop (
     localparam QCOUNT_W = 2;
     localparam PASS_W = 3;
 
+    `include "srg_slot_entry.vh"
+
     // Context states
     localparam [2:0] CTX_FREE = 3'd0;
     localparam [2:0] CTX_WAIT_EQ = 3'd1;
@@ -135,9 +137,6 @@ module srg_loop (
     wire    [      PASS_W-1:0] ctx_outer        [       0:CTXS-1];
     wire    [             1:0] ctx_inner        [       0:CTXS-1];
 
-    // Slot ids and queue pointers are two bits over three entries. Bit 1
-    // alone selects entry 2, so the unused code 3 reads entry 2 and no read
-    // passes the end of an array.
     genvar c;
     generate
         for (c = 0; c < CTXS; c = c + 1) begin : g_limits
@@ -145,7 +144,7 @@ module srg_loop (
             wire [`SRG_DESC_W-1:0] desc;
 
             assign slot = ctx_slot_reg[c];
-            assign desc = slot[1] ? slot_desc_flat[(`SRG_SLOTS-1)*`SRG_DESC_W+:`SRG_DESC_W] : slot_desc_flat[slot[0]*`SRG_DESC_W+:`SRG_DESC_W];
+            assign desc = slot_desc_flat[slot_entry(slot)*`SRG_DESC_W+:`SRG_DESC_W];
             assign ctx_outer[c] = desc[`SRG_DESC_OUTER];
             assign ctx_inner[c] = desc[`SRG_DESC_INNER];
         end
@@ -154,7 +153,7 @@ module srg_loop (
     // Oldest waiting frame
     wire [SLOT_W-1:0] queue_head;
 
-    assign queue_head = queue_rd_reg[1] ? queue_slot_reg[QUEUE_DEPTH-1] : queue_slot_reg[{1'b0, queue_rd_reg[0]}];
+    assign queue_head = queue_slot_reg[slot_entry(queue_rd_reg)];
 
     // Pick the context for each unit, the older frame first
     wire            free_any;

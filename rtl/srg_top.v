@@ -36,6 +36,8 @@ module srg_top (
     output wire                        irq
 );
 
+    `include "srg_slot_entry.vh"
+
     // Port gating after reset
     //
     // Inputs are masked as well as the ready outputs, so a unit never sees a
@@ -187,45 +189,17 @@ module srg_top (
     wire [`SRG_LANES-1:0]              eg_dm_rd_data;
 
     // Frame parameters of the slots in the equalizer and the decoder
-    //
-    // Slot ids run 0 to 2, and id 3 selects slot 2 as in the frame-flow units,
-    // so no read passes the end of the buses.
-    reg  [`SRG_DESC_W-1:0]             eq_desc;
-    reg  [`SRG_HDR_W-1:0]              eq_hdr;
-    reg  [`SRG_TAPS_W-1:0]             eq_taps;
-    reg  [`SRG_EXTRA_W-1:0]            eq_extra;
-    reg  [`SRG_HDR_W-1:0]              dec_hdr;
+    wire [`SRG_DESC_W-1:0]             eq_desc;
+    wire [`SRG_HDR_W-1:0]              eq_hdr;
+    wire [`SRG_TAPS_W-1:0]             eq_taps;
+    wire [`SRG_EXTRA_W-1:0]            eq_extra;
+    wire [`SRG_HDR_W-1:0]              dec_hdr;
 
-    always @(*) begin
-        case (eq_slot)
-            2'd0: begin
-                eq_desc  = slot_desc_flat[0 +: `SRG_DESC_W];
-                eq_hdr   = slot_hdr_flat[0 +: `SRG_HDR_W];
-                eq_taps  = slot_taps_flat[0 +: `SRG_TAPS_W];
-                eq_extra = slot_extra_flat[0 +: `SRG_EXTRA_W];
-            end
-            2'd1: begin
-                eq_desc  = slot_desc_flat[1*`SRG_DESC_W +: `SRG_DESC_W];
-                eq_hdr   = slot_hdr_flat[1*`SRG_HDR_W +: `SRG_HDR_W];
-                eq_taps  = slot_taps_flat[1*`SRG_TAPS_W +: `SRG_TAPS_W];
-                eq_extra = slot_extra_flat[1*`SRG_EXTRA_W +: `SRG_EXTRA_W];
-            end
-            default: begin
-                eq_desc  = slot_desc_flat[2*`SRG_DESC_W +: `SRG_DESC_W];
-                eq_hdr   = slot_hdr_flat[2*`SRG_HDR_W +: `SRG_HDR_W];
-                eq_taps  = slot_taps_flat[2*`SRG_TAPS_W +: `SRG_TAPS_W];
-                eq_extra = slot_extra_flat[2*`SRG_EXTRA_W +: `SRG_EXTRA_W];
-            end
-        endcase
-    end
-
-    always @(*) begin
-        case (dec_slot)
-            2'd0:    dec_hdr = slot_hdr_flat[0 +: `SRG_HDR_W];
-            2'd1:    dec_hdr = slot_hdr_flat[1*`SRG_HDR_W +: `SRG_HDR_W];
-            default: dec_hdr = slot_hdr_flat[2*`SRG_HDR_W +: `SRG_HDR_W];
-        endcase
-    end
+    assign eq_desc  = slot_desc_flat[slot_entry(eq_slot)*`SRG_DESC_W +: `SRG_DESC_W];
+    assign eq_hdr   = slot_hdr_flat[slot_entry(eq_slot)*`SRG_HDR_W +: `SRG_HDR_W];
+    assign eq_taps  = slot_taps_flat[slot_entry(eq_slot)*`SRG_TAPS_W +: `SRG_TAPS_W];
+    assign eq_extra = slot_extra_flat[slot_entry(eq_slot)*`SRG_EXTRA_W +: `SRG_EXTRA_W];
+    assign dec_hdr  = slot_hdr_flat[slot_entry(dec_slot)*`SRG_HDR_W +: `SRG_HDR_W];
 
     srg_regs u_regs (
         .clk               (clk),
