@@ -83,6 +83,7 @@ setundef -anyseq
 
 [files]
 ../../../rtl/srg_defs.vh
+../../../rtl/srg_slot_entry.vh
 ../../../rtl/srg_ingress.v
 ../../../rtl/srg_loop.v
 ../../../rtl/srg_egress.v
