@@ -76,7 +76,9 @@ itself in the same cycle, and no hand-off pulse is sent for it.
 
 Slot ids and the pointers of the three-entry frame queues are two bits wide.
 Code 3 never occurs, but every read that such an id or pointer indexes takes
-it as entry 2, so no read passes the end of an array.
+it as entry 2, so no read passes the end of an array. The function
+``slot_entry`` in ``rtl/srg_slot_entry.vh`` applies the rule at every such
+read in ``srg_ingress``, ``srg_loop``, ``srg_egress`` and ``srg_top``.
 
 A loop context belongs to ``srg_loop`` from binding until ``lp_done_valid``,
 then to ``srg_egress`` until ``eg_ctx_release_valid``. On an abort,
