@@ -449,12 +449,24 @@ Mutants
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
 the tree and runs the row's catching test there. The rows are deliberate test
-bugs, drawn once by ``dv/mutants/draw`` over the unit RTL, half in control
-logic. A build error or a wall-clock time-out is not a kill. A row whose test
-passes counts as equivalent only if ``dv/mutants/equiv`` holds an equivalence
-proof of its faulted line. Of the 30 rows, 27 are killed, 2 are proved
-equivalent (ties in a minimum select) and 1 is waived with its reason in the
-table.
+bugs, drawn by ``dv/mutants/draw`` over the unit RTL, half in control logic.
+The first draw gave 30 rows. A later draw (``--add 10 --since a9f27b0``) added
+10 rows on the lines that are new or changed since release 1.0, so the
+interference cancellation and the margin fixes have faults of their own. A
+build error or a wall-clock time-out is not a kill. A row whose test passes
+counts as equivalent only if ``dv/mutants/equiv`` holds an equivalence proof
+of its faulted line.
+
+Of the 40 rows, 37 are killed, 2 are proved equivalent (ties in a minimum
+select) and 1 is waived with its reason in the table. All 10 rows of the
+later draw are killed by the catching tests that ``dv/mutants/catching.txt``
+names.
+
+The runner takes as many jobs as the machine has cores. You can set
+``MUTANT_JOBS`` to run fewer, and ``MUTANT_WALL`` to change the limit of one
+build or test (300 s). With ``MUTANT_JOBS=3`` on a shared 8-core machine,
+``make mutants`` took 500 s, of which about 65 s is the build and test of the
+unchanged tree, which runs one step at a time before the rows.
 
 Coverage
 --------
