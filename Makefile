@@ -152,9 +152,13 @@ pnr-layout:
 
 # Equivalence of the layout with the RTL, macros at their pins
 #
-# pnr-eq proves it in two steps: the synthesized netlist against the RTL
-# (unit by unit where it keeps PNR_UNITS, else as a whole with the stage
-# files as hints), and the routed netlist against the synthesized one.
+# pnr-eq proves it in two steps: the synthesized netlist against the RTL,
+# and the routed netlist against the synthesized one. The first step is one
+# job over the whole netlist with the stage files of synthesis as hints, or
+# one job a unit when PNR_EQ_UNITS names units. The job of srg_cancel alone
+# found no answer in 37 minutes, because synthesis rebuilds its sum of 33
+# terms and a unit job takes no hints, so the whole netlist is the default.
+PNR_EQ_UNITS   ?=
 PNR_EQ_DIR     := $(PNR_DIR)/eq
 PNR_EQ_GOLDEN  ?= $(PNR_DIR)/synth/$(TOP).v
 PNR_EQ_STAGES  ?= $(PNR_DIR)/synth/stages
@@ -169,10 +173,10 @@ pnr-eq:
 	echo "pnr-eq: $$(test $$status -eq 0 && echo passed || echo FAILED)"; exit $$status
 
 pnr-eq-synth: EQ_JOBS = $(PNR_CORES)
-pnr-eq-synth: EQ_THREADS = 1
+pnr-eq-synth: EQ_THREADS = $(if $(strip $(PNR_EQ_UNITS)),1,$(PNR_CORES))
 pnr-eq-synth:
-	$(if $(strip $(PNR_UNITS)), \
-	    $(call eq_units,$(REDUCED_LIST),$(TOP),$(PNR_EQ_GOLDEN),$(RAM_MACROS),$(PNR_UNITS),$(PNR_EQ_DIR)/synth), \
+	$(if $(strip $(PNR_EQ_UNITS)), \
+	    $(call eq_units,$(REDUCED_LIST),$(TOP),$(PNR_EQ_GOLDEN),$(RAM_MACROS),$(PNR_EQ_UNITS),$(PNR_EQ_DIR)/synth), \
 	    $(call eq_run,$(REDUCED_LIST),$(TOP),$(PNR_EQ_GOLDEN),$(RAM_MACROS),$(PNR_EQ_STAGES),$(PNR_EQ_DIR)/synth))
 
 pnr-eq-layout: EQ_THREADS = $(PNR_CORES)
