@@ -113,6 +113,11 @@ $(eval $(call cov_test,cancel-full-vl,cancel,tb_cancel,+test=all,tb_cancel: PASS
 $(eval $(call cov_config,flow,$(FLOW_FILES),,tb_flow,$(FLOW_VL_FLAGS),$(COV_UNIT_JOBS)))
 $(foreach test,$(FLOW_VL_TESTS),$(eval $(call cov_test,flow-vl-$(test),flow,tb_flow,+test=$(test),tb_flow: PASS)))
 
+# The loop scenario runs here as well, although its own test runs only in
+# the simulator. Its long busy tails are the only stimulus that leaves both
+# contexts waiting for one unit, which the loop's oldest-first pick needs.
+$(eval $(call cov_test,flow-vl-loop,flow,tb_flow,+test=loop,tb_flow: PASS))
+
 # Interleaver
 $(eval $(call cov_config,ileave,$(ILEAVE_FILES),,tb_ileave,,$(COV_UNIT_JOBS)))
 $(eval $(call cov_config,ileave_reduced,$(ILEAVE_REDUCED) $(ILEAVE_FILES),,tb_ileave,,$(COV_UNIT_JOBS)))
