@@ -36,10 +36,12 @@ coverage:
 	@$(MAKE) --no-print-directory coverage-report
 	@echo "coverage: finished in $$(( $$(date +%s) - $$(cat $(COV_DIR)/start) )) s"
 
+# The headers are measured too, because the slot index function lies in one
+# and is compiled into every module that includes it.
 coverage-report:
 	@python3 dv/coverage/report.py --runs $(COV_RUNS) --out $(COV_DIR) --exclude $(COV_EXCLUDE) \
 	    --min $(COV_MIN) --cover dv/coverage/srg_cover.sv --known dv/known_issues.txt \
-	    --rtl $(sort $(wildcard rtl/srg_*.v)) \
+	    --rtl $(sort $(wildcard rtl/srg_*.v rtl/srg_*.vh)) \
 	    --tests $$($(COV_MAKE) -s coverage-list)
 
 # Frame sets of the top-level tests, made by their own rules in this tree
