@@ -480,6 +480,52 @@ target unless ``dv/known_issues.txt`` lists it as ``cover:NAME`` with its
 reason. CI runs ``make lint test elab mutants coverage formal``, so every
 proof of the previous section runs there.
 
+The measured files are ``rtl/srg_*.v`` and ``rtl/srg_*.vh``. The headers are
+included because the slot index function in ``srg_slot_entry.vh`` is compiled
+into every module that reads a slot or queue entry. A point counts as hit when
+any instance of its module reached it in any run, so the four streams of
+``srg_cancel`` share one figure. The frame flow scenario ``loop`` runs in the
+Verilator coverage build as ``flow-vl-loop``, although its own test runs only
+in the simulator. It is the only stimulus in which both contexts wait for the
+same unit, which the loop's oldest-first pick needs.
+
+The last run of ``make coverage`` on this tree gave the figures below.
+
+==========================  ===============================================
+Figure                      ``make coverage``
+==========================  ===============================================
+Lines                       1,858 of 1,858 (100.0 %)
+Branches                    774 of 774 (100.0 %)
+Excluded                    81 lines and 22 branch points, in 7 entries
+Cover points                25 of 25 hit, none listed as known issues
+Runs                        42 runs of 13 testbench builds, all passed
+Wall time                   658 s with ``COV_JOBS=3 COV_TB_JOBS=1``
+==========================  ===============================================
+
+The specification's threshold is 90 % of lines and of branches. The wall
+time was measured on a shared 8-core machine. The default
+``COV_JOBS=5 COV_TB_JOBS=2`` takes up to six cores and was not timed. The
+build of the top-level testbench (329 s on one core) is the longest step,
+and every top-level run waits for it.
+
+The exclusions fall into three kinds: constant functions that run only at
+elaboration (``srg_bmu_pipe``, ``srg_llr``, ``srg_ram_1r1w``), the loop
+bodies of the profile read pipeline in ``srg_ingress``, which exist only
+when ``SRG_PROF_RD_LAT`` is above 1, and the default arm of the LDPC
+scheduler's state decode.
+
+Note that Verilator gives continuous assignments no line points, and only
+the arms of their conditional operators become branch points. ``srg_eq``,
+``srg_dec``, ``srg_acs_pick`` and ``srg_ram_1p`` hold only instances and
+assignments, so they have no points at all, and the products and sums of
+``srg_cancel`` count only through their conditional arms. The figures
+therefore overstate what was exercised. The three context points of
+cancellation (``cov_cancel_backward_boundary``,
+``cov_cancel_engine1_warmup`` and ``cov_cancel_engine_boundary``) ask for a
+nonzero context but not for nonzero extra taps. ``tb-main-vl``, whose taps
+``ftn080_m3`` have no extra taps, reaches all three, so a hit does not by
+itself show a cancelled sample at that step.
+
 Accuracy
 --------
 
