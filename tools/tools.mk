@@ -49,8 +49,12 @@ sim_elab = $(SIM) sim --lint-only $(call tool_files,$(1)) --top $(2) $(SIM_FLAGS
 # Registers start at random values drawn from the seed. VL_EXTRA_FLAGS is set
 # per test where a testbench needs a warning waived. VL_COVERAGE=1 adds line
 # and branch coverage, written to BUILDDIR/coverage.dat.
+# The C++ is compiled without optimization. The top-level testbench puts
+# every test into one coroutine of some 150,000 lines, which took over
+# 20 minutes to compile at the default -Os, and the runs are short.
 VL_JOBS         ?= 2
-VL_FLAGS        ?= --x-assign unique --x-initial unique -j $(VL_JOBS)
+VL_OPT          ?= -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+VL_FLAGS        ?= --x-assign unique --x-initial unique -j $(VL_JOBS) $(VL_OPT)
 VL_EXTRA_FLAGS  ?=
 VL_COVERAGE     ?= 0
 
