@@ -148,32 +148,32 @@ descriptor) it waits for the copy to end. A write to ``CODE_ENT`` never
 waits. The waits and timing of ``PROF_VALID`` writes are described under
 profile validity.
 
-=========  ==================  ======  ========================================
-Offset     Name                Access  Description
-=========  ==================  ======  ========================================
-0x000      ``ID``              RO      0x53524701
-0x004      ``CTRL``            RW      [0] ``ENABLE``, [1] ``ABORT`` (reads 0),
-                                       [2] ``FLUSH``
-0x008      ``STATUS``          RO      [0] ``IDLE``, [6:4] slots in use
-0x00C      ``IRQ_STATUS``      W1C     [0] ``FRAME_DONE``, [1] ``REJECT``,
-                                       [2] ``EMPTY``
-0x010      ``IRQ_ENABLE``      RW      Same bits as ``IRQ_STATUS``
-0x014      ``PROF_VALID``      RW      [3:0] code profiles, [11:8] ISI profiles
-0x018      ``CHECK_ERR``       RO      Checks failed by the last validation
-0x020      ``CNT_ADMITTED``    RC      Descriptors accepted
-0x024      ``CNT_DECODED``     RC      Frames with result 0
-0x028      ``CNT_CONVERGED``   RC      Frames with result 0 and ``CONVERGED``
-0x02C      ``CNT_REJECTED``    RC      Frames with result 1 to 4
-0x030      ``CNT_ABORTED``     RC      Frames with result 5
-0x034      ``CNT_ITERS``       RC      LDPC iterations of decoded frames
-0x040+4p   ``CODE_HDR[p]``     RW      Code profile ``p`` header
-0x060+8q   ``ISI_TAPS_LO[q]``  RW      Taps 0 and 1 of ISI profile ``q``
-0x064+8q   ``ISI_TAPS_HI[q]``  RW      Taps 2 and 3 of ISI profile ``q``
-0x080+8q   ``ISI_EXTRA_LO[q]`` RW      Extra taps 0 and 1 of ISI profile ``q``
-0x084+8q   ``ISI_EXTRA_HI[q]`` RW      Extra taps 2 and 3 of ISI profile ``q``
-0x400+     ``CODE_ENT[p][e]``  RW      Entry ``e`` of code profile ``p``, at
-0x400p+4e                              0x400 + 0x400p + 4e
-=========  ==================  ======  ========================================
+=========  ====================  ======  ========================================
+Offset     Name                  Access  Description
+=========  ====================  ======  ========================================
+0x000      ``ID``                RO      0x53524701
+0x004      ``CTRL``              RW      [0] ``ENABLE``, [1] ``ABORT`` (reads 0),
+                                         [2] ``FLUSH``
+0x008      ``STATUS``            RO      [0] ``IDLE``, [6:4] slots in use
+0x00C      ``IRQ_STATUS``        W1C     [0] ``FRAME_DONE``, [1] ``REJECT``,
+                                         [2] ``EMPTY``
+0x010      ``IRQ_ENABLE``        RW      Same bits as ``IRQ_STATUS``
+0x014      ``PROF_VALID``        RW      [3:0] code profiles, [11:8] ISI profiles
+0x018      ``CHECK_ERR``         RO      Checks failed by the last validation
+0x020      ``CNT_ADMITTED``      RC      Descriptors accepted
+0x024      ``CNT_DECODED``       RC      Frames with result 0
+0x028      ``CNT_CONVERGED``     RC      Frames with result 0 and ``CONVERGED``
+0x02C      ``CNT_REJECTED``      RC      Frames with result 1 to 4
+0x030      ``CNT_ABORTED``       RC      Frames with result 5
+0x034      ``CNT_ITERS``         RC      LDPC iterations of decoded frames
+0x040+4p   ``CODE_HDR[p]``       RW      Code profile ``p`` header
+0x060+8q   ``ISI_TAPS_LO[q]``    RW      Taps 0 and 1 of ISI profile ``q``
+0x064+8q   ``ISI_TAPS_HI[q]``    RW      Taps 2 and 3 of ISI profile ``q``
+0x080+8q   ``ISI_EXTRA_LO[q]``   RW      Extra taps 0 and 1 of ISI profile ``q``
+0x084+8q   ``ISI_EXTRA_HI[q]``   RW      Extra taps 2 and 3 of ISI profile ``q``
+0x400+     ``CODE_ENT[p][e]``    RW      Entry ``e`` of code profile ``p``, at
+0x400p+4e                                0x400 + 0x400p + 4e
+=========  ====================  ======  ========================================
 
 ``IDLE`` is 1 when no slot is in use and no sample frame is owed to an
 accepted descriptor. ``STATUS[6:4]`` has one bit per slot.
