@@ -28,10 +28,11 @@ ACCURACY_MINUTES         ?=
 # beside float= and fixed=.
 CANCEL_CODES           ?= t10240 r05_2048
 CANCEL_ISI             ?= ftn050_m3
-CANCEL_POINTS_t10240   ?= float=4.76,4.80,4.83,4.86 fixed=4.70,4.74,4.77,4.80 \
-                          fixed-noextra=4.76,4.80,4.83,4.86,4.90
-CANCEL_POINTS_r05_2048 ?= float=3.75,3.79,3.82,3.86 fixed=3.70,3.74,3.77,3.80 \
-                          float-noextra=3.75,3.79,3.82,3.86,3.90 fixed-noextra=3.72,3.76,3.80,3.84,3.88
+CANCEL_POINTS_t10240   ?= float=4.76,4.80,4.83,4.86,4.90 fixed=4.70,4.74,4.77,4.80,4.84,4.88 \
+                          fixed-noextra=4.76,4.80,4.83,4.86,4.90,4.94,4.98
+CANCEL_POINTS_r05_2048 ?= float=3.75,3.79,3.82,3.86,3.90 fixed=3.70,3.74,3.77,3.80,3.84,3.88 \
+                          float-noextra=3.75,3.79,3.82,3.86,3.90,3.94 \
+                          fixed-noextra=3.72,3.76,3.80,3.84,3.88,3.92
 
 accuracy_vars = ACCURACY_CODES='$(ACCURACY_CODES)' \
     $(foreach code,$(ACCURACY_CODES),ACCURACY_POINTS_$(code)='$(ACCURACY_POINTS_$(code))') \
