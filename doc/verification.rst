@@ -558,6 +558,31 @@ anywhere from about 2.70 to 2.86 dB, and the loss from about 0.02 to 0.25
 dB, which is wider than the bootstrap interval above, since that interval
 counts only the two bracketing points.
 
+``make accuracy-cancel`` runs the same comparison with interference
+cancellation, on the tap set ``ftn050_m3`` (tau 0.5, whose extra taps hold
+1.9 % of the response energy), and decodes the same frames once more with
+the bit-exact model and the extra taps left out (``--no-extra``), which
+gives the gain of cancellation. It writes its own section of
+``dv/accuracy/results.rst``. The run so far covers ``t10240`` only:
+
+==========================================  =====================  ================================
+Figure                                      Value                  State
+==========================================  =====================  ================================
+Loss of the bit-exact model, cancelling     -0.033 dB (-0.050 to   100 frame errors at every
+                                            -0.019 dB)             bracketing point
+Gain of cancellation, bit-exact model       0.087 dB (0.070 to     the point at 4.90 dB without
+                                            0.101 dB)              extra taps holds 79 errors
+==========================================  =====================  ================================
+
+The rate-1/2 code ``r05_2048`` of ``CANCEL_CODES`` has not been run yet.
+The bit-exact model with cancellation crosses FER 1e-2 slightly before the
+floating-point model with cancellation, and the interval of the loss does
+not hold zero. The two models do not see the same channel: the bit-exact
+model gets the 8-bit taps and the builder's noise scale, the floating-point
+model the unquantized taps and the exact variance, and Eb/N0 counts at each
+model's own taps. The run does not show which of these gives the bit-exact
+model its small lead.
+
 It does not run in CI. ``ACCURACY_CODES`` picks the codes and
 ``ACCURACY_POINTS_CODE`` their points. Batch results are kept in
 ``build/accuracy/batches`` under a hash of the model sources, so a stopped

@@ -5,7 +5,9 @@ faster-than-Nyquist QPSK. Two sliding-window max-log BCJR equalizer engines
 with a 64-state trellis exchange extrinsic information with a 32-lane layered
 LDPC decoder, and a frame runs up to 8 outer iterations until its parity
 checks are satisfied. The block is hand-written Verilog-2005 for ASAP7 at
-320 MHz, with one clock and a synchronous reset. This is version 1.0.
+320 MHz, with one clock and a synchronous reset. This is version 1.0 with
+the features of release 1.1 added. Release 1.1 waits for its accuracy run
+(see Release notes).
 
 ```
  s_axis_sym  --+                                          +--> m_axis_bits
@@ -39,6 +41,11 @@ checks are satisfied. The block is hand-written Verilog-2005 for ASAP7 at
   admission order, abort and flush.
 - Profiles snapshotted at admission, descriptor and length checks with a
   status word for every rejected frame.
+- Soft interference cancellation of four taps beyond the trellis memory.
+  Each ISI profile holds four extra taps, and every equalizer stream removes
+  their interference from the sample with soft symbols made from the
+  decoder's feedback, one trellis step a cycle. Extra taps of zero, the
+  value after reset, give the results of release 1.0 bit for bit.
 
 ## Using the block
 
@@ -71,6 +78,7 @@ make lint test elab mutants coverage formal
 | `make formal` | SymbiYosys proofs in `dv/formal`, two tasks at a time |
 | `make coverage` | Line, branch and cover-point coverage from the Verilator runs |
 | `make accuracy` | Bit-exact model against the floating-point model |
+| `make accuracy-cancel` | The same with interference cancellation on the tap set `ftn050_m3`, and the gain over decoding without the extra taps |
 | `make synth` | Full-size synthesis at the slow corner |
 | `make pnr` | Reduced build through synthesis, place and route, and the equivalence check (`make pnr-synth`, `make pnr-layout`, `make pnr-eq`) |
 | `make gls-smoke`, `gls-reset`, `gls-short`, `gls-random` | Top-level tests on the synthesized netlist of the reduced build |
@@ -88,39 +96,58 @@ target in the last column.
 | Figure | Specification | Measured | Target |
 |---|---|---|---|
 | Input rate, throughput case | one sample per 3.2 cycles | one per 3.19992 cycles | `make test-tb-throughput` |
-| Equalizer pass, N = 10,240 | at most 4,096 cycles | 3,109 | `make test-tb-throughput` |
+| Equalizer pass, N = 10,240 | at most 4,096 cycles | 3,111 | `make test-tb-throughput` |
 | Decoder pass, N = 10,240 (first, middle, final) | at most 4,096 cycles | 2,164, 2,746, 3,651 | `make test-tb-throughput` |
-| Last sample to status word | at most 4.8 N = 49,152 cycles | 27,196 (2.66 N) | `make test-tb-throughput` |
-| Input rate at N = 16,384, 4 by 2 iterations | one sample per 3.2 cycles | one per 3.19995 cycles | `make test-tb-throughput-n16384` |
-| Loss of the bit-exact model at FER 1e-2, `t10240` | at most 0.2 dB | 0.045 dB (95% interval 0.031 to 0.058) | `make accuracy` |
-| Loss of the bit-exact model at FER 1e-2, `r05_8192` | at most 0.2 dB | 0.087 dB (95% interval 0.043 to 0.151) | `make accuracy` |
+| Last sample to status word | at most 4.8 N = 49,152 cycles | 27,200 (2.66 N) | `make test-tb-throughput` |
+| Throughput case with cancellation (`ftn050_m3`) | as above | one per 3.19990 cycles, equalizer pass 3,111, decoder passes 2,164, 2,746, 3,651, status within 27,200 (2.66 N) | `make test-tb-cancel_throughput` |
+| Input rate at N = 16,384, 4 by 2 iterations, 12 frames | one sample per 3.2 cycles | one per 3.199997 cycles after the first four frames, with the input stalled 5,520 cycles in every second frame (see Known issues) | `make test-tb-throughput-n16384` |
+| Decoder busy share at N = 16,384 | | 96.1 % after the first four frames | `make test-tb-throughput-n16384` |
+| Loss of the bit-exact model at FER 1e-2, `t10240`, `ftn080_m3` | at most 0.2 dB | 0.045 dB (95% interval 0.031 to 0.058) | `make accuracy` |
+| Loss of the bit-exact model at FER 1e-2, `r05_8192`, `ftn080_m3` | at most 0.2 dB | 0.087 dB (95% interval 0.043 to 0.151) | `make accuracy` |
+| Loss of the bit-exact model with cancellation at FER 1e-2, `t10240`, `ftn050_m3` | at most 0.2 dB | -0.033 dB (95% interval -0.050 to -0.019), 100 frame errors at every bracketing point | `make accuracy-cancel` |
+| Gain of cancellation at FER 1e-2, `t10240`, `ftn050_m3`, same frames without the extra taps | | 0.087 dB (95% interval 0.070 to 0.101), one bracketing point at 79 of its 100 frame errors | `make accuracy-cancel` |
+| Loss with cancellation on a rate-1/2 code | at most 0.2 dB | not run yet | `make accuracy-cancel` |
 | SRAM at N = 16,384 | at most 1.5 Mbit | 1,472,192 bits | table below |
-| Line and branch coverage | at least 90% | 100% of 1,778 lines, 99.7% of 758 branches | `make coverage` |
-| Cover points | every point of the test plan | 21 of 21 | `make coverage` |
-| Deliberate test bugs (mutants) | 30, at most 2 waived | 27 killed, 2 proved equivalent, 1 waived | `make mutants` |
+| Line and branch coverage | at least 90% | 100% of 1,858 lines, 100% of 774 branches | `make coverage` |
+| Cover points | every point of the test plan | 25 of 25 | `make coverage` |
+| Deliberate test bugs (mutants) | 30 drawn, at most 2 waived, later draws only add | 40 rows: 37 killed, 2 proved equivalent, 1 waived | `make mutants` |
 | Proofs | decided, depth stated | all tasks pass (methods in the verification guide) | `make formal` |
-| Synthesis, full size, slow corner | 320 MHz | +153.2 ps worst slack before repair, +7.4 ps by the layout estimate | `make synth` |
-| Cells, full size | least area | 328,552 cells (36,628 registers), 97,275 um2 with macros | `make synth` |
-| Layout of the reduced build, WC and BC | no negative setup or hold slack, no router fault | setup +799.1 and +1,000.3 ps, hold +62.5 and +5.0 ps, 0 faults, every net routed | `make pnr-layout` |
-| Equivalence of the routed reduced build | proved equal to the RTL | equivalent: 12 units and their glue against the RTL, the routed netlist against the synthesized one | `make pnr-eq` |
-| Gate-level runs of the reduced build | one top-level test, known control outputs from x | `gls-smoke` passes, and every control output is known in all 4,186 cycles after reset | `make gls-smoke`, `make gls-known` |
+| Synthesis, full size, slow corner | 320 MHz | +95.6 ps worst slack before repair, +2.7 ps by the layout estimate | `make synth` |
+| Cells, full size | least area | 340,070 cells (38,841 registers), 99,205 um2 with macros (release 1.0: 328,552 cells, 97,275 um2) | `make synth` |
+| Layout of the reduced build, WC and BC | no negative setup or hold slack, no router fault | setup +757.5 and +974.3 ps, hold +27.7 and +4.8 ps, 0 faults, every net routed, 1,527 hold cells | `make pnr-layout` |
+| Equivalence of the routed reduced build | proved equal to the RTL | equivalent: the synthesized netlist against the RTL, the routed netlist against the synthesized one | `make pnr-eq` |
+| Gate-level runs of the reduced build | one top-level test, known control outputs from x | `gls-smoke` passes, and every control output is known in all 4,195 cycles after reset | `make gls-smoke`, `make gls-known` |
 
 The throughput case is the code `t10240` (N = 10,240, rate 0.8) at 4 outer
 by 2 inner iterations with no early stop. `doc/verification.rst` describes
 each measurement, and `syn/README.rst` the layout and its figures. The
 accuracy run compares the bit-exact model with the floating-point model on
 the same frames, with at least 100 frame errors at each of the two points
-that bracket FER 1e-2 in each model (`dv/accuracy/results.rst`).
+that bracket FER 1e-2 in each model (`dv/accuracy/results.rst`). The
+two accuracy rows on `ftn080_m3` come from the run of release 1.0. The model
+decodes those frames as it did then, because frames without extra taps take
+no cancellation (`make test-model` compares them with checksums of the
+release 1.0 model).
 Verilator counts line coverage by whole `always` blocks and gives
 continuous assigns no points, so the coverage figure overstates what was
 exercised.
 
-The four resident code profiles share one 1,024 by 15 RAM in two
-register-file macros. In flip-flops they took about 7,300 um2. With the
-other changes of this release (registered counter events and APB answers,
-guarded slot reads), full-size synthesis went from 382,391 cells and
-104,847 um2 to 328,552 cells and 97,275 um2, macros included, both from
-`make synth`.
+The five worst full-size paths by the layout estimate of `make synth` are
+the reset port paths `rst_n` to `s_axis_desc_tready` (+2.7 ps) and to
+`s_axis_sym_tready` (+4.2 ps), the decoder's read address into the
+interleaver (`u_dec.u_sched.ld_active_reg` to
+`u_dec.u_ileave.dec_rd_addr_reg[17]`, +34.6 ps), and two paths from the
+noise scale into the energy table (`u_eq.u_bmu.sigma_reg[2]` to
+`energy_reg`, +130.8 and +136.3 ps). The decoder's accesses to the exchange
+contexts are now registered ahead of the RAMs, so its write path no longer
+sets the margin. The worst slack before repair (+95.6 ps) is the same read
+address register.
+
+Interference cancellation adds a front end to each of the four equalizer
+streams and the context and hand-off registers of `srg_bcjr_ctl`, with no
+new RAM. Full-size synthesis went from 328,552 cells and 97,275 um2 in
+release 1.0 to 340,070 cells and 99,205 um2, macros included, both from
+`make synth`. The registered decoder accesses are part of that change.
 
 ## Memory
 
@@ -143,9 +170,41 @@ flip-flops.
 | Last-use flags | 2 x 256 x 1 | 512 |
 | Total | | 1,472,192 |
 
-The specification's limit is 1.5 Mbit, read as 1,500,000 bits.
+The specification's limit is 1.5 Mbit, read as 1,500,000 bits. The extra taps, their
+slot snapshots and the cancellation registers are flip-flops, so the total is
+that of release 1.0.
 
 ## Release notes
+
+### 1.1, not yet released
+
+Release 1.1 adds soft interference cancellation of the taps beyond the
+trellis memory, the first of the later features of the requirements, and
+fixes found in the review of release 1.0. Everything below is in this tree
+and passes its tests, synthesis, layout, equivalence and gate-level runs.
+The release waits for one measurement: the accuracy run with cancellation
+has not yet reached 100 frame errors at every bracketing point, and the
+rate-1/2 code has not been run (Known issues).
+
+- Cancellation: four extra taps per ISI profile in the new registers
+  `ISI_EXTRA_LO` and `ISI_EXTRA_HI`, reset to zero and snapshotted at
+  admission. Each equalizer stream cancels their interference with soft
+  symbols from the a-priori LLRs of its pass (`doc/algorithm.rst`). The
+  throughput case keeps its line rate with cancellation active, and each
+  pass gains two cycles. Software written for release 1.0, which never
+  writes the new registers, gets the results of release 1.0 bit for bit.
+- Hold has a clock uncertainty of its own (20 ps, setup keeps 60 ps). The
+  reduced layout needs 1,527 hold cells in place of 79,075 and ends with
+  fewer cells and less area than release 1.0 despite the new logic.
+- The decoder's reads and writes of the exchange contexts are registered
+  ahead of the RAMs, so that path no longer sets the synthesis margin.
+- One function (`rtl/srg_slot_entry.vh`) keeps slot ids and queue pointers
+  inside the three entries, in every unit.
+- The known-issues list has one parser, and a missed cover point is shown
+  apart from the failing tests.
+- The line rate at N = 16,384 is measured over twelve frames. It holds on
+  average only with a source that can run ahead after a stall (Known
+  issues).
 
 ### 1.0
 
@@ -190,12 +249,17 @@ Other open items:
 
 | Item | State |
 |---|---|
-| Decoder pass at N = 16,384 | The final pass takes 8,251 cycles, above 0.4 N = 6,554 (`make test-tb-throughput-n16384`, listed as a known failing test). The first and middle passes take 4,657 and 6,197 cycles and the equalizer pass 4,837. The specification sets 0.4 N for the throughput case only. The input rate is met, and the last sample to status word takes 57,945 cycles (3.54 N), within 4.8 N. Only five frames were run. |
+| Line rate at N = 16,384 | Over 12 frames at 4 by 2 iterations the input keeps one sample every 3.199997 cycles after the first four frames, with the decoder busy 96.1 % of the time. From the sixth frame on, the input stalls 5,520 cycles in every second frame, and the average holds only because the testbench's source then sends a sample every cycle until it is back on schedule, up to 1,725 samples behind. A source that cannot run ahead needs a buffer of about 1,700 samples. The four decoder passes of a frame take 25,302 cycles against 26,214 cycles of input. The throughput test's rate check would pass despite such stalls (`make test-tb-throughput-n16384`). |
+| Decoder pass at N = 16,384 | The final pass takes 8,251 cycles, above 0.4 N = 6,554, so `tb-throughput-n16384` is listed as a known failing test. The first and middle passes take 4,657 and 6,197 cycles and the equalizer pass 4,839. The specification sets 0.4 N for the throughput case only. The last sample to status word takes 57,949 cycles (3.54 N), within 4.8 N. |
 | Latency outside the throughput case | Only the bound of `doc/interface.rst` is stated. At 8 by 4 iterations or for frames of a few windows the work exceeds 4.8 N. |
-| Proof sizes | The flow proof is at N = 64 with passes of at most 2 cycles, and its wait bound is proved at that size only. The hazard proof takes Z = 32 with up to 4 block columns, 3 layers and 7 entries, and reset only in the first cycle. |
+| Proof sizes | The flow proof is at N = 64 with passes of at most 2 cycles, and its wait bound is proved at that size only. The hazard proof takes Z = 32 with up to 4 block columns, 3 layers and 7 entries, and reset only in the first cycle. No proof covers the cancellation hand-off. Bound checkers assert it in every simulation. |
 | Energy table | Ready 66 cycles after a pass starts, not within its budget of 64 (`make test-eq-full-sim`). The pass still meets 0.4 N. |
-| Timing margin | Full-size synthesis meets the layout estimate by 7.4 ps. The decoder write path into the interleaver has varied by some 270 ps between synthesis runs, and `rst_n` reaches `s_axis_sym_tready` and `s_axis_desc_tready` through the reset fan-out tree with about 58 ps to spare by the estimate. |
-| Hold cells | The reduced layout holds 79,075 hold buffers, mostly because the 60 ps clock uncertainty also applies to hold. A smaller hold uncertainty was tried only up to the clock tree (`syn/README.rst`) and was not adopted. |
+| Timing margin | Full-size synthesis meets the layout estimate by 2.7 ps, on the port path from `rst_n` through the reset fan-out to `s_axis_desc_tready`, which the reset rule of `doc/interface.rst` makes combinational. The layout of the reduced build meets it with more than 750 ps. The energy table path before repair has read between +29 and +220 ps from run to run without any change to the equalizer. |
+| Accuracy run with cancellation | On `t10240` with `ftn050_m3` the loss rests on 100 frame errors at each bracketing point, but the run was stopped while the point at 4.90 dB of the model without extra taps held 79 errors, so the gain is provisional. The rate-1/2 code `r05_2048` of `make accuracy-cancel` has not been run. Release 1.1 waits for both (`dv/accuracy/results.rst`). |
+| Cancellation with strong extra taps | In the model, hand-made extra taps as large as the main tap (for example -30+24j after `ftn080_m3`, 10 dB) left more unsatisfied checks with cancellation than without, in every frame tried. The gain is measured only on `ftn050_m3`, whose extra taps hold 1.9 % of the response energy. |
+| Cancellation cover points | `cov_cancel_backward_boundary`, `cov_cancel_engine1_warmup` and `cov_cancel_engine_boundary` count a step with a nonzero context whether or not its extra taps are nonzero, so a hit does not show that a sample was changed at that step. The four front ends share each point. |
+| Equivalence of `srg_cancel` alone | The unit-by-unit check of the layout gave no answer for `srg_cancel` in 2,220 s. The whole synthesized netlist, `srg_cancel` included, is proved equal to the RTL with the synthesis stage files as hints (`syn/README.rst`). |
+| Mutant waiver | The one waived row (m019) is argued equivalent at the ports in its reason, without a proof. |
 | Area | Arrays of 4,096 bits or less stay in flip-flops by the wrapper rule, about 25,000 registers of them in the interleaver of the reduced build. The four branch-metric pipelines are about 40% of the cells. |
 
 ## Repository
