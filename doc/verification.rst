@@ -563,18 +563,18 @@ cancellation, on the tap set ``ftn050_m3`` (tau 0.5, whose extra taps hold
 1.9 % of the response energy), and decodes the same frames once more with
 the bit-exact model and the extra taps left out (``--no-extra``), which
 gives the gain of cancellation. It writes its own section of
-``dv/accuracy/results.rst``. The run so far covers ``t10240`` only:
+``dv/accuracy/results.rst``. The run on ``t10240`` holds 100 frame errors
+at every bracketing point:
 
-==========================================  =====================  ================================
-Figure                                      Value                  State
-==========================================  =====================  ================================
-Loss of the bit-exact model, cancelling     -0.033 dB (-0.050 to   100 frame errors at every
-                                            -0.019 dB)             bracketing point
-Gain of cancellation, bit-exact model       0.087 dB (0.070 to     the point at 4.90 dB without
-                                            0.101 dB)              extra taps holds 79 errors
-==========================================  =====================  ================================
+==========================================  ======================================
+Figure                                      Value (95 % interval)
+==========================================  ======================================
+Loss of the bit-exact model, cancelling     -0.033 dB (-0.050 to -0.019 dB)
+Gain of cancellation, bit-exact model       0.089 dB (0.070 to 0.103 dB)
+==========================================  ======================================
 
-The rate-1/2 code ``r05_2048`` of ``CANCEL_CODES`` has not been run yet.
+The run of the rate-1/2 code ``r05_2048`` of ``CANCEL_CODES`` has not
+finished.
 The bit-exact model with cancellation crosses FER 1e-2 slightly before the
 floating-point model with cancellation, and the interval of the loss does
 not hold zero. The two models do not see the same channel: the bit-exact
