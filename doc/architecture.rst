@@ -76,7 +76,9 @@ itself in the same cycle, and no hand-off pulse is sent for it.
 
 Slot ids and the pointers of the three-entry frame queues are two bits wide.
 Code 3 never occurs, but every read that such an id or pointer indexes takes
-it as entry 2, so no read passes the end of an array.
+it as entry 2, so no read passes the end of an array. The function
+``slot_entry`` in ``rtl/srg_slot_entry.vh`` applies the rule at every such
+read in ``srg_ingress``, ``srg_loop``, ``srg_egress`` and ``srg_top``.
 
 A loop context belongs to ``srg_loop`` from binding until ``lp_done_valid``,
 then to ``srg_egress`` until ``eg_ctx_release_valid``. On an abort,
@@ -184,6 +186,18 @@ side accesses a context, and an equalizer-side access in the cycle in which
 ``eq_hdr`` changes must be to word 0. The bound checker of ``srg_ileave``
 asserts both.
 
+The interleaver also registers every decoder read and write after the
+address split, so a decoder access reaches the context RAMs one cycle after
+the decoder's port, while an equalizer access reaches them in its own cycle.
+The decoder's read latency stays at two cycles, and a decoder read still
+sees every decoder write of an earlier cycle. A context must not be
+accessed by the equalizer in the cycle after the decoder's last access to
+it. The last extrinsic write of a pass comes at least two cycles before
+``dec_done``, so a context handed over at ``dec_done`` meets this. A
+``dec_abort`` drops the decoder write of its own cycle. The bound checker
+asserts that no staged decoder access meets an equalizer access to the same
+context.
+
 ``dec_busy`` is high from the cycle after ``dec_start`` through the cycle of
 ``dec_done``, and a ``dec_start`` while busy is ignored. After ``dec_abort``
 the decoder is idle in the next cycle, and the aborted frame's context must
@@ -232,15 +246,42 @@ warm-up word included       lies in the window being stepped, or below the
 ==========================  ===================================================
 
 The hand-off carries the pairs of the last ``L+4`` symbols below each window
-from the forward stream of an engine to its backward stream. The forward
-stream writes entry ``(l+1) mod 3`` when it loads the last word of the
-engine's local window ``l``, and the backward stream reads entry ``l mod 3``
-when it loads the lowest word of local window ``l``, two window periods
-later. In the period between, the forward stream fills the third entry, so
-three entries are needed. Engine 1's forward warm-up word is the last word
-below its first window, so the warm-up fills engine 1's entry 0. Engine 0's
-last backward warm-up takes its pairs from the boundary copy, and the copy
-is the whole word, so it also covers the contexts of the warm-up steps.
+from the forward stream of an engine to its backward stream, in two entries
+an engine. The forward stream writes entry ``l mod 2`` for local window
+``l`` at the last step of the word below that window, in phase ``l``. The
+backward stream of window ``l`` copies the entry into its lower context in
+phase ``l+1``, with the window's lowest word, 11 cycles before the forward
+stream writes the same entry for window ``l+2``. Engine 1's forward warm-up
+word is the last word below its first window, so the warm-up's last step
+fills engine 1's entry 0. Engine 0's entry 0 is cleared at the pass start
+and serves the frame's first window. Engine 0's last backward warm-up takes
+its pairs from the boundary copy, and the copy is the whole word, so it also
+covers the contexts of the warm-up steps.
+
+Each phase has 144 cycles, numbered from 0, in nine groups of 16. Stream
+``k`` takes step ``s`` (0 to 15) of the word it fetched in a group in cycle
+``k+4+s`` of that group, so its last steps run into the next group. The
+exchange reads of a group are:
+
+=================================  ===============  ===============
+Read                               ``xe_rd_en``     Data loaded
+=================================  ===============  ===============
+Word of stream ``k``               ``k+1``          ``k+3``
+Lower context of stream 1          6                8
+Lower context of stream 3          8                10
+Lower context of engine 1's        1 (phase 0,      3
+forward warm-up                    group 0 only)
+=================================  ===============  ===============
+
+The cycles are those of the group, and data is loaded at the end of the
+cycle given. A lowest word takes its hand-off entry in the data cycle of its
+lower context read, and no read is made. A backward stream uses its lower
+context in cycles ``k+15-L`` to ``k+18`` of the group, after the previous
+word's last use in cycle ``k+2``, so you can move its read to any free read
+cycle whose data cycle lies from ``k+2`` to ``k+14-L``. A forward stream
+keeps the last ``L+4`` pairs it stepped through in a shift register, which
+holds across the idle group 0 of every phase. ``m_context`` is taken from
+registers in all four streams.
 
 Two bound checkers in ``dv/checkers`` assert that no exchange read of the
 equalizer returns a word that the pass has already written, and that every

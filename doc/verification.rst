@@ -94,6 +94,10 @@ Tests                   What they check
 ``eq-*``                Equalizer passes against the model's ``srg_eq_pass``: short,
                         partial, odd and largest frames, later passes with a-priori LLRs,
                         rails at scale 255, clean frames, abort, both ISI memories
+``cancel-*``            Cancellation front end against the model's ``srg_cancel``: every
+                        a-priori LLR in every pair, taps at -128 and 127, both limits,
+                        random steps with bubbles, tap loads and a reset, both ISI
+                        memories
 ``dec-*``               Decoder passes against the model's ``srg_dec_pass``: every
                         ``Z``, 1 to 4 iterations, every stop class, two contexts,
                         random start state, throughput code cycles
@@ -130,6 +134,50 @@ Test            Case
 ``random``      Random mix on fixed seeds, described below
 ==============  ==================================================================
 
+The cancellation tests run frames through nonzero extra taps, and each
+frame must run at least three outer passes in the model, so that at least two
+of them cancel. They run on both builds, except where the table says.
+
+=====================  ===========================================================
+Test                   Case
+=====================  ===========================================================
+``cancel_windows``     Frames of one and two windows, three windows on each
+                       engine, odd window counts and partial last windows, at 4
+                       by 2 and 4 by 1 iterations
+``cancel_profiles``    Frames with and without extra taps and of three codes back
+                       to back, extra taps cleared and rewritten twice while a
+                       frame that took them is in flight, writes to a valid
+                       profile refused, extra taps at both ends of their range
+``cancel_abort``       Abort of two cancelling frames in their second passes, and
+                       of two more in later passes with a third filling
+``cancel_early``       A cancelling frame that stops at a later pass while an
+                       older frame iterates
+``cancel_rails``       Inputs saturated at the rails at noise scale 255
+``cancel_legacy``      The release 1.0 programming sequence, which never writes
+                       the extra taps, from a random start state (seed 21)
+``cancel_tap3``        Reduced build only: tap 3 set in ``ISI_TAPS_HI``, which
+                       that build ignores, with nonzero extra taps
+``cancel_throughput``  Full build only: the throughput case on the tau 0.5 set
+                       ``ftn050_m3``, measured as in ``throughput``
+=====================  ===========================================================
+
+The testbench keeps a copy of the extra tap registers, zero after reset,
+and gives the model the extra taps of the frame's ISI profile as the frame
+is sent. It checks at admission that the profile has not been rewritten
+since, so the model sees the snapshot that the block takes. A profile loaded
+from a two-word ``.isi`` file over zero extra taps writes no extra tap
+register, so every other top-level test follows the release 1.0 sequence.
+
+Most cancellation frames use ``xtaps_m3`` and ``xtaps_m2``, tap sets made by
+hand with large extra taps in I and Q. ``cancel_windows`` checks that its
+codes give every window shape it names. ``cancel_legacy`` loads
+``xtaps_m3``, builds its frames through the extra taps, and programs only
+the taps, so the frames must decode as with zero extra taps.
+``cancel_tap3`` sends every frame on two profiles that differ only in the tap
+3 field, and checks that the model gives both the same result.
+``tb-cancel-vl`` runs ``cancel_windows`` in Verilator. It shares the build
+folder of ``tb-smoke-vl`` under a lock, so the two runs build once.
+
 The frames of ``stops`` were chosen with ``dv/tests/cases/find_stops.py``,
 which decodes the frame builder's frames with the model's command line. Each
 build has its own seeds, named in ``dv/tb/tests.mk``, and the test fails if
@@ -160,6 +208,65 @@ parity check over the profile. The top-level testbench binds every unit
 checker (``dv/checkers``), so their assertions run in the top-level tests as
 well.
 
+Interference cancellation
+-------------------------
+
+Every a-priori value used in an equalizer pass must be the one held at the
+pass start. ``srg_cancel_chk`` (``dv/checkers/srg_cancel_chk.sv``), bound
+into ``srg_bcjr_ctl``, checks this rule in the top-level RTL tests and the
+``eq-*`` tests. Its assertions are:
+
+======================  ============================================================
+Assertion               Fails when
+======================  ============================================================
+``a_read_unwritten``    An exchange read names a word that the pass has written
+``a_read_not_writing``  An exchange read and write name the same word in one cycle
+``a_reread_same``       A word read twice in a pass returns different data
+``a_context_read``      A stream uses a context pair whose word the pass never read
+``a_context_value``     A context pair differs from the pass-start value of its
+                        symbol
+======================  ============================================================
+
+The checker keeps the data of every exchange read of the pass, which is the
+pass-start word as long as ``a_read_unwritten`` holds. ``a_context_value``
+compares each pair of ``m_context`` in a cycle in which the stream's tag is
+valid with that data, and with zero for a symbol before the frame or on a
+first pass. The comparison is made where the stream uses the pair, so it
+also covers the hand-off registers and the boundary copy, which no exchange
+read shows.
+
+``cancel-*`` runs ``srg_cancel`` alone and compares ``m_sample``,
+``m_prior`` and ``m_tag`` exactly ``SRG_CANCEL_LAT`` cycles after each step
+with the model's ``srg_cancel``. It also compares the internal wire
+``sample_limited`` with the limit rule of :doc:`algorithm`, computed in the
+testbench from the model's soft values, and checks those soft values against
+``round(16 tanh(a/4))``. The taps bus carries random values except at
+``table_start``, the unit is drained before each tap load, and the first
+step follows the load by one to three cycles. The test
+fails unless every LLR from -31 to 31, both limits of each component (met
+exactly and passed) and both tap extremes of every field were reached. The
+LLR value -32, which lies outside the a-priori range, is not driven.
+
+The cover points of cancellation are:
+
+================================  ==================================================
+Cover point                       Case
+================================  ==================================================
+``cov_cancel_backward_boundary``  A backward step on the lowest word of window 1 or
+                                  above, at an offset below ``L+4``, with a nonzero
+                                  context, which comes from the hand-off
+``cov_cancel_engine1_warmup``     A step of engine 1's forward warm-up with a
+                                  nonzero context
+``cov_cancel_engine_boundary``    A backward warm-up step of engine 0's last window
+                                  with a nonzero context on a later pass, which
+                                  comes from the boundary copy
+``cov_cancel_sample_limited``     ``sample_limited`` high in any stream
+================================  ==================================================
+
+They are bound into ``srg_bcjr_ctl`` and ``srg_cancel``, so ``make
+coverage`` counts them in the equalizer and front end unit runs as well as
+in the top-level runs.
+
 Measurements
 ------------
 
@@ -173,24 +280,40 @@ specification's 0.4 ``N`` pass limit applies to the throughput case only, but
 the test checks it on both codes, so ``tb-throughput-n16384`` is listed in
 ``dv/known_issues.txt``.
 
-==========================  ============================  =============================
-Figure                      ``t10240``                    ``n16384``
-==========================  ============================  =============================
-Make target                 ``test-tb-throughput``        ``test-tb-throughput-n16384``
-Input rate                  one sample per 3.1999 cycles  one sample per 3.19995 cycles
-Equalizer pass              3,109 cycles                  4,837 cycles
-Decoder pass, first         2,164 cycles                  4,657 cycles
-Decoder pass, middle        2,746 cycles                  6,197 cycles
-Decoder pass, final         3,651 cycles                  8,251 cycles
-Last sample to status word  27,196 cycles (2.66 N)        57,945 cycles (3.54 N)
-==========================  ============================  =============================
+==========================  =============================  =============================  ==============================
+Figure                      ``t10240``                     ``t10240``, cancelling         ``n16384``
+==========================  =============================  =============================  ==============================
+Make target                 ``test-tb-throughput``         ``test-tb-cancel_throughput``  ``test-tb-throughput-n16384``
+Tap set                     ``ftn070_m3``                  ``ftn050_m3``                  ``ftn070_m3``
+Frames                      5                              4                              12
+Input rate, whole run       one sample per 3.19992 cycles  one sample per 3.19990 cycles  one sample per 3.19998 cycles
+Input rate, after the fill  one sample per 3.20000 cycles  one sample per 3.20000 cycles  one sample per 3.199997 cycles
+Input stalled               1 cycle                        1 cycle                        22,079 cycles
+Largest source backlog      0 samples                      0 samples                      1,725 samples
+Decoder busy, after fill    60.2 %                         57.3 %                         96.1 %
+Equalizer pass              3,111 cycles                   3,111 cycles                   4,839 cycles
+Decoder pass, first         2,164 cycles                   2,164 cycles                   4,657 cycles
+Decoder pass, middle        2,746 cycles                   2,746 cycles                   6,197 cycles
+Decoder pass, final         3,651 cycles                   3,651 cycles                   8,251 cycles
+Last sample to status word  27,200 cycles (2.66 N)         27,200 cycles (2.66 N)         57,949 cycles (3.54 N)
+==========================  =============================  =============================  ==============================
 
-Both runs take 5 frames at 4 outer by 2 inner iterations with no early stop,
-and the status word figure is the worst of the 5 frames. At ``N = 16,384``
-the input stalled for one cycle in the whole run. The four decoder passes of
-a frame take 25,302 cycles together, against 26,214 cycles of input at the
-line rate, so a longer run is expected to keep up with a margin of about
-3.5 %. No run longer than 5 frames was made.
+Every run takes frames at 4 outer by 2 inner iterations with no early stop,
+and the status word figure is the worst frame's. The figures after the fill
+count from the last sample of the first third of the frames (frame 1 of 4 or
+5, frame 4 of 12) to the last sample of the run. The decoder's busy share is the
+share of those cycles in which a decoder pass runs. The source offers one
+sample every 3.2 cycles on average and makes up a stall by offering a sample
+every cycle until it is back on schedule. Its backlog is the number of samples
+by which it fell behind that schedule.
+
+At ``N = 16,384`` the input does not stall before frame 5 (the sixth). From then on it
+stalls 5,520 cycles in every second frame, which puts the source up to 1,725
+samples behind, and it catches up before the next stall. The rate after the
+fill therefore meets one sample every 3.2 cycles only for a source that can
+hold about 1,700 samples and then deliver them faster than the line rate. The
+four decoder passes of a frame take 25,302 cycles together, against 26,214
+cycles of input at the line rate.
 
 ``tb-start-state`` runs the early and throughput tests from an x start and
 from random starts with seeds 2, 3 and 4. Every pass must take the same
@@ -326,12 +449,24 @@ Mutants
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
 the tree and runs the row's catching test there. The rows are deliberate test
-bugs, drawn once by ``dv/mutants/draw`` over the unit RTL, half in control
-logic. A build error or a wall-clock time-out is not a kill. A row whose test
-passes counts as equivalent only if ``dv/mutants/equiv`` holds an equivalence
-proof of its faulted line. Of the 30 rows, 27 are killed, 2 are proved
-equivalent (ties in a minimum select) and 1 is waived with its reason in the
-table.
+bugs, drawn by ``dv/mutants/draw`` over the unit RTL, half in control logic.
+The first draw gave 30 rows. A later draw (``--add 10 --since a9f27b0``) added
+10 rows on the lines that are new or changed since release 1.0, so the
+interference cancellation and the margin fixes have faults of their own. A
+build error or a wall-clock time-out is not a kill. A row whose test passes
+counts as equivalent only if ``dv/mutants/equiv`` holds an equivalence proof
+of its faulted line.
+
+Of the 40 rows, 37 are killed, 2 are proved equivalent (ties in a minimum
+select) and 1 is waived with its reason in the table. All 10 rows of the
+later draw are killed by the catching tests that ``dv/mutants/catching.txt``
+names.
+
+The runner takes as many jobs as the machine has cores. You can set
+``MUTANT_JOBS`` to run fewer, and ``MUTANT_WALL`` to change the limit of one
+build or test (300 s). With ``MUTANT_JOBS=3`` on a shared 8-core machine,
+``make mutants`` took 500 s, of which about 65 s is the build and test of the
+unchanged tree, which runs one step at a time before the rows.
 
 Coverage
 --------
@@ -344,6 +479,52 @@ against the 90% target, with every exclusion and its reason in
 target unless ``dv/known_issues.txt`` lists it as ``cover:NAME`` with its
 reason. CI runs ``make lint test elab mutants coverage formal``, so every
 proof of the previous section runs there.
+
+The measured files are ``rtl/srg_*.v`` and ``rtl/srg_*.vh``. The headers are
+included because the slot index function in ``srg_slot_entry.vh`` is compiled
+into every module that reads a slot or queue entry. A point counts as hit when
+any instance of its module reached it in any run, so the four streams of
+``srg_cancel`` share one figure. The frame flow scenario ``loop`` runs in the
+Verilator coverage build as ``flow-vl-loop``, although its own test runs only
+in the simulator. It is the only stimulus in which both contexts wait for the
+same unit, which the loop's oldest-first pick needs.
+
+The last run of ``make coverage`` on this tree gave the figures below.
+
+==========================  ===============================================
+Figure                      ``make coverage``
+==========================  ===============================================
+Lines                       1,858 of 1,858 (100.0 %)
+Branches                    774 of 774 (100.0 %)
+Excluded                    81 lines and 22 branch points, in 7 entries
+Cover points                25 of 25 hit, none listed as known issues
+Runs                        42 runs of 13 testbench builds, all passed
+Wall time                   658 s with ``COV_JOBS=3 COV_TB_JOBS=1``
+==========================  ===============================================
+
+The specification's threshold is 90 % of lines and of branches. The wall
+time was measured on a shared 8-core machine. The default
+``COV_JOBS=5 COV_TB_JOBS=2`` takes up to six cores and was not timed. The
+build of the top-level testbench (329 s on one core) is the longest step,
+and every top-level run waits for it.
+
+The exclusions fall into three kinds: constant functions that run only at
+elaboration (``srg_bmu_pipe``, ``srg_llr``, ``srg_ram_1r1w``), the loop
+bodies of the profile read pipeline in ``srg_ingress``, which exist only
+when ``SRG_PROF_RD_LAT`` is above 1, and the default arm of the LDPC
+scheduler's state decode.
+
+Note that Verilator gives continuous assignments no line points, and only
+the arms of their conditional operators become branch points. ``srg_eq``,
+``srg_dec``, ``srg_acs_pick`` and ``srg_ram_1p`` hold only instances and
+assignments, so they have no points at all, and the products and sums of
+``srg_cancel`` count only through their conditional arms. The figures
+therefore overstate what was exercised. The three context points of
+cancellation (``cov_cancel_backward_boundary``,
+``cov_cancel_engine1_warmup`` and ``cov_cancel_engine_boundary``) ask for a
+nonzero context but not for nonzero extra taps. ``tb-main-vl``, whose taps
+``ftn080_m3`` have no extra taps, reaches all three, so a hit does not by
+itself show a cancelled sample at that step.
 
 Accuracy
 --------
@@ -376,6 +557,31 @@ every one of those points holds 1e-2. Its crossing can therefore lie
 anywhere from about 2.70 to 2.86 dB, and the loss from about 0.02 to 0.25
 dB, which is wider than the bootstrap interval above, since that interval
 counts only the two bracketing points.
+
+``make accuracy-cancel`` runs the same comparison with interference
+cancellation, on the tap set ``ftn050_m3`` (tau 0.5, whose extra taps hold
+1.9 % of the response energy), and decodes the same frames once more with
+the bit-exact model and the extra taps left out (``--no-extra``), which
+gives the gain of cancellation. It writes its own section of
+``dv/accuracy/results.rst``. The run on ``t10240`` holds 100 frame errors
+at every bracketing point:
+
+==========================================  ======================================
+Figure                                      Value (95 % interval)
+==========================================  ======================================
+Loss of the bit-exact model, cancelling     -0.033 dB (-0.050 to -0.019 dB)
+Gain of cancellation, bit-exact model       0.089 dB (0.070 to 0.103 dB)
+==========================================  ======================================
+
+The run of the rate-1/2 code ``r05_2048`` of ``CANCEL_CODES`` has not
+finished.
+The bit-exact model with cancellation crosses FER 1e-2 slightly before the
+floating-point model with cancellation, and the interval of the loss does
+not hold zero. The two models do not see the same channel: the bit-exact
+model gets the 8-bit taps and the builder's noise scale, the floating-point
+model the unquantized taps and the exact variance, and Eb/N0 counts at each
+model's own taps. The run does not show which of these gives the bit-exact
+model its small lead.
 
 It does not run in CI. ``ACCURACY_CODES`` picks the codes and
 ``ACCURACY_POINTS_CODE`` their points. Batch results are kept in
