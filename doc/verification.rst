@@ -539,16 +539,14 @@ crossing by interpolation of log FER, and the loss is the bit-exact crossing
 minus the floating-point one. The specification's limit is 0.2 dB.
 
 The last run gave the figures below, with the tables of every point in
-``dv/accuracy/results.rst``. Every bracketing point of ``t10240`` holds at
-least 100 frame errors. The run was stopped before the floating-point point
-at 3.00 dB of ``r05_8192`` reached 100 errors (35 in 8,040 frames), so that
-result is incomplete.
+``dv/accuracy/results.rst``. Every bracketing point of both codes holds at
+least 100 frame errors.
 
 ============  =======================  ==================  ========  =========================
 Code          Floating-point crossing  Bit-exact crossing  Loss      95 % interval of the loss
 ============  =======================  ==================  ========  =========================
 ``t10240``    3.286 dB                 3.330 dB            0.045 dB  0.031 to 0.058 dB
-``r05_8192``  2.824 dB                 2.913 dB            0.088 dB  0.042 to 0.151 dB
+``r05_8192``  2.826 dB                 2.913 dB            0.087 dB  0.043 to 0.151 dB
 ============  =======================  ==================  ========  =========================
 
 The floating-point FER of ``r05_8192`` stays near 1e-2 from 2.70 to 2.80 dB
@@ -559,25 +557,36 @@ dB, which is wider than the bootstrap interval above, since that interval
 counts only the two bracketing points.
 
 ``make accuracy-cancel`` runs the same comparison with interference
-cancellation, on the tap set ``ftn050_m3`` (tau 0.5, whose extra taps hold
-1.9 % of the response energy), and decodes the same frames once more with
-the bit-exact model and the extra taps left out (``--no-extra``), which
-gives the gain of cancellation. It writes its own section of
-``dv/accuracy/results.rst``. The run on ``t10240`` holds 100 frame errors
-at every bracketing point:
+cancellation on the tap set ``ftn050_m3`` (tau 0.5, whose extra taps hold
+1.9 % of the response energy), with ``t10240`` and the rate-1/2 code
+``r05_2048``. The channel of both models holds every tap of the set, and
+both cancel the extra taps, the floating-point model with soft symbols
+``tanh(A/2)``. The bit-exact model also decodes the same frames with the
+extra taps left out (``--no-extra``), which gives the gain of cancellation,
+and on ``r05_2048`` the floating-point model does the same. The run writes
+its own section of ``dv/accuracy/results.rst`` and leaves the section of
+``make accuracy`` as it is. Every bracketing point of every model holds at
+least 100 frame errors.
 
-==========================================  ======================================
-Figure                                      Value (95 % interval)
-==========================================  ======================================
-Loss of the bit-exact model, cancelling     -0.033 dB (-0.050 to -0.019 dB)
-Gain of cancellation, bit-exact model       0.089 dB (0.070 to 0.103 dB)
-==========================================  ======================================
+============  ===============================  ===============================
+Code          Loss (95 % interval)             Bit-exact gain of cancellation
+                                               (95 % interval)
+============  ===============================  ===============================
+``t10240``    -0.033 dB (-0.050 to -0.019 dB)  0.089 dB (0.070 to 0.103 dB)
+``r05_2048``  -0.008 dB (-0.242 to 0.206 dB)   0.031 dB (-0.163 to 0.250 dB)
+============  ===============================  ===============================
 
-The run of the rate-1/2 code ``r05_2048`` of ``CANCEL_CODES`` has not
-finished.
-The bit-exact model with cancellation crosses FER 1e-2 slightly before the
-floating-point model with cancellation, and the interval of the loss does
-not hold zero. The two models do not see the same channel: the bit-exact
+On ``r05_2048`` the bit-exact points that bracket 1e-2, at 3.80 and 3.84
+dB, have FERs of 1.09e-2 and 9.76e-3, so close to each other that the
+bootstrap spreads the bit-exact crossing from 3.61 to 4.03 dB. The measured
+loss meets the limit, but its interval reaches past 0.2 dB, and the gain of
+cancellation on that code is not resolved from zero. The floating-point
+model gains 0.048 dB there (0.001 to 0.120 dB). More frame errors at those
+two points would narrow both intervals.
+
+On ``t10240`` the bit-exact model with cancellation crosses FER 1e-2
+slightly before the floating-point model with cancellation, and the
+interval of the loss does not hold zero. The two models do not see the same channel: the bit-exact
 model gets the 8-bit taps and the builder's noise scale, the floating-point
 model the unquantized taps and the exact variance, and Eb/N0 counts at each
 model's own taps. The run does not show which of these gives the bit-exact
@@ -588,4 +597,6 @@ It does not run in CI. ``ACCURACY_CODES`` picks the codes and
 ``build/accuracy/batches`` under a hash of the model sources, so a stopped
 run resumes where it stopped. ``ACCURACY_MINUTES`` stops a run after that
 many minutes and writes the results it reached, and ``ACCURACY_MINUTES=0``
-only writes them from the kept batches.
+only writes them from the kept batches. ``CANCEL_CODES``, ``CANCEL_ISI`` and
+``CANCEL_POINTS_CODE`` do the same for ``make accuracy-cancel``. The two
+targets share the batch folder, so run one at a time.
