@@ -138,6 +138,49 @@ On a frame's first outer pass every ``A`` is zero, so ``y' = y``. A profile
 whose extra taps are all zero also gives ``y' = y``, and the block then
 decodes exactly as without cancellation.
 
+Tap estimation
+--------------
+
+A frame whose ISI profile has ``ESTIMATE`` set (:doc:`interface`) begins with
+``P = 8 + 16 M`` pilot samples, ``M`` being 1, 2, 4 or 8. The pilot sequence
+holds 16 symbol indices ``s_0 .. s_15``, and preamble symbol ``i`` is
+``p_i = x(s_((i + 8) mod 16))``. The channel model above holds for the
+preamble too, so samples 8 to ``P-1`` see a periodic input through taps 0 to
+``L+4``.
+
+For every tap ``k = 0 .. L+4`` the block correlates the samples
+``i = 8 .. P-1`` with the conjugated pilot symbol ``k`` steps earlier::
+
+    cI_k = sum_i ( yI_i * xI(p_(i-k)) + yQ_i * xQ(p_(i-k)) )
+    cQ_k = sum_i ( yQ_i * xI(p_(i-k)) - yI_i * xQ(p_(i-k)) )
+
+Each term is plus or minus ``yI_i + yQ_i`` or ``yI_i - yQ_i``. The sums need
+17 bits. With a sequence of perfect periodic autocorrelation one period
+gives ``16 h_k``, so with ``m = log2 M`` the estimate is::
+
+    hI_k = clamp((cI_k + 8 M) >> (4 + m), -128, 127)
+    hQ_k = clamp((cQ_k + 8 M) >> (4 + m), -128, 127)
+
+Halves are rounded up. ``SAT`` is 1 when any of the ``2 (L+5)`` components
+was limited. Taps 0 to ``L`` of the estimate are ``h_0 .. h_L`` and its extra
+taps are ``g_j = h_(L+1+j)``.
+
+The mode decides what the frame is decoded with:
+
+====  ==============================================================
+Mode  Taps used for the frame
+====  ==============================================================
+0     The profile's taps and extra taps, no preamble
+1     The profile's taps and extra taps, the estimate is published only
+2     Estimated taps 0 to ``L``, the profile's extra taps
+3     Estimated taps 0 to ``L`` and estimated extra taps
+====  ==============================================================
+
+The data samples are numbered from 0 after the preamble, so ``y_0`` is
+sample ``P`` of the sample frame, and the symbols before ``y_0`` are treated
+as unknown exactly as in a frame without a preamble. In mode 3 the estimated
+extra taps are cancelled like any extra taps.
+
 Windows and engines
 -------------------
 

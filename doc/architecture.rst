@@ -24,8 +24,8 @@ Units
                         srg_loop (ownership, passes, stop, order)
    s_apb ------------> srg_regs (profiles, control, counters, interrupts)
 
-``srg_top`` instantiates ``srg_regs``, ``srg_ingress``, ``srg_loop``,
-``srg_egress`` and two group wrappers. ``srg_eq`` holds the equalizer units
+``srg_top`` instantiates ``srg_regs``, ``srg_ingress``, ``srg_pilot``,
+``srg_loop``, ``srg_egress`` and two group wrappers. ``srg_eq`` holds the equalizer units
 and ``srg_dec`` holds the interleaver and the decoder units. The wrappers
 contain wiring only.
 
@@ -35,6 +35,8 @@ Unit                Job
 ``srg_ingress``     Takes descriptors and samples into three slots, checks them,
                     copies the profile snapshots and owns the slot RAMs and
                     their port multiplexers.
+``srg_pilot``       Correlates the pilot preamble of a frame and rounds the
+                    tap estimate.
 ``srg_bmu``         Energy table shared by both engines and four branch-metric
                     pipelines (forward and backward of each engine).
 ``srg_acs_fwd``     Radix-4 forward recursion, one step a cycle, modulo state
@@ -130,6 +132,67 @@ appear, and egress ignores it. Descriptors also wait while three sample
 frames are owed, or while 13 or more sample frames of aborted frames are
 still to be dropped. Both happen only when slots are freed before their
 samples arrive.
+
+Tap estimation
+--------------
+
+``srg_ingress`` counts the preamble of the head frame when the frame's
+snapshot has ``ESTIMATE`` set. Pilot samples go to ``srg_pilot`` and never to
+the word assembly, so the slot RAM holds the ``S`` data samples as before and
+the length checks count the data samples after the preamble. The snapshot of
+each slot gains the 4-bit estimation control and the 32-bit pilot sequence,
+copied at acceptance with the taps.
+
+=================  =======  =======  ==========================================
+Signal             From     To       Meaning
+=================  =======  =======  ==========================================
+``pilot_valid``    ingress  pilot    A pilot sample is transferred
+``pilot_first``    ingress  pilot    It is sample 0 of its preamble
+``pilot_last``     ingress  pilot    It is sample ``P-1`` of its preamble
+``pilot_data``     ingress  pilot    The sample
+``pilot_seq``      ingress  pilot    Pilot sequence of the head frame
+``pilot_periods``  ingress  pilot    ``PERIODS`` of the head frame
+``pilot_mode``     ingress  pilot    ``ESTIMATE`` of the head frame
+``pilot_slot``     ingress  pilot    Slot of the head frame
+``pilot_tag``      ingress  pilot    Tag of the head frame
+``est_valid``      pilot    both     Estimate published, a one-cycle pulse
+``est_slot``       pilot    ingress  Slot of the frame
+``est_mode``       pilot    ingress  Mode of the frame
+``est_taps``       pilot    both     Rounded taps 0 to ``L``, laid out as
+                                     ``slot_taps_flat``
+``est_extra``      pilot    both     Rounded taps ``L+1`` to ``L+4``, laid
+                                     out as ``slot_extra_flat``
+``est_sat``        pilot    regs     Limit flag for ``EST_INFO``
+``est_tag``        pilot    regs     Tag for ``EST_INFO``
+=================  =======  =======  ==========================================
+
+The ``pilot_*`` snapshot signals are stable while a preamble runs, and the
+``est_*`` signals are valid with ``est_valid``. "Both" means ingress and
+regs.
+
+``srg_pilot`` has two shared adders, which form ``yI + yQ`` and ``yI - yQ``
+of the sample, and ``2 (L+5)`` accumulators of 17 bits. Each accumulator
+adds one of the two sums or its negative, chosen by the pilot symbol ``k``
+steps back, so the unit has no multiplier. The accumulators start from the
+sample at ``pilot_first`` and take samples 8 to ``P-1``. In the cycle of
+``pilot_last`` their final values, the last sample included, are copied into
+an output stage together with the slot, mode and tag, so a preamble that
+follows in the next cycle starts at once. The output stage rounds and limits
+the taps and raises ``est_valid`` two cycles after ``pilot_last``. A
+preamble cut short by ``tlast`` has no ``pilot_last`` and publishes nothing.
+An abort clears the accumulators and the output stage, and reset does the
+same.
+
+At ``est_valid`` ``srg_regs`` loads the estimate registers and increments
+``EST_COUNT``, and ``srg_ingress`` writes the taps into the snapshot of
+``est_slot`` in mode 2 or 3. The write belongs to the frame, not to the
+slot. From ``pilot_last`` until ``est_valid`` ingress holds the fill and any
+rejection of that slot, so a frame leaves ingress only after its estimate is
+written or dropped. A slot is reused only after its status word leaves
+egress, so a write can never reach a later frame. Without this rule a frame
+of 32 samples, or a frame rejected at its first data sample, could leave
+ingress, be released, and see its slot taken by the next descriptor before
+the write. An abort drops the pending write with the estimate.
 
 Pass control
 ------------

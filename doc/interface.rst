@@ -58,9 +58,12 @@ so they are low in the first cycle of a reset too. A transfer offered in the fir
 accepted later.
 
 Reset discards every frame, partial or admitted, clears the control,
-interrupt and counter registers and the extra taps, and marks every profile
-invalid. Other profile contents are not cleared, but they cannot be used
-until software validates them again.
+interrupt and counter registers, the extra taps, the estimation controls
+(``ISI_EST``) and the published estimate, loads ``PILOT_SEQ`` with its reset
+value, and marks every profile invalid. Other profile contents are not
+cleared, but they cannot be used until software validates them again. An
+estimate that is being accumulated or rounded when reset is asserted is never
+published.
 
 Descriptors
 -----------
@@ -92,20 +95,28 @@ Samples are accepted only for a frame whose descriptor has been accepted, so
 Frame length and rejection
 --------------------------
 
-The code profile fixes the frame length at ``S = N/2`` samples. A frame is
-rejected, with no bits and a status word giving the reason, in these cases:
+The code profile fixes the number of data samples at ``S = N/2``. A frame
+whose ISI profile has estimation on (``ISI_EST.ESTIMATE`` not 0 in the
+snapshot) also carries a preamble of ``P`` pilot samples ahead of its data
+(see Tap estimation), and its expected length is ``P + S``. Otherwise
+``P = 0``. A frame is rejected, with no bits and a status word giving the
+reason, in these cases:
 
 ======  ======================================  ===============================================
 Result  Case                                    Samples
 ======  ======================================  ===============================================
 1       The code profile named is not valid     Taken and dropped up to and including ``tlast``
 2       The ISI profile named is not valid      Taken and dropped up to and including ``tlast``
-3       ``tlast`` arrives before sample ``S``   The frame ends at ``tlast``
-4       Sample ``S`` arrives without ``tlast``  Dropped up to and including the next ``tlast``
+3       ``tlast`` arrives before sample         The frame ends at ``tlast``
+        ``P + S``
+4       Sample ``P + S`` arrives without        Dropped up to and including the next ``tlast``
+        ``tlast``
 ======  ======================================  ===============================================
 
 Validity is judged when the descriptor is accepted. When both profiles are
-invalid, result 1 is reported.
+invalid, result 1 is reported. A frame rejected with result 1 or 2 has no
+preamble, whatever its ISI profile holds, and all of its samples are
+dropped.
 
 Outputs
 -------
@@ -171,6 +182,15 @@ Offset     Name                  Access  Description
 0x064+8q   ``ISI_TAPS_HI[q]``    RW      Taps 2 and 3 of ISI profile ``q``
 0x080+8q   ``ISI_EXTRA_LO[q]``   RW      Extra taps 0 and 1 of ISI profile ``q``
 0x084+8q   ``ISI_EXTRA_HI[q]``   RW      Extra taps 2 and 3 of ISI profile ``q``
+0x0A0+4q   ``ISI_EST[q]``        RW      [1:0] ``ESTIMATE``, [5:4] ``PERIODS``
+                                         of ISI profile ``q``
+0x0B0      ``PILOT_SEQ``         RW      Pilot sequence, 16 symbols
+0x0C0      ``EST_TAPS_LO``       RO      Estimated taps 0 and 1
+0x0C4      ``EST_TAPS_HI``       RO      Estimated taps 2 and 3
+0x0C8      ``EST_EXTRA_LO``      RO      Estimated taps ``L+1`` and ``L+2``
+0x0CC      ``EST_EXTRA_HI``      RO      Estimated taps ``L+3`` and ``L+4``
+0x0D0      ``EST_INFO``          RO      [15:0] ``TAG``, [16] ``SAT``
+0x0D4      ``EST_COUNT``         RO      Estimates published
 0x400+     ``CODE_ENT[p][e]``    RW      Entry ``e`` of code profile ``p``, at
 0x400p+4e                                0x400 + 0x400p + 4e
 =========  ====================  ======  ========================================
@@ -265,6 +285,24 @@ contents, the extra taps are reset to zero, so software that never writes
 them gets no cancellation. They follow the same valid-bit rule as the taps
 and are copied with them when a descriptor is accepted.
 
+``ISI_EST[q]`` turns tap estimation on for frames of profile ``q``. Its
+other bits are ignored on write and read as zero.
+
+=======  ============  ========================================================
+Bits     Field         Meaning
+=======  ============  ========================================================
+[1:0]    ``ESTIMATE``  0 no preamble, 1 preamble with the estimate published
+                       only, 2 taps 0 to ``L`` of the frame replaced by the
+                       estimate, 3 taps 0 to ``L+4`` replaced (taps and extra
+                       taps)
+[5:4]    ``PERIODS``   Pilot periods ``M`` of the preamble: 0 for 1, 1 for 2,
+                       2 for 4, 3 for 8
+=======  ============  ========================================================
+
+``ISI_EST`` is reset to zero, so software that never writes it sends no
+preamble. It follows the valid-bit rule of the taps and is copied with them
+when a descriptor is accepted.
+
 Profile validity
 ----------------
 
@@ -316,6 +354,93 @@ the frame gets the whole profile. A descriptor accepted before a write that
 clears the valid bit of its code profile completes sees the profile as
 valid, and the write waits for its copy. No descriptor is accepted in the
 cycle in which such a write completes.
+
+Tap estimation
+--------------
+
+A frame whose ISI profile has ``ESTIMATE`` set carries a pilot preamble, and
+the block estimates taps 0 to ``L+4`` of the channel from it. The sample
+frame is then the ``P = 8 + 16 M`` pilot samples followed by the ``S`` data
+samples, with ``tlast`` on the last data sample. Pilot samples are not
+stored and are not decoded. The preamble arrives at the sample rate like the
+data, so a frame with a preamble needs ``P`` more sample cycles while its
+decoding work is unchanged.
+
+Preamble symbol ``i`` (``i = 0 .. P-1``) is symbol ``(i + 8) mod 16`` of the
+frame's pilot sequence, so the first 8 symbols repeat the end of the
+sequence as a cyclic prefix. ``PILOT_SEQ`` holds the 16 symbols, symbol
+``m`` in bits ``[2m+1:2m]`` as the symbol index ``u = b_I + 2 b_Q`` of
+:doc:`algorithm`. Its reset value, 0x78CCB400, is the 16-symbol Frank
+sequence ``(1 + j) j^(a b)`` for symbol ``4a + b``, whose periodic
+autocorrelation is zero at every nonzero shift. ``PILOT_SEQ`` can be written
+at any time, with no wait. It is copied into the slot when a descriptor is
+accepted, so a write affects only frames accepted after the cycle in which
+it completes. Any sequence is accepted. For a sequence whose periodic
+autocorrelation is not zero at every nonzero shift, the block computes the
+estimate by the same formula, but it is then not the least-squares estimate
+of the taps and mixes the taps with one another.
+
+The estimate is computed as :doc:`algorithm` defines. When a frame's last
+pilot sample has been transferred, the block publishes the estimate within 4
+cycles, and in mode 2 or 3 writes it into the frame's own copy of the taps
+at the same clock edge. The frame is then decoded with those taps. A frame
+in mode 1 publishes the estimate and is decoded with the profile's taps.
+
+Estimate registers
+~~~~~~~~~~~~~~~~~~
+
+The published estimate is read from ``EST_TAPS_LO``, ``EST_TAPS_HI``,
+``EST_EXTRA_LO``, ``EST_EXTRA_HI`` and ``EST_INFO``. The tap registers use
+the layout of ``ISI_TAPS_LO``, ``ISI_TAPS_HI``, ``ISI_EXTRA_LO`` and
+``ISI_EXTRA_HI``, so each holds two taps, I in the low byte of a half word.
+At the reduced size the tap 3 field of ``EST_TAPS_HI`` reads zero, and the
+extra registers hold taps 3 to 6. ``EST_INFO.TAG`` is the tag of the frame
+whose preamble gave the estimate, and ``EST_INFO.SAT`` is 1 when any
+component of the estimate was limited to the 8-bit range. ``EST_COUNT``
+counts published estimates and wraps from 0xFFFFFFFF to 0. Every estimate
+register changes at one clock edge, when an estimate is published, and all
+read zero after reset.
+
+To read a consistent estimate, read ``EST_COUNT``, then the other estimate
+registers, then ``EST_COUNT`` again. The values belong to one estimate when
+both counts are equal. Otherwise read again.
+
+Outcomes
+~~~~~~~~
+
+An estimate is published when the frame's preamble is complete, that is
+when its last pilot sample has been transferred, even if the frame is later
+rejected. The write into the frame's taps belongs to the frame. A frame
+leaves intake, to be decoded or to send its rejection, only after its
+estimate has been written or dropped, so the write never reaches a frame
+accepted later into the same slot.
+
+=========================================  ===========  ===================
+Case                                       Published    Written to the taps
+=========================================  ===========  ===================
+Preamble complete, frame decoded           Yes          Mode 2 or 3
+Rejected with result 1 or 2 at acceptance  No           No
+``tlast`` before the last pilot sample     No           No
+(result 3)
+``tlast`` on the last pilot sample         Yes          No (frame rejected)
+(result 3)
+``tlast`` on a data sample before          Yes          No effect (frame
+sample ``P + S`` (result 3)                             rejected)
+Sample ``P + S`` without ``tlast``         Yes          No effect (frame
+(result 4)                                              rejected)
+Abort completed before the last pilot      No           No
+sample is transferred
+Abort completed within 4 cycles after the  Either       No effect (frame
+last pilot sample                                       aborted)
+Abort completed later                      Yes          Mode 2 or 3, no
+                                                        effect if the frame
+                                                        is aborted
+Reset                                      No           No
+=========================================  ===========  ===================
+
+A preamble has no effect on the decoding of any other frame. The next
+frame's preamble may start in the cycle after the ``tlast`` of the frame
+before, with no idle cycle.
 
 Latency and throughput
 ----------------------

@@ -46,6 +46,22 @@
 `define SRG_SAMPLE_MIN       (-128)
 `define SRG_SAMPLE_MAX       127
 
+// Pilot preamble and tap estimation
+`define SRG_PILOT_PREFIX     8
+`define SRG_PILOT_PERIOD     16
+`define SRG_PILOT_SEQ_W      32
+`define SRG_PILOT_SEQ_RESET  32'h78CC_B400
+`define SRG_PILOT_LEN_W      8
+`define SRG_EST_TAPS         (`SRG_TAPS + `SRG_EXTRA_TAPS)
+`define SRG_EST_ACC_W        17
+`define SRG_EST_CTRL_W       4
+`define SRG_EST_MODE         1:0
+`define SRG_EST_PERIODS      3:2
+`define SRG_EST_OFF          2'd0
+`define SRG_EST_PUBLISH      2'd1
+`define SRG_EST_MAIN         2'd2
+`define SRG_EST_ALL          2'd3
+
 // Windows
 `define SRG_WIN              128
 `define SRG_WIN_LOG2         7
@@ -163,8 +179,22 @@
 `define SRG_REG_CODE_HDR     13'h040
 `define SRG_REG_ISI_TAPS     13'h060
 `define SRG_REG_ISI_EXTRA    13'h080
+`define SRG_REG_ISI_EST      13'h0A0
+`define SRG_REG_PILOT_SEQ    13'h0B0
+`define SRG_REG_EST_TAPS     13'h0C0
+`define SRG_REG_EST_EXTRA    13'h0C8
+`define SRG_REG_EST_INFO     13'h0D0
+`define SRG_REG_EST_COUNT    13'h0D4
 `define SRG_REG_CODE_ENT     13'h400
 `define SRG_ID_VALUE         32'h5352_4701
+
+// ISI_EST register fields (PERIODS at [5:4] on the bus, [3:2] in the packed control)
+`define SRG_ISI_EST_MODE     1:0
+`define SRG_ISI_EST_PERIODS  5:4
+
+// EST_INFO register fields
+`define SRG_EST_INFO_TAG     15:0
+`define SRG_EST_INFO_SAT     16
 
 // Control and interrupt bits
 `define SRG_CTRL_ENABLE      0
