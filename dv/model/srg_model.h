@@ -143,6 +143,67 @@ void srg_frame_decode_full(const srg_build_t *build, const srg_code_t *code,
                            const int8_t *y, uint32_t *bits, uint8_t *decisions,
                            srg_outcome_t *outcome);
 
+/* Pilot preamble and tap estimation */
+#define SRG_PILOT_SEQ_RESET  0x78CCB400u
+#define SRG_PILOT_PREFIX     8
+#define SRG_PILOT_PERIOD     16
+#define SRG_PILOT_MAX        (SRG_PILOT_PREFIX + SRG_PILOT_PERIOD * 8)
+#define SRG_EST_TAPS_MAX     8
+
+/* ISI_EST register fields and modes */
+#define SRG_EST_MODE(ctrl)     ((int)((ctrl) & 3u))
+#define SRG_EST_PERIODS(ctrl)  ((int)(((ctrl) >> 4) & 3u))
+#define SRG_EST_OFF          0
+#define SRG_EST_PUBLISH      1
+#define SRG_EST_MAIN         2
+#define SRG_EST_ALL          3
+
+/* Estimate registers, in the order of their offsets */
+#define SRG_EST_WORD_TAPS_LO   0
+#define SRG_EST_WORD_TAPS_HI   1
+#define SRG_EST_WORD_EXTRA_LO  2
+#define SRG_EST_WORD_EXTRA_HI  3
+#define SRG_EST_WORD_INFO      4
+#define SRG_EST_WORDS          5
+#define SRG_EST_INFO_SAT       16
+
+/* Tap estimate of one preamble: taps 0 to L+4 in channel order (taps = L + 5),
+   the correlations they were rounded from, and the limit flag */
+typedef struct {
+    int taps;
+    int32_t ci[SRG_EST_TAPS_MAX];
+    int32_t cq[SRG_EST_TAPS_MAX];
+    int8_t hi[SRG_EST_TAPS_MAX];
+    int8_t hq[SRG_EST_TAPS_MAX];
+    int sat;
+} srg_est_t;
+
+/* Preamble length P of an ISI_EST value, 0 when ESTIMATE is 0 */
+int srg_pilot_len(uint32_t est_ctrl);
+
+/* Symbol index u of preamble symbol i for a PILOT_SEQ value */
+int srg_pilot_symbol(uint32_t seq, int i);
+
+/* Estimate from the P = srg_pilot_len(est_ctrl) preamble samples y (I then Q of each);
+   ESTIMATE itself is not looked at, so mode 0 with PERIODS set also gives an estimate */
+void srg_estimate(const srg_build_t *build, uint32_t est_ctrl, uint32_t seq, const int8_t *y,
+                  srg_est_t *est);
+
+/* EST_TAPS_LO, EST_TAPS_HI, EST_EXTRA_LO, EST_EXTRA_HI and EST_INFO of an estimate */
+void srg_est_words(const srg_build_t *build, const srg_est_t *est, int tag,
+                   uint32_t words[SRG_EST_WORDS]);
+
+/* Taps of a frame in mode 0 to 3: mode 2 replaces taps 0 to L, mode 3 also the extra taps */
+void srg_est_apply(const srg_build_t *build, const srg_est_t *est, int mode, srg_isi_t *isi);
+
+/* Whole frame whose samples y start with the preamble of est_ctrl (P + S samples).
+   Writes the estimate to est (may be NULL) and returns 1 when the frame has a preamble.
+   A frame in mode 0 decodes exactly as srg_frame_decode_full. */
+int srg_frame_decode_pilot(const srg_build_t *build, const srg_code_t *code,
+                           const srg_isi_t *isi, uint32_t est_ctrl, uint32_t seq, int sigma,
+                           int outer_max, int inner, const int8_t *y, uint32_t *bits,
+                           uint8_t *decisions, srg_outcome_t *outcome, srg_est_t *est);
+
 #ifdef __cplusplus
 }
 #endif
