@@ -13,6 +13,9 @@
 #define RAILS_GAIN   4.0
 #define EXTRA_TAPS   4
 #define OLDER_MAX    (3 + EXTRA_TAPS)
+#define PILOT_PREFIX 8
+#define PILOT_PERIOD 16
+#define PILOT_SEQ    0x78CCB400u
 
 typedef struct {
     uint32_t hdr;
@@ -47,14 +50,19 @@ static uint64_t splitmix64(uint64_t *x)
     return z ^ (z >> 31);
 }
 
-/* Seed the frame's stream and, from the next four splitmix64 outputs, the older symbols' stream */
-static void rng_seed(rng_t *r, rng_t *older, uint64_t seed, uint64_t frame)
+/*
+ * Seed the frame's stream, then from the next four splitmix64 outputs the
+ * older symbols' stream, and from the four after those the preamble's noise
+ */
+static void rng_seed(rng_t *r, rng_t *older, rng_t *pilot, uint64_t seed, uint64_t frame)
 {
     uint64_t x = seed * 0x100000001B3ULL + frame;
     for (int i = 0; i < 4; i++)
         r->s[i] = splitmix64(&x);
     for (int i = 0; i < 4; i++)
         older->s[i] = splitmix64(&x);
+    for (int i = 0; i < 4; i++)
+        pilot->s[i] = splitmix64(&x);
 }
 
 static uint64_t rotl(uint64_t v, int k)
@@ -270,11 +278,42 @@ static int sat8(double v)
     return (int)r;
 }
 
+/*
+ * Pass symbols xi[0] to xi[L+4] through the taps, add noise from the given
+ * stream unless it is NULL, write the sample and shift the history
+ */
+static void send(FILE *f, const taps_t *t, int mem, int *xi, int *xq, double deviation,
+                 double gain, rng_t *noise)
+{
+    double si = 0.0, sq = 0.0;
+    for (int k = 0; k <= mem; k++) {
+        si += t->hi[k] * xi[k] - t->hq[k] * xq[k];
+        sq += t->hi[k] * xq[k] + t->hq[k] * xi[k];
+    }
+    for (int j = 0; j < EXTRA_TAPS; j++) {
+        int k = mem + 1 + j;
+        si += t->xi[j] * xi[k] - t->xq[j] * xq[k];
+        sq += t->xi[j] * xq[k] + t->xq[j] * xi[k];
+    }
+    double yi = si / 2.0, yq = sq / 2.0;
+    if (noise) {
+        yi += deviation * rng_gauss(noise);
+        yq += deviation * rng_gauss(noise);
+    }
+    int qi = sat8(gain * yi), qq = sat8(gain * yq);
+    fprintf(f, "%04x\n", ((qq & 0xFF) << 8) | (qi & 0xFF));
+    for (int k = OLDER_MAX; k > 0; k--) {
+        xi[k] = xi[k - 1];
+        xq[k] = xq[k - 1];
+    }
+}
+
 static void usage(void)
 {
     fprintf(stderr,
             "usage: srg_frames --code F.code --gen F.gen --isi F.isi --ebn0 DB --seed N\n"
             "                  --frames M --out PREFIX [--mem 2|3] [--rails] [--clean]\n"
+            "                  [--preamble 1|2|4|8] [--seq HEX]\n"
             "       srg_frames --check F.code [--mem 2|3]\n");
     exit(2);
 }
@@ -284,7 +323,8 @@ int main(int argc, char **argv)
     const char *code_path = NULL, *gen_path = NULL, *isi_path = NULL, *out = NULL;
     const char *check_path = NULL;
     double ebn0 = 0.0;
-    int have_ebn0 = 0, mem = 3, rails = 0, clean = 0, frames = 1;
+    int have_ebn0 = 0, mem = 3, rails = 0, clean = 0, frames = 1, periods = 0;
+    uint32_t seq = PILOT_SEQ;
     unsigned long long seed = 1;
 
     for (int i = 1; i < argc; i++) {
@@ -320,11 +360,22 @@ int main(int argc, char **argv)
             frames = atoi(v);
         else if (!strcmp(a, "--mem"))
             mem = atoi(v);
-        else
+        else if (!strcmp(a, "--preamble"))
+            periods = atoi(v);
+        else if (!strcmp(a, "--seq")) {
+            char *end;
+            unsigned long long word = strtoull(v, &end, 16);
+            if (end == v || *end || word > 0xFFFFFFFFULL)
+                die("bad pilot sequence", v);
+            seq = (uint32_t)word;
+        } else
             usage();
     }
     if (mem != 2 && mem != 3)
         usage();
+    if (periods != 0 && periods != 1 && periods != 2 && periods != 4 && periods != 8)
+        usage();
+    int pilots = periods ? PILOT_PREFIX + PILOT_PERIOD * periods : 0;
     int nmax = mem == 3 ? NMAX_FULL : NMAX_REDUCED;
 
     /* Print the CHECK_ERR mask in check mode */
@@ -390,6 +441,9 @@ int main(int argc, char **argv)
         die("cannot write", path);
     fprintf(f, "// Eb/N0 %.2f dB, variance %.4f squared sample steps%s%s\n", ebn0, var_rx,
             clean ? ", no noise added" : "", rails ? ", rails gain 4" : "");
+    if (pilots)
+        fprintf(f, "// preamble of %d samples, %d periods of pilot sequence %08x\n", pilots,
+                periods, seq);
     fprintf(f, "%02x\n", sigma);
     fclose(f);
 
@@ -401,11 +455,14 @@ int main(int argc, char **argv)
     int xi[OLDER_MAX + 1], xq[OLDER_MAX + 1];
     printf("srg_frames: %s N %d K %d, Eb/N0 %.2f dB, var %.3f, sigma %d, %d frame(s)\n",
            code_path, n, c.k, ebn0, var_rx, sigma, frames);
+    if (pilots)
+        printf("srg_frames: preamble of %d samples, sequence %08x\n", pilots, seq);
 
     for (int fr = 0; fr < frames; fr++) {
         rng_t r;
         rng_t older;
-        rng_seed(&r, &older, seed, (uint64_t)fr);
+        rng_t pilot;
+        rng_seed(&r, &older, &pilot, seed, (uint64_t)fr);
 
         /* Encode random information bits */
         for (int i = 0; i < c.k; i++)
@@ -442,30 +499,23 @@ int main(int argc, char **argv)
         f = fopen(path, "w");
         if (!f)
             die("cannot write", path);
+
+        /*
+         * Send the preamble with noise from a third stream, so the data
+         * samples of a frame draw the same noise with and without it.
+         */
+        for (int i = 0; i < pilots; i++) {
+            int u = (seq >> (2 * ((i + PILOT_PREFIX) % PILOT_PERIOD))) & 3;
+            xi[0] = 1 - 2 * (u & 1);
+            xq[0] = 1 - 2 * (u >> 1);
+            send(f, &t, mem, xi, xq, sqrt(var), gain, clean ? NULL : &pilot);
+        }
+
+        /* Send the data symbols */
         for (int sym = 0; sym < s; sym++) {
             xi[0] = 1 - 2 * tx[2 * sym];
             xq[0] = 1 - 2 * tx[2 * sym + 1];
-            double si = 0.0, sq = 0.0;
-            for (int k = 0; k <= mem; k++) {
-                si += t.hi[k] * xi[k] - t.hq[k] * xq[k];
-                sq += t.hi[k] * xq[k] + t.hq[k] * xi[k];
-            }
-            for (int j = 0; j < EXTRA_TAPS; j++) {
-                int k = mem + 1 + j;
-                si += t.xi[j] * xi[k] - t.xq[j] * xq[k];
-                sq += t.xi[j] * xq[k] + t.xq[j] * xi[k];
-            }
-            double yi = si / 2.0, yq = sq / 2.0;
-            if (!clean) {
-                yi += sqrt(var) * rng_gauss(&r);
-                yq += sqrt(var) * rng_gauss(&r);
-            }
-            int qi = sat8(gain * yi), qq = sat8(gain * yq);
-            fprintf(f, "%04x\n", ((qq & 0xFF) << 8) | (qi & 0xFF));
-            for (int k = OLDER_MAX; k > 0; k--) {
-                xi[k] = xi[k - 1];
-                xq[k] = xq[k - 1];
-            }
+            send(f, &t, mem, xi, xq, sqrt(var), gain, clean ? NULL : &r);
         }
         fclose(f);
 
