@@ -13,8 +13,12 @@ typedef struct {
     uint32_t extra_lo;
     uint32_t extra_hi;
     uint64_t desc;
+    uint32_t est_ctrl;
+    uint32_t seq;
+    int est_valid;
+    uint32_t est_words[SRG_EST_WORDS];
     int nsamples;
-    int8_t y[SRG_MODEL_NMAX];
+    int8_t y[SRG_MODEL_NMAX + 2 * SRG_PILOT_MAX];
     int words;
     uint32_t bits[SRG_MODEL_NMAX / 32];
     uint8_t decisions[SRG_MODEL_NMAX];
@@ -56,6 +60,10 @@ void srg_dpi_frame_begin(void)
     state.status = 0;
     state.extra_lo = 0;
     state.extra_hi = 0;
+    state.est_ctrl = 0;
+    state.seq = SRG_PILOT_SEQ_RESET;
+    state.est_valid = 0;
+    memset(state.est_words, 0, sizeof state.est_words);
     memset(state.bits, 0, sizeof state.bits);
     memset(state.decisions, 0, sizeof state.decisions);
 }
@@ -91,10 +99,18 @@ void srg_dpi_desc(long long desc)
     state.desc = (uint64_t)desc;
 }
 
+/* Bits of ISI_EST other than ESTIMATE and PERIODS read as zero */
+void srg_dpi_est_ctrl(int est_ctrl, int seq)
+{
+    state.est_ctrl = (uint32_t)est_ctrl & 0x33u;
+    state.seq = (uint32_t)seq;
+}
+
 void srg_dpi_sample(int iq)
 {
-    if (state.nsamples >= SRG_MODEL_NMAX / 2) {
-        fprintf(stderr, "srg_dpi: more than %d samples in a frame\n", SRG_MODEL_NMAX / 2);
+    if (state.nsamples >= SRG_MODEL_NMAX / 2 + SRG_PILOT_MAX) {
+        fprintf(stderr, "srg_dpi: more than %d samples in a frame\n",
+                SRG_MODEL_NMAX / 2 + SRG_PILOT_MAX);
         state.nsamples++;
         return;
     }
@@ -103,10 +119,45 @@ void srg_dpi_sample(int iq)
     state.nsamples++;
 }
 
+/* Estimate of the frame's preamble and its register words */
+static void take_estimate(const srg_est_t *est)
+{
+    srg_est_words(current_build(), est, (int)(state.desc & 0xffffu), state.est_words);
+    state.est_valid = 1;
+}
+
+int srg_dpi_estimate(void)
+{
+    int len = srg_pilot_len(state.est_ctrl);
+    srg_est_t est;
+
+    state.est_valid = 0;
+    if (len == 0 || state.nsamples < len)
+        return 0;
+    srg_estimate(current_build(), state.est_ctrl, state.seq, state.y, &est);
+    take_estimate(&est);
+    return 1;
+}
+
+int srg_dpi_est_word(int index)
+{
+    if (!state.est_valid) {
+        fprintf(stderr, "srg_dpi: estimate word %d read with no estimate\n", index);
+        return 0;
+    }
+    if (index < 0 || index >= SRG_EST_WORDS) {
+        fprintf(stderr, "srg_dpi: estimate word %d out of range\n", index);
+        return 0;
+    }
+    return (int)state.est_words[index];
+}
+
 int srg_dpi_frame_run(void)
 {
     srg_isi_t isi;
     srg_outcome_t outcome;
+    srg_est_t est;
+    int len = srg_pilot_len(state.est_ctrl);
     uint32_t check = srg_code_check(current_build(), &state.code);
     int sigma = (int)((state.desc >> 24) & 0xff);
     int outer_max = (int)((state.desc >> 32) & 0x7) + 1;
@@ -119,16 +170,19 @@ int srg_dpi_frame_run(void)
         return -1;
     }
     n = srg_code_n(&state.code);
-    if (state.nsamples != n / 2) {
-        fprintf(stderr, "srg_dpi: frame has %d samples, the code needs %d\n", state.nsamples,
-                n / 2);
+    if (state.nsamples != len + n / 2) {
+        fprintf(stderr, "srg_dpi: frame has %d samples, the code and preamble need %d\n",
+                state.nsamples, len + n / 2);
         return -1;
     }
 
+    /* Decode the data samples with the taps of the estimation mode */
     srg_isi_from_words(&isi, state.taps_lo, state.taps_hi);
     srg_isi_extra_from_words(&isi, state.extra_lo, state.extra_hi);
-    srg_frame_decode_full(current_build(), &state.code, &isi, sigma, outer_max, inner, state.y,
-                          state.bits, state.decisions, &outcome);
+    if (srg_frame_decode_pilot(current_build(), &state.code, &isi, state.est_ctrl, state.seq,
+                               sigma, outer_max, inner, state.y, state.bits, state.decisions,
+                               &outcome, &est))
+        take_estimate(&est);
     state.words = srg_code_k(&state.code) / 32;
 
     /* Assemble the status word */
