@@ -13,7 +13,10 @@ void srg_dpi_code_ent(int index, int ent);
 void srg_dpi_taps(int lo, int hi);
 void srg_dpi_extra_taps(int lo, int hi);
 void srg_dpi_desc(long long desc);
+void srg_dpi_est_ctrl(int est_ctrl, int seq);
 void srg_dpi_sample(int iq);
+int srg_dpi_estimate(void);
+int srg_dpi_est_word(int index);
 int srg_dpi_frame_run(void);
 int srg_dpi_bits_word(int index);
 long long srg_dpi_status(void);
@@ -1973,6 +1976,705 @@ static void test_dpi(tally_t *tally)
     srg_dpi_build(3, 16384);
 }
 
+/* Tap estimation */
+
+#define PILOT_FRANK 0x78CCB400u
+#define PILOT_BEFORE 7
+
+typedef struct {
+    int taps;
+    int hi[SRG_EST_TAPS_MAX];
+    int hq[SRG_EST_TAPS_MAX];
+} channel_t;
+
+/* Periodic autocorrelation of a pilot sequence at shift d, real and imaginary parts */
+static void sequence_correlation(uint32_t seq, int d, int *re, int *im)
+{
+    int m;
+
+    *re = 0;
+    *im = 0;
+    for (m = 0; m < 16; m++) {
+        int a = (int)((seq >> (2 * m)) & 3u);
+        int b = (int)((seq >> (2 * ((m - d + 16) % 16))) & 3u);
+
+        /* x_a times the conjugate of x_b */
+        *re += sym_xi(a) * sym_xi(b) + sym_xq(a) * sym_xq(b);
+        *im += sym_xq(a) * sym_xi(b) - sym_xi(a) * sym_xq(b);
+    }
+}
+
+/* Samples of a frame with a preamble: PILOT_BEFORE random symbols, the preamble of seq
+   and the codeword in transmitted order (word may be NULL for a preamble alone),
+   through taps 0 to taps-1, which must be even; then uniform noise as transmit_extra */
+static int transmit_pilot(const srg_code_t *code, const channel_t *ch, uint32_t est_ctrl,
+                          uint32_t seq, const uint8_t *word, uint32_t *rng, int noise, int8_t *y)
+{
+    int len = srg_pilot_len(est_ctrl);
+    int nsym = word ? srg_code_n(code) / 2 : 0;
+    int total = len + nsym;
+    int *u = calloc((size_t)(PILOT_BEFORE + total), sizeof(int));
+    uint8_t *tx = NULL;
+    int i;
+    int k;
+
+    for (i = 0; i < PILOT_BEFORE; i++)
+        u[i] = rng_range(rng, 0, 3);
+    for (i = 0; i < len; i++)
+        u[PILOT_BEFORE + i] = (int)((seq >> (2 * ((i + 8) % 16))) & 3u);
+    if (word) {
+        tx = malloc((size_t)(2 * nsym));
+        for (i = 0; i < 2 * nsym; i++)
+            tx[srg_ileave_pos(code, i)] = word[i];
+        for (i = 0; i < nsym; i++)
+            u[PILOT_BEFORE + len + i] = tx[2 * i] | (tx[2 * i + 1] << 1);
+    }
+
+    for (i = 0; i < total; i++) {
+        int si = 0;
+        int sq = 0;
+
+        for (k = 0; k < ch->taps; k++) {
+            int sym = u[PILOT_BEFORE + i - k];
+
+            si += ch->hi[k] * sym_xi(sym) - ch->hq[k] * sym_xq(sym);
+            sq += ch->hi[k] * sym_xq(sym) + ch->hq[k] * sym_xi(sym);
+        }
+        y[2 * i] = (int8_t)(si / 2);
+        y[2 * i + 1] = (int8_t)(sq / 2);
+    }
+
+    /* Add noise from four uniform draws */
+    for (i = 0; noise > 0 && i < 2 * total; i++) {
+        int sum = y[i];
+        int d;
+
+        for (d = 0; d < 4; d++)
+            sum += rng_range(rng, -noise, noise);
+        y[i] = (int8_t)(sum > 127 ? 127 : (sum < -128 ? -128 : sum));
+    }
+    free(u);
+    free(tx);
+    return total;
+}
+
+/* Random even taps 0 to L+4 with a strong tap 0, whose samples stay within 8 bits */
+static void random_channel(const srg_build_t *build, uint32_t *rng, channel_t *ch)
+{
+    int k;
+
+    ch->taps = build->isi_mem + 5;
+    for (k = 0; k < SRG_EST_TAPS_MAX; k++) {
+        int limit = k <= build->isi_mem ? 6 : 4;
+
+        ch->hi[k] = k < ch->taps ? 2 * rng_range(rng, -limit, limit) : 0;
+        ch->hq[k] = k < ch->taps ? 2 * rng_range(rng, -limit, limit) : 0;
+    }
+    ch->hi[0] = 2 * rng_range(rng, 14, 20) * (rng_range(rng, 0, 1) ? 1 : -1);
+}
+
+static uint32_t tap_pair(int tap_i, int tap_q)
+{
+    return (uint32_t)(tap_i & 0xff) | ((uint32_t)(tap_q & 0xff) << 8);
+}
+
+/* Estimate registers written out from the taps by hand */
+static void expected_words(int mem, const channel_t *ch, int tag, int sat, uint32_t *words)
+{
+    words[0] = tap_pair(ch->hi[0], ch->hq[0]) | tap_pair(ch->hi[1], ch->hq[1]) << 16;
+    words[1] = tap_pair(ch->hi[2], ch->hq[2]);
+    if (mem == 3)
+        words[1] |= tap_pair(ch->hi[3], ch->hq[3]) << 16;
+    words[2] = tap_pair(ch->hi[mem + 1], ch->hq[mem + 1]) |
+               tap_pair(ch->hi[mem + 2], ch->hq[mem + 2]) << 16;
+    words[3] = tap_pair(ch->hi[mem + 3], ch->hq[mem + 3]) |
+               tap_pair(ch->hi[mem + 4], ch->hq[mem + 4]) << 16;
+    words[4] = (uint32_t)tag | (uint32_t)sat << 16;
+}
+
+static int est_differences(const srg_est_t *est, const channel_t *ch)
+{
+    int bad = est->taps != ch->taps;
+    int k;
+
+    for (k = 0; k < ch->taps && k < SRG_EST_TAPS_MAX; k++)
+        bad += (est->hi[k] != ch->hi[k]) + (est->hq[k] != ch->hq[k]);
+    return bad;
+}
+
+static int word_differences(const uint32_t *got, const uint32_t *want)
+{
+    int bad = 0;
+    int i;
+
+    for (i = 0; i < SRG_EST_WORDS; i++)
+        bad += got[i] != want[i];
+    return bad;
+}
+
+/* Frank sequence, its autocorrelation, preamble order and length */
+static void test_pilot_sequence(tally_t *tally)
+{
+    static const int preamble[24] = {0, 3, 0, 3, 0, 2, 3, 1, 0, 0, 0, 0, 0, 1, 3, 2,
+                                     0, 3, 0, 3, 0, 2, 3, 1};
+    uint32_t frank = 0;
+    int bad = 0;
+    int ctrl;
+    int a;
+    int b;
+    int d;
+    int i;
+    char what[96];
+
+    /* Build (1 + j) j^(ab) for symbol 4a + b and pack its indices */
+    for (a = 0; a < 4; a++) {
+        for (b = 0; b < 4; b++) {
+            int re = 1;
+            int im = 1;
+            int e;
+
+            for (e = 0; e < (a * b) % 4; e++) {
+                int t = re;
+
+                re = -im;
+                im = t;
+            }
+            frank |= (uint32_t)((re < 0) + 2 * (im < 0)) << (2 * (4 * a + b));
+        }
+    }
+    EXPECT_EQ(tally, frank, SRG_PILOT_SEQ_RESET, "Frank sequence from its formula");
+    EXPECT_EQ(tally, SRG_PILOT_SEQ_RESET, PILOT_FRANK, "PILOT_SEQ reset value");
+
+    for (d = 0; d < 16; d++) {
+        int re;
+        int im;
+
+        sequence_correlation(SRG_PILOT_SEQ_RESET, d, &re, &im);
+        sprintf(what, "Frank autocorrelation at shift %d, real part", d);
+        EXPECT_EQ(tally, re, d == 0 ? 32 : 0, what);
+        sprintf(what, "Frank autocorrelation at shift %d, imaginary part", d);
+        EXPECT_EQ(tally, im, 0, what);
+    }
+
+    /* Preamble symbols start with the cyclic prefix s_8 .. s_15 */
+    for (i = 0; i < 24; i++)
+        bad += srg_pilot_symbol(SRG_PILOT_SEQ_RESET, i) != preamble[i];
+    for (i = 24; i < 136; i++)
+        bad += srg_pilot_symbol(SRG_PILOT_SEQ_RESET, i) != preamble[8 + (i - 8) % 16];
+    EXPECT_EQ(tally, bad, 0, "Frank preamble symbols");
+
+    for (ctrl = 0; ctrl < 256; ctrl++) {
+        int want = (ctrl & 3) ? 8 + 16 * (1 << ((ctrl >> 4) & 3)) : 0;
+
+        sprintf(what, "preamble length of ISI_EST 0x%02x", ctrl);
+        EXPECT_EQ(tally, srg_pilot_len((uint32_t)ctrl), want, what);
+    }
+}
+
+/* Noise-free frames through even taps give the taps back, and decode */
+static void check_pilot_exact(tally_t *tally, const srg_build_t *build, int periods_log2,
+                              uint32_t seed)
+{
+    uint32_t est_ctrl = (uint32_t)(periods_log2 << 4) | SRG_EST_ALL;
+    srg_code_t code;
+    channel_t ch;
+    srg_isi_t profile;
+    srg_est_t est;
+    srg_outcome_t outcome;
+    uint8_t word[384];
+    uint8_t decisions[384];
+    uint32_t bits[8];
+    uint32_t words[SRG_EST_WORDS];
+    uint32_t want[SRG_EST_WORDS];
+    int8_t y[2 * (136 + 192)];
+    uint32_t rng = seed;
+    int bad = 0;
+    int k;
+    int i;
+    char what[96];
+
+    small_code(&code, 2, 1);
+    random_channel(build, &rng, &ch);
+    random_codeword(&code, &rng, word);
+    EXPECT_EQ(tally, transmit_pilot(&code, &ch, est_ctrl, SRG_PILOT_SEQ_RESET, word, &rng, 0, y),
+              8 + (16 << periods_log2) + 192, "preamble and data samples");
+
+    /* Give the profile other taps, so only the estimate can decode the frame */
+    memset(&profile, 0, sizeof profile);
+    profile.hi[0] = 64;
+    sprintf(what, "L %d M %d: frame has a preamble", build->isi_mem, 1 << periods_log2);
+    EXPECT_EQ(tally, srg_frame_decode_pilot(build, &code, &profile, est_ctrl, SRG_PILOT_SEQ_RESET,
+                                            64, 2, 2, y, bits, decisions, &outcome, &est),
+              1, what);
+    sprintf(what, "L %d M %d: estimated taps", build->isi_mem, 1 << periods_log2);
+    EXPECT_EQ(tally, est_differences(&est, &ch), 0, what);
+    sprintf(what, "L %d M %d: SAT", build->isi_mem, 1 << periods_log2);
+    EXPECT_EQ(tally, est.sat, 0, what);
+    for (k = 0; k < ch.taps; k++)
+        bad += est.ci[k] != 16 * (1 << periods_log2) * ch.hi[k] ||
+               est.cq[k] != 16 * (1 << periods_log2) * ch.hq[k];
+    sprintf(what, "L %d M %d: correlations are 16 M h_k", build->isi_mem, 1 << periods_log2);
+    EXPECT_EQ(tally, bad, 0, what);
+
+    srg_est_words(build, &est, 0xA5C3, words);
+    expected_words(build->isi_mem, &ch, 0xA5C3, 0, want);
+    sprintf(what, "L %d M %d: estimate register words", build->isi_mem, 1 << periods_log2);
+    EXPECT_EQ(tally, word_differences(words, want), 0, what);
+
+    bad = 0;
+    for (i = 0; i < 384; i++)
+        bad += decisions[i] != word[i];
+    sprintf(what, "L %d M %d: decoded with the estimate", build->isi_mem, 1 << periods_log2);
+    EXPECT_EQ(tally, bad, 0, what);
+    EXPECT_EQ(tally, outcome.converged, 1, what);
+    printf("    L %d M %d: taps 0 %d%+dj, %d taps, words %08x %08x %08x %08x, outer %d\n",
+           build->isi_mem, 1 << periods_log2, est.hi[0], est.hq[0], est.taps,
+           (unsigned)words[0], (unsigned)words[1], (unsigned)words[2], (unsigned)words[3],
+           outcome.outer);
+}
+
+static void test_pilot_exact(tally_t *tally)
+{
+    int m;
+
+    for (m = 0; m < 4; m++) {
+        check_pilot_exact(tally, &full_build, m, 70u + (uint32_t)m);
+        check_pilot_exact(tally, &reduced_build, m, 80u + (uint32_t)m);
+    }
+}
+
+/* Rounding of halves: one nonzero sample value a in each period, at preamble sample 8 */
+static void test_pilot_rounding(tally_t *tally)
+{
+    /* a, then the estimate of +a/16 and of -a/16 */
+    static const int cases[6][3] = {
+        {8, 1, 0}, {24, 2, -1}, {40, 3, -2}, {7, 0, 0}, {9, 1, -1}, {0, 0, 0},
+    };
+    int b;
+    int m;
+    int c;
+
+    for (b = 0; b < 2; b++) {
+        const srg_build_t *build = b == 0 ? &full_build : &reduced_build;
+
+        for (m = 0; m < 4; m++) {
+            uint32_t est_ctrl = (uint32_t)(m << 4) | SRG_EST_PUBLISH;
+            int len = srg_pilot_len(est_ctrl);
+
+            for (c = 0; c < 6; c++) {
+                int8_t y[2 * 136];
+                srg_est_t est;
+                int bad = 0;
+                int k;
+                int j;
+                char what[96];
+
+                memset(y, 0, sizeof y);
+                for (j = 0; j < 1 << m; j++)
+                    y[2 * (8 + 16 * j)] = (int8_t)cases[c][0];
+                srg_estimate(build, est_ctrl, SRG_PILOT_SEQ_RESET, y, &est);
+
+                /* cI_k = M a xI(p_(8-k)) and cQ_k = -M a xQ(p_(8-k)) */
+                for (k = 0; k < build->isi_mem + 5; k++) {
+                    int u = srg_pilot_symbol(SRG_PILOT_SEQ_RESET, 8 - k);
+
+                    bad += est.hi[k] != (sym_xi(u) > 0 ? cases[c][1] : cases[c][2]);
+                    bad += est.hq[k] != (sym_xq(u) > 0 ? cases[c][2] : cases[c][1]);
+                }
+                sprintf(what, "L %d M %d P %d: a = %d rounds", build->isi_mem, 1 << m, len,
+                        cases[c][0]);
+                EXPECT_EQ(tally, bad, 0, what);
+                EXPECT_EQ(tally, est.sat, 0, what);
+            }
+        }
+    }
+    printf("    halves +0.5, +1.5, +2.5 round to 1, 2, 3 and -0.5, -1.5, -2.5 to 0, -1, -2\n");
+}
+
+/* Saturation: samples g x(p_(i-k0)) give 2g at tap k0 and zero elsewhere */
+static void test_pilot_saturation(tally_t *tally)
+{
+    /* g real and imaginary, the limited result and SAT */
+    static const int cases[9][4] = {
+        {63, 0, 126, 0},   {64, 0, 127, 1},    {127, 0, 127, 1},
+        {-64, 0, -128, 0}, {-65, 0, -128, 1},  {-127, 0, -128, 1},
+        {0, 63, 126, 0},   {0, 64, 127, 1},    {0, -65, -128, 1},
+    };
+    int b;
+    int m;
+    int c;
+    int spot;
+    int beyond = 0;
+
+    for (b = 0; b < 2; b++) {
+        const srg_build_t *build = b == 0 ? &full_build : &reduced_build;
+        int taps = build->isi_mem + 5;
+
+        for (m = 0; m < 4; m += 3) {
+            uint32_t est_ctrl = (uint32_t)(m << 4) | SRG_EST_MAIN;
+            int len = srg_pilot_len(est_ctrl);
+
+            for (spot = 0; spot < 3; spot++) {
+                int k0 = spot == 0 ? 0 : (spot == 1 ? taps - 1 : 7);
+
+                for (c = 0; c < 9; c++) {
+                    int gi = cases[c][0];
+                    int gq = cases[c][1];
+                    int8_t y[2 * 136];
+                    uint32_t words[SRG_EST_WORDS];
+                    channel_t want;
+                    srg_est_t est;
+                    int i;
+                    char what[128];
+
+                    memset(y, 0, sizeof y);
+                    for (i = 8; i < len; i++) {
+                        int u = srg_pilot_symbol(SRG_PILOT_SEQ_RESET, i - k0);
+
+                        y[2 * i] = (int8_t)(gi * sym_xi(u) - gq * sym_xq(u));
+                        y[2 * i + 1] = (int8_t)(gi * sym_xq(u) + gq * sym_xi(u));
+                    }
+                    srg_estimate(build, est_ctrl, SRG_PILOT_SEQ_RESET, y, &est);
+
+                    /* Tap 7 lies beyond the reduced build's taps and leaves every estimate zero */
+                    memset(&want, 0, sizeof want);
+                    want.taps = taps;
+                    if (k0 < taps) {
+                        want.hi[k0] = gi ? cases[c][2] : 0;
+                        want.hq[k0] = gq ? cases[c][2] : 0;
+                    }
+                    sprintf(what, "L %d M %d tap %d g %d%+dj: estimate", build->isi_mem, 1 << m,
+                            k0, gi, gq);
+                    EXPECT_EQ(tally, est_differences(&est, &want), 0, what);
+                    sprintf(what, "L %d M %d tap %d g %d%+dj: SAT", build->isi_mem, 1 << m, k0,
+                            gi, gq);
+                    EXPECT_EQ(tally, est.sat, k0 < taps ? cases[c][3] : 0, what);
+                    srg_est_words(build, &est, 0x0102, words);
+                    sprintf(what, "L %d M %d tap %d g %d%+dj: EST_INFO", build->isi_mem, 1 << m,
+                            k0, gi, gq);
+                    EXPECT_EQ(tally, words[SRG_EST_WORD_INFO],
+                              0x0102u | (uint32_t)(k0 < taps ? cases[c][3] : 0) << 16, what);
+                    if (k0 >= taps)
+                        beyond++;
+
+                    /* The largest sum, 254 x 16 x 8, still fits 17 bits */
+                    if (m == 3 && k0 == 0 && gi == 127) {
+                        EXPECT_EQ(tally, est.ci[0], 32512, "correlation of g = 127 at M = 8");
+                        EXPECT_EQ(tally, est.cq[0], 0, "correlation of g = 127 at M = 8");
+                    }
+                }
+            }
+        }
+    }
+    printf("    %d cases of tap 7 beyond the reduced build\n", beyond);
+    expect(tally, beyond == 18, "cases beyond the reduced build", beyond, 18);
+}
+
+/* Expected estimate of a noise-free preamble through even taps, from the sequence's
+   periodic autocorrelation A(d): c_k = (M / 2) sum_j h_j A(k - j) */
+static void formula_estimate(const srg_build_t *build, uint32_t seq, int periods_log2,
+                             const channel_t *ch, channel_t *want, int *sat)
+{
+    int periods = 1 << periods_log2;
+    int k;
+    int j;
+
+    *sat = 0;
+    want->taps = build->isi_mem + 5;
+    memset(want->hi, 0, sizeof want->hi);
+    memset(want->hq, 0, sizeof want->hq);
+    for (k = 0; k < want->taps; k++) {
+        long ci = 0;
+        long cq = 0;
+        long vi;
+        long vq;
+
+        for (j = 0; j < ch->taps; j++) {
+            int re;
+            int im;
+
+            sequence_correlation(seq, k - j, &re, &im);
+            ci += (long)periods * (ch->hi[j] * re - ch->hq[j] * im) / 2;
+            cq += (long)periods * (ch->hi[j] * im + ch->hq[j] * re) / 2;
+        }
+        vi = floor_div(ci + 8 * periods, 16 * periods);
+        vq = floor_div(cq + 8 * periods, 16 * periods);
+        *sat |= vi < -128 || vi > 127 || vq < -128 || vq > 127;
+        want->hi[k] = (int)(vi < -128 ? -128 : (vi > 127 ? 127 : vi));
+        want->hq[k] = (int)(vq < -128 ? -128 : (vq > 127 ? 127 : vq));
+    }
+}
+
+/* Sequences without perfect autocorrelation give the formula's value, not the taps */
+static void test_pilot_other_sequences(tally_t *tally)
+{
+    static const uint32_t sequences[4] = {0x00000000u, 0x1B2D3C4Eu, 0x78CCB401u, 0xFFFF0000u};
+    int b;
+    int s;
+    int m;
+
+    for (b = 0; b < 2; b++) {
+        const srg_build_t *build = b == 0 ? &full_build : &reduced_build;
+
+        for (s = 0; s < 4; s++) {
+            for (m = 0; m < 4; m++) {
+                uint32_t est_ctrl = (uint32_t)(m << 4) | SRG_EST_PUBLISH;
+                uint32_t rng = 90u + (uint32_t)(16 * b + 4 * s + m);
+                int8_t y[2 * 136];
+                channel_t ch;
+                channel_t want;
+                srg_est_t est;
+                int sat;
+                int d;
+                int perfect = 1;
+                char what[96];
+
+                random_channel(build, &rng, &ch);
+                transmit_pilot(NULL, &ch, est_ctrl, sequences[s], NULL, &rng, 0, y);
+                srg_estimate(build, est_ctrl, sequences[s], y, &est);
+                formula_estimate(build, sequences[s], m, &ch, &want, &sat);
+                sprintf(what, "L %d M %d sequence %08x: estimate", build->isi_mem, 1 << m,
+                        (unsigned)sequences[s]);
+                EXPECT_EQ(tally, est_differences(&est, &want), 0, what);
+                EXPECT_EQ(tally, est.sat, sat, what);
+
+                /* Such a sequence mixes the taps */
+                for (d = 1; d < 16; d++) {
+                    int re;
+                    int im;
+
+                    sequence_correlation(sequences[s], d, &re, &im);
+                    perfect &= re == 0 && im == 0;
+                }
+                sprintf(what, "L %d M %d sequence %08x: estimate equals the taps",
+                        build->isi_mem, 1 << m, (unsigned)sequences[s]);
+                EXPECT_EQ(tally, perfect, 0, what);
+                EXPECT_EQ(tally, est_differences(&est, &ch) != 0, 1, what);
+                if (m == 0)
+                    printf("    L %d sequence %08x: tap 0 %d%+dj from %d%+dj, SAT %d\n",
+                           build->isi_mem, (unsigned)sequences[s], est.hi[0], est.hq[0],
+                           ch.hi[0], ch.hq[0], est.sat);
+            }
+        }
+    }
+}
+
+/* Modes replace the right taps, and a frame decodes with them */
+#define MODES_NOISE 13
+#define MODES_SIGMA 8
+
+static void check_pilot_modes(tally_t *tally, const srg_build_t *build, uint32_t seed)
+{
+    int mem = build->isi_mem;
+    srg_code_t code;
+    channel_t ch;
+    srg_isi_t profile;
+    srg_est_t est;
+    srg_outcome_t outcome[4];
+    srg_outcome_t plain;
+    uint8_t word[384];
+    uint8_t decisions[4][384];
+    uint8_t plain_decisions[384];
+    uint32_t bits[4][8];
+    uint32_t plain_bits[8];
+    int8_t y[2 * (136 + 192)];
+    uint32_t rng = seed;
+    int mode;
+    int k;
+    int changed = 0;
+    char what[96];
+
+    small_code(&code, 2, 1);
+    random_channel(build, &rng, &ch);
+    ch.hi[0] = 50;
+    ch.hq[0] = -8;
+    for (k = mem + 1; k < ch.taps; k++) {
+        ch.hi[k] = 2 * rng_range(&rng, 3, 6) * (k & 1 ? -1 : 1);
+        ch.hq[k] = 2 * rng_range(&rng, -4, 4);
+    }
+    random_codeword(&code, &rng, word);
+
+    /* Profile taps with tap 1 on and the extra taps negated */
+    memset(&profile, 0, sizeof profile);
+    for (k = 0; k < 4; k++) {
+        profile.hi[k] = (int8_t)(k > mem ? 33 : (k == 1 ? -ch.hi[k] : ch.hi[k]));
+        profile.hq[k] = (int8_t)(k > mem ? -33 : (k == 1 ? -ch.hq[k] : ch.hq[k]));
+        profile.xi[k] = (int8_t)(-ch.hi[mem + 1 + k]);
+        profile.xq[k] = (int8_t)(-ch.hq[mem + 1 + k]);
+    }
+
+    for (mode = 1; mode <= 3; mode++) {
+        uint32_t est_ctrl = (uint32_t)(1 << 4) | (uint32_t)mode;
+        int len = srg_pilot_len(est_ctrl);
+        srg_isi_t expect_isi = profile;
+        srg_isi_t applied = profile;
+        int bad = 0;
+        int i;
+
+        rng = seed + 1000u;
+        transmit_pilot(&code, &ch, est_ctrl, SRG_PILOT_SEQ_RESET, word, &rng, MODES_NOISE, y);
+        srg_frame_decode_pilot(build, &code, &profile, est_ctrl, SRG_PILOT_SEQ_RESET,
+                               MODES_SIGMA, 4, 2, y, bits[mode], decisions[mode], &outcome[mode],
+                               &est);
+
+        /* Write out the taps of the mode by hand */
+        if (mode >= 2) {
+            for (k = 0; k <= mem; k++) {
+                expect_isi.hi[k] = est.hi[k];
+                expect_isi.hq[k] = est.hq[k];
+            }
+        }
+        if (mode == 3) {
+            for (k = 0; k < 4; k++) {
+                expect_isi.xi[k] = est.hi[mem + 1 + k];
+                expect_isi.xq[k] = est.hq[mem + 1 + k];
+            }
+        }
+        srg_est_apply(build, &est, mode, &applied);
+        sprintf(what, "L %d mode %d: applied taps", mem, mode);
+        EXPECT_EQ(tally, memcmp(&applied, &expect_isi, sizeof applied) != 0, 0, what);
+
+        srg_frame_decode_full(build, &code, &expect_isi, MODES_SIGMA, 4, 2, y + 2 * len,
+                              plain_bits, plain_decisions, &plain);
+        bad += memcmp(&plain, &outcome[mode], sizeof plain) != 0;
+        bad += memcmp(plain_bits, bits[mode], 6 * sizeof plain_bits[0]) != 0;
+        for (i = 0; i < 384; i++)
+            bad += plain_decisions[i] != decisions[mode][i];
+        sprintf(what, "L %d mode %d: frame differs from a decode with the mode's taps", mem,
+                mode);
+        EXPECT_EQ(tally, bad, 0, what);
+        printf("    L %d mode %d: converged %d outer %d inner %d unsat %d\n", mem, mode,
+               outcome[mode].converged, outcome[mode].outer, outcome[mode].inner,
+               outcome[mode].unsat);
+    }
+
+    /* The modes must lead to different decodes for the check above to mean anything */
+    for (mode = 2; mode <= 3; mode++)
+        changed += memcmp(&outcome[mode], &outcome[mode - 1], sizeof plain) != 0 ||
+                   memcmp(decisions[mode], decisions[mode - 1], sizeof decisions[0]) != 0;
+    sprintf(what, "L %d: modes 1, 2 and 3 decode alike", mem);
+    EXPECT_EQ(tally, changed, 2, what);
+
+    /* Mode 0 has no preamble, whatever PERIODS holds */
+    rng = seed + 2000u;
+    transmit_pilot(&code, &ch, 0, SRG_PILOT_SEQ_RESET, word, &rng, MODES_NOISE, y);
+    sprintf(what, "L %d mode 0: frame has a preamble", mem);
+    EXPECT_EQ(tally, srg_frame_decode_pilot(build, &code, &profile, 0x30, 0, MODES_SIGMA, 4, 2,
+                                            y, bits[0], decisions[0], &outcome[0], &est),
+              0, what);
+    srg_frame_decode_full(build, &code, &profile, MODES_SIGMA, 4, 2, y, plain_bits,
+                          plain_decisions, &plain);
+    sprintf(what, "L %d mode 0: frame differs from a plain decode", mem);
+    EXPECT_EQ(tally, memcmp(&plain, &outcome[0], sizeof plain) != 0 ||
+                         memcmp(plain_decisions, decisions[0], sizeof plain_decisions) != 0,
+              0, what);
+}
+
+static void test_pilot_modes(tally_t *tally)
+{
+    check_pilot_modes(tally, &full_build, 111u);
+    check_pilot_modes(tally, &reduced_build, 112u);
+}
+
+static void feed_samples(const int8_t *y, int first, int count)
+{
+    int i;
+
+    for (i = first; i < first + count; i++)
+        srg_dpi_sample((y[2 * i] & 0xff) | ((y[2 * i + 1] & 0xff) << 8));
+}
+
+/* Estimation through the DPI layer against direct calls */
+static void check_dpi_pilot(tally_t *tally, const srg_build_t *build, uint32_t est_ctrl,
+                            uint32_t seq, uint32_t seed)
+{
+    uint32_t ctrl = est_ctrl & 0x33u;
+    int len = srg_pilot_len(ctrl);
+    srg_code_t code;
+    channel_t ch;
+    srg_isi_t profile;
+    srg_est_t est;
+    srg_outcome_t outcome;
+    uint8_t word[384];
+    uint8_t decisions[384];
+    uint32_t bits[8];
+    uint32_t words[SRG_EST_WORDS];
+    int8_t y[2 * (136 + 192)];
+    uint32_t rng = seed;
+    int bad = 0;
+    int i;
+    char what[96];
+
+    small_code(&code, 2, 1);
+    random_channel(build, &rng, &ch);
+    random_codeword(&code, &rng, word);
+    transmit_pilot(&code, &ch, ctrl, seq, word, &rng, 4, y);
+    strong_taps(&profile, 4);
+    srg_isi_extra_from_words(&profile, 0x06f20814u, 0x0206fc0au);
+    srg_frame_decode_pilot(build, &code, &profile, ctrl, seq, 48, 3, 2, y, bits, decisions,
+                           &outcome, &est);
+    srg_est_words(build, &est, 0x4D2E, words);
+
+    srg_dpi_build(build->isi_mem, build->nmax);
+    srg_dpi_frame_begin();
+    srg_dpi_code_hdr((int)srg_code_hdr_word(&code));
+    for (i = 0; i < code.nent; i++)
+        srg_dpi_code_ent(i, code.ent[i]);
+    srg_dpi_taps((int)0x10e80a3cu, (int)0x0406f80cu);
+    srg_dpi_extra_taps((int)0x06f20814u, (int)0x0206fc0au);
+    srg_dpi_desc(0x4D2ELL | (48LL << 24) | (2LL << 32) | (1LL << 36));
+    srg_dpi_est_ctrl((int)est_ctrl, (int)seq);
+
+    /* No estimate until the whole preamble is in */
+    feed_samples(y, 0, len - 1);
+    sprintf(what, "L %d ISI_EST %08x: estimate after P - 1 samples", build->isi_mem,
+            (unsigned)est_ctrl);
+    EXPECT_EQ(tally, srg_dpi_estimate(), 0, what);
+    feed_samples(y, len - 1, 1);
+    sprintf(what, "L %d ISI_EST %08x: estimate after P samples", build->isi_mem,
+            (unsigned)est_ctrl);
+    EXPECT_EQ(tally, srg_dpi_estimate(), 1, what);
+    for (i = 0; i < SRG_EST_WORDS; i++)
+        bad += (uint32_t)srg_dpi_est_word(i) != words[i];
+    sprintf(what, "L %d ISI_EST %08x: estimate words", build->isi_mem, (unsigned)est_ctrl);
+    EXPECT_EQ(tally, bad, 0, what);
+    EXPECT_EQ(tally, srg_dpi_est_word(SRG_EST_WORDS), 0, "estimate word out of range");
+    printf("    a message about estimate word 5 is expected here\n");
+
+    /* The data samples and the decode */
+    feed_samples(y, len, 192);
+    sprintf(what, "L %d ISI_EST %08x: bits words", build->isi_mem, (unsigned)est_ctrl);
+    EXPECT_EQ(tally, srg_dpi_frame_run(), 6, what);
+    sprintf(what, "L %d ISI_EST %08x: DPI frame differs", build->isi_mem, (unsigned)est_ctrl);
+    EXPECT_EQ(tally, dpi_differences(&outcome, bits, decisions, 6, 384), 0, what);
+    sprintf(what, "L %d ISI_EST %08x: status tag", build->isi_mem, (unsigned)est_ctrl);
+    EXPECT_EQ(tally, srg_dpi_status() & 0xffff, 0x4D2E, what);
+    bad = 0;
+    for (i = 0; i < SRG_EST_WORDS; i++)
+        bad += (uint32_t)srg_dpi_est_word(i) != words[i];
+    sprintf(what, "L %d ISI_EST %08x: estimate words after the run", build->isi_mem,
+            (unsigned)est_ctrl);
+    EXPECT_EQ(tally, bad, 0, what);
+
+    /* A new frame has estimation off until told, so the same samples are too many */
+    srg_dpi_frame_begin();
+    feed_samples(y, 0, len + 192);
+    sprintf(what, "L %d ISI_EST %08x: estimate after frame_begin", build->isi_mem,
+            (unsigned)est_ctrl);
+    EXPECT_EQ(tally, srg_dpi_estimate(), 0, what);
+    EXPECT_EQ(tally, srg_dpi_frame_run(), -1, what);
+    printf("    a message about %d samples is expected here\n", len + 192);
+    srg_dpi_build(3, 16384);
+}
+
+static void test_dpi_pilot(tally_t *tally)
+{
+    check_dpi_pilot(tally, &full_build, 0x23u, SRG_PILOT_SEQ_RESET, 121u);
+    check_dpi_pilot(tally, &reduced_build, 0x32u, SRG_PILOT_SEQ_RESET, 122u);
+    check_dpi_pilot(tally, &full_build, 0xFFFFFF8Du, SRG_PILOT_SEQ_RESET, 123u);
+    check_dpi_pilot(tally, &reduced_build, 0x13u, 0x1B2D3C4Eu, 124u);
+}
+
 static int write_isi(tally_t *tally, const char *path, const char *text)
 {
     FILE *file = fopen(path, "w");
@@ -2203,6 +2905,13 @@ int main(int argc, char **argv)
     run_test(&tally, "decode_wrong_llrs", test_decode_wrong_llrs);
     run_test(&tally, "frame_random", test_frame_random);
     run_test(&tally, "dpi", test_dpi);
+    run_test(&tally, "pilot_sequence", test_pilot_sequence);
+    run_test(&tally, "pilot_exact", test_pilot_exact);
+    run_test(&tally, "pilot_rounding", test_pilot_rounding);
+    run_test(&tally, "pilot_saturation", test_pilot_saturation);
+    run_test(&tally, "pilot_other_sequences", test_pilot_other_sequences);
+    run_test(&tally, "pilot_modes", test_pilot_modes);
+    run_test(&tally, "dpi_pilot", test_dpi_pilot);
     run_test(&tally, "loaders", test_loaders);
     run_test(&tally, "case_files", test_case_files);
 
