@@ -11,11 +11,17 @@ static void usage(void)
     fprintf(stderr,
             "usage: srg_model_cli --code F.code --isi F.isi --sym F.sym --desc HEX\n"
             "                     [--mem 2|3] [--out PREFIX] [--no-extra]\n"
+            "                     [--est HEX [--seq HEX] [--profile-taps]]\n"
             "       srg_model_cli --check F.code [--mem 2|3]\n"
             "Decodes one frame. F.sym holds one sample a line as 4 hex digits (Q in the\n"
             "high byte). The bits words go to PREFIX.bits and the status word to\n"
             "PREFIX.stat, or both to standard output. --no-extra decodes with the\n"
-            "extra taps of F.isi left out.\n");
+            "extra taps of F.isi left out.\n"
+            "--est gives the ISI_EST value of the profile and --seq the pilot sequence\n"
+            "(default 78CCB400). With ESTIMATE set, F.sym starts with the preamble, and\n"
+            "EST_TAPS_LO, EST_TAPS_HI, EST_EXTRA_LO, EST_EXTRA_HI and EST_INFO go to\n"
+            "PREFIX.est, or to standard output after the bits. --profile-taps decodes\n"
+            "the data samples with the taps of F.isi whatever the mode.\n");
     exit(2);
 }
 
@@ -63,11 +69,17 @@ int main(int argc, char **argv)
     unsigned long long desc = 0;
     int have_desc = 0;
     int no_extra = 0;
+    int profile_taps = 0;
+    uint32_t est_ctrl = 0;
+    uint32_t seq = SRG_PILOT_SEQ_RESET;
+    uint32_t est_words[SRG_EST_WORDS];
+    srg_est_t est;
+    int pilots;
     srg_build_t build = {3, SRG_MODEL_NMAX};
     srg_code_t code;
     srg_isi_t isi;
     srg_outcome_t outcome;
-    static int8_t y[SRG_MODEL_NMAX];
+    static int8_t y[SRG_MODEL_NMAX + 2 * SRG_PILOT_MAX];
     static uint32_t bits[SRG_MODEL_NMAX / 32];
     unsigned long long status;
     FILE *bits_file = stdout;
@@ -78,6 +90,10 @@ int main(int argc, char **argv)
     for (i = 1; i < argc; i++) {
         if (!strcmp(argv[i], "--no-extra")) {
             no_extra = 1;
+            continue;
+        }
+        if (!strcmp(argv[i], "--profile-taps")) {
+            profile_taps = 1;
             continue;
         }
         if (i + 1 >= argc)
@@ -95,7 +111,11 @@ int main(int argc, char **argv)
         else if (!strcmp(argv[i], "--desc")) {
             desc = strtoull(argv[++i], NULL, 16);
             have_desc = 1;
-        } else if (!strcmp(argv[i], "--mem")) {
+        } else if (!strcmp(argv[i], "--est"))
+            est_ctrl = (uint32_t)strtoul(argv[++i], NULL, 16) & 0x33u;
+        else if (!strcmp(argv[i], "--seq"))
+            seq = (uint32_t)strtoul(argv[++i], NULL, 16);
+        else if (!strcmp(argv[i], "--mem")) {
             build.isi_mem = atoi(argv[++i]);
             if (build.isi_mem != 2 && build.isi_mem != 3)
                 usage();
@@ -124,16 +144,22 @@ int main(int argc, char **argv)
                 (unsigned)srg_code_check(&build, &code));
         return 1;
     }
-    nsamples = read_samples(sym_path, y, SRG_MODEL_NMAX / 2);
-    if (nsamples != srg_code_n(&code) / 2) {
-        fprintf(stderr, "srg_model_cli: %s holds %d samples, the code needs %d\n", sym_path,
-                nsamples, srg_code_n(&code) / 2);
+    pilots = srg_pilot_len(est_ctrl);
+    nsamples = read_samples(sym_path, y, SRG_MODEL_NMAX / 2 + SRG_PILOT_MAX);
+    if (nsamples != pilots + srg_code_n(&code) / 2) {
+        fprintf(stderr, "srg_model_cli: %s holds %d samples, the code and preamble need %d\n",
+                sym_path, nsamples, pilots + srg_code_n(&code) / 2);
         return 1;
     }
 
+    /* Keep the profile's taps by decoding in mode 1, which still estimates */
+    if (profile_taps && pilots)
+        est_ctrl = (est_ctrl & ~3u) | SRG_EST_PUBLISH;
+
     /* Decode and assemble the status word */
-    srg_frame_decode(&build, &code, &isi, (int)((desc >> 24) & 0xff), (int)((desc >> 32) & 7) + 1,
-                     (int)((desc >> 36) & 3) + 1, y, bits, &outcome);
+    srg_frame_decode_pilot(&build, &code, &isi, est_ctrl, seq, (int)((desc >> 24) & 0xff),
+                           (int)((desc >> 32) & 7) + 1, (int)((desc >> 36) & 3) + 1, y, bits, NULL,
+                           &outcome, &est);
     status = desc & 0xffffu;
     status |= (unsigned long long)outcome.converged << 19;
     status |= (unsigned long long)outcome.outer << 20;
@@ -159,6 +185,27 @@ int main(int argc, char **argv)
     if (out) {
         fclose(bits_file);
         fclose(stat_file);
+    }
+
+    /* Write the estimate registers */
+    if (pilots) {
+        FILE *est_file = stdout;
+
+        srg_est_words(&build, &est, (int)(desc & 0xffffu), est_words);
+        if (out) {
+            char path[4096];
+
+            snprintf(path, sizeof path, "%s.est", out);
+            est_file = fopen(path, "w");
+            if (!est_file) {
+                fprintf(stderr, "srg_model_cli: cannot write %s\n", path);
+                return 1;
+            }
+        }
+        for (i = 0; i < SRG_EST_WORDS; i++)
+            fprintf(est_file, "%08x\n", (unsigned)est_words[i]);
+        if (out)
+            fclose(est_file);
     }
     return 0;
 }

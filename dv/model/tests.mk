@@ -119,6 +119,77 @@ define model_extra_zero
 
 endef
 
+# Even taps 48-6j, 10+4j, -6+2j and 4-2j with the extra taps above, so that
+# clean samples are exact and the estimate must equal the taps
+MODEL_EVEN_WORDS := 040afa30 fe0402fa $(MODEL_EXTRA_WORDS)
+MODEL_EVEN_FULL  := 040afa30 fe0402fa f80c10ec fc060cf6
+MODEL_EVEN_RED   := 040afa30 000002fa f80c10ec fc060cf6
+
+# Clean frames with a preamble give the taps back (memory, periods, ISI_EST, words)
+define model_pilot_exact
+	@$(MODEL_BUILDER) --code $(MODEL_CASE_DIR)/c576_z96.code --gen $(MODEL_CASE_DIR)/c576_z96.gen \
+	    --isi $(MODEL_DIR)/frames/even.isi --ebn0 10 --seed 5 --frames 1 --mem $(1) --clean \
+	    --preamble $(2) --out $(MODEL_DIR)/frames/even_m$(1)_p$(2) > /dev/null
+	@prefix=$(MODEL_DIR)/frames/even_m$(1)_p$(2); \
+	 $(MODEL_CLI) --code $(MODEL_CASE_DIR)/c576_z96.code --isi $(MODEL_DIR)/frames/even.isi \
+	     --sym $${prefix}_0.sym --desc 00000037ff005a17 --mem $(1) --est $(3) --out $$prefix || exit 1; \
+	 printf '%s\n' $(4) 00005a17 > $$prefix.want; \
+	 if ! cmp -s $$prefix.est $$prefix.want; then \
+	     echo "FAIL L $(1) M $(2): estimate $$(cat $$prefix.est | tr '\n' ' ')"; exit 1; fi; \
+	 echo "  ok L $(1) M $(2): estimate $$(cat $$prefix.est | tr '\n' ' ')"
+
+endef
+
+# Noisy frames with a preamble decode in every mode (code, isi file, memory)
+define model_pilot_one
+	@$(MODEL_BUILDER) --code $(MODEL_CASE_DIR)/$(1).code --gen $(MODEL_CASE_DIR)/$(1).gen \
+	    --isi $(2) --ebn0 10 --seed 9 --frames 2 --mem $(3) --preamble 2 \
+	    --out $(MODEL_DIR)/frames/$(1)_p$(3) > /dev/null
+	@sigma=$$(grep -v '^//' $(MODEL_DIR)/frames/$(1)_p$(3).sigma | head -1); \
+	 for fr in 0 1; do \
+	     prefix=$(MODEL_DIR)/frames/$(1)_p$(3)_$$fr; \
+	     for est in 11 12 13; do \
+	         $(MODEL_CLI) --code $(MODEL_CASE_DIR)/$(1).code --isi $(2) --sym $$prefix.sym \
+	             --desc 00000037$${sigma}000000 --mem $(3) --est $$est --out $${prefix}_$$est || exit 1; \
+	         stat=$$(cat $${prefix}_$$est.stat); \
+	         if ! cmp -s $${prefix}_$$est.bits $$prefix.info; then \
+	             echo "FAIL $(1) L $(3) frame $$fr ISI_EST $$est: bits differ, status $$stat"; exit 1; fi; \
+	         if [ $$(( (0x$$stat >> 19) & 1 )) -ne 1 ]; then \
+	             echo "FAIL $(1) L $(3) frame $$fr ISI_EST $$est: not converged, status $$stat"; exit 1; fi; \
+	     done; \
+	     $(MODEL_CLI) --code $(MODEL_CASE_DIR)/$(1).code --isi $(2) --sym $$prefix.sym \
+	         --desc 00000037$${sigma}000000 --mem $(3) --est 13 --profile-taps --out $${prefix}_own || exit 1; \
+	     for f in stat bits est; do \
+	         if ! cmp -s $${prefix}_own.$$f $${prefix}_11.$$f; then \
+	             echo "FAIL $(1) L $(3) frame $$fr: --profile-taps differs from mode 1 in .$$f"; exit 1; fi; \
+	     done; \
+	     echo "  ok $(1) L $(3) frame $$fr: modes 1 to 3 $$(cat $${prefix}_11.stat) $$(cat $${prefix}_12.stat) $$(cat $${prefix}_13.stat), estimate $$(head -2 $${prefix}_13.est | tr '\n' ' ')"; \
+	 done
+
+endef
+
+# A preamble leaves the information bits alone, and on a channel without memory
+# the data samples too
+define model_pilot_data
+	@$(MODEL_BUILDER) --code $(MODEL_CASE_DIR)/c576_z96.code --gen $(MODEL_CASE_DIR)/c576_z96.gen \
+	    --isi $(MODEL_CASE_DIR)/noisi.isi --ebn0 3 --seed 4 --frames 2 \
+	    --out $(MODEL_DIR)/frames/plain > /dev/null
+	@for periods in 1 2 4 8; do \
+	     $(MODEL_BUILDER) --code $(MODEL_CASE_DIR)/c576_z96.code --gen $(MODEL_CASE_DIR)/c576_z96.gen \
+	         --isi $(MODEL_CASE_DIR)/noisi.isi --ebn0 3 --seed 4 --frames 2 --preamble $$periods \
+	         --out $(MODEL_DIR)/frames/pre$$periods > /dev/null; \
+	     for fr in 0 1; do \
+	         if ! cmp -s $(MODEL_DIR)/frames/plain_$$fr.info $(MODEL_DIR)/frames/pre$${periods}_$$fr.info || \
+	            ! tail -n 288 $(MODEL_DIR)/frames/pre$${periods}_$$fr.sym | cmp -s - $(MODEL_DIR)/frames/plain_$$fr.sym; then \
+	             echo "FAIL M $$periods frame $$fr: the preamble changes the data"; exit 1; fi; \
+	         if [ $$(wc -l < $(MODEL_DIR)/frames/pre$${periods}_$$fr.sym) -ne $$((288 + 8 + 16 * periods)) ]; then \
+	             echo "FAIL M $$periods frame $$fr: wrong sample count"; exit 1; fi; \
+	     done; \
+	 done; \
+	 echo "  ok preambles of 1, 2, 4 and 8 periods leave the bits and data samples unchanged"
+
+endef
+
 test-model_frames: $(MODEL_CLI) $(MODEL_BUILDER)
 	@rm -rf $(MODEL_DIR)/frames
 	@mkdir -p $(MODEL_DIR)/frames
@@ -138,4 +209,15 @@ test-model_frames: $(MODEL_CLI) $(MODEL_BUILDER)
 	 if [ $$changed -eq 0 ]; then echo "FAIL extra-tap frames never exercise cancellation"; exit 1; fi
 	$(call model_extra_zero,c576_z96,ftn080_m3,3)
 	$(call model_extra_zero,r05_2048,ftn080_m2,2)
+	@echo "model_frames: estimates from clean frames with a preamble"
+	@printf '%s\n' $(MODEL_EVEN_WORDS) > $(MODEL_DIR)/frames/even.isi
+	$(call model_pilot_exact,3,1,03,$(MODEL_EVEN_FULL))
+	$(call model_pilot_exact,3,8,33,$(MODEL_EVEN_FULL))
+	$(call model_pilot_exact,2,2,13,$(MODEL_EVEN_RED))
+	$(call model_pilot_exact,2,4,23,$(MODEL_EVEN_RED))
+	@echo "model_frames: frames with a preamble at 10 dB in modes 1 to 3"
+	$(call model_pilot_one,c576_z96,$(MODEL_DIR)/frames/ftn080_m3_extra.isi,3)
+	$(call model_pilot_one,r05_2048,$(MODEL_DIR)/frames/ftn080_m2_extra.isi,2)
+	$(call model_pilot_one,r05_2048,$(MODEL_CASE_DIR)/ftn080_m3.isi,3)
+	$(call model_pilot_data)
 	@echo "model_frames: passed"
