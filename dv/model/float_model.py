@@ -15,6 +15,10 @@ import numpy as np
 
 CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
 ILV_M = {0: 1, 1: 2, 2: 4}
+PILOT_SEQ = 0x78CCB400
+PILOT_PREFIX = 8
+PILOT_PERIOD = 16
+EXTRA_TAPS = 4
 
 
 def data_lines(path):
@@ -155,6 +159,8 @@ def load_extra_taps(path, use_float):
     return tap_pairs(path, words[2:], use_float, "float extra")
 
 
+# Branch outputs of taps 0 to mem, one set for all frames (taps of shape
+# (mem + 1,)) or one a frame (taps of shape (mem + 1, frames))
 class Trellis:
     def __init__(self, taps, mem):
         self.mem = mem
@@ -163,7 +169,7 @@ class Trellis:
         b = np.arange(self.branches)
         u = [(b >> (2 * k)) & 3 for k in range(mem + 1)]
         x = [(1 - 2 * (uk & 1)) + 1j * (1 - 2 * (uk >> 1)) for uk in u]
-        self.s_half = sum(taps[k] * x[k] for k in range(mem + 1)) / 2
+        self.s_half = sum(np.multiply.outer(x[k], taps[k]) for k in range(mem + 1)) / 2
         self.u0 = u[0]
         self.prev = b >> 2
         self.next = b % self.states
@@ -195,8 +201,8 @@ def equalize(trellis, y, var, apriori):
                     np.maximum(0, a_i) + np.maximum(0, -a_q),
                     np.maximum(0, -a_i) + np.maximum(0, a_q),
                     np.maximum(0, a_i) + np.maximum(0, a_q)], axis=1)
-    sr = trellis.s_half.real[None, :, None]
-    sq = trellis.s_half.imag[None, :, None]
+    sr = trellis.s_half.real.reshape(1, trellis.branches, -1)
+    sq = trellis.s_half.imag.reshape(1, trellis.branches, -1)
 
     # Keep every branch cost for the backward pass, filled a chunk at a time
     chunk = 32
@@ -292,16 +298,42 @@ def soft_symbols(apriori):
 
 
 # Subtract the interference of the extra taps, taken as taps mem+1 onwards,
-# with soft symbols of zero before the frame
+# with soft symbols of zero before the frame. The extra taps are one set for
+# all frames, shape (4,), or one a frame, shape (frames, 4).
 def cancel(y, extra, mem, apriori):
     xs = soft_symbols(apriori)
     s = y.shape[1]
     out = y.copy()
+    if extra.ndim == 2:
+        for j in range(extra.shape[1]):
+            delay = mem + 1 + j
+            if delay < s:
+                out[:, delay:] -= extra[:, j:j + 1] * xs[:, :s - delay] / 2
+        return out
     for j, g in enumerate(extra):
         delay = mem + 1 + j
         if g != 0 and delay < s:
             out[:, delay:] -= g * xs[:, :s - delay] / 2
     return out
+
+
+# Preamble symbols of doc/algorithm.rst, section Tap estimation
+def pilot_symbols(seq, periods):
+    i = np.arange(PILOT_PREFIX + PILOT_PERIOD * periods)
+    u = (seq >> (2 * ((i + PILOT_PREFIX) % PILOT_PERIOD))) & 3
+    return (1 - 2 * (u & 1)) + 1j * (1 - 2 * (u >> 1))
+
+
+# Estimate taps 0 to mem+4 from the preamble samples y_pilot (frames, P) by the
+# block's correlation, h_k = c_k / 16 M, without rounding or limits
+def estimate_taps(y_pilot, seq, periods, mem):
+    p = pilot_symbols(seq, periods)
+    count = len(p)
+    if y_pilot.shape[-1] != count:
+        raise ValueError("expected %d preamble samples, got %d" % (count, y_pilot.shape[-1]))
+    c = np.stack([y_pilot[:, PILOT_PREFIX:] @ np.conj(p[PILOT_PREFIX - k:count - k])
+                  for k in range(mem + 1 + EXTRA_TAPS)], axis=1)
+    return c / (PILOT_PERIOD * periods)
 
 
 class Receiver:
@@ -321,6 +353,8 @@ class Receiver:
         extra = load_extra_taps(path, float_taps)
         self.channel_taps = self.taps if extra is None else np.concatenate([self.taps, extra])
         self.extra = extra if use_extra and extra is not None and extra.any() else None
+        self.profile_extra = extra if extra is not None else np.zeros(EXTRA_TAPS, dtype=complex)
+        self.use_extra = use_extra
         self.trellis = Trellis(self.taps, mem)
         self.perm = self.code.interleaver()
 
@@ -329,7 +363,11 @@ class Receiver:
         energy = np.sum(np.abs(self.channel_taps) ** 2)
         return energy / (8 * rate * 10 ** (ebn0 / 10))
 
-    def frames(self, rng, nf, var):
+    # Random frames through the channel. With pilots (complex preamble
+    # symbols) the preamble goes ahead of the data through the same channel,
+    # its noise is drawn after the data's, and the preamble samples are
+    # returned too.
+    def frames(self, rng, nf, var, pilots=None):
         info = rng.integers(0, 2, size=(nf, self.code.k), dtype=np.uint8)
         parity = (info.astype(np.float32) @ self.gen.T).astype(np.int64) & 1
         cw = np.concatenate([info, parity.astype(np.uint8)], axis=1)
@@ -340,14 +378,46 @@ class Receiver:
         mem = len(taps) - 1
         before = ((1 - 2 * rng.integers(0, 2, (nf, mem)))
                   + 1j * (1 - 2 * rng.integers(0, 2, (nf, mem))))
-        full = np.concatenate([before[:, ::-1], x], axis=1)
-        s = x.shape[1]
+        if pilots is None:
+            full = np.concatenate([before[:, ::-1], x], axis=1)
+            s = x.shape[1]
+            y = sum(taps[k] * full[:, mem - k:mem - k + s] for k in range(mem + 1)) / 2
+            noise = rng.standard_normal(y.shape) + 1j * rng.standard_normal(y.shape)
+            return info, y + np.sqrt(var) * noise
+
+        # Send the preamble and the data as one stream
+        count = len(pilots)
+        full = np.concatenate([before[:, ::-1], np.broadcast_to(pilots, (nf, count)), x], axis=1)
+        s = count + x.shape[1]
         y = sum(taps[k] * full[:, mem - k:mem - k + s] for k in range(mem + 1)) / 2
-        noise = rng.standard_normal(y.shape) + 1j * rng.standard_normal(y.shape)
-        return info, y + np.sqrt(var) * noise
+        shape = (nf, x.shape[1])
+        noise = rng.standard_normal(shape) + 1j * rng.standard_normal(shape)
+        shape = (nf, count)
+        pilot_noise = rng.standard_normal(shape) + 1j * rng.standard_normal(shape)
+        noise = np.concatenate([pilot_noise, noise], axis=1)
+        y = y + np.sqrt(var) * noise
+        return info, y[:, count:], y[:, :count]
+
+    # Taps 0 to mem+4 of each frame in an estimation mode: 1 the profile's, 2
+    # the estimate's taps 0 to mem with the profile's extra taps, 3 the estimate
+    def mode_taps(self, estimate, mode):
+        nf = estimate.shape[0]
+        profile = np.concatenate([self.taps, self.profile_extra])
+        if mode == 1:
+            return np.tile(profile, (nf, 1))
+        if mode == 2:
+            return np.concatenate([estimate[:, :self.mem + 1],
+                                   np.tile(self.profile_extra, (nf, 1))], axis=1)
+        if mode == 3:
+            return estimate.copy()
+        raise ValueError("estimation mode %r" % mode)
 
     # Outer loop of doc/algorithm.rst, section Outer loop, without windows or limits
-    def decode(self, y, var, outer, inner):
+    #
+    # taps, when given, holds taps 0 to mem+4 of each frame (frames, mem + 5),
+    # which replace the profile's: taps 0 to mem in the trellis and the rest
+    # cancelled, unless the receiver leaves extra taps out.
+    def decode(self, y, var, outer, inner, taps=None):
         nf = y.shape[0]
         code = self.code
         dec = Decoder(code)
@@ -359,9 +429,15 @@ class Receiver:
         active = np.arange(nf)
         for p in range(1, outer + 1):
             ya = y[active]
-            if self.extra is not None and p > 1:
-                ya = cancel(ya, self.extra, self.mem, apriori[active])
-            ext = equalize(self.trellis, ya, var, apriori[active])
+            if taps is None:
+                trellis = self.trellis
+                if self.extra is not None and p > 1:
+                    ya = cancel(ya, self.extra, self.mem, apriori[active])
+            else:
+                trellis = Trellis(taps[active, :self.mem + 1].T, self.mem)
+                if self.use_extra and p > 1:
+                    ya = cancel(ya, taps[active, self.mem + 1:], self.mem, apriori[active])
+            ext = equalize(trellis, ya, var, apriori[active])
             lam = ext[:, self.perm]
             posts = dec.run(lam, p == 1, inner)
             for it, post in enumerate(posts, 1):
@@ -387,12 +463,18 @@ class Receiver:
 
 
 def fer_batch(args):
-    code, isi, mem, float_taps, scale, use_extra, ebn0, outer, inner, nf, seed = args
+    code, isi, mem, float_taps, scale, use_extra, ebn0, outer, inner, nf, seed, est = args
     rx = Receiver(code, isi, mem, float_taps, scale, use_extra)
     rng = np.random.default_rng(seed)
     var = rx.variance(ebn0)
-    info, y = rx.frames(rng, nf, var)
-    bits, done, used_outer, used_inner = rx.decode(y, var, outer, inner)
+    mode, periods, seq = est
+    if mode:
+        info, y, y_pilot = rx.frames(rng, nf, var, pilot_symbols(seq, periods))
+        taps = rx.mode_taps(estimate_taps(y_pilot, seq, periods, mem), mode)
+    else:
+        info, y = rx.frames(rng, nf, var)
+        taps = None
+    bits, done, used_outer, used_inner = rx.decode(y, var, outer, inner, taps)
     errors = (bits != info).any(axis=1)
     iters = (used_outer - 1) * inner + used_inner
     return int(errors.sum()), int(done.sum()), int(iters.sum()), int((bits != info).sum())
@@ -405,6 +487,9 @@ def cmd_fer(opts):
              "integer" if opts.int_taps else "float", opts.mem,
              "extra taps cancelled" if rx.extra is not None else "no cancellation",
              opts.outer, opts.inner))
+    if opts.estimate:
+        print("estimation mode %d, preamble of %d periods, sequence %08x"
+              % (opts.estimate, opts.periods, opts.seq))
     print("%8s %8s %8s %10s %10s %10s %8s" % ("Eb/N0", "frames", "errors", "FER", "BER",
                                               "converged", "iters"))
     sys.stdout.flush()
@@ -415,7 +500,8 @@ def cmd_fer(opts):
         start = time.time()
         while frames < opts.frames and errors < opts.errors:
             work = [(opts.code, opts.isi, opts.mem, not opts.int_taps, opts.scale, not opts.no_extra,
-                     ebn0, opts.outer, opts.inner, opts.batch, [opts.seed, point, batch + j])
+                     ebn0, opts.outer, opts.inner, opts.batch, [opts.seed, point, batch + j],
+                     (opts.estimate, opts.periods, opts.seq))
                     for j in range(opts.jobs)]
             batch += opts.jobs
             for e, c, it, be in pool.map(fer_batch, work):
@@ -444,8 +530,19 @@ def cmd_decode(opts):
         words = [int(w, 16) for w in data_lines(path)]
         yi = np.array([((w & 0xFF) ^ 0x80) - 0x80 for w in words], dtype=float)
         yq = np.array([(((w >> 8) & 0xFF) ^ 0x80) - 0x80 for w in words], dtype=float)
-        bits, done, used_outer, used_inner = rx.decode((yi + 1j * yq)[None, :], var,
-                                                       opts.outer, opts.inner)
+        y = (yi + 1j * yq)[None, :]
+        taps = None
+        count = PILOT_PREFIX + PILOT_PERIOD * opts.periods if opts.estimate else 0
+        if y.shape[1] != count + rx.code.n // 2:
+            raise SystemExit("%s holds %d samples, the code and preamble need %d"
+                             % (path, y.shape[1], count + rx.code.n // 2))
+        if opts.estimate:
+            estimate = estimate_taps(y[:, :count], opts.seq, opts.periods, opts.mem)
+            taps = rx.mode_taps(estimate, opts.estimate)
+            y = y[:, count:]
+            print("%s: estimate %s" % (path, " ".join("%.2f%+.2fj" % (h.real, h.imag)
+                                                      for h in estimate[0])))
+        bits, done, used_outer, used_inner = rx.decode(y, var, opts.outer, opts.inner, taps)
         status = "converged" if done[0] else "not converged"
         info_path = path[:-4] + ".info"
         match = ""
@@ -454,6 +551,15 @@ def cmd_decode(opts):
                              for r in range(32)], dtype=np.uint8)
             match = ", info %s" % ("matches" if (want == bits[0]).all() else "differs")
         print("%s: %s, outer %d inner %d%s" % (path, status, used_outer[0], used_inner[0], match))
+
+
+def add_estimate_options(p):
+    p.add_argument("--estimate", type=int, default=0, choices=(0, 1, 2, 3),
+                   help="estimation mode of the ISI profile, 0 for no preamble")
+    p.add_argument("--periods", type=int, default=1, choices=(1, 2, 4, 8),
+                   help="pilot periods M of the preamble")
+    p.add_argument("--seq", type=lambda text: int(text, 16), default=PILOT_SEQ,
+                   help="pilot sequence in hex, 16 symbols of two bits")
 
 
 def main():
@@ -475,6 +581,7 @@ def main():
     p.add_argument("--scale", type=int, help="normalization in sixteenths instead of the profile's")
     p.add_argument("--no-extra", action="store_true",
                    help="leave the extra taps out of the receiver, not the channel")
+    add_estimate_options(p)
     p.set_defaults(func=cmd_fer)
     p = sub.add_parser("check", help="CHECK_ERR mask of code profiles")
     p.add_argument("--mem", type=int, default=3, choices=(2, 3))
@@ -488,6 +595,7 @@ def main():
     p.add_argument("--outer", type=int, default=4)
     p.add_argument("--inner", type=int, default=2)
     p.add_argument("--no-extra", action="store_true", help="leave the extra taps out of the receiver")
+    add_estimate_options(p)
     p.add_argument("sym", nargs="+")
     p.set_defaults(func=cmd_decode)
     opts = parser.parse_args()

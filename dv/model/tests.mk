@@ -221,3 +221,13 @@ test-model_frames: $(MODEL_CLI) $(MODEL_BUILDER)
 	$(call model_pilot_one,r05_2048,$(MODEL_CASE_DIR)/ftn080_m3.isi,3)
 	$(call model_pilot_data)
 	@echo "model_frames: passed"
+
+# Floating-point model: tap estimation, frame taps and the estimate of the
+# bit-exact model on the builder's frames
+TESTS += model_float
+
+.PHONY: test-model_float
+
+test-model_float: $(MODEL_CLI) $(MODEL_BUILDER)
+	@rm -rf $(MODEL_DIR)/float
+	python3 dv/model/test_float_model.py $(MODEL_DIR) $(MODEL_DIR)/float
