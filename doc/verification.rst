@@ -26,10 +26,12 @@ File                   Contents
                        recursions, LLRs
 ``srg_model_dec.c``    Layered min-sum pass with persistent compressed messages
 ``srg_model_frame.c``  Outer loop, stop rule, status fields, information words
+``srg_model_pilot.c``  Preamble symbols, tap estimate, estimate registers, taps
+                       of each mode, frames with a preamble
 ``srg_dpi.c``          Scalar DPI-C layer for the SystemVerilog testbenches
 ``srg_model_cli.c``    Command line, used by the accuracy run
-``srg_frames.c``       Frame builder: encoder, interleaver, QPSK, ISI with extra
-                       taps, AWGN
+``srg_frames.c``       Frame builder: encoder, interleaver, QPSK, pilot
+                       preamble, ISI with extra taps, AWGN
 ``float_model.py``     Floating-point full-frame receiver, NumPy
 =====================  =========================================================
 
@@ -69,6 +71,129 @@ on the extra taps, and a two-word file builds the same frames as before.
 ``-20+16j``, ``12-8j``, ``-10+12j`` and ``6-4j`` at 10 dB with and without
 cancellation, and checks that two zero extra tap words build the same frames
 as the two-word file.
+
+Tap estimation in the models
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The bit-exact estimate of :doc:`algorithm` is computed by these functions
+of ``srg_model.h``:
+
+==========================  ===================================================
+Function                    Result
+==========================  ===================================================
+``srg_pilot_len``           ``P`` of an ``ISI_EST`` value, 0 when ``ESTIMATE``
+                            is 0
+``srg_pilot_symbol``        Symbol index of preamble symbol ``i``
+``srg_estimate``            Correlations, rounded taps 0 to ``L+4`` and
+                            ``SAT`` from the ``P`` preamble samples
+``srg_est_words``           ``EST_TAPS_LO`` to ``EST_EXTRA_HI`` and
+                            ``EST_INFO`` of an estimate and a tag
+``srg_est_apply``           The profile's taps with those of the mode replaced
+``srg_frame_decode_pilot``  Estimate and decode of a frame whose samples start
+                            with the preamble
+==========================  ===================================================
+
+A frame in mode 0 goes straight to ``srg_frame_decode_full``, so frames
+without a preamble decode exactly as before. In mode 2 or 3 at the reduced
+size, the tap 3 field of the profile is left as it was, because that build
+ignores it.
+
+The DPI layer keeps the frame's ``ISI_EST`` value and pilot sequence, given
+with ``srg_dpi_est_ctrl`` and reset by ``srg_dpi_frame_begin`` to 0 and
+0x78CCB400. Bits of the ``ISI_EST`` value other than ``ESTIMATE`` and
+``PERIODS`` are ignored, as in the register. ``srg_dpi_estimate`` returns 1
+once ``P`` samples have been given, and ``srg_dpi_est_word`` then returns the
+five register words, with the tag of the last descriptor given.
+``srg_dpi_frame_run`` expects ``P + S`` samples and decodes in the frame's
+mode. It also leaves the frame's estimate for ``srg_dpi_est_word``.
+
+The frame builder writes a preamble with ``--preamble M`` (1, 2, 4 or 8) and
+takes the pilot sequence from ``--seq HEX`` (0x78CCB400 by default). The
+``.sym`` file then holds the ``P`` pilot samples and then the ``S`` data
+samples. The preamble and the data pass through taps 0 to ``L+4`` as one
+symbol stream, so the first data samples also see the last pilot symbols. The
+seven symbols before the preamble are drawn as those before a frame without
+one. The preamble's noise comes from a third random stream, seeded from the
+four splitmix64 outputs after those of the older symbols' stream, and is
+drawn I then Q for each sample. The information bits and the noise of the
+data samples therefore do not depend on the preamble. The noise variance and
+``sigma`` follow from Eb/N0 of the data alone, because the preamble carries
+no information bits. ``--clean`` and ``--rails`` apply to the preamble too.
+Without ``--preamble`` the outputs are those of the release 1.1 builder. This
+was compared byte for byte on eleven sets of the testbench and of
+``test-model_frames``, at both ISI memories and with ``--rails`` and
+``--clean``.
+
+The command line takes the ``ISI_EST`` value with ``--est HEX`` and the pilot
+sequence with ``--seq HEX``. With ``ESTIMATE`` set it expects ``P + S``
+samples, decodes in the mode and writes the five estimate words to
+``PREFIX.est``. ``--profile-taps`` decodes the same data samples with the
+profile's own taps (mode 1), which gives the accuracy run its comparison.
+
+The floating-point model estimates from the unquantized samples:
+
+=================================================  ============================================
+Entry point                                        Use
+=================================================  ============================================
+``pilot_symbols(seq, periods)``                    The ``P`` complex preamble symbols
+``estimate_taps(y_pilot, seq, periods, mem)``      ``y_pilot`` of shape (frames, ``P``) to taps
+                                                   0 to ``mem+4`` of shape (frames, ``mem+5``),
+                                                   ``h_k = c_k / 16M`` without rounding or limits
+``Receiver.mode_taps(estimate, mode)``             Taps 0 to ``mem+4`` of each frame in mode 1, 2
+                                                   or 3, with the profile's unquantized taps
+``Receiver.decode(y, var, outer, inner, taps)``    ``taps`` of shape (frames, ``mem+5``) replace
+                                                   the profile's, taps 0 to ``mem`` in the
+                                                   trellis and the rest cancelled
+``Receiver.frames(rng, nf, var, pilots)``          Frames with the preamble ahead of the data,
+                                                   returning the data and the preamble samples
+=================================================  ============================================
+
+``decode`` cancels the last four taps unless the receiver was made with
+``use_extra=False``. Its ``y`` holds the data samples only. ``frames`` draws
+the preamble's noise after that of the data. The ``fer`` and ``decode``
+commands take ``--estimate MODE``, ``--periods M`` and ``--seq HEX``. Without
+``taps`` or ``pilots`` the model draws and decodes exactly as before.
+
+``test-model`` checks that the sequence 0x78CCB400 is the Frank sequence of
+its formula, with periodic autocorrelation 32 at shift 0 and 0 at every
+other shift, the preamble order and ``P`` of every ``ISI_EST`` value. It then
+checks, at both sizes and for M = 1, 2, 4 and 8:
+
+- Noise-free frames through even taps 0 to ``L+4`` give those taps, the
+  correlations ``16 M h_k``, the register words written out by hand, and a
+  correct decode in mode 3.
+- Halves are rounded up: +0.5, +1.5 and +2.5 give 1, 2 and 3, and -0.5,
+  -1.5 and -2.5 give 0, -1 and -2.
+- Estimates of 2g at tap 0 and tap ``L+4`` are limited at 127 and -128 in
+  I and Q, with ``SAT`` in ``EST_INFO`` only when a component was limited, and
+  a tap beyond ``L+4`` leaves the estimate at zero.
+- Four sequences without perfect autocorrelation give the value of the
+  formula, computed from the sequence's periodic autocorrelation, and not
+  the taps.
+- In modes 1, 2 and 3 a noisy frame decodes exactly as
+  ``srg_frame_decode_full`` with the taps of the mode written out by hand,
+  and the three modes give different results. Mode 0 ignores ``PERIODS``.
+- The DPI functions agree with the direct calls, and
+  ``srg_dpi_frame_begin`` turns estimation off.
+
+The checksums of the extrinsic LLRs without cancellation are unchanged, so
+frames without a preamble give the release 1.1 results.
+
+``test-model_frames`` builds clean frames with a preamble through the even
+taps ``48-6j``, ``10+4j``, ``-6+2j`` and ``4-2j`` and the extra taps above,
+and checks that the command line gives exactly those taps at both sizes.
+It decodes frames with a preamble of two periods at 10 dB in modes 1 to 3,
+checks that ``--profile-taps`` gives mode 1, and checks that a preamble of
+1 to 8 periods changes neither the information bits nor, on a channel
+without ISI, the data samples.
+
+``test-model_float`` checks the floating-point estimate: exact taps from
+noise-free preambles at both sizes, the sum of the taps from a constant
+sequence, and, rounded and limited, the bit-exact model's estimate words on
+twelve builder frames. Taps given frame by frame that equal the profile's
+must decode exactly as the profile. Estimates at 8 dB must lie within six
+standard deviations (``sqrt(var / 8M)`` for each component) of the channel's
+taps, and frames decoded with them must be correct in every mode.
 
 Test inputs
 -----------
