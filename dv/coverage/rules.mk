@@ -88,7 +88,7 @@ $(foreach test,$(DEC_RVL_TESTS),$(eval $(call cov_test,dec-reduced-$(test)-vl,de
 # Equalizer, with the C model built beforehand as in its own tests
 #
 # The equalizer and front end builds also take the cover points, whose
-# cancellation points are bound into srg_bcjr_ctl and srg_cancel.
+# cancellation points are bound into srg_eq and srg_cancel.
 COV_CANCEL_COVER := dv/coverage/srg_cover.sv
 
 COV_EQ_MODEL_OBJ := $(COV_DIR)/eq_model/srg_model_eq.o

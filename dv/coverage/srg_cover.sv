@@ -219,18 +219,28 @@ bind srg_top srg_cover u_cover (
 // Streams 0 to 3 are engine 0 forward and backward, then engine 1 forward
 // and backward. The engine boundary word is the one above engine 1's forward
 // warm-up word, which comes at the start of every pass with two engines.
+//
+// The steps are taken at the front end outputs, where each tag leaves with
+// its cancelled sample. The input sample and the context flag are delayed by
+// SRG_CANCEL_LAT to meet them.
 module srg_cover_cancel (
     input wire                                          clk,
     input wire                                          rst_n,
     input wire                                          eq_start,
     input wire                                          eq_first_pass,
     input wire                                          eq_busy,
-    input wire [  `SRG_EQ_STREAMS*`SRG_EQ_TAG_W-1:0]    m_tag,
-    input wire [`SRG_EQ_STREAMS*`SRG_EQ_CONTEXT_W-1:0]  m_context
+    input wire [ `SRG_EQ_STREAMS*`SRG_EQ_SAMPLE_W-1:0]  stream_sample,
+    input wire [`SRG_EQ_STREAMS*`SRG_EQ_CONTEXT_W-1:0]  stream_context,
+    input wire [    `SRG_EQ_STREAMS*`SRG_EXTRA_W-1:0]   extra,
+    input wire [ `SRG_EQ_STREAMS*`SRG_EQ_SAMPLE_W-1:0]  cancel_sample,
+    input wire [    `SRG_EQ_STREAMS*`SRG_EQ_TAG_W-1:0]  cancel_tag
 );
 
     localparam TAG_W        = `SRG_EQ_TAG_W;
     localparam CONTEXT_W    = `SRG_EQ_CONTEXT_W;
+    localparam SAMPLE_W     = `SRG_EQ_SAMPLE_W;
+    localparam EXTRA_W      = `SRG_EXTRA_W;
+    localparam LATENCY      = `SRG_CANCEL_LAT;
     localparam WORD_W       = `SRG_EQ_TAG_WORD_W;
     localparam WINDOW_SHIFT = `SRG_WIN_LOG2 - 4;
     localparam OFFSET_W     = 4;
@@ -238,7 +248,7 @@ module srg_cover_cancel (
     // Split the streams
     wire [            3:0] step_valid;
     wire [            3:0] step_window;
-    wire [            3:0] step_context;
+    wire [            3:0] step_cancelled;
     wire [   WORD_W-1:0]   step_word   [0:3];
     wire [ OFFSET_W-1:0]   step_offset [0:3];
     wire [            3:0] window_bottom;
@@ -247,16 +257,36 @@ module srg_cover_cancel (
 
     generate
         for (k = 0; k < 4; k = k + 1) begin : g_stream
-            wire [    TAG_W-1:0] tag = m_tag[k*TAG_W +: TAG_W];
+            wire [   TAG_W-1:0] tag = cancel_tag[k*TAG_W +: TAG_W];
+            wire [SAMPLE_W-1:0] sample_in;
+            wire [SAMPLE_W-1:0] sample_out;
+            wire                taps_nonzero;
+            reg  [SAMPLE_W-1:0] sample_reg  [0:LATENCY-1];
+            reg  [ LATENCY-1:0] context_reg;
+            integer             stage;
 
-            assign step_valid[k]    = tag[`SRG_EQ_TAG_VALID];
-            assign step_window[k]   = tag[`SRG_EQ_TAG_WINDOW];
-            assign step_context[k]  = |m_context[k*CONTEXT_W +: CONTEXT_W];
-            assign step_word[k]     = tag[`SRG_EQ_TAG_WORD_LSB +: WORD_W];
-            assign step_offset[k]   = tag[`SRG_EQ_TAG_OFFSET];
-            assign window_bottom[k] = step_word[k][WINDOW_SHIFT-1:0] == {WINDOW_SHIFT{1'b0}} &&
-                                      step_word[k][WORD_W-1:WINDOW_SHIFT] != {(WORD_W-WINDOW_SHIFT){1'b0}} &&
-                                      step_offset[k] < `SRG_EQ_LOWER;
+            // Delay the input sample and the context flag
+            always @(posedge clk) begin
+                sample_reg[0]  <= stream_sample[k*SAMPLE_W +: SAMPLE_W];
+                context_reg[0] <= |stream_context[k*CONTEXT_W +: CONTEXT_W];
+                for (stage = 1; stage < LATENCY; stage = stage + 1) begin
+                    sample_reg[stage]  <= sample_reg[stage-1];
+                    context_reg[stage] <= context_reg[stage-1];
+                end
+            end
+
+            assign sample_in    = sample_reg[LATENCY-1];
+            assign sample_out   = cancel_sample[k*SAMPLE_W +: SAMPLE_W];
+            assign taps_nonzero = |extra[k*EXTRA_W +: EXTRA_W];
+
+            assign step_valid[k]     = tag[`SRG_EQ_TAG_VALID];
+            assign step_window[k]    = tag[`SRG_EQ_TAG_WINDOW];
+            assign step_cancelled[k] = context_reg[LATENCY-1] && taps_nonzero && sample_out != sample_in;
+            assign step_word[k]      = tag[`SRG_EQ_TAG_WORD_LSB +: WORD_W];
+            assign step_offset[k]    = tag[`SRG_EQ_TAG_OFFSET];
+            assign window_bottom[k]  = step_word[k][WINDOW_SHIFT-1:0] == {WINDOW_SHIFT{1'b0}} &&
+                                       step_word[k][WORD_W-1:WINDOW_SHIFT] != {(WORD_W-WINDOW_SHIFT){1'b0}} &&
+                                       step_offset[k] < `SRG_EQ_LOWER;
         end
     endgenerate
 
@@ -282,15 +312,15 @@ module srg_cover_cancel (
     // Backward step on the lowest word of window 1 or above, with pairs from below
     wire backward_boundary;
 
-    assign backward_boundary = (step_valid[1] && step_window[1] && window_bottom[1] && step_context[1]) ||
-                               (step_valid[3] && step_window[3] && window_bottom[3] && step_context[3]);
+    assign backward_boundary = (step_valid[1] && step_window[1] && window_bottom[1] && step_cancelled[1]) ||
+                               (step_valid[3] && step_window[3] && window_bottom[3] && step_cancelled[3]);
 
     cov_cancel_backward_boundary: cover property (@(posedge clk) disable iff (!rst_n)
         backward_boundary);
     cov_cancel_engine1_warmup: cover property (@(posedge clk) disable iff (!rst_n)
-        step_valid[2] && !step_window[2] && step_context[2]);
+        step_valid[2] && !step_window[2] && step_cancelled[2]);
     cov_cancel_engine_boundary: cover property (@(posedge clk) disable iff (!rst_n)
-        step_valid[1] && !step_window[1] && step_context[1] && !first_pass_reg &&
+        step_valid[1] && !step_window[1] && step_cancelled[1] && !first_pass_reg &&
         boundary_valid_reg && step_word[1] == boundary_word_reg);
 
 endmodule
@@ -307,14 +337,19 @@ module srg_cover_cancel_limit (
 
 endmodule
 
-bind srg_bcjr_ctl srg_cover_cancel u_cover_cancel (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .eq_start     (eq_start),
-    .eq_first_pass(eq_first_pass),
-    .eq_busy      (eq_busy),
-    .m_tag        (m_tag),
-    .m_context    (m_context)
+// Bind where the pass control and the four front ends are both seen
+bind srg_eq srg_cover_cancel u_cover_cancel (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .eq_start      (eq_start),
+    .eq_first_pass (eq_first_pass),
+    .eq_busy       (eq_busy),
+    .stream_sample (stream_sample),
+    .stream_context(stream_context),
+    .extra         ({g_cancel[3].u_cancel.extra_reg, g_cancel[2].u_cancel.extra_reg,
+                     g_cancel[1].u_cancel.extra_reg, g_cancel[0].u_cancel.extra_reg}),
+    .cancel_sample (cancel_sample),
+    .cancel_tag    (cancel_tag)
 );
 
 bind srg_cancel srg_cover_cancel_limit u_cover_limit (
