@@ -253,19 +253,23 @@ The cover points of cancellation are:
 Cover point                       Case
 ================================  ==================================================
 ``cov_cancel_backward_boundary``  A backward step on the lowest word of window 1 or
-                                  above, at an offset below ``L+4``, with a nonzero
-                                  context, which comes from the hand-off
-``cov_cancel_engine1_warmup``     A step of engine 1's forward warm-up with a
-                                  nonzero context
+                                  above, at an offset below ``L+4``, where part of
+                                  the context comes from the hand-off
+``cov_cancel_engine1_warmup``     A step of engine 1's forward warm-up
 ``cov_cancel_engine_boundary``    A backward warm-up step of engine 0's last window
-                                  with a nonzero context on a later pass, which
-                                  comes from the boundary copy
+                                  on a later pass, whose context comes from the
+                                  boundary copy
 ``cov_cancel_sample_limited``     ``sample_limited`` high in any stream
 ================================  ==================================================
 
-They are bound into ``srg_bcjr_ctl`` and ``srg_cancel``, so ``make
-coverage`` counts them in the equalizer and front end unit runs as well as
-in the top-level runs.
+The first three count a step only when the pass's extra taps in the stream's
+front end (``extra_reg``) and the step's context are nonzero and the
+cancelled sample (``m_sample``) differs from the input sample (``s_sample``)
+of ``SRG_CANCEL_LAT`` cycles before. A hit therefore shows that cancellation
+changed a sample at that step. These three are bound into ``srg_eq``, which
+sees the pass control and all four front ends, and are counted in the
+equalizer unit runs and the top-level runs. ``cov_cancel_sample_limited`` is
+bound into ``srg_cancel`` and is also counted in the front end unit run.
 
 Measurements
 ------------
@@ -519,12 +523,14 @@ the arms of their conditional operators become branch points. ``srg_eq``,
 ``srg_dec``, ``srg_acs_pick`` and ``srg_ram_1p`` hold only instances and
 assignments, so they have no points at all, and the products and sums of
 ``srg_cancel`` count only through their conditional arms. The figures
-therefore overstate what was exercised. The three context points of
-cancellation (``cov_cancel_backward_boundary``,
-``cov_cancel_engine1_warmup`` and ``cov_cancel_engine_boundary``) ask for a
-nonzero context but not for nonzero extra taps. ``tb-main-vl``, whose taps
-``ftn080_m3`` have no extra taps, reaches all three, so a hit does not by
-itself show a cancelled sample at that step.
+therefore overstate what was exercised. Of the top-level runs, only the
+cancellation tests with extra taps (``cancel_windows``, ``cancel_profiles``,
+``cancel_abort``, ``cancel_early``, ``cancel_rails`` and
+``cancel_throughput``) reach the three context points of cancellation.
+``cov_cancel_backward_boundary`` takes offsets up to ``L+3``. Above offset
+``L`` some of the context pairs come from the word itself, so a hit there
+can come from those pairs alone. The point also does not tell engine 0's
+backward stream from engine 1's.
 
 Accuracy
 --------

@@ -256,7 +256,7 @@ Other open items:
 | Timing margin | Full-size synthesis meets the layout estimate by 2.7 ps, on the port path from `rst_n` through the reset fan-out to `s_axis_desc_tready`, which the reset rule of `doc/interface.rst` makes combinational. The layout of the reduced build meets it with more than 750 ps. The energy table path before repair has read between +29 and +220 ps from run to run without any change to the equalizer. |
 | Accuracy of cancellation on `r05_2048` | The loss of -0.008 dB meets the 0.2 dB limit, but its 95% interval (-0.242 to 0.206 dB) reaches past it, because the two bit-exact points that bracket FER 1e-2 (1.09e-2 at 3.80 dB, 9.76e-3 at 3.84 dB) are almost equal. The gain of cancellation there, 0.031 dB (-0.163 to 0.250), cannot be told from zero. More errors at those points would narrow both (`make accuracy-cancel`, `dv/accuracy/results.rst`). The run covers `ftn050_m3` only, not the `_m2` or tau 0.55 sets. |
 | Cancellation with strong extra taps | In the model, hand-made extra taps as large as the main tap (for example -30+24j after `ftn080_m3`, 10 dB) left more unsatisfied checks with cancellation than without, in every frame tried. The gain is measured only on `ftn050_m3`, whose extra taps hold 1.9 % of the response energy. |
-| Cancellation cover points | `cov_cancel_backward_boundary`, `cov_cancel_engine1_warmup` and `cov_cancel_engine_boundary` count a step with a nonzero context whether or not its extra taps are nonzero, so a hit does not show that a sample was changed at that step. The four front ends share each point. |
+| Cancellation cover points | The three context points count only steps at which the front end changed the sample, but `cov_cancel_backward_boundary` takes offsets up to L+3 of a window's lowest word. Above offset L some context pairs come from the word itself, so a hit there need not involve the hand-off. The point also counts the backward streams of both engines together (`doc/verification.rst`, section Coverage). |
 | Equivalence of `srg_cancel` alone | The unit-by-unit check of the layout gave no answer for `srg_cancel` in 2,220 s. The whole synthesized netlist, `srg_cancel` included, is proved equal to the RTL with the synthesis stage files as hints (`syn/README.rst`). |
 | Mutant waiver | The one waived row (m019) is argued equivalent at the ports in its reason, without a proof. |
 | Area | Arrays of 4,096 bits or less stay in flip-flops by the wrapper rule, about 25,000 registers of them in the interleaver of the reduced build. The four branch-metric pipelines are about 40% of the cells. |
