@@ -6,6 +6,7 @@ rtl/srg_prof_check.v
 rtl/srg_ingress.v
 rtl/srg_loop.v
 rtl/srg_egress.v
+rtl/srg_pilot.v
 rtl/srg_cancel.v
 rtl/srg_bmu.v
 rtl/srg_bmu_pipe.v
