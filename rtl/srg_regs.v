@@ -18,14 +18,16 @@ module srg_regs #(
     output wire                       s_apb_pslverr,
     output wire                       irq,
 
-    output wire                      ctrl_enable,
-    output wire                      ctrl_flush,
-    output wire                      ctrl_abort,
-    output wire [               3:0] code_valid,
-    output wire [               3:0] isi_valid,
-    output wire [  4*`SRG_HDR_W-1:0] code_hdr_flat,
-    output wire [ 4*`SRG_TAPS_W-1:0] isi_taps_flat,
-    output wire [4*`SRG_EXTRA_W-1:0] isi_extra_flat,
+    output wire                         ctrl_enable,
+    output wire                         ctrl_flush,
+    output wire                         ctrl_abort,
+    output wire [                  3:0] code_valid,
+    output wire [                  3:0] isi_valid,
+    output wire [     4*`SRG_HDR_W-1:0] code_hdr_flat,
+    output wire [    4*`SRG_TAPS_W-1:0] isi_taps_flat,
+    output wire [   4*`SRG_EXTRA_W-1:0] isi_extra_flat,
+    output wire [4*`SRG_EST_CTRL_W-1:0] isi_est_flat,
+    output wire [ `SRG_PILOT_SEQ_W-1:0] pilot_seq_cfg,
 
     input  wire                       prof_rd_en,
     input  wire [                1:0] prof_rd_sel,
@@ -40,7 +42,13 @@ module srg_regs #(
     input wire                  ev_stat_valid,
     input wire [`SRG_RES_W-1:0] ev_stat_result,
     input wire                  ev_stat_converged,
-    input wire [           5:0] ev_stat_iters
+    input wire [           5:0] ev_stat_iters,
+
+    input wire                    est_valid,
+    input wire [`SRG_TAPS*16-1:0] est_taps,
+    input wire [`SRG_EXTRA_W-1:0] est_extra,
+    input wire                    est_sat,
+    input wire [            15:0] est_tag
 );
 
     localparam PROFILES = 4;
@@ -114,6 +122,12 @@ module srg_regs #(
     wire [           1:0] ent_sel;
     wire [ENT_ADDR_W-1:0] ent_index;
 
+    // Estimation register decode
+    wire                  hit_est;
+    wire                  hit_est_read_only;
+    wire                  est_write_refused;
+    wire [          31:0] est_read_data;
+
     assign hit_id = (addr_word == `SRG_REG_ID);
     assign hit_ctrl = (addr_word == `SRG_REG_CTRL);
     assign hit_status = (addr_word == `SRG_REG_STATUS);
@@ -138,11 +152,11 @@ module srg_regs #(
     assign ent_sel = ent_block[1:0] - ENT_BLOCK_FIRST[1:0];
     assign ent_index = addr_word[9:2];
 
-    assign hit_read_only = hit_id | hit_status | hit_check_err;
+    assign hit_read_only = hit_id | hit_status | hit_check_err | hit_est_read_only;
     assign hit_any       = hit_read_only | hit_ctrl | hit_irq_status | hit_irq_enable | hit_prof_valid
                          | hit_cnt_admitted | hit_cnt_decoded | hit_cnt_converged | hit_cnt_rejected
                          | hit_cnt_aborted | hit_cnt_iters | hit_code_hdr | hit_isi_taps | hit_isi_extra
-                         | hit_ent;
+                         | hit_ent | hit_est;
 
     // Control, interrupt and validity registers
     reg                   ctrl_enable_reg;
@@ -305,6 +319,29 @@ module srg_regs #(
         .err      (walk_result)
     );
 
+    // Estimation registers
+    srg_regs_est #(
+        .COUNT_W(CNT_W)
+    ) u_est (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .addr_word    (addr_word),
+        .write_data   (s_apb_pwdata),
+        .write_done   (apb_write_done),
+        .isi_valid    (isi_valid_reg),
+        .hit          (hit_est),
+        .hit_read_only(hit_est_read_only),
+        .write_refused(est_write_refused),
+        .read_data    (est_read_data),
+        .isi_est_flat (isi_est_flat),
+        .pilot_seq_cfg(pilot_seq_cfg),
+        .est_valid    (est_valid),
+        .est_taps     (est_taps),
+        .est_extra    (est_extra),
+        .est_sat      (est_sat),
+        .est_tag      (est_tag)
+    );
+
     // PROF_VALID write
     //
     // Profiles that the write sets are walked one after another. Bits that
@@ -380,6 +417,9 @@ module srg_regs #(
         if (s_apb_pwrite & hit_isi_extra & isi_valid_reg[taps_sel]) begin
             apb_error_next = 1'b1;
         end
+        if (s_apb_pwrite & est_write_refused) begin
+            apb_error_next = 1'b1;
+        end
     end
 
     // Select the read data
@@ -440,6 +480,9 @@ module srg_regs #(
         end
         if (hit_ent) begin
             read_data[ENT_W-1:0] = apb_ent_rdata;
+        end
+        if (hit_est) begin
+            read_data = est_read_data;
         end
         if (s_apb_pwrite | ~hit_any) begin
             read_data = 32'd0;
