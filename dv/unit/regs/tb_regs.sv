@@ -51,6 +51,15 @@ module tb_regs;
     wire  [  4*`SRG_TAPS_W-1:0] isi_taps_flat;
     wire  [ 4*`SRG_EXTRA_W-1:0] isi_extra_flat;
     wire  [          ENT_W-1:0] prof_rd_data;
+    wire  [4*`SRG_EST_CTRL_W-1:0] isi_est_flat;
+    wire  [ `SRG_PILOT_SEQ_W-1:0] pilot_seq_cfg;
+
+    // Estimator side
+    logic                    est_valid = 1'b0;
+    logic [`SRG_TAPS*16-1:0] est_taps = '0;
+    logic [`SRG_EXTRA_W-1:0] est_extra = '0;
+    logic                    est_sat = 1'b0;
+    logic [            15:0] est_tag = '0;
 
     // Ingress side
     logic                       prof_rd_en = 1'b0;
@@ -88,6 +97,8 @@ module tb_regs;
         .code_hdr_flat    (code_hdr_flat),
         .isi_taps_flat    (isi_taps_flat),
         .isi_extra_flat   (isi_extra_flat),
+        .isi_est_flat     (isi_est_flat),
+        .pilot_seq_cfg    (pilot_seq_cfg),
         .prof_rd_en       (prof_rd_en),
         .prof_rd_sel      (prof_rd_sel),
         .prof_rd_addr     (prof_rd_addr),
@@ -100,7 +111,12 @@ module tb_regs;
         .ev_stat_valid    (ev_stat_valid),
         .ev_stat_result   (ev_stat_result),
         .ev_stat_converged(ev_stat_converged),
-        .ev_stat_iters    (ev_stat_iters)
+        .ev_stat_iters    (ev_stat_iters),
+        .est_valid        (est_valid),
+        .est_taps         (est_taps),
+        .est_extra        (est_extra),
+        .est_sat          (est_sat),
+        .est_tag          (est_tag)
     );
 
     // Narrow counters for the saturation test
@@ -114,6 +130,8 @@ module tb_regs;
     wire [4*`SRG_TAPS_W-1:0] small_isi_taps_flat;
     wire [4*`SRG_EXTRA_W-1:0] small_isi_extra_flat;
     wire [        ENT_W-1:0] small_prof_rd_data;
+    wire [4*`SRG_EST_CTRL_W-1:0] small_isi_est_flat;
+    wire [ `SRG_PILOT_SEQ_W-1:0] small_pilot_seq_cfg;
 
     srg_regs #(
         .CNT_W(SMALL_CNT_W)
@@ -137,6 +155,8 @@ module tb_regs;
         .code_hdr_flat    (small_code_hdr_flat),
         .isi_taps_flat    (small_isi_taps_flat),
         .isi_extra_flat   (small_isi_extra_flat),
+        .isi_est_flat     (small_isi_est_flat),
+        .pilot_seq_cfg    (small_pilot_seq_cfg),
         .prof_rd_en       (1'b0),
         .prof_rd_sel      (2'd0),
         .prof_rd_addr     ({`SRG_ENT_ADDR_W{1'b0}}),
@@ -149,7 +169,12 @@ module tb_regs;
         .ev_stat_valid    (ev_stat_valid),
         .ev_stat_result   (ev_stat_result),
         .ev_stat_converged(ev_stat_converged),
-        .ev_stat_iters    (ev_stat_iters)
+        .ev_stat_iters    (ev_stat_iters),
+        .est_valid        (est_valid),
+        .est_taps         (est_taps),
+        .est_extra        (est_extra),
+        .est_sat          (est_sat),
+        .est_tag          (est_tag)
     );
 
     // Results
@@ -504,7 +529,9 @@ module tb_regs;
             13'h03c,
             13'h050,
             13'h05c,
-            13'h0a0,
+            13'h0b4,
+            13'h0bc,
+            13'h0d8,
             13'h0fc,
             13'h3fc,
             13'h1400,
@@ -677,6 +704,237 @@ module tb_regs;
             expect_read(`SRG_REG_ISI_TAPS + 13'(8 * p + 4), 32'h1122_3344 + p,
                         "taps high after extra tap writes");
         end
+    endtask
+
+    // Estimation controls, pilot sequence and the published estimate
+    localparam int MAIN_TAPS_W = `SRG_TAPS * 16;
+    localparam logic [31:0] PILOT_SEQ_RESET = 32'h78CC_B400;
+
+    // Frank sequence (1 + j) j^(a b) for symbol 4a + b, as symbol indices
+    function automatic logic [31:0] frank_sequence();
+        logic [31:0] word = '0;
+        logic [1:0]  index[4] = '{2'd0, 2'd1, 2'd3, 2'd2};
+        for (int a = 0; a < 4; a++) begin
+            for (int b = 0; b < 4; b++) begin
+                word[2*(4*a+b)+:2] = index[(a*b)%4];
+            end
+        end
+        return word;
+    endfunction
+
+    function automatic logic [31:0] est_ctrl_word(input int mode, input int periods);
+        logic [31:0] word = '0;
+        word[1:0] = 2'(mode);
+        word[5:4] = 2'(periods);
+        return word;
+    endfunction
+
+    function automatic logic [3:0] est_ctrl_flat(input int mode, input int periods);
+        return {2'(periods), 2'(mode)};
+    endfunction
+
+    // Register words of an estimate as the map defines them
+    function automatic logic [31:0] est_taps_hi_word(input logic [MAIN_TAPS_W-1:0] taps);
+        logic [63:0] wide = '0;
+        wide[MAIN_TAPS_W-1:0] = taps;
+        return wide[63:32];
+    endfunction
+
+    task automatic expect_estimate(input logic [MAIN_TAPS_W-1:0] taps, input logic [63:0] extra,
+                                   input bit sat, input logic [15:0] tag, input logic [31:0] count,
+                                   input string what);
+        expect_read(`SRG_REG_EST_TAPS, taps[31:0], {what, ": EST_TAPS_LO"});
+        expect_read(`SRG_REG_EST_TAPS + 13'd4, est_taps_hi_word(taps), {what, ": EST_TAPS_HI"});
+        expect_read(`SRG_REG_EST_EXTRA, extra[31:0], {what, ": EST_EXTRA_LO"});
+        expect_read(`SRG_REG_EST_EXTRA + 13'd4, extra[63:32], {what, ": EST_EXTRA_HI"});
+        expect_read(`SRG_REG_EST_INFO, {15'd0, sat, tag}, {what, ": EST_INFO"});
+        expect_read(`SRG_REG_EST_COUNT, count, {what, ": EST_COUNT"});
+    endtask
+
+    // Drive one estimate for one cycle
+    task automatic publish(input logic [MAIN_TAPS_W-1:0] taps, input logic [63:0] extra,
+                           input bit sat, input logic [15:0] tag);
+        @(posedge clk);
+        est_valid <= 1'b1;
+        est_taps  <= taps;
+        est_extra <= extra;
+        est_sat   <= sat;
+        est_tag   <= tag;
+        @(posedge clk);
+        est_valid <= 1'b0;
+        est_taps  <= ~taps;
+        est_extra <= ~extra;
+        est_sat   <= ~sat;
+        est_tag   <= ~tag;
+    endtask
+
+    task automatic test_estimate();
+        logic [31:0] data;
+        bit          err;
+        int          waits;
+        logic [31:0] seq;
+        logic [MAIN_TAPS_W-1:0] taps;
+        logic [63:0] extra;
+        int          published;
+
+        $display("tb_regs: estimation registers");
+        check(PILOT_SEQ_RESET == frank_sequence(), "PILOT_SEQ reset value is not the Frank sequence");
+
+        // Reset values
+        for (int q = 0; q < 4; q++) begin
+            expect_read(`SRG_REG_ISI_EST + 13'(4 * q), 32'd0, "ISI_EST reset");
+        end
+        expect_read(`SRG_REG_PILOT_SEQ, PILOT_SEQ_RESET, "PILOT_SEQ reset");
+        expect_estimate('0, '0, 1'b0, 16'd0, 32'd0, "estimate reset");
+        check(isi_est_flat === '0, "estimation controls output after reset");
+        check(pilot_seq_cfg === PILOT_SEQ_RESET, "pilot sequence output after reset");
+
+        // ISI_EST of invalid profiles is plain storage, reserved bits read 0
+        for (int q = 0; q < 4; q++) begin
+            expect_write(`SRG_REG_ISI_EST + 13'(4 * q), 32'hffff_ffcc | est_ctrl_word(q, 3 - q), 1'b0,
+                         "ISI_EST write");
+        end
+        for (int q = 0; q < 4; q++) begin
+            expect_read(`SRG_REG_ISI_EST + 13'(4 * q), est_ctrl_word(q, 3 - q), "ISI_EST readback");
+            check(isi_est_flat[4*q+:4] === est_ctrl_flat(q, 3 - q), $sformatf(
+                  "estimation control output of profile %0d is 0x%01h", q, isi_est_flat[4*q+:4]));
+        end
+        apb(1'b1, `SRG_REG_ISI_EST, est_ctrl_word(0, 0), data, err, waits);
+        check(!err && waits == 0, $sformatf("ISI_EST write err %0d with %0d wait states", err, waits));
+        apb(1'b0, `SRG_REG_ISI_EST, 32'd0, data, err, waits);
+        check(!err && waits == 0 && data == 32'd0, $sformatf(
+              "ISI_EST read 0x%08h err %0d with %0d wait states", data, err, waits));
+
+        // A valid ISI profile refuses the write and keeps its value
+        expect_write(`SRG_REG_PROF_VALID, 32'h0500, 1'b0, "ISI 0 and 2 valid");
+        for (int q = 0; q < 4; q++) begin
+            expect_write(`SRG_REG_ISI_EST + 13'(4 * q), est_ctrl_word(3, 2), (q == 0 || q == 2),
+                         "ISI_EST write against the valid bit");
+        end
+        expect_read(`SRG_REG_ISI_EST, 32'd0, "ISI_EST of valid profile 0 kept");
+        expect_read(`SRG_REG_ISI_EST + 13'd4, est_ctrl_word(3, 2), "ISI_EST of invalid profile 1");
+        expect_read(`SRG_REG_ISI_EST + 13'd8, est_ctrl_word(2, 1), "ISI_EST of valid profile 2 kept");
+        expect_read(`SRG_REG_ISI_EST + 13'd12, est_ctrl_word(3, 2), "ISI_EST of invalid profile 3");
+        check(isi_est_flat === {est_ctrl_flat(3, 2), est_ctrl_flat(2, 1), est_ctrl_flat(3, 2), 4'd0},
+              "estimation controls output after refused writes");
+
+        // PILOT_SEQ takes any value at any time, with no wait state
+        seq = 32'h1b2d_3c4e;
+        apb(1'b1, `SRG_REG_PILOT_SEQ, seq, data, err, waits);
+        check(!err && waits == 0, $sformatf("PILOT_SEQ write err %0d with %0d wait states", err, waits));
+        check(pilot_seq_cfg === seq, "pilot sequence output after write");
+        apb(1'b0, `SRG_REG_PILOT_SEQ, 32'd0, data, err, waits);
+        check(!err && waits == 0 && data == seq, $sformatf(
+              "PILOT_SEQ read 0x%08h err %0d with %0d wait states", data, err, waits));
+        expect_write(`SRG_REG_PROF_VALID, 32'h0000, 1'b0, "ISI bits clear");
+        expect_write(`SRG_REG_PILOT_SEQ, 32'hffff_ffff, 1'b0, "PILOT_SEQ all ones");
+        expect_read(`SRG_REG_PILOT_SEQ, 32'hffff_ffff, "PILOT_SEQ all ones readback");
+        expect_write(`SRG_REG_PILOT_SEQ, PILOT_SEQ_RESET, 1'b0, "PILOT_SEQ back to reset value");
+
+        // One pulse loads every estimate register at one edge
+        published = 0;
+        taps  = '0;
+        extra = 64'hf1e2_d3c4_b5a6_9788;
+        for (int k = 0; k < MAIN_TAPS_W / 8; k++) begin
+            taps[8*k+:8] = 8'(8'h81 + 19 * k);
+        end
+        est_taps  <= taps;
+        est_extra <= extra;
+        est_sat   <= 1'b1;
+        est_tag   <= 16'hbeef;
+        repeat (3) @(posedge clk);
+        @(negedge clk);
+        check(u_dut.u_est.est_count_reg == 0 && u_dut.u_est.est_tag_reg == 0,
+              "estimate registers loaded without a pulse");
+        @(posedge clk);
+        est_valid <= 1'b1;
+        @(negedge clk);
+        check(u_dut.u_est.est_count_reg == 0, "EST_COUNT moved before the pulse edge");
+        @(posedge clk);
+        est_valid <= 1'b0;
+        est_taps  <= '0;
+        est_extra <= '0;
+        est_sat   <= 1'b0;
+        est_tag   <= '0;
+        @(negedge clk);
+        published++;
+        check(u_dut.u_est.est_taps_reg === taps && u_dut.u_est.est_extra_reg === extra
+              && u_dut.u_est.est_sat_reg === 1'b1 && u_dut.u_est.est_tag_reg === 16'hbeef
+              && u_dut.u_est.est_count_reg === 32'd1, "estimate registers not all loaded at the pulse edge");
+        expect_estimate(taps, extra, 1'b1, 16'hbeef, 32'(published), "first estimate");
+
+        // Read-only: writes are refused and change nothing
+        for (int r = 0; r < 6; r++) begin
+            expect_write(`SRG_REG_EST_TAPS + 13'(4 * r), 32'h0, 1'b1, "estimate register write");
+        end
+        expect_estimate(taps, extra, 1'b1, 16'hbeef, 32'(published), "estimate after refused writes");
+
+        // Pulses in consecutive cycles count each, the last values stay
+        publish(~taps, ~extra, 1'b0, 16'h1234);
+        published++;
+        @(posedge clk);
+        est_valid <= 1'b1;
+        est_taps  <= taps ^ 'h5a;
+        est_extra <= extra ^ 64'h5a;
+        est_sat   <= 1'b0;
+        est_tag   <= 16'h0042;
+        @(posedge clk);
+        est_tag   <= 16'h0043;
+        est_sat   <= 1'b1;
+        @(posedge clk);
+        est_valid <= 1'b0;
+        published += 2;
+        expect_estimate(taps ^ 'h5a, extra ^ 64'h5a, 1'b1, 16'h0043, 32'(published),
+                        "back-to-back estimates");
+
+        // Every tap field of the map, the reduced build's tap 3 reads zero
+        publish('1, '1, 1'b0, 16'hffff);
+        published++;
+        expect_read(`SRG_REG_EST_TAPS, 32'hffff_ffff, "EST_TAPS_LO all ones");
+`ifdef SRG_REDUCED
+        expect_read(`SRG_REG_EST_TAPS + 13'd4, 32'h0000_ffff, "EST_TAPS_HI without tap 3");
+`else
+        expect_read(`SRG_REG_EST_TAPS + 13'd4, 32'hffff_ffff, "EST_TAPS_HI all ones");
+`endif
+        expect_read(`SRG_REG_EST_EXTRA, 32'hffff_ffff, "EST_EXTRA_LO all ones");
+        expect_read(`SRG_REG_EST_EXTRA + 13'd4, 32'hffff_ffff, "EST_EXTRA_HI all ones");
+        expect_read(`SRG_REG_EST_INFO, 32'h0000_ffff, "EST_INFO without SAT");
+        expect_read(`SRG_REG_EST_COUNT, 32'(published), "EST_COUNT");
+
+        // EST_COUNT wraps, seen on the narrow instance
+        use_small = 1'b1;
+        expect_read(`SRG_REG_EST_COUNT, 32'(published % (1 << SMALL_CNT_W)), "narrow EST_COUNT");
+        while (published % (1 << SMALL_CNT_W) != 0) begin
+            publish(taps, extra, 1'b0, 16'(published));
+            published++;
+        end
+        expect_read(`SRG_REG_EST_COUNT, 32'd0, "narrow EST_COUNT wrapped to 0");
+        publish(taps, extra, 1'b0, 16'(published));
+        published++;
+        expect_read(`SRG_REG_EST_COUNT, 32'd1, "narrow EST_COUNT after the wrap");
+        use_small = 1'b0;
+        expect_read(`SRG_REG_EST_COUNT, 32'(published), "EST_COUNT does not wrap early");
+    endtask
+
+    // Reset clears the estimation registers
+    task automatic test_estimate_reset();
+        $display("tb_regs: estimation registers over reset");
+        expect_write(`SRG_REG_ISI_EST + 13'd4, 32'h31, 1'b0, "ISI_EST before reset");
+        expect_write(`SRG_REG_PILOT_SEQ, 32'h0123_4567, 1'b0, "PILOT_SEQ before reset");
+        publish('1, '1, 1'b1, 16'h7777);
+        expect_read(`SRG_REG_EST_INFO, 32'h0001_7777, "EST_INFO before reset");
+        @(posedge clk);
+        rst_n <= 1'b0;
+        repeat (2) @(posedge clk);
+        rst_n <= 1'b1;
+        @(negedge clk);
+        check(isi_est_flat === '0 && pilot_seq_cfg === PILOT_SEQ_RESET,
+              "estimation control outputs after reset");
+        for (int q = 0; q < 4; q++) begin
+            expect_read(`SRG_REG_ISI_EST + 13'(4 * q), 32'd0, "ISI_EST after reset");
+        end
+        expect_read(`SRG_REG_PILOT_SEQ, PILOT_SEQ_RESET, "PILOT_SEQ after reset");
+        expect_estimate('0, '0, 1'b0, 16'd0, 32'd0, "estimate after reset");
     endtask
 
     // Abort pulse and flush
@@ -1300,6 +1558,7 @@ module tb_regs;
         end else begin
             test_map();
             test_extra();
+            test_estimate();
             test_control();
             test_irq();
             test_counters();
@@ -1309,6 +1568,7 @@ module tb_regs;
             test_multi();
             test_longest();
             test_reset_again();
+            test_estimate_reset();
         end
         repeat (4) @(posedge clk);
 
