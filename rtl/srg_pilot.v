@@ -77,14 +77,16 @@ module srg_pilot (
     genvar c;
 
     // Sample transfer events
-    wire take;
+    //
+    // A last sample is taken even in an abort cycle, because ingress has
+    // transferred it. Only an abort in one of the two cycles after it drops
+    // the estimate.
     wire take_first;
     wire take_last;
     wire clear;
 
-    assign take       = pilot_valid && !abort;
-    assign take_first = take && pilot_first;
-    assign take_last  = take && pilot_last;
+    assign take_first = pilot_valid && pilot_first;
+    assign take_last  = pilot_valid && pilot_last;
     assign clear      = !rst_n || abort || take_first;
 
     // Count the prefix samples
@@ -96,7 +98,7 @@ module srg_pilot (
         count_next = count_reg;
         if (take_first) begin
             count_next = COUNT_ONE;
-        end else if (take && count_reg != COUNT_WARM) begin
+        end else if (pilot_valid && count_reg != COUNT_WARM) begin
             count_next = count_reg + COUNT_ONE;
         end
     end
@@ -109,7 +111,7 @@ module srg_pilot (
         end
     end
 
-    assign accumulate = take && !pilot_first && (count_reg == COUNT_WARM);
+    assign accumulate = pilot_valid && !pilot_first && (count_reg == COUNT_WARM);
 
     // Rotate the pilot sequence
     //
@@ -130,7 +132,7 @@ module srg_pilot (
     always @(posedge clk) begin
         if (take_first) begin
             window_reg <= window_start;
-        end else if (take) begin
+        end else if (pilot_valid) begin
             window_reg <= {window_reg[SEQ_W-3:0], window_reg[SEQ_W-1:SEQ_W-2]};
         end
     end
