@@ -24,6 +24,14 @@
 #define SRG_REG_ISI_TAPS_HI(q)  (0x064u + 0x8u * (uint32_t)(q))
 #define SRG_REG_ISI_EXTRA_LO(q) (0x080u + 0x8u * (uint32_t)(q))
 #define SRG_REG_ISI_EXTRA_HI(q) (0x084u + 0x8u * (uint32_t)(q))
+#define SRG_REG_ISI_EST(q)      (0x0A0u + 0x4u * (uint32_t)(q))
+#define SRG_REG_PILOT_SEQ       0x0B0u
+#define SRG_REG_EST_TAPS_LO     0x0C0u
+#define SRG_REG_EST_TAPS_HI     0x0C4u
+#define SRG_REG_EST_EXTRA_LO    0x0C8u
+#define SRG_REG_EST_EXTRA_HI    0x0CCu
+#define SRG_REG_EST_INFO        0x0D0u
+#define SRG_REG_EST_COUNT       0x0D4u
 #define SRG_REG_CODE_ENT(p, e)  (0x400u + 0x400u * (uint32_t)(p) + 0x4u * (uint32_t)(e))
 
 /* Profile counts and limits */
@@ -120,6 +128,34 @@
 #define SRG_TAP_ODD_I_MASK      0x00FF0000u
 #define SRG_TAP_ODD_Q_SHIFT     24u
 #define SRG_TAP_ODD_Q_MASK      0xFF000000u
+
+/* ISI_EST */
+#define SRG_ISI_EST_MODE_SHIFT    0u
+#define SRG_ISI_EST_MODE_MASK     0x00000003u
+#define SRG_ISI_EST_PERIODS_SHIFT 4u
+#define SRG_ISI_EST_PERIODS_MASK  0x00000030u
+
+/* ESTIMATE modes */
+#define SRG_EST_OFF             0u
+#define SRG_EST_PUBLISH         1u
+#define SRG_EST_MAIN            2u
+#define SRG_EST_ALL             3u
+
+/* Pilot preamble of P = 8 + 16 M samples, M = 1 << PERIODS */
+#define SRG_PILOT_PREFIX        8u
+#define SRG_PILOT_PERIOD        16u
+#define SRG_PILOT_LEN(periods)  (SRG_PILOT_PREFIX + (SRG_PILOT_PERIOD << (uint32_t)(periods)))
+
+/* PILOT_SEQ, symbol m in bits [2m+1:2m] */
+#define SRG_PILOT_SEQ_RESET     0x78CCB400u
+#define SRG_PILOT_SYMBOL_SHIFT(m) (2u * (uint32_t)(m))
+#define SRG_PILOT_SYMBOL_MASK(m)  (0x3u << SRG_PILOT_SYMBOL_SHIFT(m))
+
+/* EST_TAPS, EST_EXTRA use the layout of ISI_TAPS and ISI_EXTRA */
+#define SRG_EST_INFO_TAG_SHIFT  0u
+#define SRG_EST_INFO_TAG_MASK   0x0000FFFFu
+#define SRG_EST_INFO_SAT_SHIFT  16u
+#define SRG_EST_INFO_SAT_MASK   0x00010000u
 
 /* Descriptor, 64 bits */
 #define SRG_DESC_TAG_SHIFT      0u

@@ -32,6 +32,9 @@ FIELDS = [
     ("SRG_STAT_OUTER", "SRG_STAT_OUTER"),
     ("SRG_STAT_INNER", "SRG_STAT_INNER"),
     ("SRG_STAT_UNSAT", "SRG_STAT_UNSAT"),
+    ("SRG_ISI_EST_MODE", "SRG_ISI_EST_MODE"),
+    ("SRG_ISI_EST_PERIODS", "SRG_ISI_EST_PERIODS"),
+    ("SRG_EST_INFO_TAG", "SRG_EST_INFO_TAG"),
 ]
 
 BITS = [
@@ -41,16 +44,22 @@ BITS = [
     ("SRG_IRQ_FRAME_DONE", "SRG_IRQ_FRAME_DONE"),
     ("SRG_IRQ_REJECT", "SRG_IRQ_REJECT"),
     ("SRG_IRQ_EMPTY", "SRG_IRQ_EMPTY"),
+    ("SRG_EST_INFO_SAT", "SRG_EST_INFO_SAT"),
 ]
 
 OFFSETS = ["ID", "CTRL", "STATUS", "IRQ_STATUS", "IRQ_ENABLE", "PROF_VALID", "CHECK_ERR",
            "CNT_ADMITTED", "CNT_DECODED", "CNT_CONVERGED", "CNT_REJECTED", "CNT_ABORTED",
-           "CNT_ITERS"]
+           "CNT_ITERS", "PILOT_SEQ", "EST_INFO", "EST_COUNT"]
+
+# Register pairs, the high word 4 bytes above the low
+PAIRS = ["EST_TAPS", "EST_EXTRA"]
 
 CHECKS = ["ZDIV", "NB", "MB", "NMAX", "NENT", "ILV", "SCALE", "COL", "SHIFT", "ROW_DEG",
           "LAYERS", "REPEAT", "UNUSED"]
 
 RESULTS = ["DECODED", "BAD_CODE", "BAD_ISI", "SHORT", "LONG", "ABORTED"]
+
+ESTIMATE_MODES = ["OFF", "PUBLISH", "MAIN", "ALL"]
 
 
 def parse_defs(path):
@@ -108,6 +117,15 @@ def main():
     for name in OFFSETS:
         expected["SRG_REG_" + name] = verilog_number(defs["SRG_REG_" + name])
         names.append(("SRG_REG_" + name, "SRG_REG_" + name))
+    for name in PAIRS:
+        base = verilog_number(defs["SRG_REG_" + name])
+        expected["SRG_REG_%s_LO" % name] = base
+        expected["SRG_REG_%s_HI" % name] = base + 4
+        names.append(("SRG_REG_%s_LO" % name, "SRG_REG_%s_LO" % name))
+        names.append(("SRG_REG_%s_HI" % name, "SRG_REG_%s_HI" % name))
+    for index in range(4):
+        expected["ISI_EST%d" % index] = verilog_number(defs["SRG_REG_ISI_EST"]) + 4 * index
+        names.append(("ISI_EST%d" % index, "SRG_REG_ISI_EST(%d)" % index))
     for index in range(4):
         expected["CODE_HDR%d" % index] = verilog_number(defs["SRG_REG_CODE_HDR"]) + 4 * index
         names.append(("CODE_HDR%d" % index, "SRG_REG_CODE_HDR(%d)" % index))
@@ -129,6 +147,15 @@ def main():
     names.append(("SRG_CODE_ENTRIES", "SRG_CODE_ENTRIES"))
     expected["SRG_EXTRA_TAPS"] = int(defs["SRG_EXTRA_TAPS"])
     names.append(("SRG_EXTRA_TAPS", "SRG_EXTRA_TAPS"))
+    expected["SRG_PILOT_SEQ_RESET"] = verilog_number(defs["SRG_PILOT_SEQ_RESET"])
+    names.append(("SRG_PILOT_SEQ_RESET", "SRG_PILOT_SEQ_RESET"))
+    for name in ("SRG_PILOT_PREFIX", "SRG_PILOT_PERIOD"):
+        expected[name] = int(defs[name])
+        names.append((name, name))
+    for code in range(4):
+        key = "SRG_PILOT_LEN%d" % code
+        expected[key] = int(defs["SRG_PILOT_PREFIX"]) + (int(defs["SRG_PILOT_PERIOD"]) << code)
+        names.append((key, "SRG_PILOT_LEN(%d)" % code))
 
     # Single bits
     for vh_name, c_name in BITS:
@@ -155,6 +182,9 @@ def main():
     for name in RESULTS:
         expected["SRG_RES_" + name] = verilog_number(defs["SRG_RES_" + name])
         names.append(("SRG_RES_" + name, "SRG_RES_" + name))
+    for name in ESTIMATE_MODES:
+        expected["SRG_EST_" + name] = verilog_number(defs["SRG_EST_" + name])
+        names.append(("SRG_EST_" + name, "SRG_EST_" + name))
     for name in ("M1", "M2", "M4"):
         expected["SRG_ILV_" + name] = verilog_number(defs["SRG_ILV_" + name])
         names.append(("SRG_ILV_" + name, "SRG_ILV_" + name))
