@@ -35,10 +35,24 @@ module srg_regs_chk #(
     input wire                       pv_finish,
     input wire                       ram_copy,
     input wire                       ram_walk,
-    input wire                       ram_apb
+    input wire                       ram_apb,
+    input wire [               31:0] prdata,
+    input wire [4*`SRG_EST_CTRL_W-1:0] isi_est,
+    input wire [ `SRG_PILOT_SEQ_W-1:0] pilot_seq,
+    input wire                         est_valid,
+    input wire [   `SRG_TAPS*16-1:0] est_taps,
+    input wire [   `SRG_EXTRA_W-1:0] est_extra,
+    input wire                       est_sat,
+    input wire [               15:0] est_tag,
+    input wire [   `SRG_TAPS*16-1:0] est_taps_reg,
+    input wire [   `SRG_EXTRA_W-1:0] est_extra_reg,
+    input wire                       est_sat_reg,
+    input wire [               15:0] est_tag_reg,
+    input wire [          CNT_W-1:0] est_count_reg
 );
 
     localparam int WALK_CYCLES_MAX = `SRG_NENT_MAX + 2;
+    localparam int EstW = `SRG_TAPS * 16 + `SRG_EXTRA_W + 1 + 16;
 
     // Writes that complete without error
     logic                       write_done;
@@ -64,6 +78,14 @@ module srg_regs_chk #(
     logic [4*`SRG_EXTRA_W-1:0] prev_isi_extra;
     logic                     prev_write_done;
     logic [`SRG_APB_ADDR_W-1:0] prev_write_word;
+    logic [4*`SRG_EST_CTRL_W-1:0] prev_isi_est;
+    logic [ `SRG_PILOT_SEQ_W-1:0] prev_pilot_seq;
+    logic                         prev_est_valid;
+    logic [              EstW-1:0] prev_est_in;
+    logic [              EstW-1:0] prev_est_held;
+    logic [             CNT_W-1:0] prev_est_count;
+    logic [              EstW-1:0] est_in;
+    logic [              EstW-1:0] est_held;
     logic [              3:0] valid_rose;
     logic                     reset_seen = 1'b0;
     logic                     armed;
@@ -85,7 +107,16 @@ module srg_regs_chk #(
         prev_isi_extra      <= isi_extra;
         prev_write_done     <= write_done;
         prev_write_word     <= write_word;
+        prev_isi_est        <= isi_est;
+        prev_pilot_seq      <= pilot_seq;
+        prev_est_valid      <= est_valid;
+        prev_est_in         <= est_in;
+        prev_est_held       <= est_held;
+        prev_est_count      <= est_count_reg;
     end
+
+    assign est_in   = {est_taps, est_extra, est_sat, est_tag};
+    assign est_held = {est_taps_reg, est_extra_reg, est_sat_reg, est_tag_reg};
 
     // Compare with the previous cycle only once a reset cycle has filled it
     always @(posedge clk) begin
@@ -172,6 +203,46 @@ module srg_regs_chk #(
         assert property (@(posedge clk) (armed && extra[`SRG_EXTRA_W-1:32] != prev_extra[`SRG_EXTRA_W-1:32]) |-> (prev_write_done && prev_write_word == `SRG_REG_ISI_EXTRA + 13'(8 * prof + 4) && !prev_isi_valid[prof]));
     end
 
+    // Estimation controls are zero after reset and change only by a write
+    // to their own register while the profile is invalid
+    for (genvar prof = 0; prof < 4; prof++) begin : g_est_ctrl
+        localparam int Lsb = prof * `SRG_EST_CTRL_W;
+
+        a_est_ctrl_reset :
+        assert property (@(posedge clk) (reset_seen && !prev_rst_n) |-> (isi_est[Lsb+:`SRG_EST_CTRL_W] == '0));
+
+        a_est_ctrl_write :
+        assert property (@(posedge clk) (armed && isi_est[Lsb+:`SRG_EST_CTRL_W] != prev_isi_est[Lsb+:`SRG_EST_CTRL_W]) |-> (prev_write_done && prev_write_word == `SRG_REG_ISI_EST + 13'(4 * prof) && !prev_isi_valid[prof]));
+    end
+
+    // The pilot sequence takes its reset value and changes only by a write
+    a_pilot_seq_reset :
+    assert property (@(posedge clk) (reset_seen && !prev_rst_n) |-> (pilot_seq == `SRG_PILOT_SEQ_RESET));
+
+    a_pilot_seq_write :
+    assert property (@(posedge clk) (armed && pilot_seq != prev_pilot_seq) |-> (prev_write_done && prev_write_word == `SRG_REG_PILOT_SEQ));
+
+    // The published estimate is zero after reset, loaded whole at an
+    // est_valid edge with EST_COUNT stepping by one, and held otherwise
+    a_est_reset :
+    assert property (@(posedge clk) (reset_seen && !prev_rst_n) |-> (est_held == '0 && est_count_reg == '0));
+
+    a_est_load :
+    assert property (@(posedge clk) (armed && prev_est_valid) |-> (est_held == prev_est_in && est_count_reg == prev_est_count + 1'b1));
+
+    a_est_hold :
+    assert property (@(posedge clk) (armed && !prev_est_valid) |-> (est_held == prev_est_held && est_count_reg == prev_est_count));
+
+    // Estimate registers are read-only
+    a_est_read_only :
+    assert property (@(posedge clk) (rst_n && psel && penable && pwrite && pready && write_word >= `SRG_REG_EST_TAPS && write_word <= `SRG_REG_EST_COUNT) |-> pslverr);
+
+`ifdef SRG_REDUCED
+    // The reduced build has no tap 3, and its field reads zero
+    a_est_tap3_zero :
+    assert property (@(posedge clk) (rst_n && psel && penable && !pwrite && pready && write_word == `SRG_REG_EST_TAPS + 13'd4) |-> (prdata[31:16] == 16'd0));
+`endif
+
     // Entry RAM users: the copy reads a valid profile, the walk an invalid one
     a_copy_valid :
     assert property (@(posedge clk) (rst_n && prof_rd_en) |-> code_valid[prof_rd_sel]);
@@ -252,5 +323,18 @@ bind srg_regs srg_regs_chk #(
     .pv_finish(pv_finish),
     .ram_copy(ram_rd_copy),
     .ram_walk(ram_rd_walk),
-    .ram_apb(ram_rd_apb)
+    .ram_apb(ram_rd_apb),
+    .prdata(s_apb_prdata),
+    .isi_est(isi_est_flat),
+    .pilot_seq(pilot_seq_cfg),
+    .est_valid(est_valid),
+    .est_taps(est_taps),
+    .est_extra(est_extra),
+    .est_sat(est_sat),
+    .est_tag(est_tag),
+    .est_taps_reg(u_est.est_taps_reg),
+    .est_extra_reg(u_est.est_extra_reg),
+    .est_sat_reg(u_est.est_sat_reg),
+    .est_tag_reg(u_est.est_tag_reg),
+    .est_count_reg(u_est.est_count_reg)
 );

@@ -4,6 +4,7 @@
 dv/checkers/srg_port_chk.sv
 dv/checkers/srg_flow_chk.sv
 dv/checkers/srg_regs_chk.sv
+dv/checkers/srg_pilot_chk.sv
 dv/checkers/srg_ileave_chk.sv
 dv/checkers/srg_ldpc_chk.sv
 dv/checkers/srg_eq_chk.sv
