@@ -77,16 +77,14 @@ module srg_pilot (
     genvar c;
 
     // Sample transfer events
-    //
-    // A last sample is taken even in an abort cycle, because ingress has
-    // transferred it. Only an abort in one of the two cycles after it drops
-    // the estimate.
+    wire take;
     wire take_first;
     wire take_last;
     wire clear;
 
-    assign take_first = pilot_valid && pilot_first;
-    assign take_last  = pilot_valid && pilot_last;
+    assign take       = pilot_valid && !abort;
+    assign take_first = take && pilot_first;
+    assign take_last  = take && pilot_last;
     assign clear      = !rst_n || abort || take_first;
 
     // Count the prefix samples
@@ -98,7 +96,7 @@ module srg_pilot (
         count_next = count_reg;
         if (take_first) begin
             count_next = COUNT_ONE;
-        end else if (pilot_valid && count_reg != COUNT_WARM) begin
+        end else if (take && count_reg != COUNT_WARM) begin
             count_next = count_reg + COUNT_ONE;
         end
     end
@@ -111,7 +109,7 @@ module srg_pilot (
         end
     end
 
-    assign accumulate = pilot_valid && !pilot_first && (count_reg == COUNT_WARM);
+    assign accumulate = take && !pilot_first && (count_reg == COUNT_WARM);
 
     // Rotate the pilot sequence
     //
@@ -132,7 +130,7 @@ module srg_pilot (
     always @(posedge clk) begin
         if (take_first) begin
             window_reg <= window_start;
-        end else if (pilot_valid) begin
+        end else if (take) begin
             window_reg <= {window_reg[SEQ_W-3:0], window_reg[SEQ_W-1:SEQ_W-2]};
         end
     end
