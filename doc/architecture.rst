@@ -181,11 +181,12 @@ follows in the next cycle starts at once. The output stage rounds and limits
 the taps and raises ``est_valid`` two cycles after ``pilot_last``. A
 preamble cut short by ``tlast`` has no ``pilot_last`` and publishes nothing.
 An abort clears the accumulators and the output stage, and reset does the
-same. The estimate of a ``pilot_last`` in cycle ``t`` is dropped by an abort
-in cycle ``t+1`` or ``t+2`` and by a reset in cycle ``t`` to ``t+2``, the
-cycle of ``est_valid`` included. A sample transferred in an abort cycle is
-still taken, so an abort in cycle ``t`` drops nothing, although ingress
-never transfers a sample in that cycle.
+same. The estimate of a ``pilot_last`` in cycle ``t`` is dropped by an abort in
+cycle ``t``, ``t+1`` or ``t+2`` and by a reset in cycle ``t`` or ``t+1``.
+Ingress never transfers a sample in an abort cycle, so an abort in cycle
+``t`` matters only to the unit on its own. When reset is asserted only in
+cycle ``t+2``, ``est_valid`` may be high or low, because ``srg_regs`` and
+``srg_ingress`` are reset at the same edge. ``srg_pilot`` keeps it low.
 
 At ``est_valid`` ``srg_regs`` loads the estimate registers and increments
 ``EST_COUNT``, and ``srg_ingress`` writes the taps into the snapshot of
