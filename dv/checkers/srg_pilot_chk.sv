@@ -34,13 +34,14 @@ module srg_pilot_chk (
         end
     end
 
-    // Publication: exactly two cycles after pilot_last unless an abort or a
-    // reset comes in between
+    // Publication: exactly two cycles after pilot_last unless an abort in
+    // any of the three cycles or a reset in the first two drops it. With
+    // reset only in the third cycle either outcome is allowed.
     a_publish :
-    assert property (@(posedge clk) (rst_n && pilot_valid && pilot_last) ##1 (rst_n && !abort) ##1 (rst_n && !abort) |-> est_valid);
+    assert property (@(posedge clk) (rst_n && !abort && pilot_valid && pilot_last) ##1 (rst_n && !abort) ##1 (rst_n && !abort) |-> est_valid);
 
     a_publish_due :
-    assert property (@(posedge clk) (history == 2 && est_valid) |-> (rst_n && !abort && $past(rst_n && !abort) && $past(rst_n && pilot_valid && pilot_last, 2)));
+    assert property (@(posedge clk) (history == 2 && est_valid) |-> (!abort && $past(rst_n && !abort) && $past(rst_n && !abort && pilot_valid && pilot_last, 2)));
 
     a_publish_known :
     assert property (@(posedge clk) rst_n |-> !$isunknown(est_valid));
