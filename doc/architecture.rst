@@ -52,7 +52,8 @@ Unit                Job
 ``srg_loop``        Binds frames to contexts, runs the passes, decides stop.
 ``srg_egress``      Copies decisions into the slot RAM, sends bits and status
                     in admission order, frees slots.
-``srg_regs``        APB registers, resident profiles and their checks.
+``srg_regs``        APB registers, resident profiles and their checks. The
+                    estimation registers are in ``srg_regs_est``.
 ==================  ============================================================
 
 Shared definitions (widths, fields, codes and register offsets) are in

@@ -88,7 +88,8 @@ Tests                   What they check
                         profiles
 ``unit_ram_*``          RAM wrappers against a behavioural array, both simulators
 ``regs-*``              Register map, access types, W1C, counters, interrupts, profile
-                        checks against the model's mask for every case profile
+                        checks against the model's mask for every case profile, and the
+                        estimation registers
 ``ileave-*``            Both interleaver directions over every legal frame shape, both
                         contexts, same-word read and write
 ``eq-*``                Equalizer passes against the model's ``srg_eq_pass``: short,
@@ -266,6 +267,49 @@ Cover point                       Case
 They are bound into ``srg_bcjr_ctl`` and ``srg_cancel``, so ``make
 coverage`` counts them in the equalizer and front end unit runs as well as
 in the top-level runs.
+
+Tap estimation checks
+---------------------
+
+``regs-*`` drives the estimate inputs of ``srg_regs`` directly. It reads the
+reset values of ``ISI_EST``, ``PILOT_SEQ`` and the estimate registers, and
+checks that the ``PILOT_SEQ`` reset value is the Frank sequence of
+:doc:`interface`. It writes ``ISI_EST`` of valid and invalid profiles,
+writes ``PILOT_SEQ`` with no wait state, and checks that writes to the
+estimate registers are refused. One publication pulse must load every
+estimate register at the same edge and step ``EST_COUNT`` by one, pulses in
+consecutive cycles count each, and the narrow instance shows ``EST_COUNT``
+wrapping to zero. On the reduced build the tap 3 field of ``EST_TAPS_HI``
+must read zero. ``srg_regs_chk`` adds assertions on the same rules, so they
+also run in the top-level tests.
+
+``srg_pilot_chk`` (``dv/checkers/srg_pilot_chk.sv``) is bound into
+``srg_pilot`` by ``dv/tb/srg_tb_bind.sv``, so it runs in the top-level tests
+only. Its assertions are:
+
+========================  ===========================================================
+Assertion                 Fails when
+========================  ===========================================================
+``a_publish``             ``est_valid`` is low two cycles after ``pilot_last``
+                          although no abort came in those three cycles and no
+                          reset in the first two
+``a_publish_due``         ``est_valid`` is high in any other cycle
+``a_publish_known``       ``est_valid`` is unknown out of reset
+``a_inputs_known``        ``pilot_valid`` or ``abort`` is unknown out of reset
+``a_sample_known``        A sample's qualifiers or snapshot signals are unknown
+``a_first_with_valid``    ``pilot_first`` is high without ``pilot_valid``
+``a_last_with_valid``     ``pilot_last`` is high without ``pilot_valid``
+``a_no_sample_in_abort``  ``pilot_valid`` is high in an abort cycle
+``a_snapshot_stable``     ``pilot_seq``, ``pilot_periods``, ``pilot_mode``,
+                          ``pilot_slot`` or ``pilot_tag`` changed between
+                          ``pilot_first`` and a later sample of the same preamble
+``a_last_in_preamble``    ``pilot_last`` comes with no open preamble
+``a_last_at_length``      ``pilot_last`` is not on sample ``P-1`` of its preamble
+========================  ===========================================================
+
+A preamble cut short by ``tlast`` has no ``pilot_last``, and the checker
+cannot see ``tlast``. A snapshot change is therefore held and fails only
+when a later sample of the same preamble arrives.
 
 Measurements
 ------------
