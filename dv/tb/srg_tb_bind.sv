@@ -1,20 +1,5 @@
 // Srirangam-FTN checker binding
 
-bind srg_pilot srg_pilot_chk u_pilot_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .abort        (abort),
-    .pilot_valid  (pilot_valid),
-    .pilot_first  (pilot_first),
-    .pilot_last   (pilot_last),
-    .pilot_seq    (pilot_seq),
-    .pilot_periods(pilot_periods),
-    .pilot_mode   (pilot_mode),
-    .pilot_slot   (pilot_slot),
-    .pilot_tag    (pilot_tag),
-    .est_valid    (est_valid)
-);
-
 bind srg_top srg_flow_order_chk u_flow_order_chk (
     .clk                (clk),
     .rst_n              (rst_n),
@@ -45,4 +30,19 @@ bind srg_top srg_flow_order_chk u_flow_order_chk (
     .dec_abort          (dec_abort),
     .dec_slot           (dec_slot),
     .snap_rd_en         (snap_rd_en)
+);
+
+bind srg_pilot srg_pilot_chk u_pilot_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .abort        (abort),
+    .pilot_valid  (pilot_valid),
+    .pilot_first  (pilot_first),
+    .pilot_last   (pilot_last),
+    .pilot_seq    (pilot_seq),
+    .pilot_periods(pilot_periods),
+    .pilot_mode   (pilot_mode),
+    .pilot_slot   (pilot_slot),
+    .pilot_tag    (pilot_tag),
+    .est_valid    (est_valid)
 );
