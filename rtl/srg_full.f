@@ -3,6 +3,7 @@ rtl/srg_ram_1r1w.v
 rtl/srg_ram_1p.v
 rtl/srg_regs.v
 rtl/srg_prof_check.v
+rtl/srg_preamble.v
 rtl/srg_ingress.v
 rtl/srg_loop.v
 rtl/srg_egress.v

@@ -15,23 +15,25 @@ module srg_ingress (
     output wire                   s_axis_desc_tready,
     input  wire [`SRG_DESC_W-1:0] s_axis_desc_tdata,
 
-    input  wire                       ctrl_enable,
-    input  wire                       ctrl_flush,
-    input  wire                       ctrl_abort,
-    input  wire [                3:0] code_valid,
-    input  wire [                3:0] isi_valid,
-    input  wire [   4*`SRG_HDR_W-1:0] code_hdr_flat,
-    input  wire [  4*`SRG_TAPS_W-1:0] isi_taps_flat,
-    input  wire [ 4*`SRG_EXTRA_W-1:0] isi_extra_flat,
-    output wire                       prof_rd_en,
-    output wire [                1:0] prof_rd_sel,
-    output wire [`SRG_ENT_ADDR_W-1:0] prof_rd_addr,
-    input  wire [     `SRG_ENT_W-1:0] prof_rd_data,
-    output wire                       copy_busy,
-    output wire [                1:0] copy_code_sel,
-    output wire                       idle,
-    output wire [     `SRG_SLOTS-1:0] slots_busy,
-    output wire                       ev_admit,
+    input  wire                         ctrl_enable,
+    input  wire                         ctrl_flush,
+    input  wire                         ctrl_abort,
+    input  wire [                  3:0] code_valid,
+    input  wire [                  3:0] isi_valid,
+    input  wire [     4*`SRG_HDR_W-1:0] code_hdr_flat,
+    input  wire [    4*`SRG_TAPS_W-1:0] isi_taps_flat,
+    input  wire [   4*`SRG_EXTRA_W-1:0] isi_extra_flat,
+    input  wire [4*`SRG_EST_CTRL_W-1:0] isi_est_flat,
+    input  wire [ `SRG_PILOT_SEQ_W-1:0] pilot_seq_cfg,
+    output wire                         prof_rd_en,
+    output wire [                  1:0] prof_rd_sel,
+    output wire [  `SRG_ENT_ADDR_W-1:0] prof_rd_addr,
+    input  wire [       `SRG_ENT_W-1:0] prof_rd_data,
+    output wire                         copy_busy,
+    output wire [                  1:0] copy_code_sel,
+    output wire                         idle,
+    output wire [       `SRG_SLOTS-1:0] slots_busy,
+    output wire                         ev_admit,
 
     output wire [ `SRG_SLOTS*`SRG_DESC_W-1:0] slot_desc_flat,
     output wire [  `SRG_SLOTS*`SRG_HDR_W-1:0] slot_hdr_flat,
@@ -47,6 +49,21 @@ module srg_ingress (
     output wire [    `SRG_RES_W-1:0] in_rej_result,
     input  wire                      eg_release_valid,
     input  wire [`SRG_SLOT_ID_W-1:0] eg_release_slot,
+
+    output wire                        pilot_valid,
+    output wire                        pilot_first,
+    output wire                        pilot_last,
+    output wire [                15:0] pilot_data,
+    output wire [`SRG_PILOT_SEQ_W-1:0] pilot_seq,
+    output wire [                 1:0] pilot_periods,
+    output wire [                 1:0] pilot_mode,
+    output wire [  `SRG_SLOT_ID_W-1:0] pilot_slot,
+    output wire [                15:0] pilot_tag,
+    input  wire                        est_valid,
+    input  wire [  `SRG_SLOT_ID_W-1:0] est_slot,
+    input  wire [                 1:0] est_mode,
+    input  wire [    `SRG_TAPS*16-1:0] est_taps,
+    input  wire [    `SRG_EXTRA_W-1:0] est_extra,
 
     input  wire [  `SRG_SLOT_ID_W-1:0] eq_slot,
     input  wire                        eq_sym_rd_en,
@@ -85,6 +102,8 @@ module srg_ingress (
     localparam SNAP_ADDR_W = SLOT_W + `SRG_ENT_ADDR_W;
     localparam PROF_LAT = `SRG_PROF_RD_LAT;
     localparam ENT_W = `SRG_ENT_ADDR_W;
+    localparam CTRL_W = `SRG_EST_CTRL_W;
+    localparam SEQ_W = `SRG_PILOT_SEQ_W;
 
     `include "srg_slot_entry.vh"
 
@@ -97,6 +116,7 @@ module srg_ingress (
     wire    [ `SRG_HDR_W-1:0] desc_hdr;
     wire    [`SRG_TAPS_W-1:0] desc_taps;
     wire    [    EXTRA_W-1:0] desc_extra;
+    wire    [     CTRL_W-1:0] desc_est;
     wire    [     KEEP_W-1:0] desc_keep;
     wire                      desc_code_bad;
     wire                      desc_isi_bad;
@@ -108,6 +128,7 @@ module srg_ingress (
     assign desc_hdr = code_hdr_flat[desc_code*`SRG_HDR_W+:`SRG_HDR_W];
     assign desc_taps = isi_taps_flat[desc_isi*`SRG_TAPS_W+:`SRG_TAPS_W];
     assign desc_extra = isi_extra_flat[desc_isi*EXTRA_W+:EXTRA_W];
+    assign desc_est = isi_est_flat[desc_isi*CTRL_W+:CTRL_W];
     assign desc_code_bad = ~code_valid[desc_code];
     assign desc_isi_bad = ~isi_valid[desc_isi];
     assign desc_bad = desc_code_bad | desc_isi_bad;
@@ -188,6 +209,8 @@ module srg_ingress (
     reg  [ `SRG_HDR_W-1:0] snap_hdr_reg         [      0:SLOTS-1];
     reg  [TAPS_KEEP_W-1:0] snap_taps_reg        [      0:SLOTS-1];
     reg  [    EXTRA_W-1:0] snap_extra_reg       [      0:SLOTS-1];
+    reg  [     CTRL_W-1:0] snap_est_reg         [      0:SLOTS-1];
+    reg  [      SEQ_W-1:0] snap_seq_reg         [      0:SLOTS-1];
 
     // Descriptor acceptance
     wire                   alloc_busy;
@@ -216,8 +239,12 @@ module srg_ingress (
     wire [       3:0] head_zdiv;
     wire [      10:0] head_words;
     wire              head_drop;
+    wire              head_pilot;
     wire              sym_fire;
+    wire              sym_head;
+    wire              sym_pilot;
     wire              sym_store;
+    wire              frame_end;
     wire              head_end;
 
     // The frame length comes from the header snapshot of the head slot, so
@@ -230,7 +257,10 @@ module srg_ingress (
     assign head_drop         = queue_drop_reg[slot_entry(queue_rd_reg)] | head_long_reg;
     assign s_axis_sym_tready = ((drop_count_reg != 0) | head_valid) & ~ctrl_abort;
     assign sym_fire          = s_axis_sym_tvalid & s_axis_sym_tready;
-    assign sym_store         = sym_fire & (drop_count_reg == 0) & ~head_drop;
+    assign sym_head          = sym_fire & (drop_count_reg == 0) & ~head_drop;
+    assign sym_pilot         = sym_head & head_pilot;
+    assign sym_store         = sym_head & ~head_pilot;
+    assign frame_end         = sym_fire & (drop_count_reg == 0) & s_axis_sym_tlast;
     assign head_end          = ({{(11 - ADDR_W) {1'b0}}, head_word_reg} == head_words - 1'b1) & (&head_lane_reg);
 
     // Queue, slots and sample flow
@@ -285,7 +315,15 @@ module srg_ingress (
             head_long_next = 1'b0;
         end
 
-        // Store a sample of the head frame
+        // End a frame whose tlast comes in its preamble
+        if (sym_pilot & s_axis_sym_tlast) begin
+            queue_rd_next            = (queue_rd_reg == QUEUE_DEPTH - 1) ? {QPTR_W{1'b0}} : queue_rd_reg + 1'b1;
+            queue_count_next         = queue_count_reg - 1'b1;
+            rej_pend_next[head_slot] = 1'b1;
+            rej_res_next[head_slot]  = `SRG_RES_SHORT;
+        end
+
+        // Store a data sample of the head frame
         if (sym_store) begin
             word_slot_next = head_slot;
             word_addr_next = head_word_reg;
@@ -399,24 +437,65 @@ module srg_ingress (
         end
     end
 
+    // Preamble of the head frame
+    wire              hold_valid;
+    wire [SLOT_W-1:0] hold_slot;
+
+    srg_preamble u_preamble (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .abort        (ctrl_abort),
+        .head_take    (sym_head),
+        .head_end     (frame_end),
+        .head_data    (s_axis_sym_tdata),
+        .head_slot    (head_slot),
+        .head_ctrl    (snap_est_reg[slot_entry(head_slot)]),
+        .head_seq     (snap_seq_reg[slot_entry(head_slot)]),
+        .head_tag     (snap_desc_reg[slot_entry(head_slot)][15:0]),
+        .head_pilot   (head_pilot),
+        .est_valid    (est_valid),
+        .hold_valid   (hold_valid),
+        .hold_slot    (hold_slot),
+        .pilot_valid  (pilot_valid),
+        .pilot_first  (pilot_first),
+        .pilot_last   (pilot_last),
+        .pilot_data   (pilot_data),
+        .pilot_seq    (pilot_seq),
+        .pilot_periods(pilot_periods),
+        .pilot_mode   (pilot_mode),
+        .pilot_slot   (pilot_slot),
+        .pilot_tag    (pilot_tag)
+    );
+
     // Rejections and fills
+    //
+    // A slot whose estimate is still owed keeps its fill and rejection until
+    // the estimate is written or dropped. The write then never reaches a
+    // later frame in the same slot.
     reg [SLOT_W-1:0] rej_slot;
+    reg [ SLOTS-1:0] rej_ready;
 
     always @(*) begin
+        for (i = 0; i < SLOTS; i = i + 1) begin
+            rej_ready[i] = rej_pend_reg[i] & ~(hold_valid & (hold_slot == i[SLOT_W-1:0]));
+        end
         rej_slot = {SLOT_W{1'b0}};
         for (i = SLOTS - 1; i >= 0; i = i - 1) begin
-            if (rej_pend_reg[i]) begin
+            if (rej_ready[i]) begin
                 rej_slot = i[SLOT_W-1:0];
             end
         end
     end
 
-    assign in_rej_valid = (|rej_pend_reg) & ~ctrl_abort;
-    assign in_rej_slot = rej_slot;
+    assign in_rej_valid  = (|rej_ready) & ~ctrl_abort;
+    assign in_rej_slot   = rej_slot;
     assign in_rej_result = rej_res_reg[slot_entry(rej_slot)];
 
     // The fill waits while the profile copy of its slot is still running.
-    assign in_fill_valid = fill_pend_reg & ~(copy_active & (copy_slot_reg == fill_slot_reg)) & ~ctrl_abort;
+    wire fill_held;
+
+    assign fill_held     = (copy_active & (copy_slot_reg == fill_slot_reg)) | (hold_valid & (hold_slot == fill_slot_reg));
+    assign in_fill_valid = fill_pend_reg & ~fill_held & ~ctrl_abort;
     assign in_fill_slot = fill_slot_reg;
 
     assign slots_busy = busy_reg;
@@ -512,13 +591,28 @@ module srg_ingress (
         .wr_data(prof_rd_data)
     );
 
-    // Descriptor, header, taps and extra taps snapshots
+    // Estimate writes, only while the frame still holds its slot here
+    wire est_taps_wr;
+    wire est_extra_wr;
+
+    assign est_taps_wr  = est_valid & hold_valid & ((est_mode == `SRG_EST_MAIN) | (est_mode == `SRG_EST_ALL));
+    assign est_extra_wr = est_valid & hold_valid & (est_mode == `SRG_EST_ALL);
+
+    // Descriptor, header, taps, extra taps and estimation snapshots
     always @(posedge clk) begin
         if (desc_fire) begin
             snap_desc_reg[alloc_reg]  <= desc_keep;
             snap_hdr_reg[alloc_reg]   <= desc_hdr;
             snap_taps_reg[alloc_reg]  <= desc_taps[TAPS_KEEP_W-1:0];
             snap_extra_reg[alloc_reg] <= desc_extra;
+            snap_est_reg[alloc_reg]   <= desc_est;
+            snap_seq_reg[alloc_reg]   <= pilot_seq_cfg;
+        end
+        if (est_taps_wr) begin
+            snap_taps_reg[est_slot] <= est_taps;
+        end
+        if (est_extra_wr) begin
+            snap_extra_reg[est_slot] <= est_extra;
         end
     end
 

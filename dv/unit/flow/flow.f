@@ -1,4 +1,5 @@
 -f rtl/srg_ram_sim.f
+rtl/srg_preamble.v
 rtl/srg_ingress.v
 rtl/srg_loop.v
 rtl/srg_egress.v

@@ -51,6 +51,8 @@ module tb_flow;
     logic [4*`SRG_HDR_W-1:0]           code_hdr_flat;
     logic [4*`SRG_TAPS_W-1:0]          isi_taps_flat;
     logic [4*`SRG_EXTRA_W-1:0]         isi_extra_flat;
+    logic [4*`SRG_EST_CTRL_W-1:0]      isi_est_flat;
+    logic [`SRG_PILOT_SEQ_W-1:0]       pilot_seq_cfg;
     logic                              prof_rd_en;
     logic [1:0]                        prof_rd_sel;
     logic [`SRG_ENT_ADDR_W-1:0]        prof_rd_addr;
@@ -130,6 +132,20 @@ module tb_flow;
     logic [`SRG_DM_ADDR_W-1:0]         eg_dm_rd_addr;
     logic [`SRG_LANES-1:0]             eg_dm_rd_data;
 
+    // Estimation stays off here, so no frame has a preamble
+    logic                              pilot_valid;
+    logic                              pilot_first;
+    logic                              pilot_last;
+    logic [15:0]                       pilot_data;
+    logic [`SRG_PILOT_SEQ_W-1:0]       pilot_seq;
+    logic [1:0]                        pilot_periods;
+    logic [1:0]                        pilot_mode;
+    logic [`SRG_SLOT_ID_W-1:0]         pilot_slot;
+    logic [15:0]                       pilot_tag;
+
+    assign isi_est_flat  = '0;
+    assign pilot_seq_cfg = `SRG_PILOT_SEQ_RESET;
+
     // Units under test
     srg_ingress u_ingress (
         .clk               (clk),
@@ -149,6 +165,8 @@ module tb_flow;
         .code_hdr_flat     (code_hdr_flat),
         .isi_taps_flat     (isi_taps_flat),
         .isi_extra_flat    (isi_extra_flat),
+        .isi_est_flat      (isi_est_flat),
+        .pilot_seq_cfg     (pilot_seq_cfg),
         .prof_rd_en        (prof_rd_en),
         .prof_rd_sel       (prof_rd_sel),
         .prof_rd_addr      (prof_rd_addr),
@@ -171,6 +189,20 @@ module tb_flow;
         .in_rej_result     (in_rej_result),
         .eg_release_valid  (eg_release_valid),
         .eg_release_slot   (eg_release_slot),
+        .pilot_valid       (pilot_valid),
+        .pilot_first       (pilot_first),
+        .pilot_last        (pilot_last),
+        .pilot_data        (pilot_data),
+        .pilot_seq         (pilot_seq),
+        .pilot_periods     (pilot_periods),
+        .pilot_mode        (pilot_mode),
+        .pilot_slot        (pilot_slot),
+        .pilot_tag         (pilot_tag),
+        .est_valid         (1'b0),
+        .est_slot          ('0),
+        .est_mode          ('0),
+        .est_taps          ('0),
+        .est_extra         ('0),
         .eq_slot           (eq_slot),
         .eq_sym_rd_en      (eq_sym_rd_en),
         .eq_sym_rd_addr    (eq_sym_rd_addr),
