@@ -90,6 +90,8 @@ module srg_top (
     wire [4*`SRG_HDR_W-1:0]            code_hdr_flat;
     wire [4*`SRG_TAPS_W-1:0]           isi_taps_flat;
     wire [4*`SRG_EXTRA_W-1:0]          isi_extra_flat;
+    wire [4*`SRG_EST_CTRL_W-1:0]       isi_est_flat;
+    wire [`SRG_PILOT_SEQ_W-1:0]        pilot_seq_cfg;
     wire                               prof_rd_en;
     wire [1:0]                         prof_rd_sel;
     wire [`SRG_ENT_ADDR_W-1:0]         prof_rd_addr;
@@ -131,6 +133,24 @@ module srg_top (
     wire                               eg_ctx_release_ctx;
     wire                               eg_release_valid;
     wire [`SRG_SLOT_ID_W-1:0]          eg_release_slot;
+
+    // Pilot samples and the estimate
+    wire                               pilot_valid;
+    wire                               pilot_first;
+    wire                               pilot_last;
+    wire [15:0]                        pilot_data;
+    wire [`SRG_PILOT_SEQ_W-1:0]        pilot_seq;
+    wire [1:0]                         pilot_periods;
+    wire [1:0]                         pilot_mode;
+    wire [`SRG_SLOT_ID_W-1:0]          pilot_slot;
+    wire [15:0]                        pilot_tag;
+    wire                               est_valid;
+    wire [`SRG_SLOT_ID_W-1:0]          est_slot;
+    wire [1:0]                         est_mode;
+    wire [`SRG_TAPS*16-1:0]            est_taps;
+    wire [`SRG_EXTRA_W-1:0]            est_extra;
+    wire                               est_sat;
+    wire [15:0]                        est_tag;
 
     // Equalizer pass control
     wire                               eq_start;
@@ -221,6 +241,8 @@ module srg_top (
         .code_hdr_flat     (code_hdr_flat),
         .isi_taps_flat     (isi_taps_flat),
         .isi_extra_flat    (isi_extra_flat),
+        .isi_est_flat      (isi_est_flat),
+        .pilot_seq_cfg     (pilot_seq_cfg),
         .prof_rd_en        (prof_rd_en),
         .prof_rd_sel       (prof_rd_sel),
         .prof_rd_addr      (prof_rd_addr),
@@ -230,6 +252,11 @@ module srg_top (
         .idle              (idle),
         .slots_busy        (slots_busy),
         .ev_admit          (ev_admit),
+        .est_valid         (est_valid),
+        .est_taps          (est_taps),
+        .est_extra         (est_extra),
+        .est_sat           (est_sat),
+        .est_tag           (est_tag),
         .ev_stat_valid     (ev_stat_valid),
         .ev_stat_result    (ev_stat_result),
         .ev_stat_converged (ev_stat_converged),
@@ -254,6 +281,8 @@ module srg_top (
         .code_hdr_flat     (code_hdr_flat),
         .isi_taps_flat     (isi_taps_flat),
         .isi_extra_flat    (isi_extra_flat),
+        .isi_est_flat      (isi_est_flat),
+        .pilot_seq_cfg     (pilot_seq_cfg),
         .prof_rd_en        (prof_rd_en),
         .prof_rd_sel       (prof_rd_sel),
         .prof_rd_addr      (prof_rd_addr),
@@ -276,6 +305,20 @@ module srg_top (
         .in_rej_result     (in_rej_result),
         .eg_release_valid  (eg_release_valid),
         .eg_release_slot   (eg_release_slot),
+        .pilot_valid       (pilot_valid),
+        .pilot_first       (pilot_first),
+        .pilot_last        (pilot_last),
+        .pilot_data        (pilot_data),
+        .pilot_seq         (pilot_seq),
+        .pilot_periods     (pilot_periods),
+        .pilot_mode        (pilot_mode),
+        .pilot_slot        (pilot_slot),
+        .pilot_tag         (pilot_tag),
+        .est_valid         (est_valid),
+        .est_slot          (est_slot),
+        .est_mode          (est_mode),
+        .est_taps          (est_taps),
+        .est_extra         (est_extra),
         .eq_slot           (eq_slot),
         .eq_sym_rd_en      (eq_sym_rd_en),
         .eq_sym_rd_addr    (eq_sym_rd_addr),
@@ -292,6 +335,28 @@ module srg_top (
         .snap_rd_en        (snap_rd_en),
         .snap_rd_addr      (snap_rd_addr),
         .snap_rd_data      (snap_rd_data)
+    );
+
+    srg_pilot u_pilot (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .abort             (ctrl_abort),
+        .pilot_valid       (pilot_valid),
+        .pilot_first       (pilot_first),
+        .pilot_last        (pilot_last),
+        .pilot_data        (pilot_data),
+        .pilot_seq         (pilot_seq),
+        .pilot_periods     (pilot_periods),
+        .pilot_mode        (pilot_mode),
+        .pilot_slot        (pilot_slot),
+        .pilot_tag         (pilot_tag),
+        .est_valid         (est_valid),
+        .est_slot          (est_slot),
+        .est_mode          (est_mode),
+        .est_taps          (est_taps),
+        .est_extra         (est_extra),
+        .est_sat           (est_sat),
+        .est_tag           (est_tag)
     );
 
     srg_loop u_loop (
