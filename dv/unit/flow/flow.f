@@ -4,5 +4,6 @@ rtl/srg_ingress.v
 rtl/srg_loop.v
 rtl/srg_egress.v
 dv/checkers/srg_flow_chk.sv
+dv/checkers/srg_est_chk.sv
 dv/unit/flow/tb_flow_bind.sv
 dv/unit/flow/tb_flow.sv

@@ -132,7 +132,7 @@ module tb_flow;
     logic [`SRG_DM_ADDR_W-1:0]         eg_dm_rd_addr;
     logic [`SRG_LANES-1:0]             eg_dm_rd_data;
 
-    // Estimation stays off here, so no frame has a preamble
+    // Pilot samples and the estimator stand-in
     logic                              pilot_valid;
     logic                              pilot_first;
     logic                              pilot_last;
@@ -142,8 +142,12 @@ module tb_flow;
     logic [1:0]                        pilot_mode;
     logic [`SRG_SLOT_ID_W-1:0]         pilot_slot;
     logic [15:0]                       pilot_tag;
+    logic                              est_valid;
+    logic [`SRG_SLOT_ID_W-1:0]         est_slot;
+    logic [1:0]                        est_mode;
+    logic [`SRG_TAPS*16-1:0]           est_taps;
+    logic [`SRG_EXTRA_W-1:0]           est_extra;
 
-    assign isi_est_flat  = '0;
     assign pilot_seq_cfg = `SRG_PILOT_SEQ_RESET;
 
     // Units under test
@@ -198,11 +202,11 @@ module tb_flow;
         .pilot_mode        (pilot_mode),
         .pilot_slot        (pilot_slot),
         .pilot_tag         (pilot_tag),
-        .est_valid         (1'b0),
-        .est_slot          ('0),
-        .est_mode          ('0),
-        .est_taps          ('0),
-        .est_extra         ('0),
+        .est_valid         (est_valid),
+        .est_slot          (est_slot),
+        .est_mode          (est_mode),
+        .est_taps          (est_taps),
+        .est_extra         (est_extra),
         .eq_slot           (eq_slot),
         .eq_sym_rd_en      (eq_sym_rd_en),
         .eq_sym_rd_addr    (eq_sym_rd_addr),
@@ -337,6 +341,10 @@ module tb_flow;
         return mix(frame * 65536 + index + 32'h1000_0000)[15:0];
     endfunction
 
+    function automatic logic [15:0] pilot_of(int frame, int index);
+        return mix(frame * 65536 + index + 32'h4000_0000)[15:0];
+    endfunction
+
     function automatic logic bit_of(int frame, int index);
         return mix(frame * 65536 + index + 32'h2000_0000)[7];
     endfunction
@@ -346,14 +354,24 @@ module tb_flow;
     logic [`SRG_TAPS_W-1:0]  prof_taps[4];
     logic [`SRG_EXTRA_W-1:0] prof_extra[4];
     logic [`SRG_ENT_W-1:0]   prof_ent [4][MAX_ENT];
+    logic [3:0]              prof_est [4];
 
     always_comb begin
         for (int p = 0; p < 4; p++) begin
             code_hdr_flat[p*`SRG_HDR_W +: `SRG_HDR_W]   = prof_hdr[p];
             isi_taps_flat[p*`SRG_TAPS_W +: `SRG_TAPS_W] = prof_taps[p];
             isi_extra_flat[p*`SRG_EXTRA_W +: `SRG_EXTRA_W] = prof_extra[p];
+            isi_est_flat[p*`SRG_EST_CTRL_W +: `SRG_EST_CTRL_W] = prof_est[p];
         end
     end
+
+    // Preamble length of an estimation control, 0 with estimation off
+    function automatic int pilot_len(logic [3:0] est);
+        if (est[`SRG_EST_MODE] == `SRG_EST_OFF) begin
+            return 0;
+        end
+        return `SRG_PILOT_PREFIX + (`SRG_PILOT_PERIOD << est[`SRG_EST_PERIODS]);
+    endfunction
 
     function automatic logic [31:0] make_hdr(int zdiv, int nb, int mb, int nent);
         logic [31:0] h;
@@ -396,6 +414,7 @@ module tb_flow;
     int          f_stop_iter[MAX_FRAMES];
     int          f_unsat    [MAX_FRAMES];
     logic [15:0] f_tag      [MAX_FRAMES];
+    int          f_pre      [MAX_FRAMES];
 
     // What each frame took at acceptance
     logic [31:0] a_hdr      [MAX_FRAMES];
@@ -412,6 +431,7 @@ module tb_flow;
     int          a_ready_at [MAX_FRAMES];
     bit          a_in_loop  [MAX_FRAMES];
     bit          a_filled   [MAX_FRAMES];
+    logic [3:0]  a_est      [MAX_FRAMES];
 
     localparam int PH_NONE = 0;
     localparam int PH_EQ   = 1;
@@ -444,6 +464,9 @@ module tb_flow;
     localparam int LEN_SHORT = 1;
     localparam int LEN_LONG  = 2;
     localparam int LEN_ONE   = 3;
+    localparam int LEN_PILOT = 4;
+    localparam int LEN_LAST  = 5;
+    localparam int LEN_DATA  = 6;
 
     // Add a frame; its length follows the profile it names now
     task automatic add_frame(int code, int isi, int len_mode, int outer, int inner, int stop_pass, bit stop_prev, int stop_iter);
@@ -461,11 +484,15 @@ module tb_flow;
         f_stop_iter[f] = stop_iter;
         f_unsat[f]     = $urandom_range(1, 8191);
         f_tag[f]       = mix(f + 32'h3000_0000)[15:0];
-        s              = frame_s(prof_hdr[code]);
+        f_pre[f]       = pilot_len(prof_est[isi]);
+        s              = f_pre[f] + frame_s(prof_hdr[code]);
         case (len_mode)
             LEN_SHORT: f_len[f] = $urandom_range(1, s - 1);
             LEN_LONG:  f_len[f] = s + $urandom_range(1, 40);
             LEN_ONE:   f_len[f] = 1;
+            LEN_PILOT: f_len[f] = $urandom_range(1, f_pre[f] - 1);
+            LEN_LAST:  f_len[f] = f_pre[f];
+            LEN_DATA:  f_len[f] = f_pre[f] + 1;
             default:   f_len[f] = s;
         endcase
     endtask
@@ -532,7 +559,7 @@ module tb_flow;
                     int f;
                     f = frame_base + n_samp_sent;
                     sym_tvalid <= 1'b1;
-                    sym_tdata  <= sample_of(f, samp_ix);
+                    sym_tdata  <= (samp_ix < f_pre[f]) ? pilot_of(f, samp_ix) : sample_of(f, samp_ix - f_pre[f]);
                     sym_tlast  <= (samp_ix == f_len[f] - 1);
                 end
             end
@@ -555,10 +582,11 @@ module tb_flow;
             a_hdr[f]  = prof_hdr[code];
             a_taps[f] = prof_taps[isi];
             a_extra[f] = prof_extra[isi];
+            a_est[f]   = prof_est[isi];
             for (int e = 0; e < MAX_ENT; e++) begin
                 a_ent[f][e] = prof_ent[code][e];
             end
-            s = frame_s(a_hdr[f]);
+            s = pilot_len(a_est[f]) + frame_s(a_hdr[f]);
             if (!code_valid[code]) begin
                 a_result[f] = 1;
             end else if (!isi_valid[isi]) begin
@@ -579,6 +607,20 @@ module tb_flow;
             a_ctx[f]      = -1;
         end
     end
+
+    // Pilot sample monitor and estimator stand-in state
+    //
+    // Their processes come last in the file, so the processes above keep
+    // the random streams they had before the preamble was added.
+    int pilot_frame;
+    int pilot_ix;
+    int n_pilot_last;
+    int n_est_written;
+
+    logic [1:0]                est_pipe_valid;
+    logic [`SRG_SLOT_ID_W-1:0] est_pipe_slot[2];
+    logic [1:0]                est_pipe_mode[2];
+    logic [15:0]               est_pipe_tag [2];
 
     // Slot allocation and hand-off monitor
     always @(posedge clk) begin
@@ -1479,6 +1521,67 @@ module tb_flow;
         check_idle();
     endtask
 
+    task automatic test_preamble();
+        $display("preamble: pilot samples, held hand-offs and estimate writes");
+        default_profiles();
+        prof_est[0]    = {2'd0, `SRG_EST_MAIN};
+        prof_est[1]    = {2'd0, `SRG_EST_OFF};
+        prof_est[2]    = {2'd0, `SRG_EST_ALL};
+        prof_est[3]    = {2'd1, `SRG_EST_PUBLISH};
+        desc_gap_pct   = 0;
+        samp_gap_pct   = 0;
+        bits_stall_pct = 0;
+        stat_stall_pct = 0;
+
+        // A ends at its first data sample while D waits for its slot
+        add_frame(0, 0, LEN_DATA, 0, 0, 0, 0, 1);
+        add_frame(0, 1, LEN_EXACT, 0, 0, 0, 0, 1);
+        add_frame(0, 1, LEN_EXACT, 0, 0, 0, 0, 1);
+        add_frame(0, 1, LEN_EXACT, 0, 0, 0, 0, 1);
+        wait_drained(400000);
+        check_idle();
+
+        // A ends on its last pilot sample and the next preamble follows at once
+        add_frame(0, 0, LEN_LAST, 0, 0, 0, 0, 1);
+        add_frame(0, 2, LEN_EXACT, 0, 0, 0, 0, 1);
+        add_frame(0, 0, LEN_EXACT, 0, 0, 0, 0, 1);
+        add_frame(0, 3, LEN_LAST, 0, 0, 0, 0, 1);
+        add_frame(0, 0, LEN_DATA, 0, 0, 0, 0, 1);
+        add_frame(0, 1, LEN_EXACT, 0, 0, 0, 0, 1);
+        wait_drained(400000);
+        check_idle();
+
+        // Random controls, lengths, gaps and aborts
+        for (int round = 0; round < 8; round++) begin
+            for (int p = 0; p < 4; p++) begin
+                prof_est[p] = 4'($urandom);
+            end
+            isi_valid      = ($urandom_range(0, 3) == 0) ? 4'($urandom) : 4'hF;
+            desc_gap_pct   = $urandom_range(0, 60);
+            samp_gap_pct   = $urandom_range(0, 30);
+            bits_stall_pct = $urandom_range(0, 50);
+            stat_stall_pct = $urandom_range(0, 50);
+            for (int i = 0; i < 20; i++) begin
+                int isi;
+                int len_mode;
+                isi      = $urandom_range(0, 3);
+                len_mode = $urandom_range(0, 9);
+                if (len_mode > LEN_DATA || (len_mode >= LEN_PILOT && pilot_len(prof_est[isi]) == 0)) begin
+                    len_mode = LEN_EXACT;
+                end
+                add_frame($urandom_range(0, 3), isi, len_mode, $urandom_range(0, 2), $urandom_range(0, 3), 0, 0, 1);
+            end
+            if ($urandom_range(0, 1)) begin
+                wait_cycles($urandom_range(10, 3000));
+                pulse_abort();
+            end
+            wait_drained(800000);
+            check_idle();
+        end
+        $display("preamble: %0d preambles complete, %0d estimates written", n_pilot_last, n_est_written);
+        check(n_pilot_last >= 40 && n_est_written >= 10, "too few preambles or estimate writes");
+    endtask
+
     task automatic test_random();
         $display("random: profiles, lengths, stops, backpressure and aborts");
         for (int round = 0; round < 6; round++) begin
@@ -1541,6 +1644,9 @@ module tb_flow;
         sym_tlast      = 1'b0;
         sym_tdata      = '0;
         desc_tdata     = '0;
+        n_pilot_last   = 0;
+        n_est_written  = 0;
+        prof_est       = '{default: 4'd0};
         default_profiles();
         restart_counts();
         rst_n = 1'b0;
@@ -1558,6 +1664,7 @@ module tb_flow;
             "abort_hold": test_abort_hold();
             "flush":      test_flush();
             "reset":      test_reset();
+            "preamble":   test_preamble();
             "random":     test_random();
             default:      fail($sformatf("unknown test %s", test_name));
         endcase
@@ -1569,6 +1676,84 @@ module tb_flow;
             $display("tb_flow: PASS");
         end
         $finish;
+    end
+
+    // Pilot sample monitor
+    //
+    // Sample frames go out in admission order, those of aborted frames
+    // included, so counting transfers names the frame and the position of
+    // each sample.
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            pilot_frame = frame_base;
+            pilot_ix    = 0;
+        end else if (sym_tvalid && sym_tready) begin
+            int f;
+            int len;
+            bit want;
+            f    = pilot_frame;
+            len  = pilot_len(a_est[f]);
+            want = !a_aborted[f] && a_result[f] != 1 && a_result[f] != 2 && pilot_ix < len;
+            check(pilot_valid == want, $sformatf("pilot_valid %0d on sample %0d of frame %0d", pilot_valid, pilot_ix, f));
+            if (pilot_valid) begin
+                check(pilot_first == (pilot_ix == 0) && pilot_last == (pilot_ix == len - 1),
+                      $sformatf("pilot_first %0d, pilot_last %0d on sample %0d of %0d", pilot_first, pilot_last, pilot_ix, len));
+                check(pilot_data == sym_tdata && pilot_slot == a_slot[f] && pilot_tag == f_tag[f]
+                      && pilot_mode == a_est[f][`SRG_EST_MODE] && pilot_periods == a_est[f][`SRG_EST_PERIODS],
+                      $sformatf("pilot sample %0d of frame %0d", pilot_ix, f));
+                n_pilot_last += pilot_last;
+            end
+            if (sym_tlast) begin
+                pilot_frame++;
+                pilot_ix = 0;
+            end else begin
+                pilot_ix++;
+            end
+        end else begin
+            check(!pilot_valid, "pilot sample without a transfer");
+        end
+    end
+
+    // Estimator stand-in
+    //
+    // It publishes random taps two cycles after pilot_last, as srg_pilot
+    // does, and drops them on an abort or reset. The frame's expected taps
+    // follow the mode.
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            est_pipe_valid <= 2'b00;
+        end else begin
+            est_pipe_valid <= {est_pipe_valid[0] && !ctrl_abort, pilot_valid && pilot_last && !ctrl_abort};
+        end
+        est_pipe_slot[0] <= pilot_slot;
+        est_pipe_mode[0] <= pilot_mode;
+        est_pipe_tag[0]  <= pilot_tag;
+        est_pipe_slot[1] <= est_pipe_slot[0];
+        est_pipe_mode[1] <= est_pipe_mode[0];
+        est_pipe_tag[1]  <= est_pipe_tag[0];
+        if (est_pipe_valid[0]) begin
+            est_taps  <= {$urandom, $urandom};
+            est_extra <= {$urandom, $urandom};
+        end
+    end
+
+    assign est_valid = est_pipe_valid[1] && !ctrl_abort && rst_n;
+    assign est_slot  = est_pipe_slot[1];
+    assign est_mode  = est_pipe_mode[1];
+
+    always @(posedge clk) begin
+        if (rst_n && est_valid) begin
+            int f;
+            f = slot_frame[est_slot];
+            check(f_tag[f] == est_pipe_tag[1], $sformatf("estimate of tag %h reaches frame %0d", est_pipe_tag[1], f));
+            if (est_mode == `SRG_EST_MAIN || est_mode == `SRG_EST_ALL) begin
+                a_taps[f][16*`SRG_TAPS-1:0] = est_taps;
+                n_est_written++;
+            end
+            if (est_mode == `SRG_EST_ALL) begin
+                a_extra[f] = est_extra;
+            end
+        end
     end
 
 endmodule

@@ -81,3 +81,33 @@ bind srg_egress srg_egress_chk u_egress_chk (
     .copy_pend_reg (copy_pend_reg),
     .copy_phase_reg(copy_phase_reg)
 );
+
+bind tb_flow srg_est_chk u_est_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .ctrl_abort       (ctrl_abort),
+    .s_axis_sym_tvalid(sym_tvalid),
+    .s_axis_sym_tready(sym_tready),
+    .s_axis_sym_tlast (sym_tlast),
+    .in_admit_valid   (in_admit_valid),
+    .in_admit_slot    (in_admit_slot),
+    .in_fill_valid    (in_fill_valid),
+    .in_fill_slot     (in_fill_slot),
+    .in_rej_valid     (in_rej_valid),
+    .in_rej_slot      (in_rej_slot),
+    .slot_taps_flat   (slot_taps_flat),
+    .slot_extra_flat  (slot_extra_flat),
+    .pilot_valid      (pilot_valid),
+    .pilot_first      (pilot_first),
+    .pilot_last       (pilot_last),
+    .pilot_seq        (pilot_seq),
+    .pilot_periods    (pilot_periods),
+    .pilot_mode       (pilot_mode),
+    .pilot_slot       (pilot_slot),
+    .pilot_tag        (pilot_tag),
+    .est_valid        (est_valid),
+    .est_slot         (est_slot),
+    .est_mode         (est_mode),
+    .est_taps         (est_taps),
+    .est_extra        (est_extra)
+);

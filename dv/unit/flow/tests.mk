@@ -1,21 +1,21 @@
 # Frame flow unit tests
 #
 # One testbench drives ingress, loop and egress together, with stand-ins for
-# the registers, the equalizer, the decoder and the decision memory. The test
-# name selects the scenario.
+# the registers, the estimator, the equalizer, the decoder and the decision
+# memory. The test name selects the scenario.
 
 FLOW_SEED      ?= 1
 FLOW_FILES     := dv/unit/flow/flow.f
 FLOW_VL_FLAGS  := -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC
-FLOW_SIM_TESTS := pairing reject snapshot loop copy abort abort_hold flush reset random
-FLOW_VL_TESTS  := random abort reset
+FLOW_SIM_TESTS := pairing reject snapshot loop copy abort abort_hold flush reset random preamble
+FLOW_VL_TESTS  := random abort reset preamble
 
 TESTS += $(addprefix flow-,$(subst _,-,$(FLOW_SIM_TESTS)))
-TESTS += flow-copy-reduced flow-random-reduced
+TESTS += flow-copy-reduced flow-random-reduced flow-preamble-reduced
 TESTS += $(addprefix flow-vl-,$(FLOW_VL_TESTS))
 
 .PHONY: $(addprefix test-flow-,$(subst _,-,$(FLOW_SIM_TESTS)))
-.PHONY: test-flow-copy-reduced test-flow-random-reduced
+.PHONY: test-flow-copy-reduced test-flow-random-reduced test-flow-preamble-reduced
 .PHONY: $(addprefix test-flow-vl-,$(FLOW_VL_TESTS))
 
 define flow_sim_rule
@@ -38,3 +38,6 @@ test-flow-copy-reduced:
 
 test-flow-random-reduced:
 	$(call sim_run,+define+SRG_REDUCED $(FLOW_FILES),,tb_flow,$(FLOW_SEED),build/unit/flow/random_reduced,+test=random)
+
+test-flow-preamble-reduced:
+	$(call sim_run,+define+SRG_REDUCED $(FLOW_FILES),,tb_flow,$(FLOW_SEED),build/unit/flow/preamble_reduced,+test=preamble)
