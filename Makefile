@@ -134,7 +134,7 @@ pnr: pnr-synth
 	echo "pnr: equivalence check took $$(( $$(date +%s) - start )) s, exit $$status"; exit $$status
 
 # Units that synthesis keeps as modules, for the equivalence check unit by unit
-PNR_UNITS   := srg_regs srg_ingress srg_loop srg_egress srg_bcjr_ctl srg_cancel srg_bmu_pipe \
+PNR_UNITS   := srg_regs srg_ingress srg_pilot srg_loop srg_egress srg_bcjr_ctl srg_cancel srg_bmu_pipe \
                srg_acs_fwd srg_acs_bwd srg_llr srg_ileave srg_ldpc_sched srg_ldpc_dp
 
 pnr-synth: SYN_THREADS = $(PNR_CORES)
