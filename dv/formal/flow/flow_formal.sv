@@ -28,6 +28,9 @@ module flow_formal (
     input wire                      ctrl_abort,
     input wire [3:0]                code_valid,
     input wire [3:0]                isi_valid,
+    input wire [15:0]               isi_est_flat,
+    input wire [`SRG_TAPS*16-1:0]   est_taps,
+    input wire [`SRG_EXTRA_W-1:0]   est_extra,
     input wire                      env_eq_done,
     input wire                      env_eq_idle,
     input wire                      env_eq_read,
@@ -255,6 +258,39 @@ module flow_formal (
     wire [`SRG_RES_W-1:0]            ev_stat_result;
     wire                             ev_stat_converged;
     wire [5:0]                       ev_stat_iters;
+    wire                             pilot_valid;
+    wire                             pilot_first;
+    wire                             pilot_last;
+    wire [15:0]                      pilot_data;
+    wire [31:0]                      pilot_seq;
+    wire [1:0]                       pilot_periods;
+    wire [1:0]                       pilot_mode;
+    wire [SLOT_W-1:0]                pilot_slot;
+    wire [15:0]                      pilot_tag;
+
+    // Estimator stand-in
+    //
+    // It keeps the timing of srg_pilot: est_valid two cycles after
+    // pilot_last, with its slot and mode, dropped by an abort in either
+    // cycle or by reset. The taps are left free.
+    reg  [1:0]                       est_pipe_valid;
+    reg  [SLOT_W-1:0]                est_pipe_slot[0:1];
+    reg  [1:0]                       est_pipe_mode[0:1];
+    wire                             est_valid;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            est_pipe_valid <= 2'b00;
+        end else begin
+            est_pipe_valid <= {est_pipe_valid[0] & ~ctrl_abort, pilot_valid & pilot_last & ~ctrl_abort};
+        end
+        est_pipe_slot[0] <= pilot_slot;
+        est_pipe_mode[0] <= pilot_mode;
+        est_pipe_slot[1] <= est_pipe_slot[0];
+        est_pipe_mode[1] <= est_pipe_mode[0];
+    end
+
+    assign est_valid = est_pipe_valid[1] & ~ctrl_abort;
 
     assign eq_sym_rd_addr = {`SRG_SLOT_ADDR_W{1'b0}};
     assign snap_rd_addr   = {`SRG_ENT_ADDR_W{1'b0}};
@@ -277,6 +313,8 @@ module flow_formal (
         .code_hdr_flat     (code_hdr_flat),
         .isi_taps_flat     (isi_taps_flat),
         .isi_extra_flat    (isi_extra_flat),
+        .isi_est_flat      (isi_est_flat),
+        .pilot_seq_cfg     (32'd0),
         .prof_rd_en        (prof_rd_en),
         .prof_rd_sel       (prof_rd_sel),
         .prof_rd_addr      (prof_rd_addr),
@@ -299,6 +337,20 @@ module flow_formal (
         .in_rej_result     (in_rej_result),
         .eg_release_valid  (eg_release_valid),
         .eg_release_slot   (eg_release_slot),
+        .pilot_valid       (pilot_valid),
+        .pilot_first       (pilot_first),
+        .pilot_last        (pilot_last),
+        .pilot_data        (pilot_data),
+        .pilot_seq         (pilot_seq),
+        .pilot_periods     (pilot_periods),
+        .pilot_mode        (pilot_mode),
+        .pilot_slot        (pilot_slot),
+        .pilot_tag         (pilot_tag),
+        .est_valid         (est_valid),
+        .est_slot          (est_pipe_slot[1]),
+        .est_mode          (est_pipe_mode[1]),
+        .est_taps          (est_taps),
+        .est_extra         (est_extra),
         .eq_slot           (eq_slot),
         .eq_sym_rd_en      (eq_sym_rd_en),
         .eq_sym_rd_addr    (eq_sym_rd_addr),
@@ -507,6 +559,8 @@ module flow_formal (
             `FLOW_CHECK (!eq_start || !eq_busy);
             `FLOW_CHECK (!dec_start || !dec_busy);
             `FLOW_CHECK (slots_busy == {slot_owner[2] != OWN_NONE, slot_owner[1] != OWN_NONE, slot_owner[0] != OWN_NONE});
+            `FLOW_CHECK (!est_valid || slot_owner[est_pipe_slot[1]] == OWN_INGRESS);
+            `FLOW_CHECK (!u_ingress.est_taps_wr || (est_valid && slot_owner[est_pipe_slot[1]] == OWN_INGRESS));
         end
     end
 
@@ -547,7 +601,7 @@ module flow_formal (
     always @(*) begin
         if (started) begin
             assume (env_sym_valid && !env_reset && !ctrl_abort && env_bits_ready && env_stat_ready);
-            assume (ctrl_enable && !ctrl_flush && code_valid == 4'hf && isi_valid == 4'hf);
+            assume (ctrl_enable && !ctrl_flush && code_valid == 4'hf && isi_valid == 4'hf && isi_est_flat == 16'd0);
             assume (env_sym_last == (cover_samples == COVER_SAMPLES - 1));
         end
     end
@@ -623,6 +677,15 @@ module flow_formal (
     assign in_qcount = u_ingress.queue_count_reg;
     assign in_qrd    = u_ingress.queue_rd_reg;
     assign in_long   = u_ingress.head_long_reg;
+
+    // Head frame in its preamble
+    wire              in_head_good;
+    wire [1:0]        in_head_mode;
+    wire              in_pre;
+
+    assign in_head_good = (in_qcount != 2'd0) && !u_ingress.queue_drop_reg[in_qrd];
+    assign in_head_mode = u_ingress.snap_est_reg[in_entry[0]][1:0];
+    assign in_pre       = in_head_good && !in_long && in_head_mode != 2'd0 && !u_ingress.u_preamble.done_reg;
 
     // Loop state
     wire [2:0]        state  [0:1];
@@ -740,6 +803,25 @@ module flow_formal (
                     || (u_ingress.head_word_reg == 6'd0 && u_ingress.head_lane_reg <= {3'd0, !u_ingress.copy_run_reg}));
             `FLOW_CHECK (!(u_ingress.fill_pend_reg && (u_ingress.copy_run_reg || u_ingress.copy_pipe_valid_reg[0])
                       && u_ingress.copy_slot_reg == u_ingress.fill_slot_reg));
+
+            // Preamble of the head frame
+            `FLOW_CHECK (!in_pre || (u_ingress.head_word_reg == 6'd0 && u_ingress.head_lane_reg == 4'd0));
+            `FLOW_CHECK (!u_ingress.u_preamble.done_reg || (in_head_good && in_head_mode != 2'd0));
+            `FLOW_CHECK (u_ingress.u_preamble.count_reg == 8'd0 || in_pre);
+
+            // Estimate owed, and the preamble position it leaves behind
+            `FLOW_CHECK (u_ingress.u_preamble.hold_reg == (est_pipe_valid != 2'b00));
+            `FLOW_CHECK (est_pipe_valid != 2'b11);
+            `FLOW_CHECK (!est_pipe_valid[0] || (u_ingress.u_preamble.hold_slot_reg == est_pipe_slot[0]
+                                                 && u_ingress.u_preamble.count_reg == 8'd0));
+            `FLOW_CHECK (!est_pipe_valid[1] || (u_ingress.u_preamble.hold_slot_reg == est_pipe_slot[1]
+                                                 && u_ingress.u_preamble.count_reg <= 8'd1));
+            `FLOW_CHECK (!u_ingress.u_preamble.hold_reg || (u_ingress.u_preamble.hold_slot_reg <= 2'd2
+                                                           && slot_owner[u_ingress.u_preamble.hold_slot_reg] == OWN_INGRESS));
+            `FLOW_CHECK (!u_ingress.u_preamble.hold_reg
+                    || (in_head_good && !in_long && in_entry[0] == u_ingress.u_preamble.hold_slot_reg && u_ingress.u_preamble.done_reg
+                        && u_ingress.head_word_reg == 6'd0 && u_ingress.head_lane_reg <= {3'd0, est_pipe_valid[1]})
+                    || u_ingress.rej_pend_reg[u_ingress.u_preamble.hold_slot_reg]);
 
             // Loop
             `FLOW_CHECK (lp_qcount <= 2'd3 && lp_qrd <= 2'd2 && u_loop.queue_wr_reg == wrap3({2'b00, lp_qrd} + lp_qcount));

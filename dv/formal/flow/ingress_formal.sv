@@ -16,6 +16,10 @@ module ingress_formal (
     input wire                   ctrl_abort,
     input wire [3:0]             code_valid,
     input wire [3:0]             isi_valid,
+    input wire [15:0]            isi_est_flat,
+    input wire [31:0]            pilot_seq_cfg,
+    input wire [`SRG_TAPS*16-1:0] est_taps,
+    input wire [`SRG_EXTRA_W-1:0] est_extra,
     input wire [`SRG_ENT_W-1:0]  prof_rd_data
 );
 
@@ -106,6 +110,39 @@ module ingress_formal (
     wire [`SRG_SLOT_DATA_W-1:0]   eg_slot_rd_data;
     wire [`SRG_ENT_W-1:0]         snap_rd_data;
     wire [`SRG_DESC_W-1:0]        desc_tdata;
+    wire                          pilot_valid;
+    wire                          pilot_first;
+    wire                          pilot_last;
+    wire [15:0]                   pilot_data;
+    wire [31:0]                   pilot_seq;
+    wire [1:0]                    pilot_periods;
+    wire [1:0]                    pilot_mode;
+    wire [SLOT_W-1:0]             pilot_slot;
+    wire [15:0]                   pilot_tag;
+
+    // Estimator stand-in
+    //
+    // It keeps the timing of srg_pilot: est_valid two cycles after
+    // pilot_last, with its slot and mode, dropped by an abort in either
+    // cycle or by reset. The taps are left free.
+    reg  [1:0]                    est_pipe_valid;
+    reg  [SLOT_W-1:0]             est_pipe_slot[0:1];
+    reg  [1:0]                    est_pipe_mode[0:1];
+    wire                          est_valid;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            est_pipe_valid <= 2'b00;
+        end else begin
+            est_pipe_valid <= {est_pipe_valid[0] & ~ctrl_abort, pilot_valid & pilot_last & ~ctrl_abort};
+        end
+        est_pipe_slot[0] <= pilot_slot;
+        est_pipe_mode[0] <= pilot_mode;
+        est_pipe_slot[1] <= est_pipe_slot[0];
+        est_pipe_mode[1] <= est_pipe_mode[0];
+    end
+
+    assign est_valid = est_pipe_valid[1] & ~ctrl_abort;
 
     assign desc_tdata = {42'd0, desc_isi, 2'd0, desc_code, 16'd0};
 
@@ -127,6 +164,8 @@ module ingress_formal (
         .code_hdr_flat     (code_hdr_flat),
         .isi_taps_flat     (isi_taps_flat),
         .isi_extra_flat    (isi_extra_flat),
+        .isi_est_flat      (isi_est_flat),
+        .pilot_seq_cfg     (pilot_seq_cfg),
         .prof_rd_en        (prof_rd_en),
         .prof_rd_sel       (prof_rd_sel),
         .prof_rd_addr      (prof_rd_addr),
@@ -149,6 +188,20 @@ module ingress_formal (
         .in_rej_result     (in_rej_result),
         .eg_release_valid  (eg_release_valid),
         .eg_release_slot   (release_ptr),
+        .pilot_valid       (pilot_valid),
+        .pilot_first       (pilot_first),
+        .pilot_last        (pilot_last),
+        .pilot_data        (pilot_data),
+        .pilot_seq         (pilot_seq),
+        .pilot_periods     (pilot_periods),
+        .pilot_mode        (pilot_mode),
+        .pilot_slot        (pilot_slot),
+        .pilot_tag         (pilot_tag),
+        .est_valid         (est_valid),
+        .est_slot          (est_pipe_slot[1]),
+        .est_mode          (est_pipe_mode[1]),
+        .est_taps          (est_taps),
+        .est_extra         (est_extra),
         .eq_slot           (2'd0),
         .eq_sym_rd_en      (1'b0),
         .eq_sym_rd_addr    ({`SRG_SLOT_ADDR_W{1'b0}}),
@@ -176,6 +229,12 @@ module ingress_formal (
 
     reg  [SLOT_W-1:0]        owed_slot[0:3];
     reg  [3:0]               owed_bad;
+    reg  [1:0]               owed_mode[0:3];
+    reg  [1:0]               owed_periods[0:3];
+    reg  [7:0]               pilot_count;
+    reg                      pilot_done;
+    reg                      hold;
+    reg  [SLOT_W-1:0]        hold_slot;
     reg  [1:0]               owed_rd;
     reg  [2:0]               owed_count;
     reg  [4:0]               drop_count;
@@ -190,6 +249,13 @@ module ingress_formal (
     wire [SLOT_W-1:0]        head_slot;
     wire                     head_store;
     wire [1:0]               owed_tail;
+    wire [3:0]               desc_est;
+    wire                     head_pilot;
+    wire [7:0]               pilot_end;
+
+    assign desc_est   = isi_est_flat[desc_isi*4+:4];
+    assign head_pilot = head_store & (owed_mode[owed_rd] != 2'd0) & ~pilot_done;
+    assign pilot_end  = 8'd7 + (8'd16 << owed_periods[owed_rd]);
 
     assign owed_tail  = owed_rd + owed_count[1:0];
 
@@ -212,7 +278,19 @@ module ingress_formal (
             drop_count   <= 5'd0;
             sample_count <= 6'd0;
             owed_long    <= 1'b0;
+            pilot_count  <= 8'd0;
+            pilot_done   <= 1'b0;
+            hold         <= 1'b0;
         end else begin
+            // Estimate owed from the last pilot sample until it is published
+            if (est_valid) begin
+                hold <= 1'b0;
+            end
+            if (sym_fire && head_pilot && pilot_count == pilot_end) begin
+                hold      <= 1'b1;
+                hold_slot <= head_slot;
+            end
+
             // Hand-offs end the ingress ownership
             if (in_fill_valid) begin
                 slot_owner[in_fill_slot] <= OWN_OTHER;
@@ -238,6 +316,18 @@ module ingress_formal (
                         owed_rd    <= owed_rd + 1'b1;
                         owed_count <= owed_count - 1'b1;
                         owed_long  <= 1'b0;
+                        pilot_done <= 1'b0;
+                    end
+                end else if (head_pilot) begin
+                    pilot_count <= pilot_count + 1'b1;
+                    if (sym_tlast) begin
+                        owed_rd           <= owed_rd + 1'b1;
+                        owed_count        <= owed_count - 1'b1;
+                        pilot_count       <= 8'd0;
+                        wanted[head_slot] <= `SRG_RES_SHORT;
+                    end else if (pilot_count == pilot_end) begin
+                        pilot_count <= 8'd0;
+                        pilot_done  <= 1'b1;
                     end
                 end else begin
                     sample_count <= sample_count + 1'b1;
@@ -245,6 +335,7 @@ module ingress_formal (
                         owed_rd           <= owed_rd + 1'b1;
                         owed_count        <= owed_count - 1'b1;
                         sample_count      <= 6'd0;
+                        pilot_done        <= 1'b0;
                         wanted[head_slot] <= (sample_count == FRAME_S - 1) ? EXP_FILL : `SRG_RES_SHORT;
                     end else if (sample_count == FRAME_S - 1) begin
                         owed_long         <= 1'b1;
@@ -260,6 +351,8 @@ module ingress_formal (
                 admit_ptr                      <= (admit_ptr == SLOTS - 1) ? {SLOT_W{1'b0}} : admit_ptr + 1'b1;
                 owed_slot[owed_tail]            <= admit_ptr;
                 owed_bad[owed_tail]             <= desc_bad;
+                owed_mode[owed_tail]            <= desc_est[1:0];
+                owed_periods[owed_tail]         <= desc_est[3:2];
                 owed_count                     <= owed_count + 1'b1 - (sym_fire && sym_tlast && drop_count == 0 && owed_count != 0);
                 if (desc_bad) begin
                     wanted[admit_ptr] <= ~code_valid[desc_code] ? `SRG_RES_BAD_CODE : `SRG_RES_BAD_ISI;
@@ -272,6 +365,9 @@ module ingress_formal (
                 owed_count   <= 3'd0;
                 owed_long    <= 1'b0;
                 sample_count <= 6'd0;
+                pilot_count  <= 8'd0;
+                pilot_done   <= 1'b0;
+                hold         <= 1'b0;
                 for (i = 0; i < 4; i = i + 1) begin
                     wanted[i] <= EXP_NONE;
                     if (slot_owner[i] == OWN_INGRESS) begin
@@ -293,6 +389,29 @@ module ingress_formal (
             assert (slots_busy == {slot_owner[2] != OWN_NONE, slot_owner[1] != OWN_NONE, slot_owner[0] != OWN_NONE});
             assert (!ctrl_abort || (!sym_tready && !desc_tready && !in_fill_valid && !in_rej_valid));
             assert (idle == (slots_busy == 3'd0 && owed_count == 0 && drop_count == 0));
+        end
+    end
+
+    // Pilot samples, the hold and the estimate write match the reference
+    wire sample_pilot;
+    wire sample_data;
+
+    assign sample_pilot = sym_fire & head_pilot;
+    assign sample_data  = sym_fire & head_store & ~head_pilot;
+
+    always @(posedge clk) begin
+        if (rst_n) begin
+            assert (pilot_valid == sample_pilot);
+            assert (pilot_first == (sample_pilot && pilot_count == 8'd0));
+            assert (pilot_last == (sample_pilot && pilot_count == pilot_end));
+            assert (!pilot_valid || (pilot_slot == head_slot && pilot_mode == owed_mode[owed_rd]
+                                     && pilot_periods == owed_periods[owed_rd]));
+            assert (u_ingress.sym_store == sample_data);
+            assert (!(in_fill_valid && hold && in_fill_slot == hold_slot));
+            assert (!(in_rej_valid && hold && in_rej_slot == hold_slot));
+            assert (!est_valid || (hold && est_pipe_slot[1] == hold_slot && slot_owner[hold_slot] == OWN_INGRESS));
+            assert (!u_ingress.est_taps_wr || (est_valid && est_pipe_mode[1][1]));
+            assert (!u_ingress.est_extra_wr || (est_valid && est_pipe_mode[1] == 2'd3));
         end
     end
 
