@@ -4,9 +4,9 @@
 
 // Pilot routing, the estimate hold and the frame-owned snapshot write
 //
-// A slot is in ingress from in_admit until in_fill or in_rej. From the
-// cycle of pilot_last until est_valid or an abort its estimate is pending,
-// and ingress must hold its hand-offs. An estimate that replaces taps must
+// A slot is in ingress from in_admit until in_fill or in_rej. Its estimate
+// is pending from the cycle after pilot_last up to the est_valid cycle, or
+// until an abort, and ingress must hold its hand-offs meanwhile. An estimate that replaces taps must
 // reach the slot of the frame whose pilot_last came two cycles before,
 // while that frame is still in ingress.
 module srg_est_chk (
@@ -114,16 +114,16 @@ module srg_est_chk (
     logic [      1:0] last_mode [2];
 
     always_ff @(posedge clk) begin
-        if (!rst_n || ctrl_abort) begin
+        if (!rst_n) begin
             pend       <= 1'b0;
             last_valid <= 2'b00;
         end else begin
-            if (est_valid) pend <= 1'b0;
+            if (est_valid || ctrl_abort) pend <= 1'b0;
             if (pilot_end) begin
                 pend      <= 1'b1;
                 pend_slot <= pilot_slot;
             end
-            last_valid <= {last_valid[0], pilot_end};
+            last_valid <= {last_valid[0] && !ctrl_abort, pilot_end};
         end
         last_slot[0] <= pilot_slot;
         last_mode[0] <= pilot_mode;
