@@ -33,21 +33,26 @@
     sb.clear();
     code_valid = '0;
     isi_valid = '0;
-    clear_extra_shadow();
+    clear_isi_shadow();
+    pilot_seq = `SRG_PILOT_SEQ_RESET;
+    pilot_seq_before = `SRG_PILOT_SEQ_RESET;
+    pilot_seq_cycle = cycle;
+    preambles.delete();
     ctrl_shadow = '0;
     clear_counts();
   endtask
 
-  // Zero the extra taps of the shadow, as reset does in the registers
+  // Zero the extra taps and ISI_EST of the shadow, as reset does in the registers
   //
   // The profile objects are replaced, not changed, because frames keep a
   // reference to the profile they were sent with.
-  function automatic void clear_extra_shadow();
+  function automatic void clear_isi_shadow();
     foreach (isi_prof[q]) begin
       if (isi_prof[q] != null) begin
         isi_prof[q] = isi_prof[q].copy();
         isi_prof[q].extra_lo = 0;
         isi_prof[q].extra_hi = 0;
+        isi_prof[q].est = 0;
       end
     end
   endfunction
@@ -225,6 +230,42 @@
     $display("[%0d] ISI profile %0d extra taps %08h %08h written", cycle, q, hi, lo);
   endtask
 
+  // Write ISI_EST of a profile
+  //
+  // As with the taps, a write to a valid profile must return PSLVERR and
+  // change nothing.
+  task automatic write_est(int q, bit [31:0] value);
+    srg_isi isi;
+    apb_write(est_ctrl_addr(q), value, isi_valid[q]);
+    if (isi_valid[q]) begin
+      apb_check(est_ctrl_addr(q), isi_prof[q].est, '1, $sformatf("ISI_EST[%0d] after refused write", q));
+      return;
+    end
+    isi = isi_prof[q].copy();
+    isi.est = value & 32'h33;
+    isi_prof[q] = isi;
+    apb_check(est_ctrl_addr(q), isi.est, '1, $sformatf("ISI_EST[%0d]", q));
+    $display("[%0d] ISI profile %0d ISI_EST %02h written, preamble of %0d samples", cycle, q, isi.est,
+             isi.pilot_len());
+  endtask
+
+  // Set the estimation mode and period count of a profile, which is valid afterwards
+  task automatic set_est(int q, int mode, int periods);
+    if (isi_valid[q]) invalidate_isi(q);
+    write_est(q, est_value(mode, periods));
+    validate_isi(q);
+  endtask
+
+  // Write PILOT_SEQ, which takes no wait state
+  task automatic write_pilot_seq(bit [31:0] value);
+    apb_write(`SRG_REG_PILOT_SEQ, value);
+    if (apb_last_wait != 0) sb.fail($sformatf("PILOT_SEQ write waited %0d cycles", apb_last_wait));
+    pilot_seq_before = pilot_seq;
+    pilot_seq = value;
+    pilot_seq_cycle = apb_done_cycle;
+    $display("[%0d] PILOT_SEQ %08h written", cycle, value);
+  endtask
+
   task automatic validate_isi(int q);
     bit [31:0] value;
     value = prof_valid_word();
@@ -255,6 +296,7 @@
       isi.extra_lo = isi_prof[q].extra_lo;
       isi.extra_hi = isi_prof[q].extra_hi;
     end
+    isi.est = isi_prof[q].est;
     isi_prof[q] = isi;
     validate_isi(q);
     $display("[%0d] ISI profile %0d (%s) valid, extra taps %08h %08h", cycle, q, name, isi.extra_hi, isi.extra_lo);
@@ -316,12 +358,15 @@
   function automatic void send_desc(srg_frame frame);
     code_valid_at_send[frame.id] = code_valid;
     isi_valid_at_send[frame.id] = isi_valid;
+    frame.seq = pilot_seq;
     frame.expect_outcome(code_valid[frame.code_id()], isi_valid[frame.isi_id()]);
     desc_q.push_back(frame);
-    $display("[%0d] frame %0d tag %04h %s sent: descriptor %016h, N %0d, %0d samples, outer %0d, inner %0d%s", cycle,
+    $display("[%0d] frame %0d tag %04h %s sent: descriptor %016h, N %0d, %0d samples, outer %0d, inner %0d%s%s", cycle,
              frame.id, frame.tag(), frame.name, frame.desc, frame.code.n(), frame.sample.size(),
              frame.desc[`SRG_DESC_OUTER] + 1, frame.inner_iters(),
-             frame.isi.has_extra() ? $sformatf(", extra taps %08h %08h", frame.isi.extra_hi, frame.isi.extra_lo) : "");
+             frame.isi.has_extra() ? $sformatf(", extra taps %08h %08h", frame.isi.extra_hi, frame.isi.extra_lo) : "",
+             frame.pilot_len > 0 ? $sformatf(", preamble of %0d samples, mode %0d, sequence %08h", frame.pilot_len,
+                                             frame.isi.est_mode(), frame.seq) : "");
   endfunction
 
   // Queue samples first to last - 1 of a frame, with tlast on its final sample
@@ -331,6 +376,8 @@
       sym_item_t item;
       item.data = frame.sample[i];
       item.last = (i == frame.sample.size() - 1);
+      item.first = (i == 0);
+      item.pilot_last = (i == frame.pilot_len - 1);
       item.frame = frame;
       sym_q.push_back(item);
     end
@@ -369,6 +416,114 @@
     apb_check(`SRG_REG_CNT_REJECTED, 32'(sb.cnt_rejected), '1, "CNT_REJECTED");
     apb_check(`SRG_REG_CNT_ABORTED, 32'(sb.cnt_aborted), '1, "CNT_ABORTED");
     apb_check(`SRG_REG_CNT_ITERS, 32'(sb.cnt_iters), '1, "CNT_ITERS");
+  endtask
+
+  // Whether a completed preamble publishes: 0 never, 1 either way, 2 always
+  //
+  // An abort that completed before the last pilot sample drops the
+  // estimate, and one within EST_LAG cycles after it may or may not.
+  function automatic int publishes(srg_frame frame);
+    longint done;
+    done = frame.pilot_done_cycle;
+    if (!frame.may_abort || frame.abort_cycle > done + longint'(EST_LAG)) return 2;
+    if (frame.abort_cycle >= done) return 1;
+    return frame.abort_optional ? 1 : 0;
+  endfunction
+
+  // Read the estimate registers by the read rule and compare them with the model
+  //
+  // The count read must lie between the preambles that were surely
+  // published before the reads began and those that may have been by their
+  // end. The words must then be the model's words of a preamble that can be
+  // the one counted last.
+  int est_checks = 0;
+
+  task automatic check_estimate(string what = "");
+    bit [31:0] count_first;
+    bit [31:0] count_last;
+    bit [31:0] word[5];
+    longint start_cycle;
+    longint end_cycle;
+    int low;
+    int high;
+    int sure_last;
+    int published_before;
+    int surely_before;
+    srg_frame match;
+    srg_frame candidate;
+
+    // Read until both counts agree
+    for (int attempt = 0; attempt < 8; attempt++) begin
+      start_cycle = cycle;
+      apb_read(`SRG_REG_EST_COUNT, count_first);
+      foreach (word[i]) apb_read(est_word_addr(i), word[i]);
+      apb_read(`SRG_REG_EST_COUNT, count_last);
+      end_cycle = apb_done_cycle;
+      if (count_first == count_last) break;
+      $display("[%0d] estimate count moved from %0d to %0d during the reads, reading again", cycle, count_first,
+               count_last);
+    end
+    if (count_first != count_last) begin
+      sb.fail($sformatf("estimate %s: EST_COUNT never read the same twice around the other registers", what));
+      return;
+    end
+
+    // Bound the count
+    low = 0;
+    high = 0;
+    sure_last = -1;
+    foreach (preambles[i]) begin
+      int kind;
+      kind = publishes(preambles[i]);
+      if (kind == 2 && preambles[i].pilot_done_cycle + longint'(EST_LAG) < start_cycle) begin
+        low++;
+        sure_last = i;
+      end
+      if (kind != 0 && preambles[i].pilot_done_cycle < end_cycle) high++;
+    end
+    if (longint'(count_first) < longint'(low) || longint'(count_first) > longint'(high)) begin
+      sb.fail($sformatf("estimate %s: EST_COUNT %0d, expected %0d to %0d from %0d completed preambles", what,
+                        count_first, low, high, preambles.size()));
+      return;
+    end
+
+    // Find a preamble that can be the one counted last
+    if (count_first == 0) begin
+      foreach (word[i])
+        if (word[i] != 0) sb.fail($sformatf("estimate %s: register %03h reads %08h with no estimate published", what,
+                                            est_word_addr(i), word[i]));
+      est_checks++;
+      $display("[%0d] estimate %s checked: none published", cycle, what);
+      return;
+    end
+    published_before = 0;
+    surely_before = 0;
+    match = null;
+    candidate = null;
+    foreach (preambles[i]) begin
+      int kind;
+      kind = publishes(preambles[i]);
+      if (kind != 0 && i >= sure_last && preambles[i].pilot_done_cycle < end_cycle
+          && surely_before <= int'(count_first) - 1 && int'(count_first) - 1 <= published_before) begin
+        if (candidate == null) candidate = preambles[i];
+        if (word == preambles[i].exp_est && match == null) match = preambles[i];
+      end
+      if (kind == 2) surely_before++;
+      if (kind != 0) published_before++;
+    end
+    est_checks++;
+    if (match == null) begin
+      if (candidate == null) sb.fail($sformatf("estimate %s: no preamble can be estimate %0d", what, count_first));
+      else
+        sb.fail($sformatf("estimate %s: estimate %0d of frame %0d tag %04h, model %08h %08h %08h %08h %08h, DUT %08h %08h %08h %08h %08h",
+                          what, count_first, candidate.id, candidate.tag(), candidate.exp_est[0], candidate.exp_est[1],
+                          candidate.exp_est[2], candidate.exp_est[3], candidate.exp_est[4], word[0], word[1], word[2],
+                          word[3], word[4]));
+      return;
+    end
+    $display("[%0d] estimate %s checked: %0d published, last from frame %0d tag %04h, taps %08h %08h extra %08h %08h, SAT %0d",
+             cycle, what, count_first, match.id, match.tag(), word[0], word[1], word[2], word[3],
+             word[4][`SRG_EST_INFO_SAT]);
   endtask
 
   // Print the verdict and finish

@@ -16,6 +16,9 @@ package srg_tb_pkg;
   // Cycles after an abort write in which a frame may still commit
   localparam int ABORT_LAG = 2;
 
+  // Cycles after the last pilot sample in which the estimate is published
+  localparam int EST_LAG = 4;
+
   // Read hex words from a file with // comments
   function automatic bit read_hex_words(input string path, ref bit [31:0] words[$]);
     int fd;
@@ -160,13 +163,14 @@ package srg_tb_pkg;
     endfunction
   endclass
 
-  // ISI profile, with the extra taps that the frame takes at admission
+  // ISI profile, with the extra taps and ISI_EST that the frame takes at admission
   class srg_isi;
     string name;
     bit [31:0] lo;
     bit [31:0] hi;
     bit [31:0] extra_lo;
     bit [31:0] extra_hi;
+    bit [31:0] est;
 
     function new(string name = "");
       this.name = name;
@@ -194,6 +198,7 @@ package srg_tb_pkg;
       other.hi = hi;
       other.extra_lo = extra_lo;
       other.extra_hi = extra_hi;
+      other.est = est;
       return other;
     endfunction
 
@@ -203,9 +208,31 @@ package srg_tb_pkg;
 
     function bit same(srg_isi other);
       return other != null && lo == other.lo && hi == other.hi && extra_lo == other.extra_lo
-          && extra_hi == other.extra_hi;
+          && extra_hi == other.extra_hi && est == other.est;
+    endfunction
+
+    function int est_mode();
+      return int'(est[`SRG_ISI_EST_MODE]);
+    endfunction
+    function int periods();
+      return 1 << est[`SRG_ISI_EST_PERIODS];
+    endfunction
+
+    // Preamble length P, zero with estimation off
+    function int pilot_len();
+      if (est_mode() == 0) return 0;
+      return `SRG_PILOT_PREFIX + `SRG_PILOT_PERIOD * periods();
     endfunction
   endclass
+
+  // ISI_EST value of a mode and a period count M of 1, 2, 4 or 8
+  function automatic bit [31:0] est_value(int mode, int periods);
+    bit [31:0] value;
+    value = 0;
+    value[`SRG_ISI_EST_MODE] = 2'(mode);
+    value[`SRG_ISI_EST_PERIODS] = 2'($clog2(periods));
+    return value;
+  endfunction
 
   // One frame, its samples and its expected outcome
   class srg_frame;
@@ -214,6 +241,7 @@ package srg_tb_pkg;
     bit [63:0] desc;
     srg_code code;
     srg_isi isi;
+    bit [31:0] seq;
     bit [15:0] sample[$];
 
     // Expectation
@@ -221,11 +249,16 @@ package srg_tb_pkg;
     bit [63:0] exp_stat;
     bit [31:0] exp_bits[$];
     int ref_unsat;
+    int pilot_len;
+    bit est_published;
+    bit [31:0] exp_est[5];
 
     // Progress at the ports
     int bits_seen;
     longint admit_cycle;
     longint first_valid_cycle;
+    longint first_sample_cycle;
+    longint pilot_done_cycle;
     longint last_sample_cycle;
     longint stalls_at_last;
     longint stat_cycle;
@@ -238,7 +271,10 @@ package srg_tb_pkg;
       this.name = name;
       admit_cycle = -1;
       first_valid_cycle = -1;
+      first_sample_cycle = -1;
+      pilot_done_cycle = -1;
       last_sample_cycle = -1;
+      seq = `SRG_PILOT_SEQ_RESET;
       stat_cycle = -1;
       ref_unsat = -1;
     endfunction
@@ -260,30 +296,41 @@ package srg_tb_pkg;
     function int rule_result(bit code_valid, bit isi_valid);
       if (!code_valid) return 1;
       if (!isi_valid) return 2;
-      if (sample.size() < code.samples()) return 3;
-      if (sample.size() > code.samples()) return 4;
+      if (sample.size() < pilot_len + code.samples()) return 3;
+      if (sample.size() > pilot_len + code.samples()) return 4;
       return 0;
     endfunction
 
     // Expected words, from the rules or from the model
+    //
+    // A frame rejected with result 3 or 4 still publishes the estimate of a
+    // complete preamble, so the model sees its pilot samples as well.
     function void expect_outcome(bit code_valid, bit isi_valid);
       bit decision[];
       int k32;
+      int given;
+      pilot_len = code_valid && isi_valid ? isi.pilot_len() : 0;
       exp_result = rule_result(code_valid, isi_valid);
       exp_bits.delete();
-      if (exp_result != 0) begin
-        exp_stat = 64'(tag()) | (64'(exp_result) << 16);
-        return;
-      end
+      est_published = pilot_len > 0 && sample.size() >= pilot_len;
+      if (exp_result != 0) exp_stat = 64'(tag()) | (64'(exp_result) << 16);
+      if (exp_result != 0 && !est_published) return;
 
-      // Run the frame through the model
+      // Run the frame through the model, preamble first
       srg_dpi_frame_begin();
       srg_dpi_code_hdr(int'(code.hdr));
       foreach (code.ent[e]) srg_dpi_code_ent(e, int'(code.ent[e]));
       srg_dpi_taps(int'(isi.lo), int'(isi.hi));
       srg_dpi_extra_taps(int'(isi.extra_lo), int'(isi.extra_hi));
       srg_dpi_desc(longint'(desc));
-      foreach (sample[i]) srg_dpi_sample(int'(sample[i]));
+      srg_dpi_est_ctrl(int'(isi.est), int'(seq));
+      given = exp_result == 0 ? sample.size() : pilot_len;
+      for (int i = 0; i < given; i++) srg_dpi_sample(int'(sample[i]));
+      if (srg_dpi_estimate() != int'(est_published))
+        $error("frame %0d: the model %s an estimate from %0d pilot samples", id,
+               est_published ? "gives no" : "gives", pilot_len);
+      if (est_published) foreach (exp_est[w]) exp_est[w] = 32'(srg_dpi_est_word(w));
+      if (exp_result != 0) return;
       k32 = srg_dpi_frame_run();
       if (k32 < 0) begin
         $error("frame %0d: the model refused the frame", id);
@@ -332,6 +379,14 @@ package srg_tb_pkg;
   endfunction
   function automatic bit [12:0] extra_addr(int q, int high);
     return 13'(int'(`SRG_REG_ISI_EXTRA) + 8 * q + 4 * high);
+  endfunction
+  function automatic bit [12:0] est_ctrl_addr(int q);
+    return 13'(int'(`SRG_REG_ISI_EST) + 4 * q);
+  endfunction
+
+  // Estimate registers in the order of the model's words
+  function automatic bit [12:0] est_word_addr(int index);
+    return 13'(int'(`SRG_REG_EST_TAPS) + 4 * index);
   endfunction
 
   // Descriptor word

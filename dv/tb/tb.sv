@@ -99,6 +99,14 @@ module tb;
   bit [3:0] isi_valid = '0;
   bit [31:0] ctrl_shadow = '0;
 
+  // PILOT_SEQ, with the value it replaced and the cycle its last write completed
+  bit [31:0] pilot_seq = `SRG_PILOT_SEQ_RESET;
+  bit [31:0] pilot_seq_before = `SRG_PILOT_SEQ_RESET;
+  longint pilot_seq_cycle = -1;
+
+  // Preambles completed since reset, in the order of their last pilot samples
+  srg_frame preambles[$];
+
   // Stream source and sink settings
   int sym_gap_pct = 0;
   int desc_gap_pct = 0;
@@ -115,6 +123,8 @@ module tb;
   typedef struct {
     bit [15:0] data;
     bit last;
+    bit first;
+    bit pilot_last;
     srg_frame frame;
   } sym_item_t;
 
@@ -173,6 +183,11 @@ module tb;
       if (item.last && item.frame != null) begin
         item.frame.last_sample_cycle = cycle;
         item.frame.stalls_at_last = sym_stall_cycles;
+      end
+      if (item.first && item.frame != null) item.frame.first_sample_cycle = cycle;
+      if (item.pilot_last && item.frame != null) begin
+        item.frame.pilot_done_cycle = cycle;
+        preambles.push_back(item.frame);
       end
     end
 
@@ -308,6 +323,13 @@ module tb;
     if (isi_valid[frame.isi_id()] && !frame.isi.same(isi_prof[frame.isi_id()]))
       sb.fail($sformatf("testbench: ISI profile %0d of frame %0d rewritten between send and admission",
                         frame.isi_id(), frame.id));
+    if (frame.pilot_len > 0 && frame.seq != pilot_seq_at(cycle))
+      sb.fail($sformatf("testbench: PILOT_SEQ of frame %0d rewritten between send and admission", frame.id));
+  endfunction
+
+  // PILOT_SEQ that a descriptor accepted in a cycle takes
+  function automatic bit [31:0] pilot_seq_at(longint at_cycle);
+    return at_cycle > pilot_seq_cycle ? pilot_seq : pilot_seq_before;
   endfunction
 
   `include "srg_tb_bfm.svh"

@@ -126,6 +126,29 @@ $(call tb_set,xtput,t10240,ftn050_m3,1,322,4)
 $(eval $(call tb_set_one,xtap3_r05_2048_m2,r05_2048,xtaps_tap3_m2,4,331,2,,2))
 $(eval $(call tb_set_one,xtap3_c1792_z224_m2,c1792_z224,xtaps_tap3_m2,4,332,1,,2))
 
+# Tap estimation sets
+#
+# --preamble M puts the P = 8 + 16 M pilot samples ahead of the data, on the
+# default pilot sequence unless --seq names another. pmode and pmode_plain
+# share a channel with strong extra taps, pper and pmix one with a carrier
+# phase, so the estimate has Q components. pcancel runs on the tau 0.5 set,
+# whose extra taps the mode 3 tests estimate and cancel. The noise levels of
+# pcancel and pmode keep the model at three or more outer passes, which the
+# tests check.
+$(call tb_set,pmode,r05_2048,xtaps_m3,4,401,4,--preamble 2)
+$(call tb_set,pmode_plain,r05_2048,xtaps_m3,4,402,2)
+$(foreach m,1 2 4 8,$(call tb_set,pper_m$(m),c576_z96,ftn080_rot_m3,4,41$(m),3,--preamble $(m)))
+$(call tb_set,pb2b,c256_z64,ftn070_m3,4,420,6,--preamble 4)
+$(call tb_set,pmix_c960_z192_p0,c960_z192,ftn080_rot_m3,4,425,3)
+$(foreach m,1 4 8,$(call tb_set,pmix_c960_z192_p$(m),c960_z192,ftn080_rot_m3,4,42$(m),3,--preamble $(m)))
+$(call tb_set,pmix_c320_z32_p4,c320_z32,ftn080_rot_m3,4,429,2,--preamble 4)
+$(call tb_set,pseq_c960_z192_p4,c960_z192,ftn080_rot_m3,4,430,2,--preamble 4 --seq 0123ABCD)
+$(call tb_set,pshort_p1,c64_z32,ftn080_m3,4,431,4,--preamble 1)
+$(call tb_set,pshort_p8,c64_z32,ftn080_m3,4,432,4,--preamble 8)
+$(call tb_set,pcancel_r05_2048,r05_2048,ftn050_m3,3,441,3,--preamble 8)
+$(call tb_set,pcancel_c1536_z256,c1536_z256,ftn050_m3,3,442,2,--preamble 2)
+$(call tb_set,ptput,t10240,ftn070_m3,1,450,5,--preamble 8)
+
 # Random regression sets: every code of the reduced build at five noise levels
 TB_RANDOM_CODES := r05_2048 c1536_z256 c1792_z224 c1088_l32 c960_z192 c640_z160 c576_z96 c480_z160 c320_z32 \
     c288_z96 c256_z64 c192_z96 c64_z32
