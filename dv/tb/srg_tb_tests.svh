@@ -517,8 +517,10 @@
   // Measure rate and latency at 4 by 2 iterations with no early stop
   //
   // The sustained figures start at the last sample of the first third of the
-  // frames, when the loop holds frames in both contexts.
-  task automatic measure_throughput(string code, string isi, string set, int count);
+  // frames, when the loop holds frames in both contexts. A nonzero est_mode
+  // gives the frames a preamble of est_periods periods.
+  task automatic measure_throughput(string code, string isi, string set, int count, int est_mode = 0,
+                                    int est_periods = 1);
     srg_frame frame[$];
     int n;
     int fill;
@@ -530,6 +532,7 @@
     real steady_rate;
 
     setup_block('{code}, '{isi});
+    if (est_mode != 0) set_est(0, est_mode, est_periods);
     n = code_prof[0].n();
     sym_paced = 1;
     pass_trace = 1;
@@ -658,6 +661,13 @@
       "cancel_legacy": test_cancel_legacy();
       "cancel_tap3": test_cancel_tap3();
       "cancel_throughput": test_cancel_throughput();
+      "pilot_modes": test_pilot_modes();
+      "pilot_periods": test_pilot_periods();
+      "pilot_back_to_back": test_pilot_back_to_back();
+      "pilot_mixed": test_pilot_mixed();
+      "pilot_short": test_pilot_short();
+      "pilot_cancel": test_pilot_cancel();
+      "pilot_throughput": test_pilot_throughput();
       default: sb.fail($sformatf("unknown test %s", test_name));
     endcase
   endtask

@@ -336,6 +336,7 @@ module tb;
   `include "srg_tb_tests.svh"
   `include "srg_tb_random.svh"
   `include "srg_tb_cancel.svh"
+  `include "srg_tb_pilot.svh"
 
   // Read the plusargs and run the selected test
   initial begin

@@ -8,12 +8,14 @@ TB_FILES    := rtl/srg_full_sim.f dv/tb/tb.f
 TB_CFILES   := $(filter-out %_cli.c,$(wildcard dv/model/srg_model_*.c)) dv/model/srg_dpi.c
 TB_SEED     ?= 1
 TB_CANCEL_TESTS := cancel_windows cancel_profiles cancel_abort cancel_early cancel_rails cancel_legacy
+TB_PILOT_TESTS  := pilot_modes pilot_periods pilot_back_to_back pilot_mixed pilot_short pilot_cancel
 TB_TESTS    := smoke main reject profiles abort reset short rails early flush throughput stops \
-    $(TB_CANCEL_TESTS) cancel_throughput
+    $(TB_CANCEL_TESTS) cancel_throughput $(TB_PILOT_TESTS) pilot_throughput
 
 # Reduced build: the tests whose codes fit N = 2048, on sets built for ISI memory 2
 TB_RED_FILES := rtl/srg_reduced_sim.f dv/tb/tb.f
-TB_RED_TESTS := smoke reject profiles abort reset short rails early flush stops $(TB_CANCEL_TESTS) cancel_tap3
+TB_RED_TESTS := smoke reject profiles abort reset short rails early flush stops $(TB_CANCEL_TESTS) cancel_tap3 \
+    $(TB_PILOT_TESTS)
 TB_RED_CODES := r05_2048 c64_z32 c192_z96 c256_z64 c320_z32 c576_z96 c640_z160 c960_z192 c288_z96 c480_z160 \
     c1088_l32 c1536_z256 c1792_z224
 
@@ -21,9 +23,10 @@ TB_RED_CODES := r05_2048 c64_z32 c192_z96 c256_z64 c320_z32 c576_z96 c640_z160 c
 TB_RANDOM_INIT ?= 0
 TB_SIM_INIT := $(if $(filter 1,$(TB_RANDOM_INIT)),srg_top)
 
-TESTS += $(addprefix tb-,$(TB_TESTS)) tb-smoke-vl tb-cancel-vl $(addsuffix -reduced,$(addprefix tb-,$(TB_RED_TESTS)))
+TESTS += $(addprefix tb-,$(TB_TESTS)) tb-smoke-vl tb-cancel-vl tb-pilot-vl \
+    $(addsuffix -reduced,$(addprefix tb-,$(TB_RED_TESTS)))
 
-.PHONY: $(addprefix test-tb-,$(TB_TESTS)) test-tb-smoke-vl test-tb-cancel-vl \
+.PHONY: $(addprefix test-tb-,$(TB_TESTS)) test-tb-smoke-vl test-tb-cancel-vl test-tb-pilot-vl \
     $(addsuffix -reduced,$(addprefix test-tb-,$(TB_RED_TESTS)))
 
 $(TB_BUILDER): dv/model/srg_frames.c
@@ -184,6 +187,13 @@ TB_CYCLES_cancel_rails      := 110000
 TB_CYCLES_cancel_legacy     := 110000
 TB_CYCLES_cancel_tap3       := 230000
 TB_CYCLES_cancel_throughput := 370000
+TB_CYCLES_pilot_modes        := 2000000
+TB_CYCLES_pilot_periods      := 2000000
+TB_CYCLES_pilot_back_to_back := 2000000
+TB_CYCLES_pilot_mixed        := 2000000
+TB_CYCLES_pilot_short        := 2000000
+TB_CYCLES_pilot_cancel       := 2000000
+TB_CYCLES_pilot_throughput   := 2000000
 
 # The release 1.0 sequence runs from a random start state on a seed of its own
 TB_SEED_cancel_legacy := 21
@@ -245,10 +255,10 @@ test-tb-random-reduced-vl: tb-frames
 	@echo "tb-random-reduced-vl: running"
 	$(call vl_run,$(TB_RED_FILES),$(TB_CFILES),tb,11,$(TB_DIR)/vl_random_reduced,$(tb_random_args))
 
-# Two Verilator runs of the full build share one build folder
+# Three Verilator runs of the full build share one build folder
 #
-# A lock keeps them apart. The second run finds the build up to date, so
-# the build is made once when both run in parallel.
+# A lock keeps them apart. A later run finds the build up to date, so the
+# build is made once when they run in parallel.
 TB_VL_LOCK = mkdir -p $(TB_DIR) && exec 9> $(TB_DIR)/vl.lock && flock 9
 
 test-tb-smoke-vl: tb-frames
@@ -260,6 +270,11 @@ test-tb-cancel-vl: tb-frames
 	@echo "tb-cancel-vl: running"
 	$(TB_VL_LOCK) && $(call vl_run,$(TB_FILES),$(TB_CFILES),tb,$(TB_SEED),$(TB_DIR)/vl,+test=cancel_windows \
 	    +frames=$(TB_FRAMES) +cases=$(TB_CASES) +max_cycles=$(TB_CYCLES_cancel_windows))
+
+test-tb-pilot-vl: tb-frames
+	@echo "tb-pilot-vl: running"
+	$(TB_VL_LOCK) && $(call vl_run,$(TB_FILES),$(TB_CFILES),tb,$(TB_SEED),$(TB_DIR)/vl,+test=pilot_mixed \
+	    +frames=$(TB_FRAMES) +cases=$(TB_CASES) +max_cycles=$(TB_CYCLES_pilot_mixed))
 
 .PHONY: tb-frames
 
