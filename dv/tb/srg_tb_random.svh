@@ -22,13 +22,15 @@
     EV_TRAFFIC,
     EV_HOLD,
     EV_IDLE_CHECK,
+    EV_EST_READ,
+    EV_PILOT_SEQ,
     EV_KINDS
   } rnd_event_t;
 
-  int rnd_event_weight[EV_KINDS] = '{50, 3, 3, 1, 3, 3, 4, 3, 4, 2, 6, 3, 3};
+  int rnd_event_weight[EV_KINDS] = '{50, 3, 3, 1, 3, 3, 4, 3, 4, 3, 6, 3, 3, 3, 1};
   string rnd_event_name[EV_KINDS] = '{"frame", "bad code", "bad ISI", "bad code and ISI", "short", "long",
                                       "abort", "flush", "code rewrite", "ISI rewrite", "traffic", "hold",
-                                      "idle check"};
+                                      "idle check", "estimate read", "pilot sequence"};
   int rnd_event_count[EV_KINDS];
 
   // Run statistics
@@ -38,6 +40,7 @@
   int rnd_rewrites_in_flight = 0;
   int rnd_stop_inner[5];
   int rnd_not_converged = 0;
+  int rnd_est_modes[4];
 
   // Fail a run in which no output moves for too long
   longint rnd_stall_limit = 200000;
@@ -91,16 +94,37 @@
     rnd_sent.push_back(frame);
   endfunction
 
+  // Draw an ISI_EST value, estimation off in about half of the draws
+  function automatic bit [31:0] rnd_est_value();
+    int mode;
+    mode = $urandom_range(99) < 45 ? 0 : $urandom_range(1, 3);
+    return est_value(mode, 1 << $urandom_range(3));
+  endfunction
+
   // Make a decodable frame on the profiles in slots p and q
+  //
+  // A frame on a profile with a preamble comes from the rndp sets, whose
+  // preamble holds eight periods, and keeps its last P pilot samples. The
+  // preamble repeats every 16 symbols, so these are the preamble of the
+  // profile's period count, sent after pilot symbols instead of random ones.
   function automatic srg_frame rnd_frame(int p, int q, string level = "", int outer = 0, int inner = 0);
     srg_frame frame;
     int pick;
     int sigma;
+    int cut;
     if (level == "") level = rnd_levels[rnd_weighted(rnd_level_weight)];
     if (outer == 0) outer = $urandom_range(1, 8);
     if (inner == 0) inner = $urandom_range(1, 4);
-    frame = file_frame({"rnd_", rnd_code_name[p], "_", level}, $urandom_range(RND_SET_FRAMES - 1), p, q, outer,
-                       inner);
+    if (isi_prof[q].pilot_len() == 0) begin
+      frame = file_frame({"rnd_", rnd_code_name[p], "_", level}, $urandom_range(RND_SET_FRAMES - 1), p, q, outer,
+                         inner);
+    end else begin
+      frame = file_frame({"rndp_", rnd_code_name[p], "_", level}, $urandom_range(RND_SET_FRAMES - 1), p, q, outer,
+                         inner);
+      cut = `SRG_PILOT_PREFIX + 8 * `SRG_PILOT_PERIOD - isi_prof[q].pilot_len();
+      frame.sample = frame.sample[cut:$];
+      rnd_est_modes[isi_prof[q].est_mode()]++;
+    end
 
     // Move the noise scale off the set's value now and then
     pick = $urandom_range(99);
@@ -267,7 +291,9 @@
     if (!isi.load({cases_dir, "/", name, ".isi"})) sb.fail($sformatf("cannot load ISI profile %s", name));
     apb_write(taps_addr(q, 0), isi.lo);
     apb_write(taps_addr(q, 1), isi.hi);
+    isi.est = isi_prof[q].est;
     isi_prof[q] = isi;
+    write_est(q, rnd_est_value());
     if ($urandom_range(99) < 85 || $countones(isi_valid) == 0) begin
       apb_write(`SRG_REG_PROF_VALID, prof_valid_word() | (32'h100 << q));
       isi_valid[q] = 1'b1;
@@ -355,6 +381,15 @@
     stat_hold = 0;
   endtask
 
+  // Write another PILOT_SEQ, or put the reset value back
+  //
+  // The rndp sets use the reset value, so frames taken meanwhile decode
+  // with an estimate that mixes the taps.
+  task automatic rnd_pilot_seq();
+    if (pilot_seq == `SRG_PILOT_SEQ_RESET) write_pilot_seq($urandom());
+    else write_pilot_seq(`SRG_PILOT_SEQ_RESET);
+  endtask
+
   // Check the counters and irq with nothing in flight
   task automatic rnd_idle_check();
     bit [31:0] status;
@@ -362,6 +397,7 @@
     rnd_wait_idle();
     wait_cycles(4);
     check_counters();
+    check_estimate("at an idle check");
     apb_read(`SRG_REG_IRQ_STATUS, status);
     apb_read(`SRG_REG_IRQ_ENABLE, enable);
     wait_cycles(2);
@@ -391,6 +427,7 @@
     rnd_event_t plan[$];
     bit code_rewrite_done;
     int step;
+    int pilot_slot;
     string none[$];
 
     void'($value$plusargs("random_frames=%d", rnd_frames_target));
@@ -399,6 +436,15 @@
     // Load three codes and three ISI profiles, leaving slot 3 of each invalid
     rnd_codes.shuffle();
     setup_block(none, '{isi_name[0], isi_name[$urandom_range(3)], isi_name[$urandom_range(3)]});
+
+    // Turn estimation on in at least one ISI profile
+    pilot_slot = $urandom_range(2);
+    for (int q = 0; q < 3; q++) begin
+      bit [31:0] value;
+      value = rnd_est_value();
+      if (q == pilot_slot && value[`SRG_ISI_EST_MODE] == 0) value[`SRG_ISI_EST_MODE] = 2'($urandom_range(1, 3));
+      if (value != 0) set_est(q, int'(value[`SRG_ISI_EST_MODE]), 1 << value[`SRG_ISI_EST_PERIODS]);
+    end
     for (int p = 0; p < 3; p++) begin
       load_code(p, rnd_codes[p]);
       rnd_code_name[p] = rnd_codes[p];
@@ -438,6 +484,8 @@
         EV_TRAFFIC: rnd_traffic();
         EV_HOLD: rnd_hold();
         EV_IDLE_CHECK: rnd_idle_check();
+        EV_EST_READ: check_estimate("under random traffic");
+        EV_PILOT_SEQ: rnd_pilot_seq();
         default: sb.fail($sformatf("unknown step %0d", kind));
       endcase
     end
@@ -447,6 +495,7 @@
     rnd_watch = 0;
     wait_cycles(4);
     check_counters();
+    check_estimate("at the end");
     apb_check(`SRG_REG_IRQ_STATUS, {30'd0, sb.cnt_rejected != 0, sb.checked != 0}, 32'h3, "IRQ_STATUS at the end");
 
     // Report what the seed exercised
@@ -460,8 +509,11 @@
     $display("random: model stops at iterations 1 to 4: %0d %0d %0d %0d, not converged %0d", rnd_stop_inner[1],
              rnd_stop_inner[2], rnd_stop_inner[3], rnd_stop_inner[4], rnd_not_converged);
     $display("random: code rewrites with a frame in flight on the profile: %0d", rnd_rewrites_in_flight);
+    $display("random: frames with a preamble in modes 1 to 3: %0d %0d %0d, %0d preambles completed, %0d estimate checks",
+             rnd_est_modes[1], rnd_est_modes[2], rnd_est_modes[3], preambles.size(), est_checks);
     for (int k = 0; k < EV_KINDS; k++) $display("random: %0d steps of kind %s", rnd_event_count[k], rnd_event_name[k]);
     if (rnd_sent.size() < rnd_frames_target)
       sb.fail($sformatf("only %0d frames sent, %0d wanted", rnd_sent.size(), rnd_frames_target));
     if (rnd_rewrites_in_flight == 0) sb.fail("no code profile was rewritten under a frame in flight");
+    if (preambles.size() == 0) sb.fail("no preamble was completed");
   endtask

@@ -163,6 +163,15 @@ $(foreach c,$(TB_RANDOM_CODES),\
     $(call tb_set,rnd_$(c)_low,$(c),ftn080_m3,3.5,204,4) \
     $(call tb_set,rnd_$(c)_fail,$(c),ftn080_m3,-1,205,4))
 
+# The same with a preamble of eight periods, which the random test cuts to
+# the period count of the frame's profile
+$(foreach c,$(TB_RANDOM_CODES),\
+    $(call tb_set,rndp_$(c)_clean,$(c),ftn080_m3,10,211,4,--clean --preamble 8) \
+    $(call tb_set,rndp_$(c)_high,$(c),ftn080_m3,7,212,4,--preamble 8) \
+    $(call tb_set,rndp_$(c)_mid,$(c),ftn080_m3,5,213,4,--preamble 8) \
+    $(call tb_set,rndp_$(c)_low,$(c),ftn080_m3,3.5,214,4,--preamble 8) \
+    $(call tb_set,rndp_$(c)_fail,$(c),ftn080_m3,-1,215,4,--preamble 8))
+
 tb-frames: $(TB_SETS) $(TB_FRAMES)/bad_codes.lst
 
 # One simulator run a test, with a watchdog limit of about four times the
