@@ -8,12 +8,14 @@ TB_FILES    := rtl/srg_full_sim.f dv/tb/tb.f
 TB_CFILES   := $(filter-out %_cli.c,$(wildcard dv/model/srg_model_*.c)) dv/model/srg_dpi.c
 TB_SEED     ?= 1
 TB_CANCEL_TESTS := cancel_windows cancel_profiles cancel_abort cancel_early cancel_rails cancel_legacy
+TB_PILOT_TESTS  := pilot_modes pilot_periods pilot_back_to_back pilot_mixed pilot_short pilot_cancel
 TB_TESTS    := smoke main reject profiles abort reset short rails early flush throughput stops \
-    $(TB_CANCEL_TESTS) cancel_throughput
+    $(TB_CANCEL_TESTS) cancel_throughput $(TB_PILOT_TESTS) pilot_throughput
 
 # Reduced build: the tests whose codes fit N = 2048, on sets built for ISI memory 2
 TB_RED_FILES := rtl/srg_reduced_sim.f dv/tb/tb.f
-TB_RED_TESTS := smoke reject profiles abort reset short rails early flush stops $(TB_CANCEL_TESTS) cancel_tap3
+TB_RED_TESTS := smoke reject profiles abort reset short rails early flush stops $(TB_CANCEL_TESTS) cancel_tap3 \
+    $(TB_PILOT_TESTS)
 TB_RED_CODES := r05_2048 c64_z32 c192_z96 c256_z64 c320_z32 c576_z96 c640_z160 c960_z192 c288_z96 c480_z160 \
     c1088_l32 c1536_z256 c1792_z224
 
@@ -21,9 +23,10 @@ TB_RED_CODES := r05_2048 c64_z32 c192_z96 c256_z64 c320_z32 c576_z96 c640_z160 c
 TB_RANDOM_INIT ?= 0
 TB_SIM_INIT := $(if $(filter 1,$(TB_RANDOM_INIT)),srg_top)
 
-TESTS += $(addprefix tb-,$(TB_TESTS)) tb-smoke-vl tb-cancel-vl $(addsuffix -reduced,$(addprefix tb-,$(TB_RED_TESTS)))
+TESTS += $(addprefix tb-,$(TB_TESTS)) tb-smoke-vl tb-cancel-vl tb-pilot-vl \
+    $(addsuffix -reduced,$(addprefix tb-,$(TB_RED_TESTS)))
 
-.PHONY: $(addprefix test-tb-,$(TB_TESTS)) test-tb-smoke-vl test-tb-cancel-vl \
+.PHONY: $(addprefix test-tb-,$(TB_TESTS)) test-tb-smoke-vl test-tb-cancel-vl test-tb-pilot-vl \
     $(addsuffix -reduced,$(addprefix test-tb-,$(TB_RED_TESTS)))
 
 $(TB_BUILDER): dv/model/srg_frames.c
@@ -126,6 +129,29 @@ $(call tb_set,xtput,t10240,ftn050_m3,1,322,4)
 $(eval $(call tb_set_one,xtap3_r05_2048_m2,r05_2048,xtaps_tap3_m2,4,331,2,,2))
 $(eval $(call tb_set_one,xtap3_c1792_z224_m2,c1792_z224,xtaps_tap3_m2,4,332,1,,2))
 
+# Tap estimation sets
+#
+# --preamble M puts the P = 8 + 16 M pilot samples ahead of the data, on the
+# default pilot sequence unless --seq names another. pmode and pmode_plain
+# share a channel with strong extra taps, pper and pmix one with a carrier
+# phase, so the estimate has Q components. pcancel runs on the tau 0.5 set,
+# whose extra taps the mode 3 tests estimate and cancel. The noise levels of
+# pcancel and pmode keep the model at three or more outer passes, which the
+# tests check.
+$(call tb_set,pmode,r05_2048,xtaps_m3,4,401,4,--preamble 2)
+$(call tb_set,pmode_plain,r05_2048,xtaps_m3,4,402,2)
+$(foreach m,1 2 4 8,$(call tb_set,pper_m$(m),c576_z96,ftn080_rot_m3,4,41$(m),3,--preamble $(m)))
+$(call tb_set,pb2b,c256_z64,ftn070_m3,4,420,6,--preamble 4)
+$(call tb_set,pmix_c960_z192_p0,c960_z192,ftn080_rot_m3,4,425,3)
+$(foreach m,1 4 8,$(call tb_set,pmix_c960_z192_p$(m),c960_z192,ftn080_rot_m3,4,42$(m),3,--preamble $(m)))
+$(call tb_set,pmix_c320_z32_p4,c320_z32,ftn080_rot_m3,4,429,2,--preamble 4)
+$(call tb_set,pseq_c960_z192_p4,c960_z192,ftn080_rot_m3,4,430,2,--preamble 4 --seq 0123ABCD)
+$(call tb_set,pshort_p1,c64_z32,ftn080_m3,4,431,4,--preamble 1)
+$(call tb_set,pshort_p8,c64_z32,ftn080_m3,4,432,4,--preamble 8)
+$(call tb_set,pcancel_r05_2048,r05_2048,ftn050_m3,3,441,3,--preamble 8)
+$(call tb_set,pcancel_c1536_z256,c1536_z256,ftn050_m3,3,442,2,--preamble 2)
+$(call tb_set,ptput,t10240,ftn070_m3,1,450,5,--preamble 8)
+
 # Random regression sets: every code of the reduced build at five noise levels
 TB_RANDOM_CODES := r05_2048 c1536_z256 c1792_z224 c1088_l32 c960_z192 c640_z160 c576_z96 c480_z160 c320_z32 \
     c288_z96 c256_z64 c192_z96 c64_z32
@@ -136,6 +162,15 @@ $(foreach c,$(TB_RANDOM_CODES),\
     $(call tb_set,rnd_$(c)_mid,$(c),ftn080_m3,5,203,4) \
     $(call tb_set,rnd_$(c)_low,$(c),ftn080_m3,3.5,204,4) \
     $(call tb_set,rnd_$(c)_fail,$(c),ftn080_m3,-1,205,4))
+
+# The same with a preamble of eight periods, which the random test cuts to
+# the period count of the frame's profile
+$(foreach c,$(TB_RANDOM_CODES),\
+    $(call tb_set,rndp_$(c)_clean,$(c),ftn080_m3,10,211,4,--clean --preamble 8) \
+    $(call tb_set,rndp_$(c)_high,$(c),ftn080_m3,7,212,4,--preamble 8) \
+    $(call tb_set,rndp_$(c)_mid,$(c),ftn080_m3,5,213,4,--preamble 8) \
+    $(call tb_set,rndp_$(c)_low,$(c),ftn080_m3,3.5,214,4,--preamble 8) \
+    $(call tb_set,rndp_$(c)_fail,$(c),ftn080_m3,-1,215,4,--preamble 8))
 
 tb-frames: $(TB_SETS) $(TB_FRAMES)/bad_codes.lst
 
@@ -161,6 +196,13 @@ TB_CYCLES_cancel_rails      := 110000
 TB_CYCLES_cancel_legacy     := 110000
 TB_CYCLES_cancel_tap3       := 230000
 TB_CYCLES_cancel_throughput := 370000
+TB_CYCLES_pilot_modes        := 2000000
+TB_CYCLES_pilot_periods      := 2000000
+TB_CYCLES_pilot_back_to_back := 2000000
+TB_CYCLES_pilot_mixed        := 2000000
+TB_CYCLES_pilot_short        := 2000000
+TB_CYCLES_pilot_cancel       := 2000000
+TB_CYCLES_pilot_throughput   := 2000000
 
 # The release 1.0 sequence runs from a random start state on a seed of its own
 TB_SEED_cancel_legacy := 21
@@ -222,10 +264,10 @@ test-tb-random-reduced-vl: tb-frames
 	@echo "tb-random-reduced-vl: running"
 	$(call vl_run,$(TB_RED_FILES),$(TB_CFILES),tb,11,$(TB_DIR)/vl_random_reduced,$(tb_random_args))
 
-# Two Verilator runs of the full build share one build folder
+# Three Verilator runs of the full build share one build folder
 #
-# A lock keeps them apart. The second run finds the build up to date, so
-# the build is made once when both run in parallel.
+# A lock keeps them apart. A later run finds the build up to date, so the
+# build is made once when they run in parallel.
 TB_VL_LOCK = mkdir -p $(TB_DIR) && exec 9> $(TB_DIR)/vl.lock && flock 9
 
 test-tb-smoke-vl: tb-frames
@@ -237,6 +279,11 @@ test-tb-cancel-vl: tb-frames
 	@echo "tb-cancel-vl: running"
 	$(TB_VL_LOCK) && $(call vl_run,$(TB_FILES),$(TB_CFILES),tb,$(TB_SEED),$(TB_DIR)/vl,+test=cancel_windows \
 	    +frames=$(TB_FRAMES) +cases=$(TB_CASES) +max_cycles=$(TB_CYCLES_cancel_windows))
+
+test-tb-pilot-vl: tb-frames
+	@echo "tb-pilot-vl: running"
+	$(TB_VL_LOCK) && $(call vl_run,$(TB_FILES),$(TB_CFILES),tb,$(TB_SEED),$(TB_DIR)/vl,+test=pilot_mixed \
+	    +frames=$(TB_FRAMES) +cases=$(TB_CASES) +max_cycles=$(TB_CYCLES_pilot_mixed))
 
 .PHONY: tb-frames
 
