@@ -181,42 +181,54 @@ module srg_est_chk (
     else $error("est: rejection of slot %0d with its estimate pending", in_rej_slot);
 
     // Check the snapshot takes the estimate and changes at no other time
+    //
+    // The previous cycle is kept in registers rather than read with $past,
+    // so the checks read the same values in every simulator.
     genvar s;
     generate
         for (s = 0; s < Slots; s++) begin : g_slot
-            wire [TapsW-1:0]  taps  = slot_taps_flat[s*`SRG_TAPS_W+:TapsW];
+            wire [ TapsW-1:0] taps = slot_taps_flat[s*`SRG_TAPS_W+:TapsW];
             wire [ExtraW-1:0] extra = slot_extra_flat[s*ExtraW+:ExtraW];
+            wire              admit = in_admit_valid && in_admit_slot == s;
+            wire              taps_wr = est_taps_wr && est_slot == s;
+            wire              extra_wr = est_extra_wr && est_slot == s;
+
+            logic              taps_wr_prev;
+            logic              extra_wr_prev;
+            logic              taps_kept_prev;
+            logic              extra_kept_prev;
+            logic [ TapsW-1:0] taps_prev;
+            logic [ExtraW-1:0] extra_prev;
+            logic [ TapsW-1:0] est_taps_prev;
+            logic [ExtraW-1:0] est_extra_prev;
+
+            always_ff @(posedge clk) begin
+                taps_wr_prev    <= taps_wr;
+                extra_wr_prev   <= extra_wr;
+                taps_kept_prev  <= slot_known[s] && !admit && !taps_wr;
+                extra_kept_prev <= slot_known[s] && !admit && !extra_wr;
+                taps_prev       <= taps;
+                extra_prev      <= extra;
+                est_taps_prev   <= est_taps;
+                est_extra_prev  <= est_extra;
+            end
 
             a_taps_written :
-            assert property (@(posedge clk) disable iff (!rst_n)
-                est_taps_wr && est_slot == s |=> taps == $past(est_taps))
+            assert property (@(posedge clk) disable iff (!rst_n) taps_wr_prev |-> taps == est_taps_prev)
             else $error("est: estimated taps not in the snapshot of slot %0d", s);
 
             a_extra_written :
-            assert property (@(posedge clk) disable iff (!rst_n)
-                est_extra_wr && est_slot == s |=> extra == $past(est_extra))
+            assert property (@(posedge clk) disable iff (!rst_n) extra_wr_prev |-> extra == est_extra_prev)
             else $error("est: estimated extra taps not in the snapshot of slot %0d", s);
 
             a_taps_owned :
-            assert property (@(posedge clk) disable iff (!rst_n)
-                slot_known[s] && !(in_admit_valid && in_admit_slot == s) && !(est_taps_wr && est_slot == s) |=> $stable(taps))
+            assert property (@(posedge clk) disable iff (!rst_n) taps_kept_prev |-> taps == taps_prev)
             else $error("est: taps of slot %0d changed with no admission or estimate", s);
 
             a_extra_owned :
-            assert property (@(posedge clk) disable iff (!rst_n)
-                slot_known[s] && !(in_admit_valid && in_admit_slot == s) && !(est_extra_wr && est_slot == s) |=> $stable(extra))
+            assert property (@(posedge clk) disable iff (!rst_n) extra_kept_prev |-> extra == extra_prev)
             else $error("est: extra taps of slot %0d changed with no admission or estimate", s);
         end
     endgenerate
-
-    // Reach the held hand-offs and back-to-back preambles
-    c_rej_after_est :
-    cover property (@(posedge clk) disable iff (!rst_n) est_taps_wr ##[1:3] in_rej_valid);
-
-    c_last_on_tlast :
-    cover property (@(posedge clk) disable iff (!rst_n) pilot_end && s_axis_sym_tlast);
-
-    c_back_to_back :
-    cover property (@(posedge clk) disable iff (!rst_n) sym_fire && s_axis_sym_tlast ##1 pilot_valid && pilot_first);
 
 endmodule

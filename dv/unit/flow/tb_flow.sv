@@ -616,6 +616,9 @@ module tb_flow;
     int pilot_ix;
     int n_pilot_last;
     int n_est_written;
+    int n_rej_after_est;
+    int est_last_cycle;
+    int est_last_slot;
 
     logic [1:0]                est_pipe_valid;
     logic [`SRG_SLOT_ID_W-1:0] est_pipe_slot[2];
@@ -1578,8 +1581,9 @@ module tb_flow;
             wait_drained(800000);
             check_idle();
         end
-        $display("preamble: %0d preambles complete, %0d estimates written", n_pilot_last, n_est_written);
-        check(n_pilot_last >= 40 && n_est_written >= 10, "too few preambles or estimate writes");
+        $display("preamble: %0d preambles complete, %0d estimates written, %0d rejections right after their estimate",
+                 n_pilot_last, n_est_written, n_rej_after_est);
+        check(n_pilot_last >= 40 && n_est_written >= 10 && n_rej_after_est >= 2, "too few preambles, estimate writes or held rejections");
     endtask
 
     task automatic test_random();
@@ -1644,8 +1648,11 @@ module tb_flow;
         sym_tlast      = 1'b0;
         sym_tdata      = '0;
         desc_tdata     = '0;
-        n_pilot_last   = 0;
-        n_est_written  = 0;
+        n_pilot_last    = 0;
+        n_est_written   = 0;
+        n_rej_after_est = 0;
+        est_last_cycle  = -10;
+        est_last_slot   = -1;
         prof_est       = '{default: 4'd0};
         default_profiles();
         restart_counts();
@@ -1752,6 +1759,19 @@ module tb_flow;
             end
             if (est_mode == `SRG_EST_ALL) begin
                 a_extra[f] = est_extra;
+            end
+        end
+    end
+
+    // Count rejections that leave right after their frame's estimate
+    always @(posedge clk) begin
+        if (rst_n) begin
+            if (in_rej_valid && in_rej_slot == est_last_slot && cycle - est_last_cycle <= 1) begin
+                n_rej_after_est++;
+            end
+            if (est_valid) begin
+                est_last_cycle = cycle;
+                est_last_slot  = est_slot;
             end
         end
     end
