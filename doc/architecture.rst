@@ -120,7 +120,8 @@ layout.
 ``in_admit`` and ``ev_admit`` pulse in the cycle of the descriptor
 handshake. A rejection for an invalid profile follows one or more cycles
 later, and a short or long rejection in the cycle after the sample that
-decides it. Rejections are sent one a cycle. ``copy_busy`` is high from the
+decides it, or up to two cycles later while the frame's estimate is owed
+(Tap estimation). Rejections are sent one a cycle. ``copy_busy`` is high from the
 cycle after acceptance to the end of the snapshot copy, and ``copy_code_sel``
 names the profile being copied. In the acceptance cycle ``srg_regs`` holds
 every write that clears a ``PROF_VALID`` bit because ``ev_admit`` is high, so
@@ -142,6 +143,18 @@ the word assembly, so the slot RAM holds the ``S`` data samples as before and
 the length checks count the data samples after the preamble. The snapshot of
 each slot gains the 4-bit estimation control and the 32-bit pilot sequence,
 copied at acceptance with the taps.
+
+The preamble counter sits in ``srg_preamble``, a submodule of
+``srg_ingress``. It counts the pilot samples of the head frame, marks the
+first and the last, and returns to the start of a preamble at every
+``tlast`` of the head frame and on an abort. A frame rejected at acceptance
+has no preamble, because all of its samples are dropped before they reach the
+counter. A ``tlast`` on a pilot sample ends the frame with result 3. On the
+last pilot sample ``pilot_last`` is raised and the frame is rejected too.
+
+The ``pilot_*`` outputs are driven in the cycle of the sample transfer,
+straight from the sample port and the head slot's snapshot, and
+``pilot_first`` and ``pilot_last`` are high only with ``pilot_valid``.
 
 =================  =======  =======  ==========================================
 Signal             From     To       Meaning
@@ -189,14 +202,23 @@ never transfers a sample in that cycle.
 
 At ``est_valid`` ``srg_regs`` loads the estimate registers and increments
 ``EST_COUNT``, and ``srg_ingress`` writes the taps into the snapshot of
-``est_slot`` in mode 2 or 3. The write belongs to the frame, not to the
-slot. From ``pilot_last`` until ``est_valid`` ingress holds the fill and any
-rejection of that slot, so a frame leaves ingress only after its estimate is
-written or dropped. A slot is reused only after its status word leaves
-egress, so a write can never reach a later frame. Without this rule a frame
-of 32 samples, or a frame rejected at its first data sample, could leave
-ingress, be released, and see its slot taken by the next descriptor before
-the write. An abort drops the pending write with the estimate.
+``est_slot`` in mode 2 or 3. The write lands in the existing tap registers
+of the slot at the clock edge that ends the ``est_valid`` cycle, and mode 3
+also writes the extra taps there. The write belongs to the frame, not to the
+slot.
+
+``srg_preamble`` marks an estimate as owed from the edge that ends the
+``pilot_last`` cycle to the edge that ends the ``est_valid`` cycle, or until
+an abort. While it is owed, ingress holds the fill and any rejection of that
+slot, so the earliest hand-off of the frame is in the cycle after the write.
+A slot is reused only after its status word leaves egress, so the write can
+never reach a later frame. Without the hold a frame of 32 samples, or a
+frame rejected at its first data sample, could leave ingress, be released,
+and see its slot taken by the next descriptor before the write. Rejections
+of other slots still go out, one a cycle. An ``est_valid`` with no
+estimate owed writes nothing. An abort drops the owed write with the
+estimate. Two estimates are never owed at once, because the next
+``pilot_last`` comes at least 24 samples later.
 
 Pass control
 ------------

@@ -228,7 +228,11 @@ Tests                   What they check
                         random start state, throughput code cycles
 ``flow-*``              Ingress, loop and egress with behavioural stand-ins: pairing,
                         rejections, snapshots, scheduling, decision copy, abort in every
-                        frame state, flush, reset
+                        frame state, flush, reset, and pilot preambles with an
+                        estimator stand-in (every mode and period count, ``tlast``
+                        in the preamble, on the last pilot and on the first data
+                        sample, a waiting descriptor that takes the slot of a
+                        rejected frame, back-to-back preambles)
 ``tb-*``                Whole block against the model through DPI-C, with random valid
                         gaps and backpressure on every stream (list below)
 ======================  =================================================================
@@ -392,6 +396,61 @@ They are bound into ``srg_bcjr_ctl`` and ``srg_cancel``, so ``make
 coverage`` counts them in the equalizer and front end unit runs as well as
 in the top-level runs.
 
+Estimate hold
+-------------
+
+An estimate of taps must reach the frame whose preamble gave it, and never a
+later frame in the same slot. ``srg_est_chk`` (``dv/checkers/srg_est_chk.sv``)
+checks this and the pilot samples that ingress hands to ``srg_pilot``. It is
+bound into ``srg_top`` in the top-level tests and into the flow testbench,
+where a stand-in takes the place of ``srg_pilot``. Its assertions are:
+
+======================  ============================================================
+Assertion               Fails when
+======================  ============================================================
+``a_pilot_transfer``    A pilot sample comes without a sample transfer, or for a
+                        frame whose estimation is off
+``a_pilot_flags``       ``pilot_first`` or ``pilot_last`` is high without
+                        ``pilot_valid``
+``a_pilot_first``       ``pilot_first`` is not on the first pilot sample after a
+                        ``tlast``, a ``pilot_last`` or an abort
+``a_pilot_last``        ``pilot_last`` is not on pilot sample ``P - 1``
+``a_pilot_snapshot``    The sequence, period count, mode, slot or tag changes
+                        within one preamble
+``a_est_after_last``    ``est_valid`` comes other than two cycles after
+                        ``pilot_last``, with its slot and mode, or in an abort cycle
+``a_est_published``     ``est_valid`` is missing two cycles after ``pilot_last``
+                        with no abort in the two cycles after it
+``a_est_in_ingress``    An estimate in mode 2 or 3 names a slot with no estimate
+                        owed, or whose frame has left ingress
+``a_fill_held``         A fill leaves for a slot whose estimate is owed
+``a_rej_held``          A rejection leaves for a slot whose estimate is owed
+``a_taps_written``      The taps of the slot differ from the estimate after a
+                        mode 2 or 3 write
+``a_extra_written``     The extra taps differ from the estimate after a mode 3
+                        write
+``a_taps_owned``        The taps of a slot change with no admission and no
+                        estimate write
+``a_extra_owned``       The extra taps of a slot change with no admission and no
+                        mode 3 write
+======================  ============================================================
+
+An estimate is owed from the cycle after ``pilot_last`` up to the
+``est_valid`` cycle, or until an abort. ``flow-preamble`` and
+``flow-preamble-reduced`` drive ingress with frames of every mode and period
+count and with ``tlast`` in the preamble, on the last pilot sample, on the
+first data sample and after it. They include the case in which three slots
+are taken, a fourth descriptor waits, and the oldest frame is rejected at its
+first data sample, so the waiting frame takes its slot. The test fails unless
+at least two rejections leave in the cycle after their frame's estimate. The
+estimator stand-in returns random taps, and the test compares each slot's
+taps at the start of its equalizer pass with the estimate or the profile, by
+mode.
+
+With the rejection hold taken out of a copy of ``srg_ingress``, a deliberate
+test bug, ``flow-preamble`` fails on ``a_rej_held`` and ``a_est_in_ingress``,
+and the ``ingress`` task of the flow proof finds a counterexample at step 35.
+
 Measurements
 ------------
 
@@ -461,9 +520,10 @@ Proof       Property                                          Method
             recursion for memory 1 and 2, the RTL's
             compare-and-select picks the true minimum
 ``flow``    Each admitted tag leaves once, in admission       k-induction, depth 3,
-            order, slot and context ownership, wait bound     PDR for ingress alone,
-            of the oldest frame, on the three units           covers to depth 12 to 72
-            together and on each alone
+            order, slot and context ownership, estimates      PDR for ingress alone,
+            only for slots still in ingress, wait bound of    covers to depth 12 to 72
+            the oldest frame, on the three units together
+            and on each alone
 ``hazard``  No posterior word is read while a write to it is  1-induction in four
             owed, nor written when none is owed, for every    tasks, and a cover
             legal profile of a small size                     to depth 30
@@ -489,6 +549,20 @@ source of frames of one length with no abort. They check only from the step
 set by ``skip`` (36 and 56), because proving that no earlier step reaches
 the output takes far longer.
 
+The estimation control of every ISI profile is free in every cycle, so
+frames carry preambles of every mode and period count (``P`` from 24 to
+136). Only ``joint_cover_late`` and ``joint_cover_long`` keep estimation off,
+because their steady source sends frames of one length. ``srg_pilot`` is
+replaced by a stand-in that keeps its timing: ``est_valid`` two cycles after
+``pilot_last`` with the slot and mode of that sample, dropped by an abort in
+either of the two cycles or by reset, and free taps. The correlator's
+accumulators have no bearing on the flow properties and would only enlarge
+the state, and the timing that the stand-in assumes is checked in every
+simulation by ``a_est_after_last`` and ``a_est_published`` of
+``srg_est_chk`` (Estimate hold). ``joint`` also proves that every estimate
+names a slot that ingress still owns, with invariants that tie the owed
+estimate to the stand-in, the preamble counter and the head frame.
+
 The task ``progress`` bounds the wait of the oldest frame in flight. With no
 abort or reset and both outputs ready, once ingress has filled or rejected
 the frame and every older frame has left, its status word leaves within
@@ -508,25 +582,36 @@ The tasks ``egress_ind``, ``loop_ind`` (k-induction) and ``ingress`` (PDR)
 prove each unit alone, with the rules of its neighbours as assumptions. They
 add the properties that only one unit has, such as held output words,
 rejection results and pass flags, and they do not prove the three units
-together. ``make formal-flow`` runs the default tasks two at a time, the
-longest first:
+together. ``ingress`` follows each frame's preamble in its reference: every
+pilot sample with its first and last marks, slot, mode and period count,
+result 3 for a ``tlast`` in the preamble or on its last sample, no data
+sample stored before the preamble ends, no fill or rejection of a slot while
+its estimate is owed, and no estimate write without one.
+
+``make formal-flow`` runs the default tasks two at a time, the longest
+first. The times below come from ``make formal FORMAL_JOBS=3``, which ran
+every proof three tasks at a time:
 
 ====================  =====================  =====
 Task                  Method                 Time
 ====================  =====================  =====
-``ingress``           PDR                    156 s
-``joint_cover_late``  cover, steps 56 to 71  208 s
-``joint``             k-induction, depth 3   21 s
-``joint_cover``       cover, depth 12        14 s
-``joint_cover_long``  cover, steps 36 to 47  23 s
+``ingress``           PDR                    150 s
+``joint_cover_late``  cover, steps 56 to 71  410 s
+``joint``             k-induction, depth 3   33 s
+``joint_cover``       cover, depth 12        17 s
+``joint_cover_long``  cover, steps 36 to 47  28 s
 ``progress``          k-induction, depth 3   26 s
 ``egress_ind``        k-induction, depth 3   12 s
-``loop_ind``          k-induction, depth 3   7 s
+``loop_ind``          k-induction, depth 3   6 s
 ====================  =====================  =====
 
-The times were taken on a shared machine under heavy load, where they vary
-by up to a factor of two from run to run. The whole run took 3 minutes 58
-seconds, and 6 minutes 27 seconds of processor time.
+The times were taken on a shared 8-core machine with a load average of about
+25, where they vary by up to a factor of two from run to run. The whole
+``make formal`` run, hazard and modulo included, took 6 minutes 53 seconds,
+and 10 minutes 38 seconds of processor time. ``joint_cover_late`` took 208 s
+in an earlier run of the tree without tap estimation, and 275 s when that
+tree was run again beside this one, so only part of its rise comes from the
+preamble logic.
 
 The checker ``srg_flow_order_chk``, bound in the top-level
 testbench, holds the order, ownership and wait properties as concurrent SVA.
