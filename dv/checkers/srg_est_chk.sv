@@ -119,11 +119,11 @@ module srg_est_chk (
             last_valid <= 2'b00;
         end else begin
             if (est_valid || ctrl_abort) pend <= 1'b0;
-            if (pilot_end) begin
+            if (pilot_end && !ctrl_abort) begin
                 pend      <= 1'b1;
                 pend_slot <= pilot_slot;
             end
-            last_valid <= {last_valid[0] && !ctrl_abort, pilot_end};
+            last_valid <= {last_valid[0] && !ctrl_abort, pilot_end && !ctrl_abort};
         end
         last_slot[0] <= pilot_slot;
         last_mode[0] <= pilot_mode;
