@@ -183,7 +183,9 @@ module srg_est_chk (
     // Check the snapshot takes the estimate and changes at no other time
     //
     // The previous cycle is kept in registers rather than read with $past,
-    // so the checks read the same values in every simulator.
+    // so the checks read the same values in every simulator. The compares
+    // are exact because a slot admitted from a profile whose taps were never
+    // written holds x.
     genvar s;
     generate
         for (s = 0; s < Slots; s++) begin : g_slot
@@ -214,19 +216,19 @@ module srg_est_chk (
             end
 
             a_taps_written :
-            assert property (@(posedge clk) disable iff (!rst_n) taps_wr_prev |-> taps == est_taps_prev)
+            assert property (@(posedge clk) disable iff (!rst_n) taps_wr_prev |-> taps === est_taps_prev)
             else $error("est: estimated taps not in the snapshot of slot %0d", s);
 
             a_extra_written :
-            assert property (@(posedge clk) disable iff (!rst_n) extra_wr_prev |-> extra == est_extra_prev)
+            assert property (@(posedge clk) disable iff (!rst_n) extra_wr_prev |-> extra === est_extra_prev)
             else $error("est: estimated extra taps not in the snapshot of slot %0d", s);
 
             a_taps_owned :
-            assert property (@(posedge clk) disable iff (!rst_n) taps_kept_prev |-> taps == taps_prev)
+            assert property (@(posedge clk) disable iff (!rst_n) taps_kept_prev |-> taps === taps_prev)
             else $error("est: taps of slot %0d changed with no admission or estimate", s);
 
             a_extra_owned :
-            assert property (@(posedge clk) disable iff (!rst_n) extra_kept_prev |-> extra == extra_prev)
+            assert property (@(posedge clk) disable iff (!rst_n) extra_kept_prev |-> extra === extra_prev)
             else $error("est: extra taps of slot %0d changed with no admission or estimate", s);
         end
     endgenerate
