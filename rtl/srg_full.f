@@ -4,6 +4,7 @@ rtl/srg_ram_1p.v
 rtl/srg_regs.v
 rtl/srg_regs_est.v
 rtl/srg_prof_check.v
+rtl/srg_preamble.v
 rtl/srg_ingress.v
 rtl/srg_loop.v
 rtl/srg_egress.v
