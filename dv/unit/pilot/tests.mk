@@ -1,0 +1,34 @@
+# Pilot correlator unit tests
+
+PILOT_SEED    ?= 1
+PILOT_BUILD   := build/unit/pilot
+PILOT_FILES   := +incdir+rtl +incdir+dv/model rtl/srg_pilot.v dv/unit/pilot/tb_pilot.sv
+PILOT_REDUCED := +define+SRG_REDUCED
+PILOT_CFILES  := dv/unit/pilot/pilot_dpi.c $(filter-out %_cli.c,$(wildcard dv/model/srg_model_*.c)) dv/model/srg_dpi.c
+PILOT_TESTS   := pilot-full-sim pilot-full-vl pilot-reduced-sim pilot-reduced-vl \
+                 pilot-abort-last-sim pilot-abort-last-reduced-sim
+
+TESTS += $(PILOT_TESTS)
+
+.PHONY: test-pilot-all $(addprefix test-,$(PILOT_TESTS))
+
+test-pilot-all: $(addprefix test-,$(PILOT_TESTS))
+
+test-pilot-full-sim:
+	$(call sim_run,$(PILOT_FILES),$(PILOT_CFILES),tb_pilot,$(PILOT_SEED),$(PILOT_BUILD)/full_sim,+test=all)
+
+test-pilot-full-vl:
+	$(call vl_run,$(PILOT_FILES),$(PILOT_CFILES),tb_pilot,$(PILOT_SEED),$(PILOT_BUILD)/full_vl,+test=all)
+
+test-pilot-reduced-sim:
+	$(call sim_run,$(PILOT_REDUCED) $(PILOT_FILES),$(PILOT_CFILES),tb_pilot,$(PILOT_SEED),$(PILOT_BUILD)/reduced_sim,+test=all)
+
+test-pilot-reduced-vl:
+	$(call vl_run,$(PILOT_REDUCED) $(PILOT_FILES),$(PILOT_CFILES),tb_pilot,$(PILOT_SEED),$(PILOT_BUILD)/reduced_vl,+test=all)
+
+# Abort in the cycle of the last pilot, apart from the other cases
+test-pilot-abort-last-sim:
+	$(call sim_run,$(PILOT_FILES),$(PILOT_CFILES),tb_pilot,$(PILOT_SEED),$(PILOT_BUILD)/abort_last_sim,+test=abort_last)
+
+test-pilot-abort-last-reduced-sim:
+	$(call sim_run,$(PILOT_REDUCED) $(PILOT_FILES),$(PILOT_CFILES),tb_pilot,$(PILOT_SEED),$(PILOT_BUILD)/abort_last_reduced_sim,+test=abort_last)
