@@ -109,6 +109,12 @@ COV_CANCEL_CFILES := dv/unit/cancel/cancel_dpi.c $(COV_EQ_MODEL_OBJ)
 $(eval $(call cov_config,cancel,$(CANCEL_FILES) $(COV_CANCEL_COVER),$(COV_CANCEL_CFILES),tb_cancel,,$(COV_UNIT_JOBS),$(COV_EQ_MODEL_OBJ)))
 $(eval $(call cov_test,cancel-full-vl,cancel,tb_cancel,+test=all,tb_cancel: PASS))
 
+# Pilot correlator
+$(eval $(call cov_config,pilot,$(PILOT_FILES),$(PILOT_CFILES),tb_pilot,,$(COV_UNIT_JOBS)))
+$(eval $(call cov_config,pilot_reduced,$(PILOT_REDUCED) $(PILOT_FILES),$(PILOT_CFILES),tb_pilot,,$(COV_UNIT_JOBS)))
+$(eval $(call cov_test,pilot-full-vl,pilot,tb_pilot,+test=all,tb_pilot: PASS))
+$(eval $(call cov_test,pilot-reduced-vl,pilot_reduced,tb_pilot,+test=all,tb_pilot: PASS))
+
 # Frame flow
 $(eval $(call cov_config,flow,$(FLOW_FILES),,tb_flow,$(FLOW_VL_FLAGS),$(COV_UNIT_JOBS)))
 $(foreach test,$(FLOW_VL_TESTS),$(eval $(call cov_test,flow-vl-$(test),flow,tb_flow,+test=$(test),tb_flow: PASS)))
