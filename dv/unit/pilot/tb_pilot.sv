@@ -320,7 +320,8 @@ module tb_pilot;
     pilot_tag = noise.tag;
     @(posedge clk);
 
-    // An abort drops the estimate due in this cycle or the next
+    // An abort drops the estimate due in this cycle or the next, and one of
+    // a last pilot in its own cycle
     if (item.abort) begin
       for (int i = expected.size() - 1; i >= 0; i--) begin
         if (expected[i].due == cycle || expected[i].due == cycle + 1) begin
@@ -351,7 +352,8 @@ module tb_pilot;
       recording = 0;
       reset_seen = 1;
     end else begin
-      if (item.abort && recording && !(item.valid && item.last)) begin
+      if (item.abort && recording) begin
+        if (item.valid && item.last) dropped++;
         abort_pending = 1;
         recording = 0;
       end
@@ -661,13 +663,9 @@ module tb_pilot;
   endtask
 
   // Abort in every cycle from three before the last pilot to four after it
-  //
-  // The abort in the cycle of the last pilot runs as a test of its own,
-  // abort_last, so that the rest runs apart from it.
   task automatic test_abort();
     snapshot_t snap;
     for (int offset = -3; offset <= 4; offset++) begin
-      if (offset == 0) continue;
       for (int p = 0; p < 4; p++) begin
         snap = random_snapshot();
         snap.periods = 2'(p);
@@ -703,23 +701,6 @@ module tb_pilot;
       idle(random(0, 3));
     end
     $display("tb_pilot: abort, %0d estimates so far, %0d dropped", published, dropped);
-  endtask
-
-  // Abort in the cycle of the last pilot, which leaves the estimate due
-  task automatic test_abort_last();
-    snapshot_t snap;
-    for (int p = 0; p < 4; p++) begin
-      for (int style = 0; style < 4; style++) begin
-        snap = random_snapshot();
-        snap.periods = 2'(p);
-        preamble_with(snap, style, 0, 0);
-        idle(random(0, 2));
-        snap = random_snapshot();
-        preamble(snap, random(0, 3));
-        idle(random(0, 3));
-      end
-    end
-    $display("tb_pilot: abort with the last pilot, %0d estimates so far", published);
   endtask
 
   // Reset in mid-preamble and in each cycle up to the estimate, then a
@@ -794,9 +775,7 @@ module tb_pilot;
         play(items);
         cuts++;
       end else if (choice < 94) begin
-        int offset;
-        offset = random(-4, 3);
-        preamble_with(snap, random(0, 3), offset >= 0 ? offset + 1 : offset, 0);
+        preamble_with(snap, random(0, 3), random(-4, 4), 0);
       end else begin
         preamble_with(snap, random(0, 3), random(-4, 3), 1, random(1, 3));
       end
@@ -825,7 +804,7 @@ module tb_pilot;
       if (limit_hits[b] == 0) fail($sformatf("no estimate with a component %s", limit_names[b]));
     end
     for (int offset = -3; offset <= 4; offset++)
-      if (offset != 0 && !abort_offsets.exists(offset)) fail($sformatf("no abort at offset %0d from the last pilot", offset));
+      if (!abort_offsets.exists(offset)) fail($sformatf("no abort at offset %0d from the last pilot", offset));
     for (int offset = -1; offset <= 3; offset++)
       if (!reset_offsets.exists(offset)) fail($sformatf("no reset at offset %0d from the last pilot", offset));
     $display("tb_pilot: %0d perfect and %0d other sequences, %0d back to back, %0d with gaps",
@@ -866,7 +845,6 @@ module tb_pilot;
     if (selected("gaps")) test_gaps();
     if (selected("short")) test_short();
     if (selected("abort")) test_abort();
-    if (test == "abort_last") test_abort_last();
     if (selected("reset")) test_reset();
     if (selected("sequences")) test_sequences();
     if (selected("rails")) test_rails();

@@ -5,8 +5,7 @@ PILOT_BUILD   := build/unit/pilot
 PILOT_FILES   := +incdir+rtl +incdir+dv/model rtl/srg_pilot.v dv/unit/pilot/tb_pilot.sv
 PILOT_REDUCED := +define+SRG_REDUCED
 PILOT_CFILES  := dv/unit/pilot/pilot_dpi.c $(filter-out %_cli.c,$(wildcard dv/model/srg_model_*.c)) dv/model/srg_dpi.c
-PILOT_TESTS   := pilot-full-sim pilot-full-vl pilot-reduced-sim pilot-reduced-vl \
-                 pilot-abort-last-sim pilot-abort-last-reduced-sim
+PILOT_TESTS   := pilot-full-sim pilot-full-vl pilot-reduced-sim pilot-reduced-vl
 
 TESTS += $(PILOT_TESTS)
 
@@ -25,10 +24,3 @@ test-pilot-reduced-sim:
 
 test-pilot-reduced-vl:
 	$(call vl_run,$(PILOT_REDUCED) $(PILOT_FILES),$(PILOT_CFILES),tb_pilot,$(PILOT_SEED),$(PILOT_BUILD)/reduced_vl,+test=all)
-
-# Abort in the cycle of the last pilot, apart from the other cases
-test-pilot-abort-last-sim:
-	$(call sim_run,$(PILOT_FILES),$(PILOT_CFILES),tb_pilot,$(PILOT_SEED),$(PILOT_BUILD)/abort_last_sim,+test=abort_last)
-
-test-pilot-abort-last-reduced-sim:
-	$(call sim_run,$(PILOT_REDUCED) $(PILOT_FILES),$(PILOT_CFILES),tb_pilot,$(PILOT_SEED),$(PILOT_BUILD)/abort_last_reduced_sim,+test=abort_last)
