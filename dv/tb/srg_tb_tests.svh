@@ -658,6 +658,12 @@
       "cancel_legacy": test_cancel_legacy();
       "cancel_tap3": test_cancel_tap3();
       "cancel_throughput": test_cancel_throughput();
+      "pilot_slots": test_pilot_slots();
+      "pilot_reject": test_pilot_reject();
+      "pilot_abort": test_pilot_abort();
+      "pilot_reset": test_pilot_reset();
+      "pilot_regs": test_pilot_regs();
+      "pilot_sat": test_pilot_sat();
       default: sb.fail($sformatf("unknown test %s", test_name));
     endcase
   endtask

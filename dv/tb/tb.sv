@@ -300,11 +300,25 @@ module tb;
   // The profile is valid for the frame unless the write completed in an
   // earlier cycle. A write completing in the admission cycle itself breaks
   // the rule that it waits for the profile copy.
+  //
+  // With race_seq set the write is one of PILOT_SEQ. A frame taken in its
+  // access cycle keeps the sequence it was sent with, and a frame taken
+  // later gets race_seq_value.
+  bit race_seq = 0;
+  bit [31:0] race_seq_value;
+
   function automatic void admit_race_frame();
     bit completing;
     completing = psel && penable && pready;
-    if (completing) sb.fail($sformatf("cycle %0d: PROF_VALID clear completed in the cycle its profile was taken", cycle));
-    if (race_write_done && !completing) race_frame.reject_as(1);
+    if (race_seq) begin
+      if (!(psel && penable)) begin
+        race_frame.seq = race_seq_value;
+        race_frame.expect_outcome(code_valid[race_frame.code_id()], isi_valid[race_frame.isi_id()]);
+      end
+    end else begin
+      if (completing) sb.fail($sformatf("cycle %0d: PROF_VALID clear completed in the cycle its profile was taken", cycle));
+      if (race_write_done && !completing) race_frame.reject_as(1);
+    end
     sb.admit(race_frame, cycle);
     desc_taken++;
     desc_since_reset++;
@@ -336,6 +350,7 @@ module tb;
   `include "srg_tb_tests.svh"
   `include "srg_tb_random.svh"
   `include "srg_tb_cancel.svh"
+  `include "srg_tb_pilot_err.svh"
 
   // Read the plusargs and run the selected test
   initial begin

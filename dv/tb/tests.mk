@@ -8,12 +8,14 @@ TB_FILES    := rtl/srg_full_sim.f dv/tb/tb.f
 TB_CFILES   := $(filter-out %_cli.c,$(wildcard dv/model/srg_model_*.c)) dv/model/srg_dpi.c
 TB_SEED     ?= 1
 TB_CANCEL_TESTS := cancel_windows cancel_profiles cancel_abort cancel_early cancel_rails cancel_legacy
+TB_PILOT_ERR_TESTS := pilot_slots pilot_reject pilot_abort pilot_reset pilot_regs pilot_sat
 TB_TESTS    := smoke main reject profiles abort reset short rails early flush throughput stops \
-    $(TB_CANCEL_TESTS) cancel_throughput
+    $(TB_CANCEL_TESTS) cancel_throughput $(TB_PILOT_ERR_TESTS)
 
 # Reduced build: the tests whose codes fit N = 2048, on sets built for ISI memory 2
 TB_RED_FILES := rtl/srg_reduced_sim.f dv/tb/tb.f
-TB_RED_TESTS := smoke reject profiles abort reset short rails early flush stops $(TB_CANCEL_TESTS) cancel_tap3
+TB_RED_TESTS := smoke reject profiles abort reset short rails early flush stops $(TB_CANCEL_TESTS) cancel_tap3 \
+    $(TB_PILOT_ERR_TESTS)
 TB_RED_CODES := r05_2048 c64_z32 c192_z96 c256_z64 c320_z32 c576_z96 c640_z160 c960_z192 c288_z96 c480_z160 \
     c1088_l32 c1536_z256 c1792_z224
 
@@ -149,6 +151,22 @@ $(call tb_set,pcancel_r05_2048,r05_2048,ftn050_m3,3,441,3,--preamble 8)
 $(call tb_set,pcancel_c1536_z256,c1536_z256,ftn050_m3,3,442,2,--preamble 2)
 $(call tb_set,ptput,t10240,ftn070_m3,1,450,5,--preamble 8)
 
+# Sets of the estimation error tests
+#
+# perr_rot_pM run on the tap set with a carrier phase and M pilot periods,
+# perr_x_p8 through strong extra taps, and perr_plain without a preamble on
+# taps that differ from both. perr_seq uses a pilot sequence without perfect
+# periodic autocorrelation, and the rails sets saturate every estimate.
+$(call tb_set,perr_rot_p1,c256_z64,ftn080_rot_m3,4,501,4,--preamble 1)
+$(call tb_set,perr_rot_p2,c256_z64,ftn080_rot_m3,4,502,16,--preamble 2)
+$(call tb_set,perr_rot_p4,c256_z64,ftn080_rot_m3,4,503,8,--preamble 4)
+$(call tb_set,perr_rot_p8,c256_z64,ftn080_rot_m3,4,504,8,--preamble 8)
+$(call tb_set,perr_x_p8,c256_z64,xtaps_m3,4,505,4,--preamble 8)
+$(call tb_set,perr_plain,c256_z64,ftn070_m3,4,506,8)
+$(call tb_set,perr_seq,c256_z64,ftn080_rot_m3,4,507,3,--preamble 4 --seq 0123ABCD)
+$(call tb_set,perr_rails_p2,c256_z64,ftn080_m3,3,508,2,--rails --preamble 2)
+$(call tb_set,perr_rails_p8,c640_z160,ftn060_m3,3,509,2,--rails --preamble 8)
+
 # Random regression sets: every code of the reduced build at five noise levels
 TB_RANDOM_CODES := r05_2048 c1536_z256 c1792_z224 c1088_l32 c960_z192 c640_z160 c576_z96 c480_z160 c320_z32 \
     c288_z96 c256_z64 c192_z96 c64_z32
@@ -184,6 +202,12 @@ TB_CYCLES_cancel_rails      := 110000
 TB_CYCLES_cancel_legacy     := 110000
 TB_CYCLES_cancel_tap3       := 230000
 TB_CYCLES_cancel_throughput := 370000
+TB_CYCLES_pilot_slots       := 400000
+TB_CYCLES_pilot_reject      := 400000
+TB_CYCLES_pilot_abort       := 400000
+TB_CYCLES_pilot_reset       := 400000
+TB_CYCLES_pilot_regs        := 400000
+TB_CYCLES_pilot_sat         := 400000
 
 # The release 1.0 sequence runs from a random start state on a seed of its own
 TB_SEED_cancel_legacy := 21
