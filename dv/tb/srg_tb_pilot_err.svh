@@ -184,6 +184,8 @@
     srg_frame frame;
     srg_frame behind;
     int offsets[int];
+    int lowest;
+    int highest;
     int p;
     setup_block('{"c256_z64"}, '{pilot_rot_name, pilot_rot_name});
     set_est(0, 2, 8);
@@ -243,8 +245,14 @@
     end
 
     // Check that the sweep reached every offset of the table and one on each side
-    for (int offset = -1; offset <= EST_LAG + 1; offset++)
+    //
+    // An abort that completes in the cycle before the last pilot holds the
+    // sample back a cycle, so offset -1 is not reached, and -2 stands for
+    // an abort before the last pilot.
+    for (int offset = 0; offset <= EST_LAG; offset++)
       if (!offsets.exists(offset)) sb.fail($sformatf("no abort completed %0d cycles after the last pilot", offset));
+    if (offsets.first(lowest) == 0 || lowest >= 0) sb.fail("no abort completed before the last pilot");
+    if (offsets.last(highest) == 0 || highest <= EST_LAG) sb.fail($sformatf("no abort completed after %0d cycles", EST_LAG));
     wait_cycles(4);
     check_counters();
   endtask
@@ -436,11 +444,6 @@
     frame.push_back(file_frame("perr_seq", 1, 0, 2, 2, 2));
     send_desc(frame[2]);
     send_desc(frame[3]);
-    wait_admitted(frame[3]);
-
-    // A descriptor taken in the cycle a write completes keeps the old sequence
-    frame.push_back(file_frame("perr_seq", 2, 0, 0, 2, 2));
-    seq_race(frame[4], `SRG_PILOT_SEQ_RESET);
 
     // Send the samples one frame at a time and read each estimate
     foreach (frame[i]) begin
@@ -450,7 +453,17 @@
       wait_cycles(EST_LAG + 1);
       check_estimate($sformatf("of frame %0d, sequence %08h", frame[i].id, frame[i].seq));
     end
-    wait_done("frames across PILOT_SEQ writes");
+    wait_done("frames across a PILOT_SEQ write");
+
+    // A descriptor taken in the cycle a write completes keeps the old sequence
+    frame.push_back(file_frame("perr_seq", 2, 0, 0, 2, 2));
+    seq_race(frame[4], `SRG_PILOT_SEQ_RESET);
+    send_samples(frame[4]);
+    wait_pilot_done(frame[4]);
+    wait_samples_taken();
+    wait_cycles(EST_LAG + 1);
+    check_estimate($sformatf("of frame %0d, sequence %08h", frame[4].id, frame[4].seq));
+    wait_done("frame taken with a PILOT_SEQ write");
     if (frame[0].seq != `SRG_PILOT_SEQ_RESET || frame[2].seq != PILOT_SEQ_MIXED || frame[4].seq != PILOT_SEQ_MIXED)
       sb.fail("testbench: frames did not take the sequences the test intends");
 
@@ -466,7 +479,7 @@
   // Estimates that saturate: inputs at the rails and noise scale 255
   task automatic test_pilot_sat();
     int saturated;
-    setup_block('{"c256_z64", "c640_z160"}, '{isi_name[0], isi_name[2]});
+    setup_block('{"c256_z64", "c640_z160"}, '{isi_name[0], isi_name[0]});
     set_est(0, 2, 2);
     set_est(1, 3, 8);
     set_traffic(10, 10, 10, 10);

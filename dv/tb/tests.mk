@@ -167,7 +167,7 @@ $(call tb_set,perr_x_p8,c256_z64,xtaps_m3,4,505,4,--preamble 8)
 $(call tb_set,perr_plain,c256_z64,ftn070_m3,4,506,8)
 $(call tb_set,perr_seq,c256_z64,ftn080_rot_m3,4,507,3,--preamble 4 --seq 0123ABCD)
 $(call tb_set,perr_rails_p2,c256_z64,ftn080_m3,3,508,2,--rails --preamble 2)
-$(call tb_set,perr_rails_p8,c640_z160,ftn060_m3,3,509,2,--rails --preamble 8)
+$(call tb_set,perr_rails_p8,c640_z160,ftn080_m3,3,509,2,--rails --preamble 8)
 
 # Random regression sets: every code of the reduced build at five noise levels
 TB_RANDOM_CODES := r05_2048 c1536_z256 c1792_z224 c1088_l32 c960_z192 c640_z160 c576_z96 c480_z160 c320_z32 \
@@ -220,12 +220,12 @@ TB_CYCLES_pilot_mixed        := 2000000
 TB_CYCLES_pilot_short        := 2000000
 TB_CYCLES_pilot_cancel       := 2000000
 TB_CYCLES_pilot_throughput   := 2000000
-TB_CYCLES_pilot_slots        := 400000
-TB_CYCLES_pilot_reject       := 400000
-TB_CYCLES_pilot_abort        := 400000
-TB_CYCLES_pilot_reset        := 400000
-TB_CYCLES_pilot_regs         := 400000
-TB_CYCLES_pilot_sat          := 400000
+TB_CYCLES_pilot_slots        := 55000
+TB_CYCLES_pilot_reject       := 20000
+TB_CYCLES_pilot_abort        := 60000
+TB_CYCLES_pilot_reset        := 25000
+TB_CYCLES_pilot_regs         := 32000
+TB_CYCLES_pilot_sat          := 20000
 
 # The release 1.0 sequence runs from a random start state on a seed of its own
 TB_SEED_cancel_legacy := 21
