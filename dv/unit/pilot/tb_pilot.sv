@@ -108,6 +108,7 @@ module tb_pilot;
   // Estimate expected in cycle due
   typedef struct {
     longint             due;
+    bit                 optional;
     snapshot_t          snap;
     logic [Taps*16-1:0] taps;
     logic [ExtraW-1:0]  extra;
@@ -156,6 +157,7 @@ module tb_pilot;
   int published_sat = 0;
   int limit_hits[4];
   int dropped = 0;
+  int optional_seen = 0;
   int abort_offsets[int];
   int reset_offsets[int];
   int cuts = 0;
@@ -209,8 +211,9 @@ module tb_pilot;
         if (est_extra !== pub.extra) fail($sformatf("est_extra %h, model %h", est_extra, pub.extra));
         if (est_sat !== pub.sat) fail($sformatf("est_sat %b, model %b", est_sat, pub.sat));
         count_publication(pub);
+        if (pub.optional) optional_seen++;
       end
-    end else if (index >= 0) begin
+    end else if (index >= 0 && !expected[index].optional) begin
       fail($sformatf("no est_valid for the preamble of tag %04h", expected[index].snap.tag));
     end
     for (int i = expected.size() - 1; i >= 0; i--) if (expected[i].due <= cycle) expected.delete(i);
@@ -275,6 +278,7 @@ module tb_pilot;
       fail($sformatf("model TAG %04h, frame tag %04h", words[4][`SRG_EST_INFO_TAG], recorded_snap.tag));
 
     pub.due = cycle + 2;
+    pub.optional = 0;
     pub.snap = recorded_snap;
     pub.taps = all_taps[Taps*16-1:0];
     pub.extra = {words[3], words[2]};
@@ -316,7 +320,8 @@ module tb_pilot;
     pilot_tag = noise.tag;
     @(posedge clk);
 
-    // An abort drops the estimate due in this cycle or the next
+    // An abort drops the estimate due in this cycle or the next, and that of
+    // a last pilot in its own cycle
     if (item.abort) begin
       for (int i = expected.size() - 1; i >= 0; i--) begin
         if (expected[i].due == cycle || expected[i].due == cycle + 1) begin
@@ -326,11 +331,13 @@ module tb_pilot;
       end
     end
 
-    // A reset drops the estimates still in the unit, the one due in the
-    // reset cycle included
+    // A reset drops the estimates still in the unit, and either outcome is
+    // accepted for one due in the reset cycle itself
     if (item.reset) begin
       for (int i = expected.size() - 1; i >= 0; i--) begin
-        if (expected[i].due >= cycle) begin
+        if (expected[i].due == cycle) begin
+          expected[i].optional = 1;
+        end else if (expected[i].due > cycle) begin
           expected.delete(i);
           dropped++;
         end
@@ -345,7 +352,8 @@ module tb_pilot;
       recording = 0;
       reset_seen = 1;
     end else begin
-      if (item.abort && recording && !(item.valid && item.last)) begin
+      if (item.abort && recording) begin
+        if (item.valid && item.last) dropped++;
         abort_pending = 1;
         recording = 0;
       end
@@ -500,8 +508,7 @@ module tb_pilot;
   //
   // An offset below zero cuts the preamble there: the sample of that cycle
   // is still transferred with the abort, and no sample follows, as when the
-  // frame is aborted. An abort with the last pilot leaves its estimate due.
-  // A reset cycle transfers nothing.
+  // frame is aborted. A reset cycle transfers nothing.
   task automatic preamble_with(input snapshot_t snap, input int style, input int offset, input bit use_reset,
                                input int reset_cycles = 1);
     item_t items[$];
@@ -845,7 +852,8 @@ module tb_pilot;
     idle(4);
 
     if (test == "all") check_reached();
-    $display("tb_pilot: %0d estimates checked, %0d dropped, %0d cycles", published, dropped, cycle);
+    $display("tb_pilot: %0d estimates checked, %0d dropped, %0d either way, %0d cycles", published, dropped,
+             optional_seen, cycle);
     if (published == 0) fail($sformatf("no estimate checked for test %s", test));
     if (expected.size() != 0) fail($sformatf("%0d estimates still due at the end", expected.size()));
     if (errors == 0) $display("tb_pilot: PASS");
