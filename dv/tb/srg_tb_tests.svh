@@ -569,7 +569,8 @@
                    / real'(steady_span), fill, count - 1,
                dec_busy_between(first_sample_cycle, last_sample_cycle), span,
                real'(dec_busy_between(first_sample_cycle, last_sample_cycle)) / real'(span));
-      if (steady_samples * 32 < steady_span * 10)
+      // Allow the one sample that the cycle grid can hide when 3.2 times the count is not whole
+      if ((steady_samples + 1) * 32 <= steady_span * 10)
         sb.fail($sformatf("sustained sample rate, one every %f cycles, below one every 3.2 cycles", 1.0 / steady_rate));
     end
 
