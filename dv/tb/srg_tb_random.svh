@@ -386,6 +386,7 @@
   // The rndp sets use the reset value, so frames taken meanwhile decode
   // with an estimate that mixes the taps.
   task automatic rnd_pilot_seq();
+    rnd_drain_descriptors();
     if (pilot_seq == `SRG_PILOT_SEQ_RESET) write_pilot_seq($urandom());
     else write_pilot_seq(`SRG_PILOT_SEQ_RESET);
   endtask
