@@ -223,6 +223,10 @@ Tests                   What they check
                         a-priori LLR in every pair, taps at -128 and 127, both limits,
                         random steps with bubbles, tap loads and a reset, both ISI
                         memories
+``pilot-*``             Pilot correlator against the model's estimate: every ``M``,
+                        preambles back to back, with gaps, cut short, aborted and reset
+                        around the last pilot, both kinds of sequence, saturated
+                        estimates, both ISI memories
 ``dec-*``               Decoder passes against the model's ``srg_dec_pass``: every
                         ``Z``, 1 to 4 iterations, every stop class, two contexts,
                         random start state, throughput code cycles
@@ -391,6 +395,101 @@ Cover point                       Case
 They are bound into ``srg_bcjr_ctl`` and ``srg_cancel``, so ``make
 coverage`` counts them in the equalizer and front end unit runs as well as
 in the top-level runs.
+
+Tap estimation
+--------------
+
+``pilot-*`` runs ``srg_pilot`` alone (``dv/unit/pilot``) and compares every
+estimate with the model's ``srg_dpi_estimate`` and ``srg_dpi_est_word``. The
+testbench also computes the estimate once more from the formula of
+:doc:`algorithm` and fails when the model differs from it. Inputs change at
+the falling edge and outputs are checked at the rising edge, so an abort in
+the cycle of ``est_valid`` is seen. ``est_valid`` must be high exactly two
+cycles after ``pilot_last``, with the slot, mode and tag of its preamble and
+the model's taps, extra taps and ``SAT``, and low in every other cycle after
+the first reset. An abort in the cycle of ``pilot_last`` or in the two cycles
+after it drops the estimate, and so does a reset in the cycle of
+``pilot_last`` or the next. With reset only in the cycle of ``est_valid``,
+either outcome is accepted (:doc:`architecture`, Tap estimation). Outside a
+transfer the sample, ``pilot_first`` and ``pilot_last`` are random, and
+outside a preamble so are the frame's sequence, periods, mode, slot and tag.
+
+=================  ==================================================================
+Part               Stimulus
+=================  ==================================================================
+``periods``        Every ``M`` in every mode, on the reset sequence and random ones
+``back_to_back``   Runs of five preambles, each ``pilot_first`` in the cycle after
+                   the ``pilot_last`` before it, with and without gaps
+``gaps``           Idle cycles within preambles, also right after the first sample
+                   and before the last
+``short``          Preambles cut after 1, 7, 8, 9, ``P/2`` and ``P-1`` samples, each
+                   followed by a full one at once or after idle cycles
+``abort``          Abort in every cycle from three before the last pilot to four after
+                   it, in mid-preamble, in a gap and with the unit idle
+``reset``          Resets of one and three cycles in mid-preamble, in the cycle of the
+                   last pilot and in each of the three after it
+``sequences``      The reset sequence, its cyclic shifts and quarter turns, zero,
+                   constant and random sequences
+``rails``          Samples at the rails, and channels whose taps pass the 8-bit range
+``random``         1,500 preambles that mix all of the above
+=================  ==================================================================
+
+Samples are random words, rail values, or the output of a channel of taps 0
+to ``L+4`` driven by the pilot symbols. The test fails unless every ``M``,
+mode and slot gave an estimate, components were limited at -128 and at 127
+and met both values exactly, sequences with and without perfect
+autocorrelation were published, and estimates followed a back-to-back start,
+gaps, a cut, an abort and a reset. A run covers about 142,000 cycles and
+takes under 2 s in the simulator (``make test-pilot-full-sim``). The
+Verilator runs took 30 to 46 s, most of it the build.
+
+The top-level tests of estimation errors and boundaries run on both builds.
+Every decoded frame is compared bit for bit with the model, which decodes it
+with the taps of its mode, and the estimate registers are read by the read
+rule of :doc:`interface`. Where the specification allows either outcome, the
+count may take either value, and the words must then be those of the
+estimate counted last.
+
+=================  ==================================================================
+Test               Case
+=================  ==================================================================
+``pilot_slots``    Frames A, B and C in the three slots and D's descriptor waiting
+                   while A ends: ``tlast`` on A's first data sample in modes 2 and 3
+                   with ``M = 1``, on its last pilot, and inside its preamble. B's
+                   preamble starts in the cycle after A's ``tlast``, and A's estimate
+                   is read while it runs.
+``pilot_reject``   Results 4, 1 and 2 on frames that carry a preamble
+``pilot_abort``    Abort in mid-preamble, and abort writes that complete from before
+                   the last pilot sample to two cycles past the 4-cycle window
+``pilot_reset``    Reset in mid-preamble with an APB write and a descriptor offered in
+                   the first cycle after it, resets one to three cycles after a last
+                   pilot, and the reset values of ``ISI_EST``, ``PILOT_SEQ`` and the
+                   estimate registers
+``pilot_regs``     Writes to ``ISI_EST`` of a valid profile refused, ``PILOT_SEQ``
+                   written while frames are admitted and in the cycle in which a
+                   descriptor is taken, the sequence 0x0123ABCD, whose
+                   autocorrelation is not perfect
+``pilot_sat``      Saturated estimates from frames built with ``--rails``, at noise
+                   scale 255, in modes 2 and 3
+=================  ==================================================================
+
+In ``pilot_slots`` D's profile sends no preamble, and the test fails unless
+the model decodes D differently with A's estimate, so a write of A's
+estimate into D's taps cannot pass unseen. It also fails unless B's first
+sample follows A's ``tlast`` in the next cycle. ``pilot_abort`` queues the
+last pilot sample at a falling edge and moves the abort write across it one
+cycle at a time. An abort that completes in the cycle before the last pilot
+holds that sample back a cycle, so the sweep reaches offsets -2 and 0 to 6
+but never -1. The test fails unless it reached every offset from 0 to 4, one
+before and one after. ``pilot_reset`` drives its late resets at a falling
+edge in the same way and requires offsets 1 and 2. ``pilot_regs`` offers a
+descriptor from the access cycle of a ``PILOT_SEQ`` write (the testbench's
+descriptor race with ``race_seq`` set), and the descriptor must be taken in
+the completion cycle with the old sequence.
+
+Run two at a time with ``make -j2`` of the ``result-tb-pilot_*`` targets on
+a shared machine, each full-size test took 6 to 12 s and each reduced one 4
+to 8 s, and none ran more than 14,100 cycles.
 
 Measurements
 ------------
