@@ -190,6 +190,8 @@
     setup_block('{"c256_z64"}, '{pilot_rot_name, pilot_rot_name});
     set_est(0, 2, 8);
     set_est(1, 3, 2);
+    lowest = EST_LAG;
+    highest = 0;
     set_traffic(0, 0, 10, 10);
 
     // Abort with half of a preamble taken, a frame behind it waiting for samples
@@ -237,6 +239,8 @@
       wait_pilot_done(frame);
       offset = int'(sb.last_abort_cycle - frame.pilot_done_cycle);
       offsets[offset]++;
+      if (offset < lowest) lowest = offset;
+      if (offset > highest) highest = offset;
       $display("[%0d] pilot_abort: abort completed %0d cycles after the last pilot sample of frame %0d", cycle, offset,
                frame.id);
       send_frame(file_frame("perr_rot_p2", EST_LAG + 6 + shift, 0, 1, 2, 2));
@@ -251,8 +255,8 @@
     // an abort before the last pilot.
     for (int offset = 0; offset <= EST_LAG; offset++)
       if (!offsets.exists(offset)) sb.fail($sformatf("no abort completed %0d cycles after the last pilot", offset));
-    if (offsets.first(lowest) == 0 || lowest >= 0) sb.fail("no abort completed before the last pilot");
-    if (offsets.last(highest) == 0 || highest <= EST_LAG) sb.fail($sformatf("no abort completed after %0d cycles", EST_LAG));
+    if (lowest >= 0) sb.fail("no abort completed before the last pilot");
+    if (highest <= EST_LAG) sb.fail($sformatf("no abort completed after %0d cycles", EST_LAG));
     wait_cycles(4);
     check_counters();
   endtask
