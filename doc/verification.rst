@@ -303,6 +303,58 @@ the taps, so the frames must decode as with zero extra taps.
 ``tb-cancel-vl`` runs ``cancel_windows`` in Verilator. It shares the build
 folder of ``tb-smoke-vl`` under a lock, so the two runs build once.
 
+The tap estimation tests send frames whose samples begin with a pilot
+preamble, made with the frame builder's ``--preamble`` option. They run on
+both builds, except where the table says.
+
+======================  ==============================================================
+Test                    Case
+======================  ==============================================================
+``pilot_modes``         Modes 0 to 3 on four profiles, one frame at a time and back to
+                        back, ``ESTIMATE`` 0 with ``PERIODS`` set, writes to the
+                        estimate registers refused
+``pilot_periods``       Preambles of 1, 2, 4 and 8 periods, one profile each
+``pilot_back_to_back``  Six frames whose samples leave no idle cycle between a
+                        ``tlast`` and the next preamble
+``pilot_mixed``         Frames with and without preambles over the four profiles and
+                        two codes, ``ISI_EST`` cleared under a frame that took it,
+                        ``PILOT_SEQ`` written between a descriptor and its samples, a
+                        sequence whose autocorrelation is not zero at every shift
+``pilot_short``         The shortest frames (``c64_z32``, 32 samples) with preambles
+                        of 24 and 136 samples, with and without gaps
+``pilot_cancel``        Mode 3 on the tau 0.5 sets with no extra taps in the profile,
+                        three or more outer passes in the model
+``pilot_throughput``    Full build only: the throughput case with a preamble of 8
+                        periods in mode 3, measured as in ``throughput``
+======================  ==============================================================
+
+The testbench gives the model each frame's ``ISI_EST`` and the
+``PILOT_SEQ`` in force when its descriptor is accepted
+(``srg_dpi_est_ctrl``), and all of its samples, preamble first. It notes the
+cycle in which each frame's last pilot sample is transferred, also for a
+frame that is then rejected with result 3 or 4. A check of the estimate reads
+``EST_COUNT``, the four tap registers, ``EST_INFO`` and ``EST_COUNT`` again,
+and reads once more when the two counts differ. The count must lie between
+the number of preambles that were surely published when the reads began
+(last pilot sample more than 4 cycles earlier) and the number that may have
+been by the time they ended. The other registers must hold the model's words
+of a preamble that can be the one counted last. An abort that completes
+before a frame's last pilot sample rules its estimate out, and one that
+completes within 4 cycles after it makes the estimate optional. The tests
+check the estimate after single frames, at the end of each group, and at
+random times while frames are in flight.
+
+In ``pilot_modes`` the mode 2 and mode 3 profiles hold the taps of another
+channel, and the mode 3 profile holds no extra taps. The test fails unless
+the model decodes some of those frames differently in mode 1 than in mode 2,
+and in mode 2 than in mode 3, so a block that dropped the estimate would
+fail the bit comparison. ``pilot_cancel`` checks the same of mode 3 against
+mode 2, and that the estimated extra taps of every frame are nonzero.
+``pilot_back_to_back`` fails unless every ``tlast`` was followed at once by
+an offered sample and the block took at least one of those samples in that
+cycle. ``tb-pilot-vl`` runs ``pilot_mixed`` in Verilator in the build folder
+of ``tb-smoke-vl``.
+
 The frames of ``stops`` were chosen with ``dv/tests/cases/find_stops.py``,
 which decodes the frame builder's frames with the model's command line. Each
 build has its own seeds, named in ``dv/tb/tests.mk``, and the test fails if
@@ -318,6 +370,17 @@ it sends every kind of rejected frame, aborts at random points, sets FLUSH,
 rewrites code and ISI profiles while frames that took a snapshot of them are
 in flight, and stalls or holds both outputs. Every kind of step occurs at
 least once a seed. The counters are read only when ``STATUS.IDLE`` is 1.
+
+The ISI profiles of ``random`` take a random ``ISI_EST``, with estimation on
+in at least one of them, and a rewritten profile draws a new value. A frame
+on a profile with a preamble comes from an ``rndp`` set, built with a
+preamble of 8 periods, and keeps only its last ``P`` pilot samples. The
+preamble repeats every 16 symbols, so these form a preamble of the profile's
+period count that follows pilot symbols instead of random ones. Other steps
+write a random ``PILOT_SEQ`` or its reset value, which gives the frames after
+it an estimate that mixes the taps, and read the estimate under traffic. The
+estimate is also checked at every idle check and at the end, and a seed fails
+unless at least one preamble was completed.
 Besides the cycle limit, a watchdog ends the test with ``$fatal`` when no
 output word moves for 200,000 cycles while frames are pending. To run another
 seed, give it on the command line, for example
@@ -405,23 +468,23 @@ specification's 0.4 ``N`` pass limit applies to the throughput case only, but
 the test checks it on both codes, so ``tb-throughput-n16384`` is listed in
 ``dv/known_issues.txt``.
 
-==========================  =============================  =============================  ==============================
-Figure                      ``t10240``                     ``t10240``, cancelling         ``n16384``
-==========================  =============================  =============================  ==============================
-Make target                 ``test-tb-throughput``         ``test-tb-cancel_throughput``  ``test-tb-throughput-n16384``
-Tap set                     ``ftn070_m3``                  ``ftn050_m3``                  ``ftn070_m3``
-Frames                      5                              4                              12
-Input rate, whole run       one sample per 3.19992 cycles  one sample per 3.19990 cycles  one sample per 3.19998 cycles
-Input rate, after the fill  one sample per 3.20000 cycles  one sample per 3.20000 cycles  one sample per 3.199997 cycles
-Input stalled               1 cycle                        1 cycle                        22,079 cycles
-Largest source backlog      0 samples                      0 samples                      1,725 samples
-Decoder busy, after fill    60.2 %                         57.3 %                         96.1 %
-Equalizer pass              3,111 cycles                   3,111 cycles                   4,839 cycles
-Decoder pass, first         2,164 cycles                   2,164 cycles                   4,657 cycles
-Decoder pass, middle        2,746 cycles                   2,746 cycles                   6,197 cycles
-Decoder pass, final         3,651 cycles                   3,651 cycles                   8,251 cycles
-Last sample to status word  27,200 cycles (2.66 N)         27,200 cycles (2.66 N)         57,949 cycles (3.54 N)
-==========================  =============================  =============================  ==============================
+==========================  =============================  =============================  ==============================  ==============================
+Figure                      ``t10240``                     ``t10240``, cancelling         ``t10240``, preamble            ``n16384``
+==========================  =============================  =============================  ==============================  ==============================
+Make target                 ``test-tb-throughput``         ``test-tb-cancel_throughput``  ``test-tb-pilot_throughput``    ``test-tb-throughput-n16384``
+Tap set                     ``ftn070_m3``                  ``ftn050_m3``                  ``ftn070_m3``, mode 3, M = 8    ``ftn070_m3``
+Frames                      5                              4                              5                               12
+Input rate, whole run       one sample per 3.19992 cycles  one sample per 3.19990 cycles  one sample per 3.19992 cycles   one sample per 3.19998 cycles
+Input rate, after the fill  one sample per 3.20000 cycles  one sample per 3.20000 cycles  one sample per 3.20001 cycles   one sample per 3.199997 cycles
+Input stalled               1 cycle                        1 cycle                        1 cycle                         22,079 cycles
+Largest source backlog      0 samples                      0 samples                      0 samples                       1,725 samples
+Decoder busy, after fill    60.2 %                         57.3 %                         59.3 %                          96.1 %
+Equalizer pass              3,111 cycles                   3,111 cycles                   3,111 cycles                    4,839 cycles
+Decoder pass, first         2,164 cycles                   2,164 cycles                   2,164 cycles                    4,657 cycles
+Decoder pass, middle        2,746 cycles                   2,746 cycles                   2,746 cycles                    6,197 cycles
+Decoder pass, final         3,651 cycles                   3,651 cycles                   3,651 cycles                    8,251 cycles
+Last sample to status word  27,200 cycles (2.66 N)         27,200 cycles (2.66 N)         27,636 cycles (2.70 N)          57,949 cycles (3.54 N)
+==========================  =============================  =============================  ==============================  ==============================
 
 Every run takes frames at 4 outer by 2 inner iterations with no early stop,
 and the status word figure is the worst frame's. The figures after the fill
@@ -431,6 +494,12 @@ share of those cycles in which a decoder pass runs. The source offers one
 sample every 3.2 cycles on average and makes up a stall by offering a sample
 every cycle until it is back on schedule. Its backlog is the number of samples
 by which it fell behind that schedule.
+
+With a preamble of 8 periods a frame holds 5,256 samples, whose time at the
+line rate (16,819.2 cycles) is not a whole number of cycles. The count of
+samples after the fill can then fall one short of the line rate on the cycle
+grid alone, which gives the 3.20001 above, and the test allows that one
+sample. The samples of the preamble count in every rate figure.
 
 At ``N = 16,384`` the input does not stall before frame 5 (the sixth). From then on it
 stalls 5,520 cycles in every second frame, which puts the source up to 1,725

@@ -196,13 +196,13 @@ TB_CYCLES_cancel_rails      := 110000
 TB_CYCLES_cancel_legacy     := 110000
 TB_CYCLES_cancel_tap3       := 230000
 TB_CYCLES_cancel_throughput := 370000
-TB_CYCLES_pilot_modes        := 2000000
-TB_CYCLES_pilot_periods      := 2000000
-TB_CYCLES_pilot_back_to_back := 2000000
-TB_CYCLES_pilot_mixed        := 2000000
-TB_CYCLES_pilot_short        := 2000000
-TB_CYCLES_pilot_cancel       := 2000000
-TB_CYCLES_pilot_throughput   := 2000000
+TB_CYCLES_pilot_modes        := 700000
+TB_CYCLES_pilot_periods      := 100000
+TB_CYCLES_pilot_back_to_back := 12000
+TB_CYCLES_pilot_mixed        := 300000
+TB_CYCLES_pilot_short        := 50000
+TB_CYCLES_pilot_cancel       := 250000
+TB_CYCLES_pilot_throughput   := 450000
 
 # The release 1.0 sequence runs from a random start state on a seed of its own
 TB_SEED_cancel_legacy := 21
@@ -234,7 +234,7 @@ test-tb-cancel_legacy test-tb-cancel_legacy-reduced: SIM_RANDOM_INIT = srg_top
 
 # Random regression on fixed seeds, and its Verilator variant on the reduced
 # build. The watchdog limit is about four times the longest run seen over
-# seeds 1 to 30 on both builds (282,000 cycles).
+# seeds 1 to 30 on both builds (312,000 cycles).
 TB_RANDOM_SEEDS     := 11 12 13
 TB_RANDOM_RED_SEEDS := 11
 TB_RANDOM_FRAMES    := 60
