@@ -33,9 +33,9 @@
     return other;
   endfunction
 
-  // Check that the mode changes what the model decodes, so the test can tell the modes apart
-  function automatic void check_mode_matters(srg_frame frame, int other_mode, ref int differing);
-    if (!same_outcome(frame, frame_in_mode(frame, other_mode))) differing++;
+  // Tell whether another mode changes what the model decodes, so the test can tell the modes apart
+  function automatic bit mode_matters(srg_frame frame, int other_mode);
+    return !same_outcome(frame, frame_in_mode(frame, other_mode));
   endfunction
 
   // Wait for the traffic, reading the estimate now and then while it runs
@@ -87,8 +87,8 @@
       for (int q = 1; q < 4; q++) begin
         frame = file_frame("pmode", i, 0, q, 4, 2);
         send_pilot(frame);
-        if (q == 2) check_mode_matters(frame, 1, differing[2]);
-        if (q == 3) check_mode_matters(frame, 2, differing[3]);
+        if (q == 2 && mode_matters(frame, 1)) differing[2]++;
+        if (q == 3 && mode_matters(frame, 2)) differing[3]++;
         wait_done($sformatf("mode %0d", q));
         wait_cycles(2 * EST_LAG);
         check_estimate($sformatf("mode %0d", q));
@@ -299,7 +299,7 @@
         frame = file_frame({"pcancel_", codes[p]}, i, p, p, 6, 2);
         send_pilot(frame, 3);
         if (frame.exp_est[2] != 0 || frame.exp_est[3] != 0) extra++;
-        check_mode_matters(frame, 2, differing);
+        if (mode_matters(frame, 2)) differing++;
       end
     end
     drain_with_estimates("cancelling on estimated extra taps");
