@@ -569,7 +569,8 @@
                    / real'(steady_span), fill, count - 1,
                dec_busy_between(first_sample_cycle, last_sample_cycle), span,
                real'(dec_busy_between(first_sample_cycle, last_sample_cycle)) / real'(span));
-      if (steady_samples * 32 < steady_span * 10)
+      // Allow the one sample that the cycle grid can hide when 3.2 times the count is not whole
+      if ((steady_samples + 1) * 32 <= steady_span * 10)
         sb.fail($sformatf("sustained sample rate, one every %f cycles, below one every 3.2 cycles", 1.0 / steady_rate));
     end
 
@@ -668,6 +669,12 @@
       "pilot_short": test_pilot_short();
       "pilot_cancel": test_pilot_cancel();
       "pilot_throughput": test_pilot_throughput();
+      "pilot_slots": test_pilot_slots();
+      "pilot_reject": test_pilot_reject();
+      "pilot_abort": test_pilot_abort();
+      "pilot_reset": test_pilot_reset();
+      "pilot_regs": test_pilot_regs();
+      "pilot_sat": test_pilot_sat();
       default: sb.fail($sformatf("unknown test %s", test_name));
     endcase
   endtask
