@@ -228,3 +228,71 @@ the RTL was written.
 The budgets were recomputed and none fails. A pass gains the two cycles of
 the front end's pipeline, no array over 4,096 bits is added, and the
 cancellation path is feed-forward.
+
+Review of tap estimation
+------------------------
+
+Pilot-aided tap estimation was reviewed in the same way before its RTL was
+written, by a reviewer who saw the requirements, the plan and the released
+specification. The reviewer also recomputed and found sound the periodic
+autocorrelation of the Frank sequence (32 at shift 0 and 0 elsewhere), the
+exact integer taps that ``c_k / 16 M`` gives for ``M`` = 1 to 8 with the
+8-symbol prefix, the 17-bit accumulators, the reduced build with ``L`` = 2,
+abort and reset in mid-preamble, APB writes to the new fields and the SRAM
+total.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - Slots 0 to 2 held by frames A, B and C, with D's descriptor waiting.
+       A (mode 2, ``M`` = 1, ``P`` = 24) ends with ``tlast`` on its first
+       data sample and is rejected in the next cycle. Its status frees
+       slot 0, D is accepted there and its taps are copied, and A's
+       estimate, written a few cycles after its preamble, then overwrites
+       D's taps. D decodes with A's channel and reports result 0. In a
+       variant, ``tlast`` comes on A's last pilot and the next preamble
+       clears the accumulators while A's estimate is still being rounded.
+     - high
+     - The write belongs to the frame. A frame leaves ingress, by its fill
+       or by its rejection, only after its estimate is written or dropped,
+       and a rejected or aborted frame drops it. The accumulators are
+       copied into an output stage at the last pilot sample
+       (:doc:`architecture`, Tap estimation).
+     - ``test-tb-pilot_slots`` (``tlast`` on the first data sample, on the
+       last pilot and inside the preamble, with D waiting and the next
+       preamble back to back), ``test-flow-preamble``, the checker
+       ``srg_est_chk``, the ``ingress`` and ``joint`` tasks of
+       ``make formal``
+   * - P2
+     - The rate-1/2 accuracy point was not named. On ``r05_2048`` the
+       bracketing points of release 1.1 gave a loss interval of -0.242 to
+       +0.206 dB, so the run passed while its interval crossed the limit,
+       and estimation adds tap noise of about 1.3 steps a frame at
+       ``M`` = 8.
+     - medium
+     - The code ``r05_8192`` is used. A loss passes only when the upper end
+       of its 95 % interval is at or under 0.2 dB, with more errors or
+       wider-spaced points until it is decided.
+     - ``make accuracy-estimate`` on ``t10240`` and ``r05_8192``, and
+       ``make accuracy-cancel`` on ``r05_8192``, both with the rule applied
+   * - P3
+     - The budget added a copy of the estimated taps to every slot (384
+       flip-flops at the full size), beside the snapshot that already holds
+       taps 0 to 7.
+     - low
+     - The estimate is written straight into the existing snapshot, so a
+       slot gains 36 bits (4 of control and 32 of pilot sequence).
+     - ``make synth``, cells and area before and after the feature in the
+       README
+
+The budgets were recomputed and none fails. The preamble adds ``3.2 P``
+cycles of input time to a frame and no decoding work, and the estimator,
+its output stage and the published registers are flip-flops, so the SRAM
+total is unchanged.
