@@ -13,8 +13,8 @@ Units
 
    s_axis_sym  --+                                         +--> m_axis_bits
    s_axis_desc --+--> srg_ingress -- slot RAMs ---+        |
-                      (3 slots, snapshots)        |    srg_egress --> m_axis_stat
-                            |                     v        ^
+    srg_pilot <-----> (3 slots, snapshots)        |    srg_egress --> m_axis_stat
+    (tap estimate)          |                     v        ^
                             |   srg_eq: srg_bcjr_ctl, srg_bmu,
                             |           2 x (srg_acs_fwd, srg_acs_bwd, srg_llr)
                             |                     |        |

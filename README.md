@@ -5,13 +5,13 @@ faster-than-Nyquist QPSK. Two sliding-window max-log BCJR equalizer engines
 with a 64-state trellis exchange extrinsic information with a 32-lane layered
 LDPC decoder, and a frame runs up to 8 outer iterations until its parity
 checks are satisfied. The block is hand-written Verilog-2005 for ASAP7 at
-320 MHz, with one clock and a synchronous reset. This is version 1.1.
+320 MHz, with one clock and a synchronous reset. This is version 1.2.
 
 ```
  s_axis_sym  --+                                          +--> m_axis_bits
  s_axis_desc --+--> srg_ingress -- slot RAMs ---+         |
-                    (3 slots, snapshots)        |     srg_egress --> m_axis_stat
-                          |                     v         ^
+  srg_pilot <-----> (3 slots, snapshots)        |     srg_egress --> m_axis_stat
+  (tap estimate)          |                     v         ^
                           |   srg_eq: srg_bcjr_ctl, srg_bmu,
                           |           2 x (srg_acs_fwd, srg_acs_bwd, srg_llr)
                           |                     |         |
@@ -44,6 +44,15 @@ checks are satisfied. The block is hand-written Verilog-2005 for ASAP7 at
   their interference from the sample with soft symbols made from the
   decoder's feedback, one trellis step a cycle. Extra taps of zero, the
   value after reset, give the results of release 1.0 bit for bit.
+- Pilot-aided tap estimation. A frame whose ISI profile turns estimation on
+  carries a preamble of 8 + 16 M pilot samples (M = 1, 2, 4 or 8) ahead of
+  its data. The block correlates it with a programmable 16-symbol pilot
+  sequence, publishes the estimate of taps 0 to L+4 in read-only registers,
+  and can decode the frame with the estimated taps, the extra taps
+  included. The estimator takes one sample a cycle with two shared adders
+  and no multiplier, and the estimate is written into the frame's own tap
+  snapshot, so no memory is added. With estimation off, the value after
+  reset, the results of release 1.1 stand bit for bit.
 
 ## Using the block
 
