@@ -120,9 +120,9 @@ target in the last column.
 | Cover points | every point of the test plan | 25 of 25 | `make coverage` |
 | Deliberate test bugs (mutants) | 30 drawn, at most 2 waived, later draws only add | 40 rows: 37 killed, 2 proved equivalent, 1 waived | `make mutants` |
 | Proofs | decided, depth stated | all tasks pass (methods in the verification guide) | `make formal` |
-| Synthesis, full size, slow corner | 320 MHz | +95.6 ps worst slack before repair, +2.7 ps by the layout estimate | `make synth` |
-| Cells, full size | least area | 340,070 cells (38,841 registers), 99,205 um2 with macros (release 1.0: 328,552 cells, 97,275 um2) | `make synth` |
-| Layout of the reduced build, WC and BC | no negative setup or hold slack, no router fault | setup +757.5 and +974.3 ps, hold +27.7 and +4.8 ps, 0 faults, every net routed, 1,527 hold cells | `make pnr-layout` |
+| Synthesis, full size, slow corner | 320 MHz | +69.4 ps by the layout estimate, -27.1 ps worst slack before repair (two ends of the decoder read address, see Known issues) | `make synth` |
+| Cells, full size | least area | 344,947 cells (39,891 registers), 99,913 um2 with macros (release 1.1: 340,070 cells, 99,205 um2) | `make synth` |
+| Layout of the reduced build, WC and BC | no negative setup or hold slack, no router fault | setup +774.7 and +991.4 ps, hold +25.4 and +7.0 ps, 0 faults, every net routed, 1,427 hold cells | `make pnr-layout` |
 | Equivalence of the routed reduced build | proved equal to the RTL | equivalent: the synthesized netlist against the RTL, the routed netlist against the synthesized one | `make pnr-eq` |
 | Gate-level runs of the reduced build | one top-level test, known control outputs from x | `gls-smoke` passes, and every control output is known in all 4,195 cycles after reset | `make gls-smoke`, `make gls-known` |
 
@@ -140,22 +140,26 @@ Verilator counts line coverage by whole `always` blocks and gives
 continuous assigns no points, so the coverage figure overstates what was
 exercised.
 
-The five worst full-size paths by the layout estimate of `make synth` are
-the reset port paths `rst_n` to `s_axis_desc_tready` (+2.7 ps) and to
-`s_axis_sym_tready` (+4.2 ps), the decoder's read address into the
-interleaver (`u_dec.u_sched.ld_active_reg` to
-`u_dec.u_ileave.dec_rd_addr_reg[17]`, +34.6 ps), and two paths from the
-noise scale into the energy table (`u_eq.u_bmu.sigma_reg[2]` to
-`energy_reg`, +130.8 and +136.3 ps). The decoder's accesses to the exchange
-contexts are now registered ahead of the RAMs, so its write path no longer
-sets the margin. The worst slack before repair (+95.6 ps) is the same read
-address register.
+The worst full-size paths by the layout estimate of `make synth` are the
+energy table paths from the noise scale (`u_eq.u_bmu.sigma_reg[2]` to
+`energy_reg`, +69.4 ps, with three more bits within 0.1 ps), then the reset
+port paths `rst_n` to `irq` (+148.3 ps) and to `s_axis_desc_tready`
+(+345.3 ps). The new input path from `s_axis_sym_tdata` into the pilot
+accumulators has +457.2 ps. Before repair, two ends of the decoder's read
+address into the interleaver (`u_dec.u_sched.ld_active_reg` to
+`u_dec.u_ileave.dec_rd_addr_reg[8]` and `[17]`) miss by 27.1 and 25.0 ps.
+No RTL on that path changed in this release. The release 1.1 RTL,
+synthesized again by the same command, still gives +95.6 ps there, so the
+difference comes from how synthesis maps the same adders in the larger
+design.
 
-Interference cancellation adds a front end to each of the four equalizer
+Interference cancellation added a front end to each of the four equalizer
 streams and the context and hand-off registers of `srg_bcjr_ctl`, with no
-new RAM. Full-size synthesis went from 328,552 cells and 97,275 um2 in
-release 1.0 to 340,070 cells and 99,205 um2, macros included, both from
-`make synth`. The registered decoder accesses are part of that change.
+new RAM, and took full-size synthesis from 328,552 cells and 97,275 um2 in
+release 1.0 to 340,070 cells and 99,205 um2 in release 1.1. Tap estimation
+adds `srg_pilot`, the preamble counter, 36 snapshot bits a slot and the
+published registers, all in flip-flops, and takes it to 344,947 cells and
+99,913 um2 (+4,877 cells, +708 um2), macros included, all from `make synth`.
 
 ## Memory
 
@@ -262,7 +266,7 @@ Other open items:
 | Latency outside the throughput case | Only the bound of `doc/interface.rst` is stated. At 8 by 4 iterations or for frames of a few windows the work exceeds 4.8 N. |
 | Proof sizes | The flow proof is at N = 64 with passes of at most 2 cycles, and its wait bound is proved at that size only. The hazard proof takes Z = 32 with up to 4 block columns, 3 layers and 7 entries, and reset only in the first cycle. No proof covers the cancellation hand-off. Bound checkers assert it in every simulation. |
 | Energy table | Ready 66 cycles after a pass starts, not within its budget of 64 (`make test-eq-full-sim`). The pass still meets 0.4 N. |
-| Timing margin | Full-size synthesis meets the layout estimate by 2.7 ps, on the port path from `rst_n` through the reset fan-out to `s_axis_desc_tready`, which the reset rule of `doc/interface.rst` makes combinational. The layout of the reduced build meets it with more than 750 ps. The energy table path before repair has read between +29 and +220 ps from run to run without any change to the equalizer. |
+| Timing margin | Full-size synthesis meets the layout estimate by 69.4 ps, on the energy table paths. Before repair two ends of the decoder's read address miss by up to 27.1 ps (TNS -52.1 ps), although no RTL on that path changed since release 1.1, where the same end had +95.6 ps (`make synth`). Synthesis of the larger design maps the path's 14 adders into slower cells. A register after the divide in the interleaver's address would remove the path but changes the read latency of the exchange contexts, and was not done. The energy table path before repair has read between +29 and +220 ps from run to run without any change to the equalizer. The layout of the reduced build meets setup with more than 770 ps. |
 | Accuracy of cancellation on `r05_2048` | The loss of -0.008 dB meets the 0.2 dB limit, but its 95% interval (-0.242 to 0.206 dB) reaches past it, because the two bit-exact points that bracket FER 1e-2 (1.09e-2 at 3.80 dB, 9.76e-3 at 3.84 dB) are almost equal. The gain of cancellation there, 0.031 dB (-0.163 to 0.250), cannot be told from zero. More errors at those points would narrow both (`make accuracy-cancel`, `dv/accuracy/results.rst`). The run covers `ftn050_m3` only, not the `_m2` or tau 0.55 sets. |
 | Cancellation with strong extra taps | In the model, hand-made extra taps as large as the main tap (for example -30+24j after `ftn080_m3`, 10 dB) left more unsatisfied checks with cancellation than without, in every frame tried. The gain is measured only on `ftn050_m3`, whose extra taps hold 1.9 % of the response energy. |
 | Cancellation cover points | The three context points count only steps at which the front end changed the sample, but `cov_cancel_backward_boundary` takes offsets up to L+3 of a window's lowest word. Above offset L some context pairs come from the word itself, so a hit there need not involve the hand-off. The point also counts the backward streams of both engines together (`doc/verification.rst`, section Coverage). |
