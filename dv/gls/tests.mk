@@ -16,7 +16,7 @@ GLS_UNITS    ?= 1
 
 GLS_FILES     = dv/gls/gls.f $(RAM_MODEL_LIST)
 GLS_DEFINES   = $(if $(filter 1,$(GLS_UNITS)),+define+SRG_GLS_UNITS)
-GLS_TESTS    := smoke reset short
+GLS_TESTS    := smoke reset short pilot_modes
 GLS_KNOWN_FILES := dv/gls/srg_gls_known_chk.sv dv/gls/srg_gls_known_bind.sv
 
 .PHONY: $(addprefix gls-,$(GLS_TESTS)) gls-known gls-random

@@ -88,7 +88,7 @@ make lint test elab mutants coverage formal
 | `make accuracy-cancel` | The same with interference cancellation on the tap set `ftn050_m3`, and the gain over decoding without the extra taps |
 | `make synth` | Full-size synthesis at the slow corner |
 | `make pnr` | Reduced build through synthesis, place and route, and the equivalence check (`make pnr-synth`, `make pnr-layout`, `make pnr-eq`) |
-| `make gls-smoke`, `gls-reset`, `gls-short`, `gls-random` | Top-level tests on the synthesized netlist of the reduced build |
+| `make gls-smoke`, `gls-reset`, `gls-short`, `gls-pilot_modes`, `gls-random` | Top-level tests on the synthesized netlist of the reduced build |
 | `make gls-known` | The reset test on that netlist from unknown values, failing on any control output that is unknown after reset |
 
 [doc/verification.rst](doc/verification.rst) describes the reference model,
@@ -124,7 +124,7 @@ target in the last column.
 | Cells, full size | least area | 344,947 cells (39,891 registers), 99,913 um2 with macros (release 1.1: 340,070 cells, 99,205 um2) | `make synth` |
 | Layout of the reduced build, WC and BC | no negative setup or hold slack, no router fault | setup +774.7 and +991.4 ps, hold +25.4 and +7.0 ps, 0 faults, every net routed, 1,427 hold cells | `make pnr-layout` |
 | Equivalence of the routed reduced build | proved equal to the RTL | equivalent: the synthesized netlist against the RTL, the routed netlist against the synthesized one | `make pnr-eq` |
-| Gate-level runs of the reduced build | one top-level test, known control outputs from x | `gls-smoke` passes, and every control output is known in all 4,195 cycles after reset | `make gls-smoke`, `make gls-known` |
+| Gate-level runs of the reduced build | one top-level test, known control outputs from x | `gls-smoke` passes, and every control output is known in all 4,195 cycles after reset. `gls-pilot_modes` passes, 16 frames of which 12 carry a preamble, with 60 estimate checks | `make gls-smoke`, `make gls-known`, `make gls-pilot_modes` |
 
 The throughput case is the code `t10240` (N = 10,240, rate 0.8) at 4 outer
 by 2 inner iterations with no early stop. `doc/verification.rst` describes
