@@ -883,9 +883,14 @@ build error or a wall-clock time-out is not a kill. A row whose test passes
 counts as equivalent only if ``dv/mutants/equiv`` holds an equivalence proof
 of its faulted line.
 
-Of the 40 rows, 37 are killed, 2 are proved equivalent (ties in a minimum
-select) and 1 is waived with its reason in the table. All 10 rows of the
-later draw are killed by the catching tests that ``dv/mutants/catching.txt``
+A third draw (``--add 12 --since c929255``) added 12 rows on the lines that
+are new or changed since release 1.1, in ``srg_pilot``, ``srg_preamble`` and
+``srg_regs``, with ``pilot-full-sim``, ``flow-preamble`` and ``regs-sim`` as
+their catching tests.
+
+Of the 52 rows, 49 are killed, 2 are proved equivalent (ties in a minimum
+select) and 1 is waived with its reason in the table. Every row of the two
+later draws is killed by the catching tests that ``dv/mutants/catching.txt``
 names.
 
 The runner takes as many jobs as the machine has cores. You can set

@@ -118,7 +118,7 @@ target in the last column.
 | SRAM at N = 16,384 | at most 1.5 Mbit | 1,472,192 bits | table below |
 | Line and branch coverage | at least 90% | 100% of 1,858 lines, 100% of 774 branches | `make coverage` |
 | Cover points | every point of the test plan | 25 of 25 | `make coverage` |
-| Deliberate test bugs (mutants) | 30 drawn, at most 2 waived, later draws only add | 40 rows: 37 killed, 2 proved equivalent, 1 waived | `make mutants` |
+| Deliberate test bugs (mutants) | 30 drawn, at most 2 waived, later draws only add | 52 rows: 49 killed, 2 proved equivalent, 1 waived | `make mutants` |
 | Proofs | decided, depth stated | all tasks pass (methods in the verification guide) | `make formal` |
 | Synthesis, full size, slow corner | 320 MHz | +69.4 ps by the layout estimate, -27.1 ps worst slack before repair (two ends of the decoder read address, see Known issues) | `make synth` |
 | Cells, full size | least area | 344,947 cells (39,891 registers), 99,913 um2 with macros (release 1.1: 340,070 cells, 99,205 um2) | `make synth` |
