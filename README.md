@@ -107,6 +107,7 @@ target in the last column.
 | Decoder pass, N = 10,240 (first, middle, final) | at most 4,096 cycles | 2,164, 2,746, 3,651 | `make test-tb-throughput` |
 | Last sample to status word | at most 4.8 N = 49,152 cycles | 27,200 (2.66 N) | `make test-tb-throughput` |
 | Throughput case with cancellation (`ftn050_m3`) | as above | one per 3.19990 cycles, equalizer pass 3,111, decoder passes 2,164, 2,746, 3,651, status within 27,200 (2.66 N) | `make test-tb-cancel_throughput` |
+| Throughput case with an M = 8 preamble (`ftn070_m3`, mode 3) | as above | one per 3.19992 cycles, equalizer pass 3,111, decoder passes 2,164, 2,746, 3,651, status within 27,636 (2.70 N) | `make test-tb-pilot_throughput` |
 | Input rate at N = 16,384, 4 by 2 iterations, 12 frames | one sample per 3.2 cycles | one per 3.199997 cycles after the first four frames, with the input stalled 5,520 cycles in every second frame (see Known issues) | `make test-tb-throughput-n16384` |
 | Decoder busy share at N = 16,384 | | 96.1 % after the first four frames | `make test-tb-throughput-n16384` |
 | Loss of the bit-exact model at FER 1e-2, `t10240`, `ftn080_m3` | at most 0.2 dB | 0.045 dB (95% interval 0.031 to 0.058) | `make accuracy` |
