@@ -817,19 +817,21 @@ The last run of ``make coverage`` on this tree gave the figures below.
 ==========================  ===============================================
 Figure                      ``make coverage``
 ==========================  ===============================================
-Lines                       1,858 of 1,858 (100.0 %)
-Branches                    774 of 774 (100.0 %)
+Lines                       2,012 of 2,012 (100.0 %)
+Branches                    846 of 846 (100.0 %)
 Excluded                    81 lines and 22 branch points, in 7 entries
 Cover points                25 of 25 hit, none listed as known issues
-Runs                        42 runs of 13 testbench builds, all passed
-Wall time                   658 s with ``COV_JOBS=3 COV_TB_JOBS=1``
+Runs                        50 runs of 13 testbench builds, all passed
+Wall time                   765 s with ``COV_JOBS=2 COV_TB_JOBS=1``
 ==========================  ===============================================
 
 The specification's threshold is 90 % of lines and of branches. The wall
 time was measured on a shared 8-core machine. The default
 ``COV_JOBS=5 COV_TB_JOBS=2`` takes up to six cores and was not timed. The
-build of the top-level testbench (329 s on one core) is the longest step,
-and every top-level run waits for it.
+build of the top-level testbench (224 s on one core in that run) is the
+longest step, and every top-level run waits for it. The seven runs of the
+tap estimation tests take 171 s together, the longest being
+``pilot_throughput`` at 59 s.
 
 The exclusions fall into three kinds: constant functions that run only at
 elaboration (``srg_bmu_pipe``, ``srg_llr``, ``srg_ram_1r1w``), the loop
