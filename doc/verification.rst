@@ -306,7 +306,7 @@ the taps, so the frames must decode as with zero extra taps.
 ``cancel_tap3`` sends every frame on two profiles that differ only in the tap
 3 field, and checks that the model gives both the same result.
 ``tb-cancel-vl`` runs ``cancel_windows`` in Verilator. It shares the build
-folder of ``tb-smoke-vl`` under a lock, so the two runs build once.
+folder of ``tb-smoke-vl`` under a lock, so the runs that share it build once.
 
 The tap estimation tests send frames whose samples begin with a pilot
 preamble, made with the frame builder's ``--preamble`` option. They run on
