@@ -317,7 +317,8 @@ Test                    Case
 ======================  ==============================================================
 ``pilot_modes``         Modes 0 to 3 on four profiles, one frame at a time and back to
                         back, ``ESTIMATE`` 0 with ``PERIODS`` set, writes to the
-                        estimate registers refused
+                        estimate registers refused, an estimate limited at the rails
+                        (``SAT``) in modes 1 and 2
 ``pilot_periods``       Preambles of 1, 2, 4 and 8 periods, one profile each
 ``pilot_back_to_back``  Six frames whose samples leave no idle cycle between a
                         ``tlast`` and the next preamble

@@ -102,13 +102,26 @@
     end
     drain_with_estimates("modes back to back");
 
+    // Limit the estimate of samples at the rails, in modes 1 and 2
+    for (int i = 0; i < 2; i++) begin
+      srg_frame frame;
+      frame = file_frame("prails", i, 0, 1 + i, 2, 2);
+      check_rails(frame);
+      frame.desc[`SRG_DESC_SCALE] = 8'd255;
+      send_pilot(frame);
+      if (!frame.exp_est[4][`SRG_EST_INFO_SAT]) sb.fail($sformatf("%s: the model's estimate is not limited", frame.name));
+      wait_done("rails");
+      wait_cycles(2 * EST_LAG);
+      check_estimate("at the rails");
+    end
+
     // Check that the stimulus tells the modes apart
     $display("pilot_modes: mode 2 differs from mode 1 on %0d frames, mode 3 from mode 2 on %0d", differing[2],
              differing[3]);
     if (differing[2] == 0) sb.fail("the model decodes every mode 2 frame as in mode 1");
     if (differing[3] == 0) sb.fail("the model decodes every mode 3 frame as in mode 2");
     apb_read(`SRG_REG_EST_COUNT, data);
-    if (data != 12) sb.fail($sformatf("EST_COUNT %0d after 12 preambles", data));
+    if (data != 14) sb.fail($sformatf("EST_COUNT %0d after 14 preambles", data));
     wait_cycles(4);
     check_counters();
     report_pilot();

@@ -134,12 +134,13 @@ $(eval $(call tb_set_one,xtap3_c1792_z224_m2,c1792_z224,xtaps_tap3_m2,4,332,1,,2
 # --preamble M puts the P = 8 + 16 M pilot samples ahead of the data, on the
 # default pilot sequence unless --seq names another. pmode and pmode_plain
 # share a channel with strong extra taps, pper and pmix one with a carrier
-# phase, so the estimate has Q components. pcancel runs on the tau 0.5 set,
-# whose extra taps the mode 3 tests estimate and cancel. The noise levels of
-# pcancel and pmode keep the model at three or more outer passes, which the
-# tests check.
+# phase, so the estimate has Q components. prails drives the samples to the
+# rails, which limits the estimate. pcancel runs on the tau 0.5 set, whose
+# extra taps the mode 3 test estimates and cancels, at a noise level that
+# keeps the model at three or more outer passes, which the test checks.
 $(call tb_set,pmode,r05_2048,xtaps_m3,4,401,4,--preamble 2)
 $(call tb_set,pmode_plain,r05_2048,xtaps_m3,4,402,2)
+$(call tb_set,prails,r05_2048,ftn080_m3,3,403,2,--rails --preamble 2)
 $(foreach m,1 2 4 8,$(call tb_set,pper_m$(m),c576_z96,ftn080_rot_m3,4,41$(m),3,--preamble $(m)))
 $(call tb_set,pb2b,c256_z64,ftn070_m3,4,420,6,--preamble 4)
 $(call tb_set,pmix_c960_z192_p0,c960_z192,ftn080_rot_m3,4,425,3)
@@ -196,7 +197,7 @@ TB_CYCLES_cancel_rails      := 110000
 TB_CYCLES_cancel_legacy     := 110000
 TB_CYCLES_cancel_tap3       := 230000
 TB_CYCLES_cancel_throughput := 370000
-TB_CYCLES_pilot_modes        := 700000
+TB_CYCLES_pilot_modes        := 750000
 TB_CYCLES_pilot_periods      := 100000
 TB_CYCLES_pilot_back_to_back := 12000
 TB_CYCLES_pilot_mixed        := 300000
