@@ -348,7 +348,10 @@ of a preamble that can be the one counted last. An abort that completes
 before a frame's last pilot sample rules its estimate out, and one that
 completes within 4 cycles after it makes the estimate optional. The tests
 check the estimate after single frames, at the end of each group, and at
-random times while frames are in flight.
+random times while frames are in flight. Because they see the registers only
+through APB reads, which take several cycles, they check the 4-cycle
+publication limit only within the window of those reads. ``srg_est_chk``
+checks the cycle of the estimate inside the block.
 
 In ``pilot_modes`` the mode 2 and mode 3 profiles hold the taps of another
 channel, and the mode 3 profile holds no extra taps. The test fails unless
