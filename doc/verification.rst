@@ -310,7 +310,7 @@ the taps, so the frames must decode as with zero extra taps.
 ``cancel_tap3`` sends every frame on two profiles that differ only in the tap
 3 field, and checks that the model gives both the same result.
 ``tb-cancel-vl`` runs ``cancel_windows`` in Verilator. It shares the build
-folder of ``tb-smoke-vl`` under a lock, so the two runs build once.
+folder of ``tb-smoke-vl`` under a lock, so the runs that share it build once.
 
 The tap estimation tests send frames whose samples begin with a pilot
 preamble, made with the frame builder's ``--preamble`` option. They run on
@@ -321,7 +321,8 @@ Test                    Case
 ======================  ==============================================================
 ``pilot_modes``         Modes 0 to 3 on four profiles, one frame at a time and back to
                         back, ``ESTIMATE`` 0 with ``PERIODS`` set, writes to the
-                        estimate registers refused
+                        estimate registers refused, an estimate limited at the rails
+                        (``SAT``) in modes 1 and 2
 ``pilot_periods``       Preambles of 1, 2, 4 and 8 periods, one profile each
 ``pilot_back_to_back``  Six frames whose samples leave no idle cycle between a
                         ``tlast`` and the next preamble
@@ -351,7 +352,10 @@ of a preamble that can be the one counted last. An abort that completes
 before a frame's last pilot sample rules its estimate out, and one that
 completes within 4 cycles after it makes the estimate optional. The tests
 check the estimate after single frames, at the end of each group, and at
-random times while frames are in flight.
+random times while frames are in flight. Because they see the registers only
+through APB reads, which take several cycles, they check the 4-cycle
+publication limit only within the window of those reads. ``srg_est_chk``
+checks the cycle of the estimate inside the block.
 
 In ``pilot_modes`` the mode 2 and mode 3 profiles hold the taps of another
 channel, and the mode 3 profile holds no extra taps. The test fails unless
@@ -925,19 +929,21 @@ The last run of ``make coverage`` on this tree gave the figures below.
 ==========================  ===============================================
 Figure                      ``make coverage``
 ==========================  ===============================================
-Lines                       1,858 of 1,858 (100.0 %)
-Branches                    774 of 774 (100.0 %)
+Lines                       2,012 of 2,012 (100.0 %)
+Branches                    846 of 846 (100.0 %)
 Excluded                    81 lines and 22 branch points, in 7 entries
 Cover points                25 of 25 hit, none listed as known issues
-Runs                        42 runs of 13 testbench builds, all passed
-Wall time                   658 s with ``COV_JOBS=3 COV_TB_JOBS=1``
+Runs                        50 runs of 13 testbench builds, all passed
+Wall time                   765 s with ``COV_JOBS=2 COV_TB_JOBS=1``
 ==========================  ===============================================
 
 The specification's threshold is 90 % of lines and of branches. The wall
 time was measured on a shared 8-core machine. The default
 ``COV_JOBS=5 COV_TB_JOBS=2`` takes up to six cores and was not timed. The
-build of the top-level testbench (329 s on one core) is the longest step,
-and every top-level run waits for it.
+build of the top-level testbench (224 s on one core in that run) is the
+longest step, and every top-level run waits for it. The seven runs of the
+tap estimation tests take 171 s together, the longest being
+``pilot_throughput`` at 59 s.
 
 The exclusions fall into three kinds: constant functions that run only at
 elaboration (``srg_bmu_pipe``, ``srg_llr``, ``srg_ram_1r1w``), the loop
