@@ -357,3 +357,148 @@ bind srg_cancel srg_cover_cancel_limit u_cover_limit (
     .rst_n         (rst_n),
     .sample_limited(sample_limited)
 );
+
+// Tap estimation cover points
+module srg_cover_est (
+    input wire                      clk,
+    input wire                      rst_n,
+    input wire                      ctrl_abort,
+
+    input wire                      frame_end,
+    input wire                      pilot_cut,
+    input wire                      pilot_valid,
+    input wire                      pilot_first,
+    input wire                      pilot_last,
+    input wire [               1:0] pilot_periods,
+    input wire [               1:0] pilot_mode,
+
+    input wire                      est_valid,
+    input wire [`SRG_SLOT_ID_W-1:0] est_slot,
+    input wire [               1:0] est_mode,
+    input wire                      est_sat,
+
+    input wire                      hold_valid,
+    input wire [`SRG_SLOT_ID_W-1:0] hold_slot,
+    input wire [    `SRG_SLOTS-1:0] rej_pend,
+    input wire                      fill_pend,
+    input wire [`SRG_SLOT_ID_W-1:0] fill_slot,
+    input wire                      copy_active,
+    input wire [`SRG_SLOT_ID_W-1:0] copy_slot
+);
+
+    localparam SLOTS = `SRG_SLOTS;
+
+    wire preamble_end;
+    wire owed_writes;
+
+    assign preamble_end = pilot_valid & pilot_last;
+
+    // Follow the preamble of the head frame and the mode of the owed estimate
+    reg       preamble_done_reg;
+    reg       end_after_preamble_reg;
+    reg       preamble_end_prev_reg;
+    reg [1:0] owed_mode_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            preamble_done_reg      <= 1'b0;
+            end_after_preamble_reg <= 1'b0;
+            preamble_end_prev_reg  <= 1'b0;
+            owed_mode_reg          <= 2'd0;
+        end else begin
+            end_after_preamble_reg <= frame_end & (preamble_done_reg | preamble_end);
+            preamble_end_prev_reg  <= preamble_end;
+            if (preamble_end) begin
+                owed_mode_reg <= pilot_mode;
+            end
+
+            if (frame_end | ctrl_abort) begin
+                preamble_done_reg <= 1'b0;
+            end else if (preamble_end) begin
+                preamble_done_reg <= 1'b1;
+            end
+        end
+    end
+
+    assign owed_writes = (owed_mode_reg == `SRG_EST_MAIN) | (owed_mode_reg == `SRG_EST_ALL);
+
+    // Find a rejection of a lower slot, which goes out ahead of the held one
+    reg     lower_rejection;
+    integer slot;
+
+    always @(*) begin
+        lower_rejection = 1'b0;
+        for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+            if (slot < hold_slot && rej_pend[slot]) begin
+                lower_rejection = 1'b1;
+            end
+        end
+    end
+
+    // Published modes
+    cov_est_published_mode1: cover property (@(posedge clk) disable iff (!rst_n)
+        est_valid && est_mode == `SRG_EST_PUBLISH);
+    cov_est_published_mode2: cover property (@(posedge clk) disable iff (!rst_n)
+        est_valid && est_mode == `SRG_EST_MAIN);
+    cov_est_published_mode3: cover property (@(posedge clk) disable iff (!rst_n)
+        est_valid && est_mode == `SRG_EST_ALL);
+    cov_est_saturated: cover property (@(posedge clk) disable iff (!rst_n)
+        est_valid && est_sat);
+
+    // Completed preambles
+    cov_pilot_complete_m1: cover property (@(posedge clk) disable iff (!rst_n)
+        preamble_end && pilot_periods == 2'd0);
+    cov_pilot_complete_m2: cover property (@(posedge clk) disable iff (!rst_n)
+        preamble_end && pilot_periods == 2'd1);
+    cov_pilot_complete_m4: cover property (@(posedge clk) disable iff (!rst_n)
+        preamble_end && pilot_periods == 2'd2);
+    cov_pilot_complete_m8: cover property (@(posedge clk) disable iff (!rst_n)
+        preamble_end && pilot_periods == 2'd3);
+
+    // Back-to-back and cut preambles
+    cov_pilot_back_to_back: cover property (@(posedge clk) disable iff (!rst_n)
+        pilot_valid && pilot_first && end_after_preamble_reg);
+    cov_pilot_first_after_last: cover property (@(posedge clk) disable iff (!rst_n)
+        pilot_valid && pilot_first && preamble_end_prev_reg);
+    cov_pilot_cut_short: cover property (@(posedge clk) disable iff (!rst_n)
+        pilot_cut && !pilot_last);
+    cov_pilot_tlast_on_last: cover property (@(posedge clk) disable iff (!rst_n)
+        pilot_cut && pilot_last);
+
+    // Writes that reach no decoded frame
+    cov_est_write_rejected: cover property (@(posedge clk) disable iff (!rst_n)
+        est_valid && hold_valid && (est_mode == `SRG_EST_MAIN || est_mode == `SRG_EST_ALL) && rej_pend[est_slot]);
+    cov_est_write_aborted: cover property (@(posedge clk) disable iff (!rst_n)
+        ctrl_abort && hold_valid && owed_writes);
+
+    // Hand-offs delayed by the estimate hold
+    cov_est_hold_reject: cover property (@(posedge clk) disable iff (!rst_n)
+        hold_valid && rej_pend[hold_slot] && !lower_rejection && !ctrl_abort);
+    cov_est_hold_fill: cover property (@(posedge clk) disable iff (!rst_n)
+        hold_valid && fill_pend && fill_slot == hold_slot && !(copy_active && copy_slot == fill_slot) && !ctrl_abort);
+
+endmodule
+
+bind srg_top srg_cover_est u_cover_est (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .ctrl_abort   (ctrl_abort),
+    .frame_end    (u_ingress.frame_end),
+    .pilot_cut    (u_ingress.sym_pilot & u_ingress.s_axis_sym_tlast),
+    .pilot_valid  (pilot_valid),
+    .pilot_first  (pilot_first),
+    .pilot_last   (pilot_last),
+    .pilot_periods(pilot_periods),
+    .pilot_mode   (pilot_mode),
+    .est_valid    (est_valid),
+    .est_slot     (est_slot),
+    .est_mode     (est_mode),
+    .est_sat      (est_sat),
+    .hold_valid   (u_ingress.hold_valid),
+    .hold_slot    (u_ingress.hold_slot),
+    .rej_pend     (u_ingress.rej_pend_reg),
+    .fill_pend    (u_ingress.fill_pend_reg),
+    .fill_slot    (u_ingress.fill_slot_reg),
+    .copy_active  (u_ingress.copy_active),
+    .copy_slot    (u_ingress.copy_slot_reg)
+);
