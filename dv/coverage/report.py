@@ -32,8 +32,8 @@ def parse_args():
 
 
 def check_runs(runs, tests):
-    """Return the coverage files of the runs and the list of problems"""
-    files = []
+    """Return the coverage files of the runs by test and the list of problems"""
+    files = {}
     problems = []
     for test in tests:
         result_path = os.path.join(runs, test, "result")
@@ -49,7 +49,7 @@ def check_runs(runs, tests):
         if not os.path.isfile(data_path) or os.path.getsize(data_path) == 0:
             problems.append(f"{test}: coverage.dat missing")
         else:
-            files.append(data_path)
+            files[test] = data_path
     return files, problems
 
 
@@ -76,6 +76,20 @@ def parse_points(path):
                     raise ValueError(f"{path}:{number}: point without '{key}'")
             points.append((fields, int(match.group(2))))
     return points
+
+
+def cover_by_test(data_files, cover_file):
+    """Hits of each cover point by test, leaving out the tests that missed it"""
+    by_test = defaultdict(dict)
+    for test, path in data_files.items():
+        for fields, count in parse_points(path):
+            if not fields["page"].startswith("v_user") or os.path.normpath(fields["f"]) != cover_file:
+                continue
+            name = fields.get("o", "")
+            by_test[name][test] = by_test[name].get(test, 0) + count
+    for name in by_test:
+        by_test[name] = {test: count for test, count in by_test[name].items() if count > 0}
+    return by_test
 
 
 def span_lines(fields):
@@ -157,7 +171,7 @@ def main():
     merged = os.path.join(args.out, "merged.dat")
     annotated = os.path.join(args.out, "annotated")
     print(f"coverage: merging {len(data_files)} files into {merged}")
-    result = subprocess.run(["verilator_coverage", "--write", merged] + data_files)
+    result = subprocess.run(["verilator_coverage", "--write", merged] + list(data_files.values()))
     if result.returncode != 0 or not os.path.isfile(merged):
         return fail("verilator_coverage --write failed")
     print(f"coverage: annotating into {annotated}")
@@ -288,6 +302,18 @@ def main():
         if user_hits[name] == 0:
             missed.append(name)
     print(f"cover points: {len(user_hits) - len(missed)} of {len(user_hits)} hit")
+    try:
+        by_test = cover_by_test(data_files, cover_file)
+    except ValueError as error:
+        status |= fail(str(error))
+        by_test = {}
+    by_test_path = os.path.join(args.out, "cover_tests.txt")
+    with open(by_test_path, "w") as handle:
+        for name in sorted(user_hits):
+            tests = by_test.get(name, {})
+            hits = ", ".join(f"{test} {tests[test]}" for test in sorted(tests, key=lambda test: -tests[test]))
+            handle.write(f"{name} {user_hits[name]}: {hits or 'no test'}\n")
+    print(f"tests that hit each cover point: {by_test_path}")
     for name in missed:
         if name in known:
             print(f"cover point {name} missed, known issue: {known[name]}")
