@@ -153,8 +153,18 @@ $(eval $(call cov_test,regs-reduced-vl,regs_reduced,tb_regs,,tb_regs: PASS))
 
 .PHONY: coverage-runs
 
-# The top-level build is asked for first because it is the longest
-coverage-runs: cov-build-tb $(addprefix cov-run-,$(COV_TESTS))
+# Order of the runs
+#
+# The top-level build is asked for first because it is the longest. The unit
+# runs follow, so they fill the other jobs while it builds. The top-level
+# runs come last, those with the highest watchdog limit first, so no long run
+# starts when the others are nearly done.
+COV_TB_RUNS   := $(filter tb-%,$(COV_TESTS))
+COV_UNIT_RUNS := $(filter-out tb-%,$(COV_TESTS))
+COV_TB_ORDER  := $(shell printf '%s\n' $(foreach test,$(COV_TB_RUNS),$(TB_CYCLES_$(patsubst tb-%-vl,%,$(test))):$(test)) | \
+    sort -t: -k1,1nr -k2,2 | cut -d: -f2)
+
+coverage-runs: cov-build-tb $(addprefix cov-run-,$(COV_UNIT_RUNS) $(COV_TB_ORDER))
 
 .PHONY: coverage-list
 
