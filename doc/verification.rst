@@ -562,7 +562,7 @@ the completion cycle with the old sequence.
 Run two at a time with ``make -j2`` of the ``result-tb-pilot_*`` targets on
 a shared machine, each full-size test took 6 to 12 s and each reduced one 4
 to 8 s, and none ran more than 14,100 cycles.
-=======
+
 Tap estimation checks
 ---------------------
 
