@@ -661,6 +661,50 @@ With the rejection hold taken out of a copy of ``srg_ingress``, a deliberate
 test bug, ``flow-preamble`` fails on ``a_rej_held`` and ``a_est_in_ingress``,
 and the ``ingress`` task of the flow proof finds a counterexample at step 35.
 
+The cover points of tap estimation are:
+
+================================  ==================================================
+Cover point                       Case
+================================  ==================================================
+``cov_est_published_mode1``       ``est_valid`` in mode 1
+``cov_est_published_mode2``       ``est_valid`` in mode 2
+``cov_est_published_mode3``       ``est_valid`` in mode 3
+``cov_est_saturated``             ``est_valid`` with ``est_sat``
+``cov_pilot_complete_m1``         ``pilot_last`` with ``PERIODS`` 0 (``M = 1``)
+``cov_pilot_complete_m2``         ``pilot_last`` with ``PERIODS`` 1 (``M = 2``)
+``cov_pilot_complete_m4``         ``pilot_last`` with ``PERIODS`` 2 (``M = 4``)
+``cov_pilot_complete_m8``         ``pilot_last`` with ``PERIODS`` 3 (``M = 8``)
+``cov_pilot_back_to_back``        ``pilot_first`` in the cycle after the ``tlast``
+                                  of a frame whose preamble was complete
+``cov_pilot_first_after_last``    ``pilot_first`` in the cycle after ``pilot_last``,
+                                  where the frame before ended on its last pilot
+``cov_pilot_cut_short``           ``tlast`` on a pilot sample before the last
+``cov_pilot_tlast_on_last``       ``tlast`` on the last pilot sample
+``cov_est_write_rejected``        ``est_valid`` in mode 2 or 3 while the frame's
+                                  rejection waits in ingress, so the write has no
+                                  effect
+``cov_est_write_aborted``         An abort while an estimate of mode 2 or 3 is
+                                  owed, which drops the write
+``cov_est_hold_reject``           A rejection held back by the hold in a cycle in
+                                  which it would otherwise leave
+``cov_est_hold_fill``             A fill held back by the hold in a cycle in which
+                                  it would otherwise leave
+================================  ==================================================
+
+They are bound into ``srg_top`` as ``srg_cover_est`` and read the hold, the
+waiting fill and rejections and the frame end inside ``srg_ingress``, so only
+the top-level runs count them. A rejection counts as held only when no
+rejection of a lower slot would go out first, and a fill only when its
+profile copy is over. ``cov_pilot_cut_short``, ``cov_pilot_tlast_on_last``,
+``cov_pilot_first_after_last``, ``cov_est_write_rejected`` and
+``cov_est_hold_reject`` need a frame that ends inside its preamble, on its
+last pilot or on its first data sample, which only ``pilot_slots`` sends.
+
+The hold cannot delay a fill in the block. An estimate is owed only in the
+two cycles after ``pilot_last``, and the fill of the same frame comes at
+least 32 data samples later. ``cov_est_hold_fill`` is therefore listed in
+``dv/known_issues.txt``, and the fill arm of the hold runs in no simulation.
+
 Measurements
 ------------
 
