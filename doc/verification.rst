@@ -486,7 +486,7 @@ either outcome is accepted (:doc:`architecture`, Tap estimation). Outside a
 transfer the sample, ``pilot_first`` and ``pilot_last`` are random, and
 outside a preamble so are the frame's sequence, periods, mode, slot and tag.
 
-=================  ===========================================================
+=================  ==================================================================
 Part               Stimulus
 =================  ==================================================================
 ``periods``        Every ``M`` in every mode, on the reset sequence and random ones
