@@ -964,19 +964,27 @@ The last run of ``make coverage`` on this tree gave the figures below.
 ==========================  ===============================================
 Figure                      ``make coverage``
 ==========================  ===============================================
-Lines                       1,858 of 1,858 (100.0 %)
-Branches                    774 of 774 (100.0 %)
+Lines                       2,012 of 2,012 (100.0 %)
+Branches                    846 of 846 (100.0 %)
 Excluded                    81 lines and 22 branch points, in 7 entries
-Cover points                25 of 25 hit, none listed as known issues
-Runs                        42 runs of 13 testbench builds, all passed
-Wall time                   658 s with ``COV_JOBS=3 COV_TB_JOBS=1``
+Cover points                40 of 41 hit, ``cov_est_hold_fill`` listed as a
+                            known issue
+Runs                        58 runs of 15 testbench builds, all passed
+Wall time                   800 s with ``COV_JOBS=3 COV_TB_JOBS=1``
 ==========================  ===============================================
 
 The specification's threshold is 90 % of lines and of branches. The wall
-time was measured on a shared 8-core machine. The default
+time was measured from an empty ``build/coverage`` on a shared 8-core
+machine with a load average of about 11. The default
 ``COV_JOBS=5 COV_TB_JOBS=2`` takes up to six cores and was not timed. The
-build of the top-level testbench (329 s on one core) is the longest step,
-and every top-level run waits for it.
+build of the top-level testbench (429 s on one core) is the longest step,
+and every top-level run waits for it. Nearly all of it is the compile of the
+testbench's coroutine, which Verilator writes as one function in a file of
+about 361,000 lines, so more jobs do not shorten it. The unit runs are asked
+for first, so they fill the other jobs while it builds, and the top-level
+runs then start with the highest watchdog limit first. The builds took
+1,122 s and the runs 1,149 s in all. ``build/coverage/cover_tests.txt``
+lists the tests that hit each cover point, with their counts.
 
 The exclusions fall into three kinds: constant functions that run only at
 elaboration (``srg_bmu_pipe``, ``srg_llr``, ``srg_ram_1r1w``), the loop
