@@ -490,7 +490,7 @@ either outcome is accepted (:doc:`architecture`, Tap estimation). Outside a
 transfer the sample, ``pilot_first`` and ``pilot_last`` are random, and
 outside a preamble so are the frame's sequence, periods, mode, slot and tag.
 
-=================  ===========================================================
+=================  ==================================================================
 Part               Stimulus
 =================  ==================================================================
 ``periods``        Every ``M`` in every mode, on the reset sequence and random ones
@@ -566,7 +566,7 @@ the completion cycle with the old sequence.
 Run two at a time with ``make -j2`` of the ``result-tb-pilot_*`` targets on
 a shared machine, each full-size test took 6 to 12 s and each reduced one 4
 to 8 s, and none ran more than 14,100 cycles.
-=======
+
 Tap estimation checks
 ---------------------
 
@@ -664,6 +664,50 @@ mode.
 With the rejection hold taken out of a copy of ``srg_ingress``, a deliberate
 test bug, ``flow-preamble`` fails on ``a_rej_held`` and ``a_est_in_ingress``,
 and the ``ingress`` task of the flow proof finds a counterexample at step 35.
+
+The cover points of tap estimation are:
+
+================================  ==================================================
+Cover point                       Case
+================================  ==================================================
+``cov_est_published_mode1``       ``est_valid`` in mode 1
+``cov_est_published_mode2``       ``est_valid`` in mode 2
+``cov_est_published_mode3``       ``est_valid`` in mode 3
+``cov_est_saturated``             ``est_valid`` with ``est_sat``
+``cov_pilot_complete_m1``         ``pilot_last`` with ``PERIODS`` 0 (``M = 1``)
+``cov_pilot_complete_m2``         ``pilot_last`` with ``PERIODS`` 1 (``M = 2``)
+``cov_pilot_complete_m4``         ``pilot_last`` with ``PERIODS`` 2 (``M = 4``)
+``cov_pilot_complete_m8``         ``pilot_last`` with ``PERIODS`` 3 (``M = 8``)
+``cov_pilot_back_to_back``        ``pilot_first`` in the cycle after the ``tlast``
+                                  of a frame whose preamble was complete
+``cov_pilot_first_after_last``    ``pilot_first`` in the cycle after ``pilot_last``,
+                                  where the frame before ended on its last pilot
+``cov_pilot_cut_short``           ``tlast`` on a pilot sample before the last
+``cov_pilot_tlast_on_last``       ``tlast`` on the last pilot sample
+``cov_est_write_rejected``        ``est_valid`` in mode 2 or 3 while the frame's
+                                  rejection waits in ingress, so the write has no
+                                  effect
+``cov_est_write_aborted``         An abort while an estimate of mode 2 or 3 is
+                                  owed, which drops the write
+``cov_est_hold_reject``           A rejection held back by the hold in a cycle in
+                                  which it would otherwise leave
+``cov_est_hold_fill``             A fill held back by the hold in a cycle in which
+                                  it would otherwise leave
+================================  ==================================================
+
+They are bound into ``srg_top`` as ``srg_cover_est`` and read the hold, the
+waiting fill and rejections and the frame end inside ``srg_ingress``, so only
+the top-level runs count them. A rejection counts as held only when no
+rejection of a lower slot would go out first, and a fill only when its
+profile copy is over. ``cov_pilot_cut_short``, ``cov_pilot_tlast_on_last``,
+``cov_pilot_first_after_last``, ``cov_est_write_rejected`` and
+``cov_est_hold_reject`` need a frame that ends inside its preamble, on its
+last pilot or on its first data sample, which only ``pilot_slots`` sends.
+
+The hold cannot delay a fill in the block. An estimate is owed only in the
+two cycles after ``pilot_last``, and the fill of the same frame comes at
+least 32 data samples later. ``cov_est_hold_fill`` is therefore listed in
+``dv/known_issues.txt``, and the fill arm of the hold runs in no simulation.
 
 Measurements
 ------------
@@ -932,18 +976,24 @@ Figure                      ``make coverage``
 Lines                       2,012 of 2,012 (100.0 %)
 Branches                    846 of 846 (100.0 %)
 Excluded                    81 lines and 22 branch points, in 7 entries
-Cover points                25 of 25 hit, none listed as known issues
-Runs                        50 runs of 13 testbench builds, all passed
-Wall time                   765 s with ``COV_JOBS=2 COV_TB_JOBS=1``
+Cover points                40 of 41 hit, ``cov_est_hold_fill`` listed as a
+                            known issue
+Runs                        58 runs of 15 testbench builds, all passed
+Wall time                   800 s with ``COV_JOBS=3 COV_TB_JOBS=1``
 ==========================  ===============================================
 
 The specification's threshold is 90 % of lines and of branches. The wall
-time was measured on a shared 8-core machine. The default
+time was measured from an empty ``build/coverage`` on a shared 8-core
+machine with a load average of about 11. The default
 ``COV_JOBS=5 COV_TB_JOBS=2`` takes up to six cores and was not timed. The
-build of the top-level testbench (224 s on one core in that run) is the
-longest step, and every top-level run waits for it. The seven runs of the
-tap estimation tests take 171 s together, the longest being
-``pilot_throughput`` at 59 s.
+build of the top-level testbench (429 s on one core) is the longest step,
+and every top-level run waits for it. Nearly all of it is the compile of the
+testbench's coroutine, which Verilator writes as one function in a file of
+about 361,000 lines, so more jobs do not shorten it. The unit runs are asked
+for first, so they fill the other jobs while it builds, and the top-level
+runs then start with the highest watchdog limit first. The builds took
+1,122 s and the runs 1,149 s in all. ``build/coverage/cover_tests.txt``
+lists the tests that hit each cover point, with their counts.
 
 The exclusions fall into three kinds: constant functions that run only at
 elaboration (``srg_bmu_pipe``, ``srg_llr``, ``srg_ram_1r1w``), the loop
