@@ -117,8 +117,8 @@ target in the last column.
 | Loss of the bit-exact model with cancellation at FER 1e-2, `r05_2048`, `ftn050_m3` | at most 0.2 dB | -0.008 dB (95% interval -0.242 to 0.206), 100 frame errors at every bracketing point | `make accuracy-cancel` |
 | Gain of cancellation at FER 1e-2, `r05_2048`, `ftn050_m3` | | 0.031 dB (95% interval -0.163 to 0.250) | `make accuracy-cancel` |
 | SRAM at N = 16,384 | at most 1.5 Mbit | 1,472,192 bits | table below |
-| Line and branch coverage | at least 90% | 100% of 1,858 lines, 100% of 774 branches | `make coverage` |
-| Cover points | every point of the test plan | 25 of 25 | `make coverage` |
+| Line and branch coverage | at least 90% | 100% of 2,012 lines, 100% of 846 branches | `make coverage` |
+| Cover points | every point of the test plan | 40 of 41; `cov_est_hold_fill` cannot be reached and is listed in `dv/known_issues.txt` | `make coverage` |
 | Deliberate test bugs (mutants) | 30 drawn, at most 2 waived, later draws only add | 52 rows: 49 killed, 2 proved equivalent, 1 waived | `make mutants` |
 | Proofs | decided, depth stated | all tasks pass (methods in the verification guide) | `make formal` |
 | Synthesis, full size, slow corner | 320 MHz | +69.4 ps by the layout estimate, -27.1 ps worst slack before repair (two ends of the decoder read address, see Known issues) | `make synth` |
