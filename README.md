@@ -273,7 +273,7 @@ Other open items:
 | Accuracy of cancellation on `r05_2048` | The loss of -0.008 dB meets the 0.2 dB limit, but its 95% interval (-0.242 to 0.206 dB) reaches past it, because the two bit-exact points that bracket FER 1e-2 (1.09e-2 at 3.80 dB, 9.76e-3 at 3.84 dB) are almost equal. The gain of cancellation there, 0.031 dB (-0.163 to 0.250), cannot be told from zero. More errors at those points would narrow both (`make accuracy-cancel`, `dv/accuracy/results.rst`). The run covers `ftn050_m3` only, not the `_m2` or tau 0.55 sets. |
 | Cancellation with strong extra taps | In the model, hand-made extra taps as large as the main tap (for example -30+24j after `ftn080_m3`, 10 dB) left more unsatisfied checks with cancellation than without, in every frame tried. The gain is measured only on `ftn050_m3`, whose extra taps hold 1.9 % of the response energy. |
 | Cancellation cover points | The three context points count only steps at which the front end changed the sample, but `cov_cancel_backward_boundary` takes offsets up to L+3 of a window's lowest word. Above offset L some context pairs come from the word itself, so a hit there need not involve the hand-off. The point also counts the backward streams of both engines together (`doc/verification.rst`, section Coverage). |
-| Estimate hold at the top level | In `tb-pilot_slots` the descriptor that waits for the slot of a frame rejected at its first data sample is accepted 7 to 8 cycles after that frame's last pilot, after the estimate write, which comes 2 cycles after the last pilot. The test shows that the waiting frame decodes with its own taps, but not that the hold is what keeps the write away from it. The hold is shown by `test-flow-preamble`, whose egress answers faster, by the checker `srg_est_chk` in every simulation, and by the `ingress` task of `make formal`, which finds a counterexample when the hold is removed. |
+| Estimate hold at the top level | In `tb-pilot_slots` the descriptor that waits for the slot of a frame rejected at its first data sample is accepted 7 to 8 cycles after that frame's last pilot, after the estimate write, which comes 2 cycles after the last pilot. The test shows that the waiting frame decodes with its own taps, but not that the hold is what keeps the write away from it. The hold is shown by `test-flow-preamble`, which fails unless rejections leave in the cycle after their own estimate, by the checker `srg_est_chk` in every simulation, and by the `ingress` task of `make formal`, which finds a counterexample when the hold is removed. |
 | Estimate hold of a fill | The hold can delay only a rejection. An estimate is owed for the 2 cycles after a last pilot, and a frame's fill comes at least 32 data samples later, so `cov_est_hold_fill` cannot be reached and is listed in `dv/known_issues.txt`. |
 | Tap estimation cover points | `cov_pilot_cut_short`, `cov_pilot_tlast_on_last` and `cov_pilot_first_after_last` are hit once each, and `cov_est_write_rejected` and `cov_est_hold_reject` only by `tb-pilot_slots`. The points are bound at the top level, so the unit runs do not count them. |
 | Estimator in the flow proof | The flow proof replaces `srg_pilot` with a stand-in that keeps its timing (`est_valid` two cycles after `pilot_last`, dropped by an abort), and leaves the taps free. `srg_est_chk` asserts that timing in every simulation. |
