@@ -191,6 +191,36 @@ so are the pilot estimator, its output stage, the published estimate and the
 
 ## Release notes
 
+### 1.2
+
+Release 1.2 adds pilot-aided tap estimation, the second of the later
+features of the requirements, and tightens the accuracy rule. Everything
+below passes its tests, synthesis, layout, equivalence and gate-level runs
+(Measured results).
+
+- Tap estimation: each ISI profile has an estimation control `ISI_EST`
+  (mode 0 to 3 and the period count M), reset to zero, and the block has a
+  pilot sequence register `PILOT_SEQ`, reset to a 16-symbol Frank sequence.
+  Both are snapshotted at admission. A frame in modes 1 to 3 carries a
+  preamble of 8 + 16 M pilot samples ahead of its data, and the new unit
+  `srg_pilot` correlates it into an estimate of taps 0 to L+4, published in
+  the read-only registers `EST_TAPS_LO` to `EST_COUNT`. Mode 2 decodes the
+  frame with the estimated taps 0 to L, and mode 3 also cancels with the
+  estimated extra taps. Results 3 and 4 count from the preamble and data
+  together (`doc/interface.rst`, section Tap estimation).
+- The estimate is written into the frame's own tap snapshot, and a frame
+  leaves intake only after that write is done or dropped, so the write can
+  never reach the next frame in the same slot.
+- A frame whose profile has estimation off, the value after reset, is
+  decoded bit for bit as in release 1.1, and every earlier test, deliberate
+  test bug and figure stands.
+- An accuracy loss now passes only when the upper end of its 95% interval
+  is at or under 0.2 dB, and `make accuracy`, `make accuracy-cancel` and
+  `make accuracy-estimate` fail otherwise. The cancellation run on the
+  rate-1/2 code now uses `r05_8192`.
+- Three cancellation cover points now count only steps where the front end
+  changed the sample with nonzero extra taps.
+
 ### 1.1
 
 Release 1.1 adds soft interference cancellation of the taps beyond the
