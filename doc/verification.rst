@@ -956,8 +956,9 @@ against the 90% target, with every exclusion and its reason in
 ``dv/coverage/exclusions.txt``. It also counts the cover points of
 ``dv/coverage/srg_cover.sv``, and a point that no run reaches fails the
 target unless ``dv/known_issues.txt`` lists it as ``cover:NAME`` with its
-reason. CI runs ``make lint test elab mutants coverage formal``, so every
-proof of the previous section runs there.
+reason. CI runs ``make lint test elab mutants`` and then ``make -j2 coverage
+formal``, so every proof of the previous section runs there, beside the
+coverage runs.
 
 The measured files are ``rtl/srg_*.v`` and ``rtl/srg_*.vh``. The headers are
 included because the slot index function in ``srg_slot_entry.vh`` is compiled

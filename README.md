@@ -73,8 +73,11 @@ The tools and which of them runs each step are listed in
 [tools/README.rst](tools/README.rst). The test command, which CI runs, is:
 
 ```
-make lint test elab mutants coverage formal
+make lint test elab mutants && make -j2 coverage formal
 ```
+
+Coverage and the proofs run side by side, because neither needs the other's
+results and each leaves cores free while its longest job runs alone.
 
 | Target | What it does |
 |---|---|
