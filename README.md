@@ -215,8 +215,11 @@ below passes its tests, synthesis, layout, equivalence and gate-level runs
   leaves intake only after that write is done or dropped, so the write can
   never reach the next frame in the same slot.
 - A frame whose profile has estimation off, the value after reset, is
-  decoded bit for bit as in release 1.1, and every earlier test, deliberate
-  test bug and figure stands.
+  decoded bit for bit as in release 1.1. Every earlier test passes, every
+  earlier deliberate test bug is still caught, and every target is still
+  met. One figure that has no target of its own moved: the worst slack of
+  full-size synthesis before repair fell from +95.6 to -27.1 ps on an
+  unchanged path (Known issues, Timing margin).
 - An accuracy loss now passes only when the upper end of its 95% interval
   is at or under 0.2 dB, and `make accuracy`, `make accuracy-cancel` and
   `make accuracy-estimate` fail otherwise. The cancellation run on the
