@@ -226,6 +226,11 @@ test-model_frames: $(MODEL_CLI) $(MODEL_BUILDER)
 # bit-exact model on the builder's frames
 TESTS += model_float
 
+# Build the command line and the builder before the tests run in parallel,
+# because model_frames and model_float both use them and would otherwise
+# race to write them.
+TEST_PREP += $(MODEL_CLI) $(MODEL_BUILDER)
+
 .PHONY: test-model_float
 
 test-model_float: $(MODEL_CLI) $(MODEL_BUILDER)
