@@ -498,13 +498,23 @@ def judge(opts, groups_of_code, rng):
             if p.errors < opts.errors:
                 result["short"].append("%s: %s %.2f dB holds %d frame errors, fewer than %d"
                                        % (opts.code, model, p.ebn0, p.errors, opts.errors))
+    result["verdict"] = "undecided"
     if not result["failures"]:
         loss = found["fixed"]["cross"] - found["float"]["cross"]
         result["loss"] = loss
         result["range"] = percentiles(found["fixed"]["draws"] - found["float"]["draws"])
-        if loss > LOSS_LIMIT_DB:
-            result["failures"].append("%s: loss %.3f dB exceeds %.1f dB" % (opts.code, loss, LOSS_LIMIT_DB))
+        result["verdict"] = verdict(loss, result["range"][1], result["short"])
     return result
+
+
+# Pass a loss only when the upper end of its interval is within the limit.
+# An upper end that is not a number, or an incomplete run, leaves it undecided.
+def verdict(loss, high, short):
+    if loss > LOSS_LIMIT_DB:
+        return "missed"
+    if short or not high <= LOSS_LIMIT_DB:
+        return "undecided"
+    return "pass"
 
 
 # Replace this run's section of the results file, or add it at the end, so
@@ -633,22 +643,32 @@ def write_results(opts, cases, groups, verdicts):
                      "bootstrap draws the two models independently, although they decode the "
                      "same frames, so the interval is likely wider than a paired one would be.")
     lines.append("")
-    lines.append("The specification's limit is a loss of at most %.1f dB." % LOSS_LIMIT_DB)
+    lines.append("The specification's limit is a loss of at most %.1f dB. A loss passes only "
+                 "when the upper end of its 95 %% interval is at or under the limit. It is "
+                 "undecided when the measured loss is within the limit but the upper end is "
+                 "not, or when the run is incomplete, and missed when the measured loss is "
+                 "above the limit." % LOSS_LIMIT_DB)
     lines.append("")
     for code_opts in cases:
         v = verdicts[code_opts.code]
+        low, high = v["range"]
         if v["failures"]:
-            text = "The check fails: %s." % "; ".join(f.split(": ", 1)[1] for f in v["failures"])
+            text = ("Undecided. The loss is not measured, because %s."
+                    % "; ".join(f.split(": ", 1)[1] for f in v["failures"]))
+        elif v["verdict"] == "missed":
+            text = ("Missed. The measured loss of %.3f dB (95 %% interval %.3f to %.3f dB) is "
+                    "above the limit." % (v["loss"], low, high))
+        elif v["verdict"] == "pass":
+            text = ("Pass. The measured loss is %.3f dB, and the upper end of its 95 %% interval "
+                    "(%.3f to %.3f dB) is within the limit." % (v["loss"], low, high))
+        elif not high <= LOSS_LIMIT_DB:
+            text = ("Undecided. The measured loss of %.3f dB is within the limit, but its 95 %% "
+                    "interval (%.3f to %.3f dB) reaches past it." % (v["loss"], low, high))
         else:
-            low, high = v["range"]
-            if high <= LOSS_LIMIT_DB:
-                text = ("The measured loss of %.3f dB (95 %% interval %.3f to %.3f dB) meets it."
-                        % (v["loss"], low, high))
-            else:
-                text = ("The measured loss of %.3f dB meets it, but its 95 %% interval (%.3f to "
-                        "%.3f dB) reaches past it." % (v["loss"], low, high))
-            if v["short"]:
-                text += " The run is incomplete."
+            text = ("Undecided. The measured loss of %.3f dB and its 95 %% interval (%.3f to "
+                    "%.3f dB) are within the limit." % (v["loss"], low, high))
+        if v["short"]:
+            text += " The run is incomplete."
         if v["gain"] is not None:
             gain, (low, high) = v["gain"]
             if gain > 0 and low > 0:
@@ -733,7 +753,7 @@ def main():
     write_results(opts, cases, groups, verdicts)
     print("accuracy: this run took %.0f minutes on %d jobs" % (elapsed / 60, opts.jobs))
 
-    failures, short = [], []
+    failed, notes = [], []
     for case_opts in cases:
         v = verdicts[case_opts.code]
         for model in [m for m in MODELS if m in v["found"]]:
@@ -743,20 +763,20 @@ def main():
                 print("accuracy: %s %s crossing %.3f dB (95 %% interval %.3f to %.3f)"
                       % (case_opts.code, model, f["cross"], lo, hi))
         if v["loss"] is not None:
-            print("accuracy: %s loss %.3f dB (95 %% interval %.3f to %.3f)"
-                  % (case_opts.code, v["loss"], v["range"][0], v["range"][1]))
+            print("accuracy: %s loss %.3f dB (95 %% interval %.3f to %.3f), %s"
+                  % (case_opts.code, v["loss"], v["range"][0], v["range"][1], v["verdict"]))
         for key, label in (("gain", "bit-exact"), ("float_gain", "floating-point")):
             if v[key] is not None:
                 print("accuracy: %s %s gain of cancellation %.3f dB (95 %% interval %.3f to %.3f)"
                       % (case_opts.code, label, v[key][0], v[key][1][0], v[key][1][1]))
-        failures += v["failures"]
-        short += v["short"]
+        notes += v["failures"] + v["short"]
+        if v["verdict"] != "pass":
+            failed.append("%s %s" % (case_opts.code, v["verdict"]))
     print("accuracy: results in %s" % opts.results)
-    if failures:
-        print("FAIL accuracy: %s" % "; ".join(failures))
-        return 1
-    if short:
-        print("INCOMPLETE accuracy: %s" % "; ".join(short))
+    for note in notes:
+        print("accuracy: %s" % note)
+    if failed:
+        print("FAIL accuracy: loss %s" % ", ".join(failed))
         return 1
     print("accuracy: passed")
     return 0
