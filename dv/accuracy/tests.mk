@@ -26,20 +26,18 @@ ACCURACY_MINUTES         ?=
 # Cancellation run: the tightest set with extra taps, with and without them
 # in the receiver. Point lists may add float-noextra=E,E and fixed-noextra=E,E
 # beside float= and fixed=.
-CANCEL_CODES           ?= t10240 r05_2048
+CANCEL_CODES           ?= t10240 r05_8192
 CANCEL_ISI             ?= ftn050_m3
 CANCEL_POINTS_t10240   ?= float=4.76,4.80,4.83,4.86,4.90 fixed=4.70,4.74,4.77,4.80,4.84,4.88 \
                           fixed-noextra=4.76,4.80,4.83,4.86,4.90,4.94,4.98
-CANCEL_POINTS_r05_2048 ?= float=3.75,3.79,3.82,3.86,3.90 fixed=3.70,3.74,3.77,3.80,3.84,3.88 \
-                          float-noextra=3.75,3.79,3.82,3.86,3.90,3.94 \
-                          fixed-noextra=3.72,3.76,3.80,3.84,3.88,3.92
+CANCEL_POINTS_r05_8192 ?= float=3.70,3.80,3.90,4.00 fixed=3.70,3.80,3.90,4.00 \
+                          float-noextra=3.70,3.80,3.90,4.00 fixed-noextra=3.70,3.80,3.90,4.00
 
 accuracy_vars = ACCURACY_CODES='$(ACCURACY_CODES)' \
     $(foreach code,$(ACCURACY_CODES),ACCURACY_POINTS_$(code)='$(ACCURACY_POINTS_$(code))') \
     ACCURACY_ERRORS=$(ACCURACY_ERRORS) ACCURACY_BATCHES=$(ACCURACY_BATCHES) ACCURACY_SEED=$(ACCURACY_SEED)
 
-cancel_vars = CANCEL_CODES='$(CANCEL_CODES)' CANCEL_ISI=$(CANCEL_ISI) \
-    $(foreach code,$(CANCEL_CODES),CANCEL_POINTS_$(code)='$(CANCEL_POINTS_$(code))') \
+cancel_vars = CANCEL_CODES=$(1) CANCEL_ISI=$(CANCEL_ISI) CANCEL_POINTS_$(1)='$(CANCEL_POINTS_$(1))' \
     ACCURACY_ERRORS=$(ACCURACY_ERRORS) ACCURACY_BATCHES=$(ACCURACY_BATCHES) ACCURACY_SEED=$(ACCURACY_SEED)
 
 .PHONY: accuracy accuracy-cancel
@@ -65,18 +63,22 @@ accuracy: $(ACCURACY_BUILDER) $(ACCURACY_CLI)
 	    echo $$? > $(ACCURACY_DIR)/rc; } | tee $(ACCURACY_DIR)/accuracy.log
 	@exit $$(cat $(ACCURACY_DIR)/rc)
 
-# Run the cancellation models and write their own section of ACCURACY_RESULTS.
-# It shares the batch folder with the run above, so run one at a time.
+# Run the cancellation models code by code, each into a section of its own
+# in ACCURACY_RESULTS, so that one code can be rerun and the others kept. It
+# shares the batch folder with the run above, so run one at a time.
+cancel_run = { python3 dv/accuracy/accuracy.py --case $(1) $(CANCEL_POINTS_$(1)) \
+    --isi $(CANCEL_ISI) --outer 4 --inner 2 --max-batches $(ACCURACY_BATCHES) \
+    --errors $(ACCURACY_ERRORS) --seed $(ACCURACY_SEED) --jobs $(ACCURACY_JOBS) \
+    $(if $(ACCURACY_MINUTES),--minutes $(ACCURACY_MINUTES)) --make-vars "$(strip $(call cancel_vars,$(1)))" \
+    --target accuracy-cancel --section "cancellation $(1)" \
+    --title "Fixed-point accuracy with interference cancellation" \
+    --builder $(ACCURACY_BUILDER) --cli $(ACCURACY_CLI) --work $(ACCURACY_DIR) \
+    --results $(ACCURACY_RESULTS) 2>&1; \
+    echo $$? > $(ACCURACY_DIR)/cancel_rc_$(1); } | tee $(ACCURACY_DIR)/accuracy_cancel_$(1).log;
+
 accuracy-cancel: $(ACCURACY_BUILDER) $(ACCURACY_CLI)
-	@rm -rf $(ACCURACY_DIR)/tmp
-	@{ python3 dv/accuracy/accuracy.py \
-	    $(foreach code,$(CANCEL_CODES),--case $(code) $(CANCEL_POINTS_$(code))) \
-	    --isi $(CANCEL_ISI) --outer 4 --inner 2 --max-batches $(ACCURACY_BATCHES) \
-	    --errors $(ACCURACY_ERRORS) --seed $(ACCURACY_SEED) --jobs $(ACCURACY_JOBS) \
-	    $(if $(ACCURACY_MINUTES),--minutes $(ACCURACY_MINUTES)) --make-vars "$(strip $(cancel_vars))" \
-	    --target accuracy-cancel --section cancellation \
-	    --title "Fixed-point accuracy with interference cancellation" \
-	    --builder $(ACCURACY_BUILDER) --cli $(ACCURACY_CLI) --work $(ACCURACY_DIR) \
-	    --results $(ACCURACY_RESULTS) 2>&1; \
-	    echo $$? > $(ACCURACY_DIR)/cancel_rc; } | tee $(ACCURACY_DIR)/accuracy_cancel.log
-	@exit $$(cat $(ACCURACY_DIR)/cancel_rc)
+	@rm -rf $(ACCURACY_DIR)/tmp $(ACCURACY_DIR)/cancel_rc_*
+	@$(foreach code,$(CANCEL_CODES),$(call cancel_run,$(code)))
+	@status=0; for code in $(CANCEL_CODES); do \
+	    rc=$$(cat $(ACCURACY_DIR)/cancel_rc_$$code 2>/dev/null); [ "$$rc" = 0 ] || status=1; \
+	done; exit $$status
