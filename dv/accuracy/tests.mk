@@ -30,8 +30,8 @@ CANCEL_CODES           ?= t10240 r05_8192
 CANCEL_ISI             ?= ftn050_m3
 CANCEL_POINTS_t10240   ?= float=4.76,4.80,4.83,4.86,4.90 fixed=4.70,4.74,4.77,4.80,4.84,4.88 \
                           fixed-noextra=4.76,4.80,4.83,4.86,4.90,4.94,4.98
-CANCEL_POINTS_r05_8192 ?= float=3.70,3.80,3.90,4.00 fixed=3.70,3.80,3.90,4.00 \
-                          float-noextra=3.70,3.80,3.90,4.00 fixed-noextra=3.70,3.80,3.90,4.00
+CANCEL_POINTS_r05_8192 ?= float=3.70,3.80,3.90,4.00,4.10 fixed=3.70,3.80,3.90,4.00,4.10 \
+                          float-noextra=3.70,3.80,3.90,4.00,4.10 fixed-noextra=3.70,3.80,3.90,4.00,4.10
 
 accuracy_vars = ACCURACY_CODES='$(ACCURACY_CODES)' \
     $(foreach code,$(ACCURACY_CODES),ACCURACY_POINTS_$(code)='$(ACCURACY_POINTS_$(code))') \
