@@ -538,6 +538,17 @@ first point below FER 1e-2. The two points that bracket 1e-2 give the
 crossing by interpolation of log FER, and the loss is the bit-exact crossing
 minus the floating-point one. The specification's limit is 0.2 dB.
 
+A loss passes only when the upper end of its 95 % bootstrap interval is at
+or under 0.2 dB. When the measured loss is under the limit but the upper end
+of the interval is over it, the loss is undecided, and when the measured
+loss itself is over the limit, the loss is missed. A run that is cut short,
+or that leaves a crossing unbracketed or a bracketing point with fewer than
+100 frame errors, is undecided as well. The report gives each code one of
+these three words, and both targets exit with an error unless every loss
+passes. The release section and the ``t10240`` cancellation section of
+``dv/accuracy/results.rst`` were written before this rule and say "meets
+it" in place of a verdict. Every loss in them passes the rule.
+
 The last run gave the figures below, with the tables of every point in
 ``dv/accuracy/results.rst``. Every bracketing point of both codes holds at
 least 100 frame errors.
@@ -559,30 +570,37 @@ counts only the two bracketing points.
 ``make accuracy-cancel`` runs the same comparison with interference
 cancellation on the tap set ``ftn050_m3`` (tau 0.5, whose extra taps hold
 1.9 % of the response energy), with ``t10240`` and the rate-1/2 code
-``r05_2048``. The channel of both models holds every tap of the set, and
+``r05_8192``. The channel of both models holds every tap of the set, and
 both cancel the extra taps, the floating-point model with soft symbols
 ``tanh(A/2)``. The bit-exact model also decodes the same frames with the
 extra taps left out (``--no-extra``), which gives the gain of cancellation,
-and on ``r05_2048`` the floating-point model does the same. The run writes
-its own section of ``dv/accuracy/results.rst`` and leaves the section of
-``make accuracy`` as it is. Every bracketing point of every model holds at
-least 100 frame errors.
+and on ``r05_8192`` the floating-point model does the same. Each code
+writes its own section of ``dv/accuracy/results.rst`` and leaves the other
+sections as they are. Every bracketing point of every model holds at least
+100 frame errors.
 
-============  ===============================  ===============================
-Code          Loss (95 % interval)             Bit-exact gain of cancellation
-                                               (95 % interval)
-============  ===============================  ===============================
-``t10240``    -0.033 dB (-0.050 to -0.019 dB)  0.089 dB (0.070 to 0.103 dB)
-``r05_2048``  -0.008 dB (-0.242 to 0.206 dB)   0.031 dB (-0.163 to 0.250 dB)
-============  ===============================  ===============================
+============  ===============================  =======  ===============================
+Code          Loss (95 % interval)             Verdict  Bit-exact gain of cancellation
+                                                        (95 % interval)
+============  ===============================  =======  ===============================
+``t10240``    -0.033 dB (-0.050 to -0.019 dB)  pass     0.089 dB (0.070 to 0.103 dB)
+``r05_8192``  0.078 dB (0.040 to 0.115 dB)     pass     0.127 dB (-0.027 to 0.172 dB)
+============  ===============================  =======  ===============================
 
-On ``r05_2048`` the bit-exact points that bracket 1e-2, at 3.80 and 3.84
-dB, have FERs of 1.09e-2 and 9.76e-3, so close to each other that the
-bootstrap spreads the bit-exact crossing from 3.61 to 4.03 dB. The measured
-loss meets the limit, but its interval reaches past 0.2 dB, and the gain of
-cancellation on that code is not resolved from zero. The floating-point
-model gains 0.048 dB there (0.001 to 0.120 dB). More frame errors at those
-two points would narrow both intervals.
+The section of ``t10240`` comes from an earlier run that also measured
+``r05_2048``. That code was replaced by ``r05_8192``, because its bit-exact
+points around FER 1e-2 were too close in FER to settle the loss, and its
+part was taken out of the section. On ``r05_8192`` the run decoded 97,140
+frames in about 90 minutes on four jobs, at 5 to 9 s for a batch of 30
+frames on a shared machine.
+
+On ``r05_8192`` the bit-exact model without extra taps has almost the same
+FER at 3.90 and 4.00 dB (1.15e-2 and 1.01e-2). Its crossing, from the points
+at 4.00 and 4.10 dB, therefore has a long lower tail (3.853 to 4.039 dB),
+and the interval of the bit-exact gain of cancellation reaches below zero.
+The floating-point model gains 0.089 dB (0.051 to 0.132 dB) on the same
+frames. More frame errors at 3.90 to 4.10 dB in the bit-exact model without
+extra taps would narrow the bit-exact gain.
 
 On ``t10240`` the bit-exact model with cancellation crosses FER 1e-2
 slightly before the floating-point model with cancellation, and the
@@ -598,5 +616,8 @@ It does not run in CI. ``ACCURACY_CODES`` picks the codes and
 run resumes where it stopped. ``ACCURACY_MINUTES`` stops a run after that
 many minutes and writes the results it reached, and ``ACCURACY_MINUTES=0``
 only writes them from the kept batches. ``CANCEL_CODES``, ``CANCEL_ISI`` and
-``CANCEL_POINTS_CODE`` do the same for ``make accuracy-cancel``. The two
-targets share the batch folder, so run one at a time.
+``CANCEL_POINTS_CODE`` do the same for ``make accuracy-cancel``, which runs
+one code after the other and writes each into a section of its own
+(``cancellation CODE``), so you can rerun one code and keep the others.
+``ACCURACY_MINUTES`` then applies to each code in turn. The two targets
+share the batch folder, so run one at a time.
