@@ -104,8 +104,8 @@ target in the last column.
 | Loss of the bit-exact model at FER 1e-2, `r05_8192`, `ftn080_m3` | at most 0.2 dB | 0.087 dB (95% interval 0.043 to 0.151) | `make accuracy` |
 | Loss of the bit-exact model with cancellation at FER 1e-2, `t10240`, `ftn050_m3` | at most 0.2 dB | -0.033 dB (95% interval -0.050 to -0.019), 100 frame errors at every bracketing point | `make accuracy-cancel` |
 | Gain of cancellation at FER 1e-2, `t10240`, `ftn050_m3`, same frames without the extra taps | | 0.089 dB (95% interval 0.070 to 0.103), 100 frame errors at every bracketing point | `make accuracy-cancel` |
-| Loss of the bit-exact model with cancellation at FER 1e-2, `r05_2048`, `ftn050_m3` | at most 0.2 dB | -0.008 dB (95% interval -0.242 to 0.206), 100 frame errors at every bracketing point | `make accuracy-cancel` |
-| Gain of cancellation at FER 1e-2, `r05_2048`, `ftn050_m3` | | 0.031 dB (95% interval -0.163 to 0.250) | `make accuracy-cancel` |
+| Loss of the bit-exact model with cancellation at FER 1e-2, `r05_8192`, `ftn050_m3` | at most 0.2 dB | 0.078 dB (95% interval 0.040 to 0.115), 100 frame errors at every bracketing point, 97,140 frames in all | `make accuracy-cancel` |
+| Gain of cancellation at FER 1e-2, `r05_8192`, `ftn050_m3`, same frames without the extra taps | | bit-exact 0.127 dB (95% interval -0.027 to 0.172), floating-point 0.089 dB (0.051 to 0.132), 100 frame errors at every bracketing point | `make accuracy-cancel` |
 | SRAM at N = 16,384 | at most 1.5 Mbit | 1,472,192 bits | table below |
 | Line and branch coverage | at least 90% | 100% of 1,858 lines, 100% of 774 branches | `make coverage` |
 | Cover points | every point of the test plan | 25 of 25 | `make coverage` |
@@ -122,7 +122,9 @@ by 2 inner iterations with no early stop. `doc/verification.rst` describes
 each measurement, and `syn/README.rst` the layout and its figures. The
 accuracy run compares the bit-exact model with the floating-point model on
 the same frames, with at least 100 frame errors at each of the two points
-that bracket FER 1e-2 in each model (`dv/accuracy/results.rst`). The
+that bracket FER 1e-2 in each model (`dv/accuracy/results.rst`). Every
+loss above passes by the rule of `doc/verification.rst`, which takes the
+upper end of its 95% interval. The
 two accuracy rows on `ftn080_m3` come from the run of release 1.0. The model
 decodes those frames as it did then, because frames without extra taps take
 no cancellation (`make test-model` compares them with checksums of the
@@ -180,10 +182,11 @@ that of release 1.0.
 Release 1.1 adds soft interference cancellation of the taps beyond the
 trellis memory, the first of the later features of the requirements, and
 fixes found in the review of release 1.0. Everything below passes its
-tests, synthesis, layout, equivalence and gate-level runs, and the accuracy
-run with cancellation meets the 0.2 dB limit on both codes (Measured
-results). On the rate-1/2 code the gain of cancellation is too small for the
-run to tell from zero (Known issues).
+tests, synthesis, layout, equivalence and gate-level runs. The loss of the
+accuracy run with cancellation passes the 0.2 dB limit on `t10240` and on
+the rate-1/2 code `r05_8192`, with the upper end of each 95% interval under
+the limit (Measured results). On `r05_8192` the interval of the bit-exact
+gain of cancellation still reaches below zero (Known issues).
 
 - Cancellation: four extra taps per ISI profile in the new registers
   `ISI_EXTRA_LO` and `ISI_EXTRA_HI`, reset to zero and snapshotted at
@@ -254,7 +257,7 @@ Other open items:
 | Proof sizes | The flow proof is at N = 64 with passes of at most 2 cycles, and its wait bound is proved at that size only. The hazard proof takes Z = 32 with up to 4 block columns, 3 layers and 7 entries, and reset only in the first cycle. No proof covers the cancellation hand-off. Bound checkers assert it in every simulation. |
 | Energy table | Ready 66 cycles after a pass starts, not within its budget of 64 (`make test-eq-full-sim`). The pass still meets 0.4 N. |
 | Timing margin | Full-size synthesis meets the layout estimate by 2.7 ps, on the port path from `rst_n` through the reset fan-out to `s_axis_desc_tready`, which the reset rule of `doc/interface.rst` makes combinational. The layout of the reduced build meets it with more than 750 ps. The energy table path before repair has read between +29 and +220 ps from run to run without any change to the equalizer. |
-| Accuracy of cancellation on `r05_2048` | The loss of -0.008 dB meets the 0.2 dB limit, but its 95% interval (-0.242 to 0.206 dB) reaches past it, because the two bit-exact points that bracket FER 1e-2 (1.09e-2 at 3.80 dB, 9.76e-3 at 3.84 dB) are almost equal. The gain of cancellation there, 0.031 dB (-0.163 to 0.250), cannot be told from zero. More errors at those points would narrow both (`make accuracy-cancel`, `dv/accuracy/results.rst`). The run covers `ftn050_m3` only, not the `_m2` or tau 0.55 sets. |
+| Accuracy of cancellation on `r05_8192` | The loss passes, but the bit-exact gain of cancellation, 0.127 dB, has a 95% interval of -0.027 to 0.172 dB. The bit-exact model without extra taps has almost the same FER at 3.90 and 4.00 dB (1.15e-2 and 1.01e-2), so its crossing has a long lower tail. The floating-point gain, 0.089 dB (0.051 to 0.132), is above zero. More errors at those points would narrow the bit-exact gain (`make accuracy-cancel`, `dv/accuracy/results.rst`). The figures of `t10240` come from the earlier run, which also measured `r05_2048` and left its loss undecided. The run covers `ftn050_m3` only, not the `_m2` or tau 0.55 sets. |
 | Cancellation with strong extra taps | In the model, hand-made extra taps as large as the main tap (for example -30+24j after `ftn080_m3`, 10 dB) left more unsatisfied checks with cancellation than without, in every frame tried. The gain is measured only on `ftn050_m3`, whose extra taps hold 1.9 % of the response energy. |
 | Cancellation cover points | `cov_cancel_backward_boundary`, `cov_cancel_engine1_warmup` and `cov_cancel_engine_boundary` count a step with a nonzero context whether or not its extra taps are nonzero, so a hit does not show that a sample was changed at that step. The four front ends share each point. |
 | Equivalence of `srg_cancel` alone | The unit-by-unit check of the layout gave no answer for `srg_cancel` in 2,220 s. The whole synthesized netlist, `srg_cancel` included, is proved equal to the RTL with the synthesis stage files as hints (`syn/README.rst`). |
