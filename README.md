@@ -225,7 +225,9 @@ below passes its tests, synthesis, layout, equivalence and gate-level runs
 - An accuracy loss now passes only when the upper end of its 95% interval
   is at or under 0.2 dB, and `make accuracy`, `make accuracy-cancel` and
   `make accuracy-estimate` fail otherwise. The cancellation run on the
-  rate-1/2 code now uses `r05_8192`.
+  rate-1/2 code now uses `r05_8192`, where the loss is 0.078 dB (95%
+  interval 0.040 to 0.115). The bit-exact gain of cancellation there,
+  0.127 dB, still has an interval that reaches below zero (Known issues).
 - Three cancellation cover points now count only steps where the front end
   changed the sample with nonzero extra taps.
 
@@ -234,11 +236,10 @@ below passes its tests, synthesis, layout, equivalence and gate-level runs
 Release 1.1 adds soft interference cancellation of the taps beyond the
 trellis memory, the first of the later features of the requirements, and
 fixes found in the review of release 1.0. Everything below passes its
-tests, synthesis, layout, equivalence and gate-level runs. The loss of the
-accuracy run with cancellation passes the 0.2 dB limit on `t10240` and on
-the rate-1/2 code `r05_8192`, with the upper end of each 95% interval under
-the limit (Measured results). On `r05_8192` the interval of the bit-exact
-gain of cancellation still reaches below zero (Known issues).
+tests, synthesis, layout, equivalence and gate-level runs. Its accuracy run
+with cancellation measured `t10240` and `r05_2048`, and on `r05_2048` the
+interval of the loss reached past the 0.2 dB limit. Release 1.2 replaced
+that figure with a run on `r05_8192`, which passes.
 
 - Cancellation: four extra taps per ISI profile in the new registers
   `ISI_EXTRA_LO` and `ISI_EXTRA_HI`, reset to zero and snapshotted at
