@@ -27,15 +27,21 @@ import float_model  # noqa: E402
 CASES = os.path.join(HERE, "..", "tests", "cases")
 TARGET_FER = 1e-2
 LOSS_LIMIT_DB = 0.2
-MODELS = ("float", "fixed", "float-noextra", "fixed-noextra")
+MODELS = ("float", "fixed", "float-noextra", "fixed-noextra", "fixed-profile", "fixed-m2")
 REQUIRED = ("float", "fixed")
+ESTIMATION_ONLY = ("fixed-profile", "fixed-m2")
+SHORT_PERIODS = 2
 NUMBERS = {3: "three", 6: "six", 7: "seven"}
 HEADINGS = {"float": "Floating-point model", "fixed": "Bit-exact model",
             "float-noextra": "Floating-point model without extra taps",
-            "fixed-noextra": "Bit-exact model without extra taps"}
+            "fixed-noextra": "Bit-exact model without extra taps",
+            "fixed-profile": "Bit-exact model with the profile's taps",
+            "fixed-m2": "Bit-exact model with a preamble of M = 2"}
 LABELS = {"float": "Floating-point crossing", "fixed": "Bit-exact crossing",
           "float-noextra": "Floating-point crossing without extra taps",
-          "fixed-noextra": "Bit-exact crossing without extra taps"}
+          "fixed-noextra": "Bit-exact crossing without extra taps",
+          "fixed-profile": "Bit-exact crossing with the profile's taps",
+          "fixed-m2": "Bit-exact crossing at M = 2"}
 BOOTSTRAP_SEED = 1
 BOOTSTRAP_DRAWS = 20000
 
@@ -51,13 +57,17 @@ def rotl(v, k):
     return (v << U64(k)) | (v >> U64(64 - k))
 
 
+FRAME, OLDER, PILOT = 0, 1, 2
+
+
 class Stream:
-    # The frame's stream takes the first four seed words and the stream of
-    # the symbols that only extra taps reach (older=True) the next four
-    def __init__(self, seed, frames, older=False):
+    # The frame's stream takes the first four seed words, the stream of the
+    # symbols that only extra taps reach the next four, and the preamble's
+    # noise the four after those
+    def __init__(self, seed, frames, which=FRAME):
         x = np.full(frames, seed, dtype=U64) * U64(0x100000001B3) + np.arange(frames, dtype=U64)
         self.s = []
-        for _ in range(8 if older else 4):
+        for _ in range(4 * (which + 1)):
             x = x + U64(0x9E3779B97F4A7C15)
             z = (x ^ (x >> U64(30))) * U64(0xBF58476D1CE4E5B9)
             z = (z ^ (z >> U64(27))) * U64(0x94D049BB133111EB)
@@ -108,16 +118,19 @@ def pre_symbols(taps):
     return 3 if len(taps) <= 4 else 7
 
 
-# Draw the information bits, symbols before the frame and noise of a batch
-def draw_batch(rx, seed, frames):
+# Draw the information bits, symbols before the frame and noise of a batch.
+# With a preamble of that many samples, its noise goes ahead of the data's.
+def draw_batch(rx, seed, frames, pilots=0):
     stream = Stream(seed, frames)
     with np.errstate(over="ignore"):
         info = stream.bits(rx.code.k)
         pre_bits = stream.bits(6).astype(float)
         noise = stream.gauss(rx.code.n)
         if pre_symbols(rx.channel_taps) > 3:
-            older = Stream(seed, frames, older=True).bits(8).astype(float)
+            older = Stream(seed, frames, OLDER).bits(8).astype(float)
             pre_bits = np.concatenate([pre_bits, older], axis=1)
+        if pilots:
+            noise = np.concatenate([Stream(seed, frames, PILOT).gauss(2 * pilots), noise], axis=1)
     parity = (info.astype(np.float32) @ rx.gen.T).astype(np.int64) & 1
     cw = np.concatenate([info, parity.astype(np.uint8)], axis=1)
     tx = np.empty_like(cw)
@@ -140,6 +153,35 @@ def variance(taps, code, ebn0):
     return np.sum(np.abs(taps) ** 2) / (8 * rate * 10 ** (ebn0 / 10))
 
 
+def pilot_count(periods):
+    return float_model.PILOT_PREFIX + float_model.PILOT_PERIOD * periods if periods else 0
+
+
+# Send the preamble of that many periods, if any, and the data of a batch as
+# one stream, and return the samples of both with the noise variance
+def transmit(rx, seed, frames, ebn0, periods=0):
+    count = pilot_count(periods)
+    info, x, pre, noise = draw_batch(rx, seed, frames, count)
+    if count:
+        pilots = float_model.pilot_symbols(float_model.PILOT_SEQ, periods)
+        x = np.concatenate([np.broadcast_to(pilots, (frames, count)), x], axis=1)
+    var = variance(rx.channel_taps, rx.code, ebn0)
+    return info, channel(rx.channel_taps, x, pre) + np.sqrt(var) * noise, var
+
+
+# Preamble periods of a model: none without estimation, and the short
+# preamble for the models named -m2
+def model_periods(opts, model):
+    if not opts.estimate:
+        return 0
+    return SHORT_PERIODS if model.endswith("-m2") else opts.periods
+
+
+# ISI_EST value of the run's mode with that many periods
+def est_word(opts, periods):
+    return opts.estimate | (int(math.log2(periods)) << 4)
+
+
 _receivers = {}
 
 
@@ -154,41 +196,53 @@ def batch_seed(opts, ebn0, batch):
     return opts.seed * 1000000 + int(round(ebn0 * 100)) * 1000 + batch
 
 
-# Decode a batch in floating point on the unquantized channel
-def run_float(opts, ebn0, batch, use_extra):
-    rx = receiver(opts, True, use_extra)
-    info, x, pre, noise = draw_batch(rx, batch_seed(opts, ebn0, batch), opts.batch)
-    var = variance(rx.channel_taps, rx.code, ebn0)
-    y = channel(rx.channel_taps, x, pre) + np.sqrt(var) * noise
-    bits, done, _, _ = rx.decode(y, var, opts.outer, opts.inner)
+# Decode a batch in floating point on the unquantized channel. With
+# estimation the taps come from the unquantized preamble samples.
+def run_float(opts, ebn0, batch, model):
+    rx = receiver(opts, True, not model.endswith("-noextra"))
+    periods = model_periods(opts, model)
+    count = pilot_count(periods)
+    info, y, var = transmit(rx, batch_seed(opts, ebn0, batch), opts.batch, ebn0, periods)
+    taps = None
+    if count:
+        estimate = float_model.estimate_taps(y[:, :count], float_model.PILOT_SEQ, periods, rx.mem)
+        taps = rx.mode_taps(estimate, opts.estimate)
+        y = y[:, count:]
+    bits, done, _, _ = rx.decode(y, var, opts.outer, opts.inner, taps)
     return int((bits != info).any(axis=1).sum()), int(done.sum())
 
 
-def build_frames(opts, ebn0, seed, out):
+def build_frames(opts, ebn0, seed, out, periods=0):
     cmd = [opts.builder, "--code", case(opts.code, ".code"), "--gen", case(opts.code, ".gen"),
            "--isi", case(opts.isi, ".isi"), "--ebn0", "%.2f" % ebn0, "--seed", str(seed),
            "--frames", str(opts.batch), "--out", out]
+    if periods:
+        cmd += ["--preamble", str(periods)]
     subprocess.run(cmd, check=True, stdout=subprocess.DEVNULL)
     with open(out + ".sigma") as f:
         return int([line for line in f if not line.startswith("//")][0], 16)
 
 
 # Decode a batch of builder frames with the bit-exact model
-def run_fixed(opts, ebn0, batch, use_extra):
+def run_fixed(opts, ebn0, batch, model):
     seed = batch_seed(opts, ebn0, batch)
-    work = os.path.join(opts.work, "tmp", "%s_%s_%d_%s" % (opts.code, opts.isi, seed,
-                                                          "x" if use_extra else "n"))
+    work = os.path.join(opts.work, "tmp", "%s_%s_%d_%s" % (opts.code, opts.isi, seed, model))
     os.makedirs(work, exist_ok=True)
     out = os.path.join(work, "f")
-    sigma = build_frames(opts, ebn0, seed, out)
+    periods = model_periods(opts, model)
+    sigma = build_frames(opts, ebn0, seed, out, periods)
     desc = ((opts.inner - 1) << 36) | ((opts.outer - 1) << 32) | (sigma << 24)
+    flags = ["--no-extra"] if model.endswith("-noextra") else []
+    if periods:
+        flags += ["--est", "%x" % est_word(opts, periods)]
+    if model == "fixed-profile":
+        flags.append("--profile-taps")
     errors = converged = 0
     for frame in range(opts.batch):
         prefix = "%s_%d" % (out, frame)
         subprocess.run([opts.cli, "--code", case(opts.code, ".code"), "--isi",
                         case(opts.isi, ".isi"), "--sym", prefix + ".sym", "--desc",
-                        "%016x" % desc, "--out", prefix] + ([] if use_extra else ["--no-extra"]),
-                       check=True)
+                        "%016x" % desc, "--out", prefix] + flags, check=True)
         with open(prefix + ".bits") as f:
             got = f.read().split()
         with open(prefix + ".info") as f:
@@ -205,25 +259,23 @@ def run_fixed(opts, ebn0, batch, use_extra):
 
 def run_batch(model, opts, ebn0, batch):
     run = run_float if model.startswith("float") else run_fixed
-    return run(opts, ebn0, batch, not model.endswith("-noextra"))
+    return run(opts, ebn0, batch, model)
 
 
 def case(name, ext):
     return os.path.join(CASES, name + ext)
 
 
-# Compare the stream above with the builder on one batch
-def check_stream(opts, ebn0):
+# Compare the stream above with the builder on one batch, preamble included
+def check_stream(opts, ebn0, periods=0):
     rx = receiver(opts, False)
     seed = batch_seed(opts, ebn0, 0)
-    info, x, pre, noise = draw_batch(rx, seed, opts.batch)
-    var = variance(rx.channel_taps, rx.code, ebn0)
-    y = channel(rx.channel_taps, x, pre) + np.sqrt(var) * noise
+    info, y, _ = transmit(rx, seed, opts.batch, ebn0, periods)
     qi = np.clip(np.floor(y.real + 0.5), -128, 127).astype(int)
     qq = np.clip(np.floor(y.imag + 0.5), -128, 127).astype(int)
-    out = os.path.join(opts.work, "tmp", "check_%s" % opts.code)
+    out = os.path.join(opts.work, "tmp", "check_%s_p%d" % (opts.code, periods))
     os.makedirs(os.path.dirname(out), exist_ok=True)
-    build_frames(opts, ebn0, seed, out)
+    build_frames(opts, ebn0, seed, out, periods)
     bad_info = bad_samples = 0
     for frame in range(opts.batch):
         with open("%s_%d.info" % (out, frame)) as f:
@@ -232,11 +284,15 @@ def check_stream(opts, ebn0):
         bad_info += int((want != info[frame]).any())
         with open("%s_%d.sym" % (out, frame)) as f:
             words = np.array([int(w, 16) for w in f.read().split()])
+        if len(words) != qi.shape[1]:
+            raise RuntimeError("%s_%d.sym: expected %d samples" % (out, frame, qi.shape[1]))
         si = ((words & 0xFF) ^ 0x80) - 0x80
         sq = (((words >> 8) & 0xFF) ^ 0x80) - 0x80
         bad_samples += int((si != qi[frame]).sum() + (sq != qq[frame]).sum())
-    print("stream check at %.2f dB, seed %d: %d of %d frames differ in information bits, "
-          "%d samples differ" % (ebn0, seed, bad_info, opts.batch, bad_samples))
+    print("stream check at %.2f dB, seed %d, %s: %d of %d frames differ in information bits, "
+          "%d of %d samples differ"
+          % (ebn0, seed, "preamble of %d periods" % periods if periods else "no preamble",
+             bad_info, opts.batch, bad_samples, 2 * qi.size))
     sys.stdout.flush()
     return bad_info == 0 and bad_samples == 0
 
@@ -323,16 +379,18 @@ def cache_dir(opts):
         if name.startswith("srg_model") or name in ("srg_frames.c", "float_model.py"):
             with open(os.path.join(model_dir, name), "rb") as f:
                 digest.update(f.read())
-    for item in (Stream, pre_symbols, draw_batch, channel, variance, batch_seed, run_float,
-                 run_fixed, run_batch):
+    for item in (Stream, pre_symbols, draw_batch, channel, variance, pilot_count, transmit,
+                 model_periods, est_word, batch_seed, run_float, build_frames, run_fixed,
+                 run_batch):
         digest.update(inspect.getsource(item).encode())
     return os.path.join(opts.work, "batches", digest.hexdigest()[:12])
 
 
 def cache_file(p, batch):
     o = p.opts
+    model = p.model + ("_e%dm%d" % (o.estimate, o.periods) if o.estimate else "")
     return os.path.join(o.cache, "%s_%s_%dx%d_%s_%.2f_s%d_b%d_%d.txt"
-                        % (o.code, o.isi, o.outer, o.inner, p.model, p.ebn0, o.seed, o.batch, batch))
+                        % (o.code, o.isi, o.outer, o.inner, model, p.ebn0, o.seed, o.batch, batch))
 
 
 def run_cached(model, opts, ebn0, batch, path):
@@ -486,18 +544,23 @@ def difference(found, upper, lower):
 def judge(opts, groups_of_code, rng):
     found = {p[0].model: analyse(p, rng) for p in groups_of_code}
     result = {"found": found, "loss": None, "range": (None, None), "failures": [], "short": [],
-              "gain": difference(found, "fixed-noextra", "fixed"),
-              "float_gain": difference(found, "float-noextra", "float")}
+              "partial": [], "gain": difference(found, "fixed-noextra", "fixed"),
+              "float_gain": difference(found, "float-noextra", "float"),
+              "profile_loss": difference(found, "fixed", "fixed-profile"),
+              "short_loss": difference(found, "fixed-m2", "float")}
     for model in [m for m in MODELS if m in found]:
         f = found[model]
+
+        # Keep the shortfalls of the reported estimation losses out of the verdict
+        short = result["partial"] if model in ESTIMATION_ONLY else result["short"]
         if f["cross"] is None:
             text = "%s: the %s crossing is not bracketed by measured points" % (opts.code, model)
-            (result["failures"] if model in REQUIRED else result["short"]).append(text)
+            (result["failures"] if model in REQUIRED else short).append(text)
             continue
         for p in f["pair"]:
             if p.errors < opts.errors:
-                result["short"].append("%s: %s %.2f dB holds %d frame errors, fewer than %d"
-                                       % (opts.code, model, p.ebn0, p.errors, opts.errors))
+                short.append("%s: %s %.2f dB holds %d frame errors, fewer than %d"
+                             % (opts.code, model, p.ebn0, p.errors, opts.errors))
     result["verdict"] = "undecided"
     if not result["failures"]:
         loss = found["fixed"]["cross"] - found["float"]["cross"]
@@ -559,7 +622,37 @@ def write_results(opts, cases, groups, verdicts):
                  "models run at different Eb/N0 points, so their frames differ."
                  % NUMBERS.get(pre_symbols(receiver(cases[0], True).channel_taps), "several"))
     lines.append("")
-    if cancel:
+    if opts.estimate:
+        lines.append("Every frame carries a preamble of ``P = 8 + 16 M`` pilot samples of the "
+                     "sequence 0x78CCB400 ahead of its data, with M = %d. The preamble and the data "
+                     "pass through every tap of the set, the extra taps included, as one symbol "
+                     "stream. The preamble's noise comes from the builder's third stream, which "
+                     "``accuracy.py`` reproduces too, so both models see the same preamble noise "
+                     "draws. The information bits and the noise of the data samples do not "
+                     "depend on the preamble, and the last symbols of a preamble are the same "
+                     "for every M, so the data samples of a frame are the same at every M."
+                     % opts.periods)
+        lines.append("")
+        lines.append("Both models estimate taps 0 to ``L+4`` from the preamble in mode %d and "
+                     "decode with the estimate, taps 0 to ``L`` in the trellis and the extra "
+                     "taps cancelled from the second outer pass on. The floating-point model "
+                     "takes ``h_k = c_k / 16M`` from its unquantized preamble samples without "
+                     "rounding or limits, and cancels with soft symbols ``tanh(A/2)``. The "
+                     "bit-exact model (``--est %x``) rounds and limits the estimate to 8 bits "
+                     "as the algorithm specification defines it."
+                     % (opts.estimate, est_word(opts, opts.periods)))
+        lines.append("")
+        lines.append("Two more bit-exact models are reported and not checked. The model with "
+                     "the profile's taps (``--profile-taps``) decodes the same frames, preamble "
+                     "and all, with the 8-bit taps of the tap file, and the bit-exact crossing "
+                     "minus its crossing is the loss against the profile's taps. The model at "
+                     "M = %d (``--est %x``) decodes frames with the shorter preamble, whose data "
+                     "samples are those above, and its crossing minus the floating-point "
+                     "crossing at M = %d is the loss at M = %d."
+                     % (SHORT_PERIODS, est_word(opts, SHORT_PERIODS), opts.periods,
+                        SHORT_PERIODS))
+        lines.append("")
+    elif cancel:
         lines.append("The channel holds every tap of the set, the extra taps included. Both models "
                      "cancel the extra taps from the second outer pass on: the floating-point "
                      "model with soft symbols ``tanh(A/2)`` of its own a-priori LLRs and the "
@@ -611,9 +704,12 @@ def write_results(opts, cases, groups, verdicts):
                 rows.append([label, "%.3f" % f["cross"], "%.3f to %.3f" % (lo, hi)])
         rows.append(["Loss", fmt_db(v["loss"], "none"),
                      "%s to %s" % (fmt_db(v["range"][0], "open"), fmt_db(v["range"][1], "open"))])
-        for key, label in (("gain", "Bit-exact gain of cancellation"),
-                           ("float_gain", "Floating-point gain of cancellation")):
-            model = "fixed-noextra" if key == "gain" else "float-noextra"
+        for key, label, model in (("gain", "Bit-exact gain of cancellation", "fixed-noextra"),
+                                  ("float_gain", "Floating-point gain of cancellation",
+                                   "float-noextra"),
+                                  ("profile_loss", "Loss against the profile's taps",
+                                   "fixed-profile"),
+                                  ("short_loss", "Loss at M = %d" % SHORT_PERIODS, "fixed-m2")):
             if model not in v["found"]:
                 continue
             if v[key] is None:
@@ -622,9 +718,10 @@ def write_results(opts, cases, groups, verdicts):
                 rows.append([label, "%.3f" % v[key][0], "%.3f to %.3f" % v[key][1]])
         lines += rst_table(["Value", "Eb/N0 (dB)", "95 % interval (dB)"], rows)
         lines.append("")
-        if v["short"]:
+        if v["short"] or v["partial"]:
             lines.append("The run stopped before every bracketing point held %d frame errors: %s."
-                         % (opts.errors, "; ".join(s.split(": ", 1)[1] for s in v["short"])))
+                         % (opts.errors, "; ".join(s.split(": ", 1)[1]
+                                                   for s in v["short"] + v["partial"])))
             lines.append("")
     lines.append("Result")
     lines.append("------")
@@ -642,6 +739,11 @@ def write_results(opts, cases, groups, verdicts):
                      "crossing with them, and its interval is formed in the same way. The "
                      "bootstrap draws the two models independently, although they decode the "
                      "same frames, so the interval is likely wider than a paired one would be.")
+    if opts.estimate:
+        lines.append("")
+        lines.append("The loss against the profile's taps and the loss at M = %d are formed "
+                     "in the same way. Their models are reported and not checked, and a "
+                     "shortfall of theirs leaves the verdict below as it is." % SHORT_PERIODS)
     lines.append("")
     lines.append("The specification's limit is a loss of at most %.1f dB. A loss passes only "
                  "when the upper end of its 95 %% interval is at or under the limit. It is "
@@ -684,6 +786,19 @@ def write_results(opts, cases, groups, verdicts):
                          "%.3f to %.3f dB)." % (-gain, low, high))
         elif "fixed-noextra" in v["found"]:
             text += " The gain of cancellation is not measured, because a crossing is missing."
+        for key, model, label in (("profile_loss", "fixed-profile",
+                                   "the loss against the profile's taps"),
+                                  ("short_loss", "fixed-m2", "the loss at M = %d" % SHORT_PERIODS)):
+            if model not in v["found"]:
+                continue
+            if v[key] is None:
+                text += " %s is not measured, because a crossing is missing." % label.capitalize()
+                continue
+            value, (low, high) = v[key]
+            partial = [n for n in v["partial"] if " %s " % model in n]
+            text += (" %s is %.3f dB (95 %% interval %.3f to %.3f dB)%s."
+                     % (label.capitalize(), value, low, high,
+                        ", from an incomplete run" if partial else ""))
         lines.append("- ``%s``: %s" % (code_opts.code, text))
     lines.append("")
     store_section(opts.results, opts.section, lines)
@@ -700,6 +815,9 @@ def parse_case(opts, words):
         if model not in MODELS or not values:
             raise SystemExit("bad point list %r, expected float=E,E or fixed=E,E" % word)
         points[model] = sorted(float(v) for v in values.split(","))
+    if not opts.estimate and set(ESTIMATION_ONLY) & set(points):
+        raise SystemExit("case %s: %s need --estimate"
+                         % (words[0], " and ".join(sorted(set(ESTIMATION_ONLY) & set(points)))))
     if not set(REQUIRED) <= set(points):
         raise SystemExit("case %s needs points for the float and fixed models" % words[0])
     return case_opts, points
@@ -722,6 +840,10 @@ def main():
     parser.add_argument("--target", default="accuracy", help="make target to name in the results")
     parser.add_argument("--section", default="release", help="section of the results file to write")
     parser.add_argument("--title", default="Fixed-point accuracy")
+    parser.add_argument("--estimate", type=int, default=0, choices=(0, 1, 2, 3),
+                        help="estimation mode of every frame, 0 for no preamble")
+    parser.add_argument("--periods", type=int, default=8, choices=(1, 2, 4, 8),
+                        help="pilot periods M of the preamble")
     parser.add_argument("--builder", required=True)
     parser.add_argument("--cli", required=True)
     parser.add_argument("--work", required=True)
@@ -743,7 +865,9 @@ def main():
                  ", ".join("%s %s" % (g[0].model, " ".join("%.2f" % p.ebn0 for p in g))
                            for g in code_groups), opts.jobs, opts.cache))
         sys.stdout.flush()
-        if not check_stream(case_opts, code_groups[0][0].ebn0):
+        periods = sorted({model_periods(opts, g[0].model) for g in code_groups} | {0})
+        checks = [check_stream(case_opts, code_groups[0][0].ebn0, m) for m in periods]
+        if not all(checks):
             print("FAIL accuracy: the NumPy stream does not reproduce the frame builder")
             return 1
 
@@ -769,7 +893,12 @@ def main():
             if v[key] is not None:
                 print("accuracy: %s %s gain of cancellation %.3f dB (95 %% interval %.3f to %.3f)"
                       % (case_opts.code, label, v[key][0], v[key][1][0], v[key][1][1]))
-        notes += v["failures"] + v["short"]
+        for key, label in (("profile_loss", "against the profile's taps"),
+                           ("short_loss", "at M = %d" % SHORT_PERIODS)):
+            if v[key] is not None:
+                print("accuracy: %s loss %s %.3f dB (95 %% interval %.3f to %.3f), reported"
+                      % (case_opts.code, label, v[key][0], v[key][1][0], v[key][1][1]))
+        notes += v["failures"] + v["short"] + v["partial"]
         if v["verdict"] != "pass":
             failed.append("%s %s" % (case_opts.code, v["verdict"]))
     print("accuracy: results in %s" % opts.results)
