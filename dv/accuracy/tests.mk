@@ -34,6 +34,17 @@ CANCEL_POINTS_r05_2048 ?= float=3.75,3.79,3.82,3.86,3.90 fixed=3.70,3.74,3.77,3.
                           float-noextra=3.75,3.79,3.82,3.86,3.90,3.94 \
                           fixed-noextra=3.72,3.76,3.80,3.84,3.88,3.92
 
+# Tap estimation run: mode 3 with a preamble of ESTIMATE_PERIODS, the profile's
+# taps on the same frames (fixed-profile=E,E) and the short preamble of M = 2
+# (fixed-m2=E,E) beside float= and fixed=.
+ESTIMATE_CODES           ?= t10240 r05_8192
+ESTIMATE_ISI             ?= ftn050_m3
+ESTIMATE_MODE            ?= 3
+ESTIMATE_PERIODS         ?= 8
+ESTIMATE_POINTS_t10240   ?= float=5.10,5.13,5.16,5.20 fixed=5.10,5.13,5.16,5.20 \
+                            fixed-profile=4.77,4.80,4.84 fixed-m2=6.05,6.10,6.15,6.20
+ESTIMATE_POINTS_r05_8192 ?= float=3.80,3.90,4.00,4.10,4.20,4.30 fixed=3.80,3.90,4.00,4.10,4.20,4.30
+
 accuracy_vars = ACCURACY_CODES='$(ACCURACY_CODES)' \
     $(foreach code,$(ACCURACY_CODES),ACCURACY_POINTS_$(code)='$(ACCURACY_POINTS_$(code))') \
     ACCURACY_ERRORS=$(ACCURACY_ERRORS) ACCURACY_BATCHES=$(ACCURACY_BATCHES) ACCURACY_SEED=$(ACCURACY_SEED)
@@ -42,7 +53,12 @@ cancel_vars = CANCEL_CODES='$(CANCEL_CODES)' CANCEL_ISI=$(CANCEL_ISI) \
     $(foreach code,$(CANCEL_CODES),CANCEL_POINTS_$(code)='$(CANCEL_POINTS_$(code))') \
     ACCURACY_ERRORS=$(ACCURACY_ERRORS) ACCURACY_BATCHES=$(ACCURACY_BATCHES) ACCURACY_SEED=$(ACCURACY_SEED)
 
-.PHONY: accuracy accuracy-cancel
+estimate_vars = ESTIMATE_CODES='$(ESTIMATE_CODES)' ESTIMATE_ISI=$(ESTIMATE_ISI) \
+    ESTIMATE_MODE=$(ESTIMATE_MODE) ESTIMATE_PERIODS=$(ESTIMATE_PERIODS) \
+    $(foreach code,$(ESTIMATE_CODES),ESTIMATE_POINTS_$(code)='$(ESTIMATE_POINTS_$(code))') \
+    ACCURACY_ERRORS=$(ACCURACY_ERRORS) ACCURACY_BATCHES=$(ACCURACY_BATCHES) ACCURACY_SEED=$(ACCURACY_SEED)
+
+.PHONY: accuracy accuracy-cancel accuracy-estimate
 
 $(ACCURACY_BUILDER): dv/model/srg_frames.c
 	@mkdir -p $(ACCURACY_DIR)
@@ -80,3 +96,20 @@ accuracy-cancel: $(ACCURACY_BUILDER) $(ACCURACY_CLI)
 	    --results $(ACCURACY_RESULTS) 2>&1; \
 	    echo $$? > $(ACCURACY_DIR)/cancel_rc; } | tee $(ACCURACY_DIR)/accuracy_cancel.log
 	@exit $$(cat $(ACCURACY_DIR)/cancel_rc)
+
+# Run the tap estimation models and write their own section of
+# ACCURACY_RESULTS. It shares the batch folder too, so run one at a time.
+accuracy-estimate: $(ACCURACY_BUILDER) $(ACCURACY_CLI)
+	@rm -rf $(ACCURACY_DIR)/tmp
+	@{ python3 dv/accuracy/accuracy.py \
+	    $(foreach code,$(ESTIMATE_CODES),--case $(code) $(ESTIMATE_POINTS_$(code))) \
+	    --isi $(ESTIMATE_ISI) --outer 4 --inner 2 --max-batches $(ACCURACY_BATCHES) \
+	    --estimate $(ESTIMATE_MODE) --periods $(ESTIMATE_PERIODS) \
+	    --errors $(ACCURACY_ERRORS) --seed $(ACCURACY_SEED) --jobs $(ACCURACY_JOBS) \
+	    $(if $(ACCURACY_MINUTES),--minutes $(ACCURACY_MINUTES)) --make-vars "$(strip $(estimate_vars))" \
+	    --target accuracy-estimate --section estimation \
+	    --title "Fixed-point accuracy with tap estimation" \
+	    --builder $(ACCURACY_BUILDER) --cli $(ACCURACY_CLI) --work $(ACCURACY_DIR) \
+	    --results $(ACCURACY_RESULTS) 2>&1; \
+	    echo $$? > $(ACCURACY_DIR)/estimate_rc; } | tee $(ACCURACY_DIR)/accuracy_estimate.log
+	@exit $$(cat $(ACCURACY_DIR)/estimate_rc)
