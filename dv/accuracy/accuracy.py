@@ -597,6 +597,10 @@ def store_section(path, name, lines):
         f.write("\n".join(text) + "\n")
 
 
+def sentence(text):
+    return text[:1].upper() + text[1:]
+
+
 def write_results(opts, cases, groups, verdicts):
     cancel = receiver(cases[0], True).extra is not None
     lines = []
@@ -792,12 +796,12 @@ def write_results(opts, cases, groups, verdicts):
             if model not in v["found"]:
                 continue
             if v[key] is None:
-                text += " %s is not measured, because a crossing is missing." % label.capitalize()
+                text += " %s is not measured, because a crossing is missing." % sentence(label)
                 continue
             value, (low, high) = v[key]
             partial = [n for n in v["partial"] if " %s " % model in n]
             text += (" %s is %.3f dB (95 %% interval %.3f to %.3f dB)%s."
-                     % (label.capitalize(), value, low, high,
+                     % (sentence(label), value, low, high,
                         ", from an incomplete run" if partial else ""))
         lines.append("- ``%s``: %s" % (code_opts.code, text))
     lines.append("")
