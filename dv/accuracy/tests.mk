@@ -43,7 +43,7 @@ ESTIMATE_MODE            ?= 3
 ESTIMATE_PERIODS         ?= 8
 ESTIMATE_POINTS_t10240   ?= float=5.10,5.13,5.16,5.20 fixed=5.10,5.13,5.16,5.20 \
                             fixed-profile=4.77,4.80,4.84 fixed-m2=6.05,6.10,6.15,6.20
-ESTIMATE_POINTS_r05_8192 ?= float=3.80,3.90,4.00,4.10,4.20,4.30 fixed=3.80,3.90,4.00,4.10,4.20,4.30
+ESTIMATE_POINTS_r05_8192 ?= float=4.00,4.10,4.20,4.30,4.40,4.50 fixed=4.00,4.10,4.20,4.30,4.40,4.50
 
 accuracy_vars = ACCURACY_CODES='$(ACCURACY_CODES)' \
     $(foreach code,$(ACCURACY_CODES),ACCURACY_POINTS_$(code)='$(ACCURACY_POINTS_$(code))') \
