@@ -735,6 +735,67 @@ model the unquantized taps and the exact variance, and Eb/N0 counts at each
 model's own taps. The run does not show which of these gives the bit-exact
 model its small lead.
 
+``make accuracy-estimate`` measures the loss with tap estimation on
+``ftn050_m3`` with ``t10240`` and ``r05_8192``. Every frame carries a
+preamble of M = 8 periods, and both models estimate taps 0 to ``L+4`` from
+it in mode 3 and decode with the estimate, so the loss includes the rounding
+and limiting of the bit-exact estimate. The floating-point model estimates
+from its unquantized preamble samples and decodes with the unquantized
+estimate. The script reproduces the builder's preamble noise as well, and
+before the sweep it compares the samples of a batch with a preamble of M = 8
+and of M = 2, pilot samples included, with those of the builder.
+
+Two more bit-exact models are reported and not checked. One decodes the same
+frames with the profile's taps (``--profile-taps``), which gives the loss of
+estimation against known taps. The other has a preamble of M = 2, and its
+loss is taken against the floating-point model at M = 8. Its data samples
+are those of M = 8, because the last preamble symbols are the same for every
+M. A shortfall of these two models does not change the verdict. The run
+writes its own section of ``dv/accuracy/results.rst``.
+
+On ``t10240`` every bracketing point of the four models holds at least 100
+frame errors:
+
+======================================  ============  ==========================
+Figure                                  Value         95 % interval
+======================================  ============  ==========================
+Floating-point crossing                 5.122 dB      5.110 to 5.140 dB
+Bit-exact crossing                      5.113 dB      5.106 to 5.119 dB
+Loss                                    -0.009 dB     -0.028 to 0.005 dB
+Bit-exact crossing with the profile's   4.785 dB      4.776 to 4.792 dB
+taps
+Loss against the profile's taps         0.328 dB      0.318 to 0.339 dB
+Bit-exact crossing at M = 2             6.171 dB      6.097 to 6.234 dB
+Loss at M = 2, against the              1.049 dB      0.968 to 1.113 dB
+floating-point model at M = 8
+======================================  ============  ==========================
+
+The loss passes the specification's limit. The crossing with the profile's
+taps lies within 0.001 dB of the bit-exact crossing of ``make
+accuracy-cancel`` (4.786 dB), whose frames have the same data noise and no
+preamble. The FER at M = 2 falls slowly with Eb/N0 (2.01e-2 at 6.05 dB,
+8.64e-3 at 6.20 dB), so its crossing is less certain than the others.
+
+On ``r05_8192`` the floating-point and bit-exact models ran, each with at
+least 100 frame errors at every bracketing point, and the loss passes:
+
+=======================  ========  ====================
+Figure                   Value     95 % interval
+=======================  ========  ====================
+Floating-point crossing  4.135 dB  4.096 to 4.158 dB
+Bit-exact crossing       4.196 dB  4.173 to 4.233 dB
+Loss                     0.062 dB  0.028 to 0.116 dB
+=======================  ========  ====================
+
+The models with the profile's taps and with M = 2 were not run on
+``r05_8192``, so its loss against the profile's taps and its loss at M = 2
+are not measured. Short sweeps with 10 frame errors a point placed the
+points. The run took about 140 minutes on three jobs: 50 for the two checked
+models of ``t10240``, 50 for its two reported models and 40 for
+``r05_8192``. Near FER 1e-2 a batch of 30 ``t10240`` frames took about 5 s
+in the bit-exact model and 8 s in the floating-point model, on a shared
+machine.
+
 It does not run in CI. ``ACCURACY_CODES`` picks the codes and
 ``ACCURACY_POINTS_CODE`` their points. Batch results are kept in
 ``build/accuracy/batches`` under a hash of the model sources, so a stopped
@@ -744,5 +805,8 @@ only writes them from the kept batches. ``CANCEL_CODES``, ``CANCEL_ISI`` and
 ``CANCEL_POINTS_CODE`` do the same for ``make accuracy-cancel``, which runs
 one code after the other and writes each into a section of its own
 (``cancellation CODE``), so you can rerun one code and keep the others.
-``ACCURACY_MINUTES`` then applies to each code in turn. The two targets
-share the batch folder, so run one at a time.
+``ACCURACY_MINUTES`` then applies to each code in turn. ``ESTIMATE_CODES``,
+``ESTIMATE_ISI``, ``ESTIMATE_MODE``, ``ESTIMATE_PERIODS`` and
+``ESTIMATE_POINTS_CODE`` do the same for ``make accuracy-estimate``, which
+writes one section for all its codes. The three targets share the batch
+folder, so run one at a time.
