@@ -77,6 +77,7 @@ make lint test elab mutants coverage formal
 | `make coverage` | Line, branch and cover-point coverage from the Verilator runs |
 | `make accuracy` | Bit-exact model against the floating-point model |
 | `make accuracy-cancel` | The same with interference cancellation on the tap set `ftn050_m3`, and the gain over decoding without the extra taps |
+| `make accuracy-estimate` | The same with pilot-aided tap estimation in mode 3 on `ftn050_m3`, the loss against the profile's taps and the loss with a preamble of M = 2 |
 | `make synth` | Full-size synthesis at the slow corner |
 | `make pnr` | Reduced build through synthesis, place and route, and the equivalence check (`make pnr-synth`, `make pnr-layout`, `make pnr-eq`) |
 | `make gls-smoke`, `gls-reset`, `gls-short`, `gls-random` | Top-level tests on the synthesized netlist of the reduced build |
@@ -106,6 +107,11 @@ target in the last column.
 | Gain of cancellation at FER 1e-2, `t10240`, `ftn050_m3`, same frames without the extra taps | | 0.089 dB (95% interval 0.070 to 0.103), 100 frame errors at every bracketing point | `make accuracy-cancel` |
 | Loss of the bit-exact model with cancellation at FER 1e-2, `r05_8192`, `ftn050_m3` | at most 0.2 dB | 0.078 dB (95% interval 0.040 to 0.115), 100 frame errors at every bracketing point, 97,140 frames in all | `make accuracy-cancel` |
 | Gain of cancellation at FER 1e-2, `r05_8192`, `ftn050_m3`, same frames without the extra taps | | bit-exact 0.127 dB (95% interval -0.027 to 0.172), floating-point 0.089 dB (0.051 to 0.132), 100 frame errors at every bracketing point | `make accuracy-cancel` |
+| Loss of the bit-exact model with tap estimation (mode 3, M = 8) at FER 1e-2, `t10240`, `ftn050_m3` | at most 0.2 dB | -0.009 dB (95% interval -0.028 to 0.005), 100 frame errors at every bracketing point (bit-exact 7,320 and 14,760 frames at 5.10 and 5.13 dB, floating-point 7,440 and 11,160 frames at the same points) | `make accuracy-estimate` |
+| Loss of tap estimation against the profile's taps, bit-exact, `t10240`, `ftn050_m3`, same frames | | 0.328 dB (95% interval 0.318 to 0.339), 100 frame errors at every bracketing point | `make accuracy-estimate` |
+| Loss of the bit-exact model with a preamble of M = 2, against the floating-point model at M = 8, `t10240`, `ftn050_m3` | | 1.049 dB (95% interval 0.968 to 1.113), 100 frame errors at every bracketing point | `make accuracy-estimate` |
+| Loss of the bit-exact model with tap estimation (mode 3, M = 8) at FER 1e-2, `r05_8192`, `ftn050_m3` | at most 0.2 dB | 0.062 dB (95% interval 0.028 to 0.116), 100 frame errors at every bracketing point (bit-exact 5,190 and 10,350 frames at 4.10 and 4.20 dB, floating-point 8,220 and 14,460 frames at the same points) | `make accuracy-estimate` |
+| Loss of tap estimation against the profile's taps and loss at M = 2, `r05_8192`, `ftn050_m3` | | not measured, the two models were not run on this code | `make accuracy-estimate` |
 | SRAM at N = 16,384 | at most 1.5 Mbit | 1,472,192 bits | table below |
 | Line and branch coverage | at least 90% | 100% of 1,858 lines, 100% of 774 branches | `make coverage` |
 | Cover points | every point of the test plan | 25 of 25 | `make coverage` |
@@ -228,6 +234,9 @@ Against the specification's targets (figures in Measured results):
   status within 2.66 N of the last sample.
 - Accuracy: 0.045 dB loss on `t10240` and 0.087 dB on `r05_8192`, against
   a limit of 0.2 dB.
+- Accuracy with tap estimation (mode 3, M = 8, `ftn050_m3`): -0.009 dB loss
+  on `t10240` and 0.062 dB on `r05_8192`, both within the 0.2 dB limit at the
+  upper end of the 95% interval.
 - SRAM: 1,472,192 bits, against 1.5 Mbit.
 - Full-size synthesis meets 320 MHz at the slow corner, by 7.4 ps in the
   layout estimate.
@@ -258,6 +267,7 @@ Other open items:
 | Energy table | Ready 66 cycles after a pass starts, not within its budget of 64 (`make test-eq-full-sim`). The pass still meets 0.4 N. |
 | Timing margin | Full-size synthesis meets the layout estimate by 2.7 ps, on the port path from `rst_n` through the reset fan-out to `s_axis_desc_tready`, which the reset rule of `doc/interface.rst` makes combinational. The layout of the reduced build meets it with more than 750 ps. The energy table path before repair has read between +29 and +220 ps from run to run without any change to the equalizer. |
 | Accuracy of cancellation on `r05_8192` | The loss passes, but the bit-exact gain of cancellation, 0.127 dB, has a 95% interval of -0.027 to 0.172 dB. The bit-exact model without extra taps has almost the same FER at 3.90 and 4.00 dB (1.15e-2 and 1.01e-2), so its crossing has a long lower tail. The floating-point gain, 0.089 dB (0.051 to 0.132), is above zero. More errors at those points would narrow the bit-exact gain (`make accuracy-cancel`, `dv/accuracy/results.rst`). The figures of `t10240` come from the earlier run, which also measured `r05_2048` and left its loss undecided. The run covers `ftn050_m3` only, not the `_m2` or tau 0.55 sets. |
+| Reported losses of tap estimation on `r05_8192` | The loss against the profile's taps (0.328 dB) and the loss at M = 2 (1.049 dB) were measured on `t10240` only. On `r05_8192` only the floating-point and bit-exact models with estimation ran (`make accuracy-estimate`). |
 | Cancellation with strong extra taps | In the model, hand-made extra taps as large as the main tap (for example -30+24j after `ftn080_m3`, 10 dB) left more unsatisfied checks with cancellation than without, in every frame tried. The gain is measured only on `ftn050_m3`, whose extra taps hold 1.9 % of the response energy. |
 | Cancellation cover points | `cov_cancel_backward_boundary`, `cov_cancel_engine1_warmup` and `cov_cancel_engine_boundary` count a step with a nonzero context whether or not its extra taps are nonzero, so a hit does not show that a sample was changed at that step. The four front ends share each point. |
 | Equivalence of `srg_cancel` alone | The unit-by-unit check of the layout gave no answer for `srg_cancel` in 2,220 s. The whole synthesized netlist, `srg_cancel` included, is proved equal to the RTL with the synthesis stage files as hints (`syn/README.rst`). |
