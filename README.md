@@ -89,6 +89,7 @@ results and each leaves cores free while its longest job runs alone.
 | `make coverage` | Line, branch and cover-point coverage from the Verilator runs |
 | `make accuracy` | Bit-exact model against the floating-point model |
 | `make accuracy-cancel` | The same with interference cancellation on the tap set `ftn050_m3`, and the gain over decoding without the extra taps |
+| `make accuracy-estimate` | The same with pilot-aided tap estimation in mode 3 on `ftn050_m3`, the loss against the profile's taps and the loss with a preamble of M = 2 |
 | `make synth` | Full-size synthesis at the slow corner |
 | `make pnr` | Reduced build through synthesis, place and route, and the equivalence check (`make pnr-synth`, `make pnr-layout`, `make pnr-eq`) |
 | `make gls-smoke`, `gls-reset`, `gls-short`, `gls-pilot_modes`, `gls-random` | Top-level tests on the synthesized netlist of the reduced build |
@@ -119,6 +120,11 @@ target in the last column.
 | Gain of cancellation at FER 1e-2, `t10240`, `ftn050_m3`, same frames without the extra taps | | 0.089 dB (95% interval 0.070 to 0.103), 100 frame errors at every bracketing point | `make accuracy-cancel` |
 | Loss of the bit-exact model with cancellation at FER 1e-2, `r05_8192`, `ftn050_m3` | at most 0.2 dB | 0.078 dB (95% interval 0.040 to 0.115), 100 frame errors at every bracketing point, 97,140 frames in all | `make accuracy-cancel` |
 | Gain of cancellation at FER 1e-2, `r05_8192`, `ftn050_m3`, same frames without the extra taps | | bit-exact 0.127 dB (95% interval -0.027 to 0.172), floating-point 0.089 dB (0.051 to 0.132), 100 frame errors at every bracketing point | `make accuracy-cancel` |
+| Loss of the bit-exact model with tap estimation (mode 3, M = 8) at FER 1e-2, `t10240`, `ftn050_m3` | at most 0.2 dB | -0.009 dB (95% interval -0.028 to 0.005), 100 frame errors at every bracketing point (bit-exact 7,320 and 14,760 frames at 5.10 and 5.13 dB, floating-point 7,440 and 11,160 frames at the same points) | `make accuracy-estimate` |
+| Loss of tap estimation against the profile's taps, bit-exact, `t10240`, `ftn050_m3`, same frames | | 0.328 dB (95% interval 0.318 to 0.339), 100 frame errors at every bracketing point | `make accuracy-estimate` |
+| Loss of the bit-exact model with a preamble of M = 2, against the floating-point model at M = 8, `t10240`, `ftn050_m3` | | 1.049 dB (95% interval 0.968 to 1.113), 100 frame errors at every bracketing point | `make accuracy-estimate` |
+| Loss of the bit-exact model with tap estimation (mode 3, M = 8) at FER 1e-2, `r05_8192`, `ftn050_m3` | at most 0.2 dB | 0.062 dB (95% interval 0.028 to 0.116), 100 frame errors at every bracketing point (bit-exact 5,190 and 10,350 frames at 4.10 and 4.20 dB, floating-point 8,220 and 14,460 frames at the same points) | `make accuracy-estimate` |
+| Loss of tap estimation against the profile's taps and loss at M = 2, `r05_8192`, `ftn050_m3` | | not measured, the two models were not run on this code | `make accuracy-estimate` |
 | SRAM at N = 16,384 | at most 1.5 Mbit | 1,472,192 bits | table below |
 | Line and branch coverage | at least 90% | 100% of 2,012 lines, 100% of 846 branches | `make coverage` |
 | Cover points | every point of the test plan | 40 of 41; `cov_est_hold_fill` cannot be reached and is listed in `dv/known_issues.txt` | `make coverage` |
@@ -281,6 +287,9 @@ Against the specification's targets (figures in Measured results):
   status within 2.66 N of the last sample.
 - Accuracy: 0.045 dB loss on `t10240` and 0.087 dB on `r05_8192`, against
   a limit of 0.2 dB.
+- Accuracy with tap estimation (mode 3, M = 8, `ftn050_m3`): -0.009 dB loss
+  on `t10240` and 0.062 dB on `r05_8192`, both within the 0.2 dB limit at the
+  upper end of the 95% interval.
 - SRAM: 1,472,192 bits, against 1.5 Mbit.
 - Full-size synthesis meets 320 MHz at the slow corner, by 7.4 ps in the
   layout estimate.
@@ -311,6 +320,7 @@ Other open items:
 | Energy table | Ready 66 cycles after a pass starts, not within its budget of 64 (`make test-eq-full-sim`). The pass still meets 0.4 N. |
 | Timing margin | Full-size synthesis meets the layout estimate by 69.4 ps, on the energy table paths. Before repair two ends of the decoder's read address miss by up to 27.1 ps (TNS -52.1 ps), although no RTL on that path changed since release 1.1, where the same end had +95.6 ps (`make synth`). Synthesis of the larger design maps the path's 14 adders into slower cells. A register after the divide in the interleaver's address would remove the path but changes the read latency of the exchange contexts, and was not done. The energy table path before repair has read between +29 and +220 ps from run to run without any change to the equalizer. The layout of the reduced build meets setup with more than 770 ps. |
 | Accuracy of cancellation on `r05_8192` | The loss passes, but the bit-exact gain of cancellation, 0.127 dB, has a 95% interval of -0.027 to 0.172 dB. The bit-exact model without extra taps has almost the same FER at 3.90 and 4.00 dB (1.15e-2 and 1.01e-2), so its crossing has a long lower tail. The floating-point gain, 0.089 dB (0.051 to 0.132), is above zero. More errors at those points would narrow the bit-exact gain (`make accuracy-cancel`, `dv/accuracy/results.rst`). The figures of `t10240` come from the earlier run, which also measured `r05_2048` and left its loss undecided. The run covers `ftn050_m3` only, not the `_m2` or tau 0.55 sets. |
+| Reported losses of tap estimation on `r05_8192` | The loss against the profile's taps (0.328 dB) and the loss at M = 2 (1.049 dB) were measured on `t10240` only. On `r05_8192` only the floating-point and bit-exact models with estimation ran (`make accuracy-estimate`). |
 | Cancellation with strong extra taps | In the model, hand-made extra taps as large as the main tap (for example -30+24j after `ftn080_m3`, 10 dB) left more unsatisfied checks with cancellation than without, in every frame tried. The gain is measured only on `ftn050_m3`, whose extra taps hold 1.9 % of the response energy. |
 | Cancellation cover points | The three context points count only steps at which the front end changed the sample, but `cov_cancel_backward_boundary` takes offsets up to L+3 of a window's lowest word. Above offset L some context pairs come from the word itself, so a hit there need not involve the hand-off. The point also counts the backward streams of both engines together (`doc/verification.rst`, section Coverage). |
 | Estimate hold at the top level | In `tb-pilot_slots` the descriptor that waits for the slot of a frame rejected at its first data sample is accepted 7 to 8 cycles after that frame's last pilot, after the estimate write, which comes 2 cycles after the last pilot. The test shows that the waiting frame decodes with its own taps, but not that the hold is what keeps the write away from it. The hold is shown by `test-flow-preamble`, which fails unless rejections leave in the cycle after their own estimate, by the checker `srg_est_chk` in every simulation, and by the `ingress` task of `make formal`, which finds a counterexample when the hold is removed. |
