@@ -219,6 +219,12 @@ below passes its tests, synthesis, layout, equivalence and gate-level runs
   frame with the estimated taps 0 to L, and mode 3 also cancels with the
   estimated extra taps. Results 3 and 4 count from the preamble and data
   together (`doc/interface.rst`, section Tap estimation).
+- Accuracy with estimation (mode 3, M = 8, `ftn050_m3`): the bit-exact
+  model loses -0.009 dB (95% interval -0.028 to 0.005) on `t10240` and
+  0.062 dB (0.028 to 0.116) on `r05_8192` against the floating-point model
+  with the same estimator, within the 0.2 dB limit. Estimated taps cost
+  0.328 dB on `t10240` against the profile's own taps, and a preamble of
+  M = 2 costs 1.049 dB.
 - The estimate is written into the frame's own tap snapshot, and a frame
   leaves intake only after that write is done or dropped, so the write can
   never reach the next frame in the same slot.
