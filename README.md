@@ -223,8 +223,9 @@ below passes its tests, synthesis, layout, equivalence and gate-level runs
   model loses -0.009 dB (95% interval -0.028 to 0.005) on `t10240` and
   0.062 dB (0.028 to 0.116) on `r05_8192` against the floating-point model
   with the same estimator, within the 0.2 dB limit. Estimated taps cost
-  0.328 dB on `t10240` against the profile's own taps, and a preamble of
-  M = 2 costs 1.049 dB.
+  0.328 dB on `t10240` against the profile's own taps, and with a preamble
+  of M = 2 the bit-exact model loses 1.049 dB against the floating-point
+  model at M = 8.
 - The estimate is written into the frame's own tap snapshot, and a frame
   leaves intake only after that write is done or dropped, so the write can
   never reach the next frame in the same slot.
