@@ -545,9 +545,9 @@ loss itself is over the limit, the loss is missed. A run that is cut short,
 or that leaves a crossing unbracketed or a bracketing point with fewer than
 100 frame errors, is undecided as well. The report gives each code one of
 these three words, and both targets exit with an error unless every loss
-passes. The release section and the ``t10240`` cancellation section of
-``dv/accuracy/results.rst`` were written before this rule and say "meets
-it" in place of a verdict. Every loss in them passes the rule.
+passes. The release section of ``dv/accuracy/results.rst`` was written
+before this rule and says "meets it" in place of a verdict. Both of its
+losses pass the rule.
 
 The last run gave the figures below, with the tables of every point in
 ``dv/accuracy/results.rst``. Every bracketing point of both codes holds at
@@ -587,12 +587,13 @@ Code          Loss (95 % interval)             Verdict  Bit-exact gain of cancel
 ``r05_8192``  0.078 dB (0.040 to 0.115 dB)     pass     0.127 dB (-0.027 to 0.172 dB)
 ============  ===============================  =======  ===============================
 
-The section of ``t10240`` comes from an earlier run that also measured
-``r05_2048``. That code was replaced by ``r05_8192``, because its bit-exact
-points around FER 1e-2 were too close in FER to settle the loss, and its
-part was taken out of the section. On ``r05_8192`` the run decoded 97,140
-frames in about 90 minutes on four jobs, at 5 to 9 s for a batch of 30
-frames on a shared machine.
+An earlier run measured ``r05_2048`` in place of ``r05_8192``. Its bit-exact
+points around FER 1e-2 were too close in FER to settle the loss (-0.008 dB,
+95 % interval -0.242 to 0.206 dB), so ``r05_8192`` replaced it. The rerun of
+``t10240`` gave the tables of that earlier run again, point for point, in
+about 60 minutes on four jobs after half an hour on two. On
+``r05_8192`` the run decoded 97,140 frames in about 85 minutes on four jobs,
+at 4 to 9 s for a batch of 30 frames on a shared machine.
 
 On ``r05_8192`` the bit-exact model without extra taps has almost the same
 FER at 3.90 and 4.00 dB (1.15e-2 and 1.01e-2). Its crossing, from the points

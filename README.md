@@ -257,7 +257,7 @@ Other open items:
 | Proof sizes | The flow proof is at N = 64 with passes of at most 2 cycles, and its wait bound is proved at that size only. The hazard proof takes Z = 32 with up to 4 block columns, 3 layers and 7 entries, and reset only in the first cycle. No proof covers the cancellation hand-off. Bound checkers assert it in every simulation. |
 | Energy table | Ready 66 cycles after a pass starts, not within its budget of 64 (`make test-eq-full-sim`). The pass still meets 0.4 N. |
 | Timing margin | Full-size synthesis meets the layout estimate by 2.7 ps, on the port path from `rst_n` through the reset fan-out to `s_axis_desc_tready`, which the reset rule of `doc/interface.rst` makes combinational. The layout of the reduced build meets it with more than 750 ps. The energy table path before repair has read between +29 and +220 ps from run to run without any change to the equalizer. |
-| Accuracy of cancellation on `r05_8192` | The loss passes, but the bit-exact gain of cancellation, 0.127 dB, has a 95% interval of -0.027 to 0.172 dB. The bit-exact model without extra taps has almost the same FER at 3.90 and 4.00 dB (1.15e-2 and 1.01e-2), so its crossing has a long lower tail. The floating-point gain, 0.089 dB (0.051 to 0.132), is above zero. More errors at those points would narrow the bit-exact gain (`make accuracy-cancel`, `dv/accuracy/results.rst`). The figures of `t10240` come from the earlier run, which also measured `r05_2048` and left its loss undecided. The run covers `ftn050_m3` only, not the `_m2` or tau 0.55 sets. |
+| Accuracy of cancellation on `r05_8192` | The loss passes, but the bit-exact gain of cancellation, 0.127 dB, has a 95% interval of -0.027 to 0.172 dB. The bit-exact model without extra taps has almost the same FER at 3.90 and 4.00 dB (1.15e-2 and 1.01e-2), so its crossing has a long lower tail. The floating-point gain, 0.089 dB (0.051 to 0.132), is above zero. More errors at those points would narrow the bit-exact gain (`make accuracy-cancel`, `dv/accuracy/results.rst`). An earlier run on `r05_2048` left its loss undecided (-0.008 dB, interval -0.242 to 0.206 dB), and `r05_8192` replaced that code. The run covers `ftn050_m3` only, not the `_m2` or tau 0.55 sets. |
 | Cancellation with strong extra taps | In the model, hand-made extra taps as large as the main tap (for example -30+24j after `ftn080_m3`, 10 dB) left more unsatisfied checks with cancellation than without, in every frame tried. The gain is measured only on `ftn050_m3`, whose extra taps hold 1.9 % of the response energy. |
 | Cancellation cover points | `cov_cancel_backward_boundary`, `cov_cancel_engine1_warmup` and `cov_cancel_engine_boundary` count a step with a nonzero context whether or not its extra taps are nonzero, so a hit does not show that a sample was changed at that step. The four front ends share each point. |
 | Equivalence of `srg_cancel` alone | The unit-by-unit check of the layout gave no answer for `srg_cancel` in 2,220 s. The whole synthesized netlist, `srg_cancel` included, is proved equal to the RTL with the synthesis stage files as hints (`syn/README.rst`). |
