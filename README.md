@@ -326,7 +326,7 @@ Other open items:
 | Proof sizes | The flow proof is at N = 64 with passes of at most 2 cycles, and its wait bound is proved at that size only. The hazard proof takes Z = 32 with up to 4 block columns, 3 layers and 7 entries, and reset only in the first cycle. No proof covers the cancellation hand-off. Bound checkers assert it in every simulation. |
 | Energy table | Ready 66 cycles after a pass starts, not within its budget of 64 (`make test-eq-full-sim`). The pass still meets 0.4 N. |
 | Timing margin | Full-size synthesis meets the layout estimate by 69.4 ps, on the energy table paths. Before repair two ends of the decoder's read address miss by up to 27.1 ps (TNS -52.1 ps), although no RTL on that path changed since release 1.1, where the same end had +95.6 ps (`make synth`). Synthesis of the larger design maps the path's 14 adders into slower cells. A register after the divide in the interleaver's address would remove the path but changes the read latency of the exchange contexts, and was not done. The energy table path before repair has read between +29 and +220 ps from run to run without any change to the equalizer. The layout of the reduced build meets setup with more than 770 ps. |
-| Accuracy of cancellation on `r05_8192` | The loss passes, but the bit-exact gain of cancellation, 0.127 dB, has a 95% interval of -0.027 to 0.172 dB. The bit-exact model without extra taps has almost the same FER at 3.90 and 4.00 dB (1.15e-2 and 1.01e-2), so its crossing has a long lower tail. The floating-point gain, 0.089 dB (0.051 to 0.132), is above zero. More errors at those points would narrow the bit-exact gain (`make accuracy-cancel`, `dv/accuracy/results.rst`). The figures of `t10240` come from the earlier run, which also measured `r05_2048` and left its loss undecided. The run covers `ftn050_m3` only, not the `_m2` or tau 0.55 sets. |
+| Accuracy of cancellation on `r05_8192` | The loss passes, but the bit-exact gain of cancellation, 0.127 dB, has a 95% interval of -0.027 to 0.172 dB. The bit-exact model without extra taps has almost the same FER at 3.90 and 4.00 dB (1.15e-2 and 1.01e-2), so its crossing has a long lower tail. The floating-point gain, 0.089 dB (0.051 to 0.132), is above zero. More errors at those points would narrow the bit-exact gain (`make accuracy-cancel`, `dv/accuracy/results.rst`). An earlier run on `r05_2048` left its loss undecided (-0.008 dB, interval -0.242 to 0.206 dB), and `r05_8192` replaced that code. The run covers `ftn050_m3` only, not the `_m2` or tau 0.55 sets. |
 | Reported losses of tap estimation on `r05_8192` | The loss against the profile's taps (0.328 dB) and the loss at M = 2 (1.049 dB) were measured on `t10240` only. On `r05_8192` only the floating-point and bit-exact models with estimation ran (`make accuracy-estimate`). |
 | Cancellation with strong extra taps | In the model, hand-made extra taps as large as the main tap (for example -30+24j after `ftn080_m3`, 10 dB) left more unsatisfied checks with cancellation than without, in every frame tried. The gain is measured only on `ftn050_m3`, whose extra taps hold 1.9 % of the response energy. |
 | Cancellation cover points | The three context points count only steps at which the front end changed the sample, but `cov_cancel_backward_boundary` takes offsets up to L+3 of a window's lowest word. Above offset L some context pairs come from the word itself, so a hit there need not involve the hand-off. The point also counts the backward streams of both engines together (`doc/verification.rst`, section Coverage). |
