@@ -50,8 +50,12 @@ sim_elab = $(SIM) sim --lint-only $(call tool_files,$(1)) --top $(2) $(SIM_FLAGS
 # per test where a testbench needs a warning waived. VL_COVERAGE=1 adds line
 # and branch coverage, written to BUILDDIR/coverage.dat.
 # The C++ is compiled without optimization. The top-level testbench puts
-# every test into one coroutine of some 150,000 lines, which took over
-# 20 minutes to compile at the default -Os, and the runs are short.
+# every test into one coroutine, of some 150,000 lines before the tap
+# estimation tests and about 330,000 lines with them, which took over 20
+# minutes to compile at the default -Os even at the smaller size, and the
+# runs are short. Tasks cannot be kept out of it, because the simulator
+# refuses a task that is not inlined when it reads the testbench's own
+# variables.
 VL_JOBS         ?= 2
 VL_OPT          ?= -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 VL_FLAGS        ?= --x-assign unique --x-initial unique -j $(VL_JOBS) $(VL_OPT)
