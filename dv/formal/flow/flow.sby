@@ -58,14 +58,14 @@ loop_ind: smtbmc bitwuzla
 ingress: abc pdr
 
 [script]
-joint: read_slang -D SRG_REDUCED -D FLOW_INVARIANTS -I . --top flow_formal srg_preamble.v srg_ingress.v srg_loop.v srg_egress.v srg_ram_free.v flow_formal.sv
-joint_cover: read_slang -D SRG_REDUCED -D FLOW_COVER_EARLY -I . --top flow_formal srg_preamble.v srg_ingress.v srg_loop.v srg_egress.v srg_ram_free.v flow_formal.sv
-joint_cover_late: read_slang -D SRG_REDUCED -D FLOW_COVER_LATE -I . --top flow_formal srg_preamble.v srg_ingress.v srg_loop.v srg_egress.v srg_ram_free.v flow_formal.sv
-joint_cover_long: read_slang -D SRG_REDUCED -D FLOW_COVER_LATE -D FLOW_COVER_LONG -I . --top flow_formal srg_preamble.v srg_ingress.v srg_loop.v srg_egress.v srg_ram_free.v flow_formal.sv
-progress: read_slang -D SRG_REDUCED -D FLOW_INVARIANTS -D FLOW_PROGRESS -I . --top flow_formal srg_preamble.v srg_ingress.v srg_loop.v srg_egress.v srg_ram_free.v flow_formal.sv
+joint: read_slang -D SRG_REDUCED -D FLOW_INVARIANTS -I . --top flow_formal srg_preamble.v srg_ingress.v srg_loop.v srg_egress.v srg_ram_free.v srg_pilot_standin.sv flow_formal.sv
+joint_cover: read_slang -D SRG_REDUCED -D FLOW_COVER_EARLY -I . --top flow_formal srg_preamble.v srg_ingress.v srg_loop.v srg_egress.v srg_ram_free.v srg_pilot_standin.sv flow_formal.sv
+joint_cover_late: read_slang -D SRG_REDUCED -D FLOW_COVER_LATE -I . --top flow_formal srg_preamble.v srg_ingress.v srg_loop.v srg_egress.v srg_ram_free.v srg_pilot_standin.sv flow_formal.sv
+joint_cover_long: read_slang -D SRG_REDUCED -D FLOW_COVER_LATE -D FLOW_COVER_LONG -I . --top flow_formal srg_preamble.v srg_ingress.v srg_loop.v srg_egress.v srg_ram_free.v srg_pilot_standin.sv flow_formal.sv
+progress: read_slang -D SRG_REDUCED -D FLOW_INVARIANTS -D FLOW_PROGRESS -I . --top flow_formal srg_preamble.v srg_ingress.v srg_loop.v srg_egress.v srg_ram_free.v srg_pilot_standin.sv flow_formal.sv
 egress_ind: read_slang -D SRG_REDUCED -D EGRESS_INVARIANTS -I . --top egress_formal srg_egress.v egress_formal.sv
 loop_ind: read_slang -D SRG_REDUCED -D LOOP_INVARIANTS -I . --top loop_formal srg_loop.v loop_formal.sv
-ingress: read_slang -D SRG_REDUCED -I . --top ingress_formal srg_preamble.v srg_ingress.v srg_ram_free.v ingress_formal.sv
+ingress: read_slang -D SRG_REDUCED -I . --top ingress_formal srg_preamble.v srg_ingress.v srg_ram_free.v srg_pilot_standin.sv ingress_formal.sv
 setundef -undriven -anyseq
 joint: prep -top flow_formal
 joint_cover: prep -top flow_formal
@@ -89,6 +89,7 @@ setundef -anyseq
 ../../../rtl/srg_loop.v
 ../../../rtl/srg_egress.v
 srg_ram_free.v
+srg_pilot_standin.sv
 flow_formal.sv
 egress_formal.sv
 loop_formal.sv

@@ -268,29 +268,29 @@ module flow_formal (
     wire [SLOT_W-1:0]                pilot_slot;
     wire [15:0]                      pilot_tag;
 
-    // Estimator stand-in
-    //
-    // It keeps the timing of srg_pilot: est_valid two cycles after
-    // pilot_last, with its slot and mode, dropped by an abort in either
-    // cycle or by reset. The taps are left free.
-    reg  [1:0]                       est_pipe_valid;
-    reg  [SLOT_W-1:0]                est_pipe_slot[0:1];
-    reg  [1:0]                       est_pipe_mode[0:1];
-    wire                             est_valid;
+    // Estimator stand-in with the timing of srg_pilot
+    wire [1:0]        est_pipe_valid;
+    wire [SLOT_W-1:0] est_pipe_slot[0:1];
+    wire [1:0]        est_pipe_mode[0:1];
+    wire              est_valid;
 
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            est_pipe_valid <= 2'b00;
-        end else begin
-            est_pipe_valid <= {est_pipe_valid[0] & ~ctrl_abort, pilot_valid & pilot_last & ~ctrl_abort};
-        end
-        est_pipe_slot[0] <= pilot_slot;
-        est_pipe_mode[0] <= pilot_mode;
-        est_pipe_slot[1] <= est_pipe_slot[0];
-        est_pipe_mode[1] <= est_pipe_mode[0];
-    end
-
-    assign est_valid = est_pipe_valid[1] & ~ctrl_abort;
+    srg_pilot_standin #(
+        .SLOT_W(SLOT_W)
+    ) u_estimator (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .abort      (ctrl_abort),
+        .pilot_valid(pilot_valid),
+        .pilot_last (pilot_last),
+        .pilot_slot (pilot_slot),
+        .pilot_mode (pilot_mode),
+        .pipe_valid (est_pipe_valid),
+        .pipe_slot0 (est_pipe_slot[0]),
+        .pipe_slot1 (est_pipe_slot[1]),
+        .pipe_mode0 (est_pipe_mode[0]),
+        .pipe_mode1 (est_pipe_mode[1]),
+        .est_valid  (est_valid)
+    );
 
     assign eq_sym_rd_addr = {`SRG_SLOT_ADDR_W{1'b0}};
     assign snap_rd_addr   = {`SRG_ENT_ADDR_W{1'b0}};
