@@ -71,9 +71,22 @@
 `define SRG_SLOT_ADDR_W      (`SRG_NMAX_LOG2 - 5)
 `define SRG_SLOT_DATA_W      (`SRG_SYMS_PER_WORD * 16)
 
-// Exchange context, 32 LLRs (16 symbols) a word
+// Exchange codes: a sign bit over a magnitude index
+//
+// A code stands for plus or minus one of the magnitudes of its table. Entry q
+// of a table sits at bits [5q+4:5q], entry 0 is zero and the entries rise.
+`define SRG_XCODE_IDX_W      3
+`define SRG_XCODE_W          (`SRG_XCODE_IDX_W + 1)
+`define SRG_XCODE_SIGN       (`SRG_XCODE_IDX_W)
+`define SRG_XCODE_LEVELS     (1 << `SRG_XCODE_IDX_W)
+`define SRG_XCODE_MAG_W      (`SRG_LLR_W - 1)
+`define SRG_XCODE_TABLE_W    (`SRG_XCODE_LEVELS * `SRG_XCODE_MAG_W)
+`define SRG_LAMBDA_E         {5'd31, 5'd22, 5'd16, 5'd11, 5'd7, 5'd4, 5'd2, 5'd0}
+`define SRG_LAMBDA_D         {5'd31, 5'd22, 5'd16, 5'd11, 5'd7, 5'd4, 5'd2, 5'd0}
+
+// Exchange context, 32 codes (16 symbols) a word
 `define SRG_XC_LLRS          32
-`define SRG_XC_DATA_W        (`SRG_XC_LLRS * `SRG_LLR_W)
+`define SRG_XC_DATA_W        (`SRG_XC_LLRS * `SRG_XCODE_W)
 `define SRG_XC_WORDS         (`SRG_NMAX / `SRG_XC_LLRS)
 `define SRG_XC_ADDR_W        (`SRG_NMAX_LOG2 - 5)
 

@@ -17,6 +17,8 @@ rtl/srg_acs_bwd.v
 rtl/srg_acs_pick.v
 rtl/srg_llr.v
 rtl/srg_llr_ext.v
+rtl/srg_xc_coder.v
+rtl/srg_xc_expander.v
 rtl/srg_bcjr_ctl.v
 rtl/srg_eq.v
 rtl/srg_ileave.v
