@@ -119,6 +119,33 @@ int srg_soft_value(int llr);
 void srg_cancel(const srg_build_t *build, const srg_isi_t *isi, int nsym, const int8_t *y,
                 const int8_t *apriori, int8_t *y_out);
 
+/* Exchange codes: a sign bit over a 3-bit magnitude index. The equalizer's extrinsic
+   LLRs are stored with table lambda_E, the decoder's with lambda_D. */
+#define SRG_XCODE_IDX_W   3
+#define SRG_XCODE_LEVELS  (1 << SRG_XCODE_IDX_W)
+#define SRG_XCODE_SIGN    SRG_XCODE_LEVELS
+#define SRG_XC_FROM_EQ    0
+#define SRG_XC_FROM_DEC   1
+
+/* Table in force and table of the specification of a direction */
+const int *srg_xc_table(int direction);
+const int *srg_xc_spec_table(int direction);
+
+/* Code of a value (-31 to 31) and value of a code */
+int srg_xc_code(int direction, int value);
+int srg_xc_expand(int direction, int code);
+
+/* Value read back after an exchange write of value */
+int srg_xc_store(int direction, int value);
+
+/* Keep the 6-bit values in the exchange (1) or code them (0, the default).
+   The accuracy run uses 6-bit storage to measure the cost of compression. */
+void srg_xc_set_full(int full);
+
+/* Replace both tables, for choosing tables in short runs; -1 when a table is
+   not zero first, rising and at most 31 */
+int srg_xc_set_tables(const int e[SRG_XCODE_LEVELS], const int d[SRG_XCODE_LEVELS]);
+
 /* Case files (dv/tests/cases): 0 on success, -1 with a message on stderr */
 int srg_code_load_file(const char *path, srg_code_t *code);
 int srg_isi_load_file(const char *path, srg_isi_t *isi);

@@ -12,6 +12,7 @@ static void usage(void)
             "usage: srg_model_cli --code F.code --isi F.isi --sym F.sym --desc HEX\n"
             "                     [--mem 2|3] [--out PREFIX] [--no-extra]\n"
             "                     [--est HEX [--seq HEX] [--profile-taps]]\n"
+            "                     [--store-6bit | --tables E0,..,E7/D0,..,D7]\n"
             "       srg_model_cli --check F.code [--mem 2|3]\n"
             "Decodes one frame. F.sym holds one sample a line as 4 hex digits (Q in the\n"
             "high byte). The bits words go to PREFIX.bits and the status word to\n"
@@ -21,8 +22,36 @@ static void usage(void)
             "(default 78CCB400). With ESTIMATE set, F.sym starts with the preamble, and\n"
             "EST_TAPS_LO, EST_TAPS_HI, EST_EXTRA_LO, EST_EXTRA_HI and EST_INFO go to\n"
             "PREFIX.est, or to standard output after the bits. --profile-taps decodes\n"
-            "the data samples with the taps of F.isi whatever the mode.\n");
+            "the data samples with the taps of F.isi whatever the mode.\n"
+            "--store-6bit keeps the exchanged LLRs at 6 bits instead of coding them, and\n"
+            "--tables codes them with other magnitude tables; both serve accuracy runs.\n");
     exit(2);
+}
+
+/* Exchange tables from E0,..,E7/D0,..,D7 */
+static void set_tables(const char *text)
+{
+    int levels[2][SRG_XCODE_LEVELS];
+    const char *at = text;
+    int t;
+    int q;
+
+    for (t = 0; t < 2; t++) {
+        for (q = 0; q < SRG_XCODE_LEVELS; q++) {
+            char *end;
+            char want = q + 1 < SRG_XCODE_LEVELS ? ',' : (t == 0 ? '/' : '\0');
+
+            levels[t][q] = (int)strtol(at, &end, 10);
+            if (end == at || *end != want)
+                usage();
+            at = end + (want != '\0');
+        }
+    }
+    if (srg_xc_set_tables(levels[0], levels[1]) != 0) {
+        fprintf(stderr, "srg_model_cli: tables %s are not zero first, rising and at most 31\n",
+                text);
+        exit(2);
+    }
 }
 
 /* Read the samples of one frame, one 16-bit word a line */
@@ -92,6 +121,10 @@ int main(int argc, char **argv)
             no_extra = 1;
             continue;
         }
+        if (!strcmp(argv[i], "--store-6bit")) {
+            srg_xc_set_full(1);
+            continue;
+        }
         if (!strcmp(argv[i], "--profile-taps")) {
             profile_taps = 1;
             continue;
@@ -113,6 +146,8 @@ int main(int argc, char **argv)
             have_desc = 1;
         } else if (!strcmp(argv[i], "--est"))
             est_ctrl = (uint32_t)strtoul(argv[++i], NULL, 16) & 0x33u;
+        else if (!strcmp(argv[i], "--tables"))
+            set_tables(argv[++i]);
         else if (!strcmp(argv[i], "--seq"))
             seq = (uint32_t)strtoul(argv[++i], NULL, 16);
         else if (!strcmp(argv[i], "--mem")) {

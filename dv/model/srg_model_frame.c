@@ -41,7 +41,9 @@ void srg_frame_decode_full(const srg_build_t *build, const srg_code_t *code,
         /* Equalize with the a-priori LLRs held at the start of the pass */
         srg_eq_pass(build, isi, sigma, n / 2, y, pass == 1 ? NULL : apriori, eq_ext);
 
-        /* Deinterleave and decode */
+        /* Store the extrinsic LLRs as codes, deinterleave and decode */
+        for (i = 0; i < n; i++)
+            eq_ext[i] = (int8_t)srg_xc_store(SRG_XC_FROM_EQ, eq_ext[i]);
         for (i = 0; i < n; i++)
             lambda[i] = eq_ext[srg_ileave_pos(code, i)];
         stopped = srg_dec_pass(dec, lambda, pass == 1, inner, &stop_iter, dec_ext, decided,
@@ -62,9 +64,9 @@ void srg_frame_decode_full(const srg_build_t *build, const srg_code_t *code,
             break;
         }
 
-        /* Interleave the decoder output into the next a-priori LLRs */
+        /* Store the decoder output as codes, interleaved into the next a-priori LLRs */
         for (i = 0; i < n; i++)
-            apriori[srg_ileave_pos(code, i)] = dec_ext[i];
+            apriori[srg_ileave_pos(code, i)] = (int8_t)srg_xc_store(SRG_XC_FROM_DEC, dec_ext[i]);
     }
 
     /* Pack the information bits */
