@@ -27,7 +27,8 @@ import float_model  # noqa: E402
 CASES = os.path.join(HERE, "..", "tests", "cases")
 TARGET_FER = 1e-2
 LOSS_LIMIT_DB = 0.2
-MODELS = ("float", "fixed", "float-noextra", "fixed-noextra", "fixed-profile", "fixed-m2")
+MODELS = ("float", "fixed", "float-noextra", "fixed-noextra", "fixed-profile", "fixed-m2",
+          "fixed-6bit")
 REQUIRED = ("float", "fixed")
 ESTIMATION_ONLY = ("fixed-profile", "fixed-m2")
 SHORT_PERIODS = 2
@@ -36,12 +37,14 @@ HEADINGS = {"float": "Floating-point model", "fixed": "Bit-exact model",
             "float-noextra": "Floating-point model without extra taps",
             "fixed-noextra": "Bit-exact model without extra taps",
             "fixed-profile": "Bit-exact model with the profile's taps",
-            "fixed-m2": "Bit-exact model with a preamble of M = 2"}
+            "fixed-m2": "Bit-exact model with a preamble of M = 2",
+            "fixed-6bit": "Bit-exact model with 6-bit exchange storage"}
 LABELS = {"float": "Floating-point crossing", "fixed": "Bit-exact crossing",
           "float-noextra": "Floating-point crossing without extra taps",
           "fixed-noextra": "Bit-exact crossing without extra taps",
           "fixed-profile": "Bit-exact crossing with the profile's taps",
-          "fixed-m2": "Bit-exact crossing at M = 2"}
+          "fixed-m2": "Bit-exact crossing at M = 2",
+          "fixed-6bit": "Bit-exact crossing with 6-bit storage"}
 BOOTSTRAP_SEED = 1
 BOOTSTRAP_DRAWS = 20000
 
@@ -237,6 +240,10 @@ def run_fixed(opts, ebn0, batch, model):
         flags += ["--est", "%x" % est_word(opts, periods)]
     if model == "fixed-profile":
         flags.append("--profile-taps")
+    if model == "fixed-6bit":
+        flags.append("--store-6bit")
+    elif opts.tables:
+        flags += ["--tables", opts.tables]
     errors = converged = 0
     for frame in range(opts.batch):
         prefix = "%s_%d" % (out, frame)
@@ -389,6 +396,8 @@ def cache_dir(opts):
 def cache_file(p, batch):
     o = p.opts
     model = p.model + ("_e%dm%d" % (o.estimate, o.periods) if o.estimate else "")
+    if o.tables and p.model.startswith("fixed") and p.model != "fixed-6bit":
+        model += "_t" + o.tables.replace(",", "-").replace("/", "_")
     return os.path.join(o.cache, "%s_%s_%dx%d_%s_%.2f_s%d_b%d_%d.txt"
                         % (o.code, o.isi, o.outer, o.inner, model, p.ebn0, o.seed, o.batch, batch))
 
@@ -822,9 +831,27 @@ def parse_case(opts, words):
     if not opts.estimate and set(ESTIMATION_ONLY) & set(points):
         raise SystemExit("case %s: %s need --estimate"
                          % (words[0], " and ".join(sorted(set(ESTIMATION_ONLY) & set(points)))))
-    if not set(REQUIRED) <= set(points):
+    if not opts.candidate and not set(REQUIRED) <= set(points):
         raise SystemExit("case %s needs points for the float and fixed models" % words[0])
     return case_opts, points
+
+
+# Print the points and crossings of a candidate run
+def report_candidate(opts, cases, groups, rng, elapsed):
+    for case_opts, code_groups in zip(cases, groups):
+        for points in code_groups:
+            for p in points:
+                if p.frames:
+                    print("candidate: %s %s tables %s %.2f dB: %d errors in %d frames, FER %.2e"
+                          % (case_opts.code, p.model, opts.tables or "of the specification",
+                             p.ebn0, p.errors, p.frames, p.fer))
+            f = analyse(points, rng)
+            if f["cross"] is not None:
+                lo, hi = percentiles(f["draws"])
+                print("candidate: %s %s crossing %.3f dB (95 %% interval %.3f to %.3f)"
+                      % (case_opts.code, points[0].model, f["cross"], lo, hi))
+    print("candidate: this run took %.0f minutes on %d jobs" % (elapsed / 60, opts.jobs))
+    return 0
 
 
 def main():
@@ -848,6 +875,11 @@ def main():
                         help="estimation mode of every frame, 0 for no preamble")
     parser.add_argument("--periods", type=int, default=8, choices=(1, 2, 4, 8),
                         help="pilot periods M of the preamble")
+    parser.add_argument("--tables", help="exchange tables E0,..,E7/D0,..,D7 of the bit-exact models "
+                        "in place of the specification's, to compare candidates")
+    parser.add_argument("--candidate", action="store_true",
+                        help="run the bit-exact points alone and print their crossings, "
+                        "writing no results")
     parser.add_argument("--builder", required=True)
     parser.add_argument("--cli", required=True)
     parser.add_argument("--work", required=True)
@@ -877,6 +909,8 @@ def main():
 
     elapsed = sweep(opts, [g for code_groups in groups for g in code_groups])
     rng = np.random.default_rng(BOOTSTRAP_SEED)
+    if opts.candidate:
+        return report_candidate(opts, cases, groups, rng, elapsed)
     verdicts = {c.code: judge(c, g, rng) for c, g in zip(cases, groups)}
     write_results(opts, cases, groups, verdicts)
     print("accuracy: this run took %.0f minutes on %d jobs" % (elapsed / 60, opts.jobs))
