@@ -31,6 +31,7 @@ MODELS = ("float", "fixed", "float-noextra", "fixed-noextra", "fixed-profile", "
           "fixed-6bit")
 REQUIRED = ("float", "fixed")
 ESTIMATION_ONLY = ("fixed-profile", "fixed-m2")
+REPORTED_ONLY = ESTIMATION_ONLY + ("fixed-6bit",)
 SHORT_PERIODS = 2
 NUMBERS = {3: "three", 6: "six", 7: "seven"}
 HEADINGS = {"float": "Floating-point model", "fixed": "Bit-exact model",
@@ -352,6 +353,7 @@ class Point:
         self.finished = False
         self.dropped = False
         self.start = None
+        self.carried = None
 
     @property
     def name(self):
@@ -556,12 +558,13 @@ def judge(opts, groups_of_code, rng):
               "partial": [], "gain": difference(found, "fixed-noextra", "fixed"),
               "float_gain": difference(found, "float-noextra", "float"),
               "profile_loss": difference(found, "fixed", "fixed-profile"),
-              "short_loss": difference(found, "fixed-m2", "float")}
+              "short_loss": difference(found, "fixed-m2", "float"),
+              "storage_loss": difference(found, "fixed", "fixed-6bit")}
     for model in [m for m in MODELS if m in found]:
         f = found[model]
 
         # Keep the shortfalls of the reported estimation losses out of the verdict
-        short = result["partial"] if model in ESTIMATION_ONLY else result["short"]
+        short = result["partial"] if model in REPORTED_ONLY else result["short"]
         if f["cross"] is None:
             text = "%s: the %s crossing is not bracketed by measured points" % (opts.code, model)
             (result["failures"] if model in REQUIRED else short).append(text)
@@ -686,6 +689,21 @@ def write_results(opts, cases, groups, verdicts):
     lines.append("Eb/N0 is counted at each model's own taps, as in the test case guide. The "
                  "ranges of single points are Clopper-Pearson 95 % intervals.")
     lines.append("")
+    carried = sorted({(g[0].model, g[0].carried) for code_groups in groups for g in code_groups
+                      if g[0].carried})
+    if carried:
+        lines.append("The tables of %s were not run again. They are carried as they stood in "
+                     "section ``%s`` of this file, which an earlier run wrote with the same "
+                     "seed, batch size, error count and points. The floating-point model and "
+                     "the frame stream decode those frames as they did in that run, so a rerun "
+                     "gives the same counts. This run decoded %s again and got the same "
+                     "frames, errors and converged count."
+                     % (" and ".join("the %s" % HEADINGS[m].lower() for m, _ in carried),
+                        "``, ``".join(sorted({c for _, c in carried})),
+                        " and ".join("the point at %.2f dB of the %s on ``%s``"
+                                     % (p.ebn0, HEADINGS[p.model].lower(), p.opts.code)
+                                     for p in opts.rechecked)))
+        lines.append("")
     for code_opts, code_groups in zip(cases, groups):
         title = "Code %s" % code_opts.code
         lines += [title, "-" * len(title), ""]
@@ -722,7 +740,8 @@ def write_results(opts, cases, groups, verdicts):
                                    "float-noextra"),
                                   ("profile_loss", "Loss against the profile's taps",
                                    "fixed-profile"),
-                                  ("short_loss", "Loss at M = %d" % SHORT_PERIODS, "fixed-m2")):
+                                  ("short_loss", "Loss at M = %d" % SHORT_PERIODS, "fixed-m2"),
+                                  ("storage_loss", "Cost of the exchange codes", "fixed-6bit")):
             if model not in v["found"]:
                 continue
             if v[key] is None:
@@ -757,6 +776,12 @@ def write_results(opts, cases, groups, verdicts):
         lines.append("The loss against the profile's taps and the loss at M = %d are formed "
                      "in the same way. Their models are reported and not checked, and a "
                      "shortfall of theirs leaves the verdict below as it is." % SHORT_PERIODS)
+    if any("fixed-6bit" in v["found"] for v in verdicts.values()):
+        lines.append("")
+        lines.append("The bit-exact model with 6-bit exchange storage (``--store-6bit``) decodes "
+                     "the same frames with every exchanged LLR kept at its 6-bit value. The "
+                     "cost of the exchange codes is the bit-exact crossing minus its crossing, "
+                     "formed in the same way. It is reported and not checked.")
     lines.append("")
     lines.append("The specification's limit is a loss of at most %.1f dB. A loss passes only "
                  "when the upper end of its 95 %% interval is at or under the limit. It is "
@@ -801,7 +826,9 @@ def write_results(opts, cases, groups, verdicts):
             text += " The gain of cancellation is not measured, because a crossing is missing."
         for key, model, label in (("profile_loss", "fixed-profile",
                                    "the loss against the profile's taps"),
-                                  ("short_loss", "fixed-m2", "the loss at M = %d" % SHORT_PERIODS)):
+                                  ("short_loss", "fixed-m2", "the loss at M = %d" % SHORT_PERIODS),
+                                  ("storage_loss", "fixed-6bit",
+                                   "the cost of the exchange codes against 6-bit storage")):
             if model not in v["found"]:
                 continue
             if v[key] is None:
@@ -815,6 +842,45 @@ def write_results(opts, cases, groups, verdicts):
         lines.append("- ``%s``: %s" % (code_opts.code, text))
     lines.append("")
     store_section(opts.results, opts.section, lines)
+
+
+# Points of a model that an earlier run wrote into a section of the results
+# file, read back as they were written, or None where the section has no table
+# of that model for the code
+def carried_points(opts, model, section):
+    begin, end = ".. accuracy section %s" % section, ".. end of accuracy section %s" % section
+    text = open(opts.results).read().split("\n") if os.path.exists(opts.results) else []
+    if begin not in text or end not in text:
+        raise SystemExit("cannot carry %s: %s has no section %r" % (model, opts.results, section))
+    text = text[text.index(begin):text.index(end)]
+    title = "Code %s" % opts.code
+    if title not in text:
+        return None
+    text = text[text.index(title) + 1:]
+    heading = "%s:" % HEADINGS[model]
+    if heading not in text or (text.index(heading) > text.index("Result")
+                               if "Result" in text else False):
+        return None
+    rows = text[text.index(heading) + 1:]
+    rules = [i for i, line in enumerate(rows) if line.startswith("=====")]
+    if len(rules) < 3:
+        raise SystemExit("cannot carry %s of %s: the table under %r is cut" % (model, opts.code, heading))
+    points = []
+    for line in rows[rules[1] + 1:rules[2]]:
+        cells = line.split()
+        p = Point(opts, model, float(cells[0]))
+        p.carried = section
+        if cells[1] == "--":
+            p.dropped = True
+        else:
+            p.frames, p.errors = int(cells[1]), int(cells[2])
+            p.converged = int(round(float(cells[-1].rstrip(",")) * p.frames))
+            p.finished = not line.endswith("cut")
+            if not p.finished:
+                raise SystemExit("cannot carry %s of %s: point %s was cut" % (model, opts.code, cells[0]))
+        p.submitted = opts.max_batches
+        points.append(p)
+    return points
 
 
 # Parse a case as CODE float=E,E,... fixed=E,E,...
@@ -880,11 +946,20 @@ def main():
     parser.add_argument("--candidate", action="store_true",
                         help="run the bit-exact points alone and print their crossings, "
                         "writing no results")
+    parser.add_argument("--carry", dest="carry_from", action="append", metavar="MODEL=SECTION",
+                        help="take the points of a floating-point model from that section of "
+                        "the results file instead of running them")
     parser.add_argument("--builder", required=True)
     parser.add_argument("--cli", required=True)
     parser.add_argument("--work", required=True)
     parser.add_argument("--results", required=True)
     opts = parser.parse_args()
+    opts.carry = {}
+    for item in opts.carry_from or []:
+        model, _, section = item.partition("=")
+        if model not in MODELS or not model.startswith("float") or not section:
+            parser.error("--carry takes FLOAT_MODEL=SECTION, not %r" % item)
+        opts.carry[model] = section
     if opts.max_batches > 1000:
         parser.error("batch seeds of neighbouring points overlap past 1000 batches")
     opts.cache = cache_dir(opts)
@@ -893,7 +968,17 @@ def main():
     for words in opts.case:
         case_opts, points = parse_case(opts, words)
         cases.append(case_opts)
-        groups.append([[Point(case_opts, m, e) for e in points[m]] for m in MODELS if m in points])
+        code_groups = []
+        for m in MODELS:
+            carried = carried_points(case_opts, m, opts.carry[m]) if m in opts.carry else None
+            if m in opts.carry and carried is None and m in REQUIRED:
+                raise SystemExit("cannot carry %s of %s from section %r"
+                                 % (m, case_opts.code, opts.carry[m]))
+            if carried:
+                code_groups.append(carried)
+            elif m in points and m not in opts.carry:
+                code_groups.append([Point(case_opts, m, e) for e in points[m]])
+        groups.append(code_groups)
 
     for case_opts, code_groups in zip(cases, groups):
         print("accuracy: %s, %s, %d x %d iterations, %s, %d jobs, batches in %s"
@@ -907,7 +992,28 @@ def main():
             print("FAIL accuracy: the NumPy stream does not reproduce the frame builder")
             return 1
 
-    elapsed = sweep(opts, [g for code_groups in groups for g in code_groups])
+    # Run the smallest carried point of each carried model of the first code again
+    rechecks = []
+    for g in groups[0]:
+        if g[0].carried:
+            done = [p for p in g if p.finished]
+            if done:
+                old = min(done, key=lambda p: p.frames)
+                rechecks.append((old, Point(cases[0], old.model, old.ebn0)))
+
+    elapsed = sweep(opts, [g for code_groups in groups for g in code_groups]
+                    + [[new] for _, new in rechecks])
+    opts.rechecked = []
+    for old, new in rechecks:
+        same = (old.frames, old.errors, old.converged) == (new.frames, new.errors, new.converged)
+        print("accuracy: carried %s %s %.2f dB: %d errors in %d frames, %d converged; "
+              "rerun %d errors in %d frames, %d converged, %s"
+              % (old.opts.code, old.model, old.ebn0, old.errors, old.frames, old.converged,
+                 new.errors, new.frames, new.converged, "the same" if same else "DIFFERENT"))
+        if not same:
+            print("FAIL accuracy: a carried point does not reproduce, so nothing can be carried")
+            return 1
+        opts.rechecked.append(new)
     rng = np.random.default_rng(BOOTSTRAP_SEED)
     if opts.candidate:
         return report_candidate(opts, cases, groups, rng, elapsed)
@@ -932,7 +1038,8 @@ def main():
                 print("accuracy: %s %s gain of cancellation %.3f dB (95 %% interval %.3f to %.3f)"
                       % (case_opts.code, label, v[key][0], v[key][1][0], v[key][1][1]))
         for key, label in (("profile_loss", "against the profile's taps"),
-                           ("short_loss", "at M = %d" % SHORT_PERIODS)):
+                           ("short_loss", "at M = %d" % SHORT_PERIODS),
+                           ("storage_loss", "of the exchange codes against 6-bit storage")):
             if v[key] is not None:
                 print("accuracy: %s loss %s %.3f dB (95 %% interval %.3f to %.3f), reported"
                       % (case_opts.code, label, v[key][0], v[key][1][0], v[key][1][1]))
