@@ -121,7 +121,9 @@ void srg_cancel(const srg_build_t *build, const srg_isi_t *isi, int nsym, const 
 
 /* Exchange codes: a sign bit over a 3-bit magnitude index. The equalizer's extrinsic
    LLRs are stored with table lambda_E, the decoder's with lambda_D. */
+#ifndef SRG_XCODE_IDX_W
 #define SRG_XCODE_IDX_W   3
+#endif
 #define SRG_XCODE_LEVELS  (1 << SRG_XCODE_IDX_W)
 #define SRG_XCODE_SIGN    SRG_XCODE_LEVELS
 #define SRG_XC_FROM_EQ    0

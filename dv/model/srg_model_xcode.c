@@ -7,8 +7,13 @@
 #include "srg_model.h"
 
 /* Magnitude tables of the specification */
+#if SRG_XCODE_IDX_W == 3
 static const int lambda_e_spec[SRG_XCODE_LEVELS] = {0, 2, 4, 7, 11, 16, 22, 31};
 static const int lambda_d_spec[SRG_XCODE_LEVELS] = {0, 2, 4, 7, 11, 16, 22, 31};
+#else
+static const int lambda_e_spec[SRG_XCODE_LEVELS] = {0, 1, 2, 3, 4, 5, 6, 7, 9, 11, 13, 15, 18, 21, 25, 31};
+static const int lambda_d_spec[SRG_XCODE_LEVELS] = {0, 2, 4, 6, 8, 10, 12, 14, 16, 18, 20, 22, 24, 26, 28, 31};
+#endif
 
 /* Tables in force, replaced only for accuracy runs */
 static int chosen[2][SRG_XCODE_LEVELS];
