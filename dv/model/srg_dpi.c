@@ -222,6 +222,55 @@ int srg_dpi_code_check(void)
     return (int)srg_code_check(current_build(), &state.code);
 }
 
+/* Exchange code counts; -1 with a message for an argument out of range */
+void srg_dpi_xc_clear(void)
+{
+    srg_xc_stats_clear();
+}
+
+static int xc_direction_ok(int direction)
+{
+    if (direction != SRG_XC_FROM_EQ && direction != SRG_XC_FROM_DEC) {
+        fprintf(stderr, "srg_dpi: exchange direction %d out of range\n", direction);
+        return 0;
+    }
+    return 1;
+}
+
+static int xc_count(long count)
+{
+    return count > 0x7fffffffL ? 0x7fffffff : (int)count;
+}
+
+int srg_dpi_xc_tie(int direction, int q)
+{
+    if (!xc_direction_ok(direction))
+        return -1;
+    if (q < 1 || q >= SRG_XCODE_LEVELS) {
+        fprintf(stderr, "srg_dpi: tie above level %d out of range\n", q);
+        return -1;
+    }
+    return xc_count(srg_xc_stats(direction)->ties[q]);
+}
+
+int srg_dpi_xc_saturated(int direction)
+{
+    if (!xc_direction_ok(direction))
+        return -1;
+    return xc_count(srg_xc_stats(direction)->saturated);
+}
+
+int srg_dpi_xc_code_count(int direction, int code)
+{
+    if (!xc_direction_ok(direction))
+        return -1;
+    if (code < 0 || code >= 2 * SRG_XCODE_LEVELS) {
+        fprintf(stderr, "srg_dpi: exchange code %d out of range\n", code);
+        return -1;
+    }
+    return xc_count(srg_xc_stats(direction)->codes[code]);
+}
+
 #ifdef __cplusplus
 }
 #endif

@@ -14,3 +14,7 @@ import "DPI-C" function int srg_dpi_bits_word(input int index);
 import "DPI-C" function longint srg_dpi_status();
 import "DPI-C" function int srg_dpi_decision(input int index);
 import "DPI-C" function int srg_dpi_code_check();
+import "DPI-C" function void srg_dpi_xc_clear();
+import "DPI-C" function int srg_dpi_xc_tie(input int direction, input int q);
+import "DPI-C" function int srg_dpi_xc_saturated(input int direction);
+import "DPI-C" function int srg_dpi_xc_code_count(input int direction, input int code);

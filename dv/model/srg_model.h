@@ -126,6 +126,7 @@ void srg_cancel(const srg_build_t *build, const srg_isi_t *isi, int nsym, const 
 #define SRG_XCODE_SIGN    SRG_XCODE_LEVELS
 #define SRG_XC_FROM_EQ    0
 #define SRG_XC_FROM_DEC   1
+#define SRG_XC_LLR_MAX    31
 
 /* Table in force and table of the specification of a direction */
 const int *srg_xc_table(int direction);
@@ -137,6 +138,18 @@ int srg_xc_expand(int direction, int code);
 
 /* Value read back after an exchange write of value */
 int srg_xc_store(int direction, int value);
+
+/* Coded exchange writes of one direction since the last clear: values on the tie
+   between levels q - 1 and q (ties[q], q = 1 to LEVELS - 1), values of magnitude 31
+   and each code written. Writes with 6-bit storage are not counted. */
+typedef struct {
+    long ties[SRG_XCODE_LEVELS];
+    long saturated;
+    long codes[2 * SRG_XCODE_LEVELS];
+} srg_xc_stats_t;
+
+const srg_xc_stats_t *srg_xc_stats(int direction);
+void srg_xc_stats_clear(void);
 
 /* Keep the 6-bit values in the exchange (1) or code them (0, the default).
    The accuracy run uses 6-bit storage to measure the cost of compression. */

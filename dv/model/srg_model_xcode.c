@@ -16,6 +16,9 @@ static const int *lambda_e = lambda_e_spec;
 static const int *lambda_d = lambda_d_spec;
 static int full_storage;
 
+/* Counts of coded exchange writes since the last clear */
+static srg_xc_stats_t stats[2];
+
 const int *srg_xc_table(int direction)
 {
     return direction == SRG_XC_FROM_EQ ? lambda_e : lambda_d;
@@ -51,9 +54,34 @@ int srg_xc_expand(int direction, int code)
 
 int srg_xc_store(int direction, int value)
 {
+    const int *levels = srg_xc_table(direction);
+    srg_xc_stats_t *count = &stats[direction == SRG_XC_FROM_EQ ? 0 : 1];
+    int magnitude = value < 0 ? -value : value;
+    int code;
+    int q;
+
     if (full_storage)
         return value;
-    return srg_xc_expand(direction, srg_xc_code(direction, value));
+    code = srg_xc_code(direction, value);
+
+    /* Count ties, saturated values and codes */
+    for (q = 1; q < SRG_XCODE_LEVELS; q++)
+        if (2 * magnitude == levels[q - 1] + levels[q])
+            count->ties[q]++;
+    if (magnitude == SRG_XC_LLR_MAX)
+        count->saturated++;
+    count->codes[code]++;
+    return srg_xc_expand(direction, code);
+}
+
+const srg_xc_stats_t *srg_xc_stats(int direction)
+{
+    return &stats[direction == SRG_XC_FROM_EQ ? 0 : 1];
+}
+
+void srg_xc_stats_clear(void)
+{
+    memset(stats, 0, sizeof stats);
 }
 
 void srg_xc_set_full(int full)
@@ -72,7 +100,7 @@ int srg_xc_set_tables(const int e[SRG_XCODE_LEVELS], const int d[SRG_XCODE_LEVEL
         if (tables[t][0] != 0)
             return -1;
         for (q = 1; q < SRG_XCODE_LEVELS; q++)
-            if (tables[t][q] <= tables[t][q - 1] || tables[t][q] > 31)
+            if (tables[t][q] <= tables[t][q - 1] || tables[t][q] > SRG_XC_LLR_MAX)
                 return -1;
     }
     memcpy(chosen[0], e, sizeof chosen[0]);
