@@ -22,6 +22,10 @@ int srg_dpi_bits_word(int index);
 long long srg_dpi_status(void);
 int srg_dpi_decision(int index);
 int srg_dpi_code_check(void);
+void srg_dpi_xc_clear(void);
+int srg_dpi_xc_tie(int direction, int q);
+int srg_dpi_xc_saturated(int direction);
+int srg_dpi_xc_code_count(int direction, int code);
 
 #define BM_MAX 511
 
@@ -1772,6 +1776,468 @@ static void test_frame_random(tally_t *tally)
         check_random_frame(tally, &reduced_build, &code, 18, 8, 2, seed, 1);
 }
 
+/* Code of v under the rule: the level nearest to |v|, the lower index on a tie, and
+   the sign only for a negative value off level 0 */
+static int rule_code(const int *levels, int value)
+{
+    int magnitude = value < 0 ? -value : value;
+    int best = 0;
+    int q;
+
+    for (q = 1; q < SRG_XCODE_LEVELS; q++) {
+        int distance = levels[q] > magnitude ? levels[q] - magnitude : magnitude - levels[q];
+        int best_distance = levels[best] > magnitude ? levels[best] - magnitude
+                                                     : magnitude - levels[best];
+
+        if (distance < best_distance)
+            best = q;
+    }
+    return (value < 0 && best != 0) ? (SRG_XCODE_SIGN | best) : best;
+}
+
+static const char *direction_name(int direction)
+{
+    return direction == SRG_XC_FROM_EQ ? "lambda_E" : "lambda_D";
+}
+
+/* Compare every value -31 to 31 of both directions with the rule, and count the
+   negative-zero codes */
+static void check_codes_against_rule(tally_t *tally, const char *tables)
+{
+    char what[128];
+    int direction;
+    int value;
+
+    for (direction = SRG_XC_FROM_EQ; direction <= SRG_XC_FROM_DEC; direction++) {
+        const int *levels = srg_xc_table(direction);
+        int negative_zero = 0;
+        int mismatches = 0;
+
+        for (value = -SRG_XC_LLR_MAX; value <= SRG_XC_LLR_MAX; value++) {
+            int code = srg_xc_code(direction, value);
+
+            if (code != rule_code(levels, value) && mismatches++ < 4) {
+                sprintf(what, "%s %s: code of %d", tables, direction_name(direction), value);
+                EXPECT_EQ(tally, code, rule_code(levels, value), what);
+            }
+            negative_zero += code == SRG_XCODE_SIGN;
+        }
+        sprintf(what, "%s %s: values coded against the rule", tables, direction_name(direction));
+        EXPECT_EQ(tally, mismatches, 0, what);
+        sprintf(what, "%s %s: negative-zero codes", tables, direction_name(direction));
+        EXPECT_EQ(tally, negative_zero, 0, what);
+    }
+}
+
+/* Coding rule of the specification tables, then of other legal tables */
+static void test_xcode_rule(tally_t *tally)
+{
+    /* Value, code with the tables 0 2 4 7 11 16 22 31, worked by hand */
+    static const int worked[SRG_XCODE_LEVELS] = {0, 2, 4, 7, 11, 16, 22, 31};
+    static const int hand[][2] = {
+        {0, 0},   {1, 0},   {-1, 0},   {2, 1},   {-2, 9},   {3, 1},   {-3, 9},
+        {5, 2},   {6, 3},   {9, 3},    {10, 4},  {-13, 12}, {14, 5},  {19, 5},
+        {-20, 14}, {26, 6}, {27, 7},   {31, 7},  {-31, 15}, {-26, 14}, {-27, 15},
+    };
+    static const int other[][SRG_XCODE_LEVELS] = {
+        {0, 1, 2, 3, 4, 5, 6, 31},
+        {0, 3, 6, 10, 15, 20, 25, 30},
+        {0, 2, 5, 9, 14, 19, 24, 29},
+        {0, 1, 3, 6, 10, 15, 21, 28},
+    };
+    const int *spec_e = srg_xc_spec_table(SRG_XC_FROM_EQ);
+    const int *spec_d = srg_xc_spec_table(SRG_XC_FROM_DEC);
+    char what[128];
+    int direction;
+    int t;
+    size_t h;
+
+    /* Specification tables in force, with -1 coded as +0 where it ties with level 1 */
+    for (direction = SRG_XC_FROM_EQ; direction <= SRG_XC_FROM_DEC; direction++) {
+        const int *levels = srg_xc_spec_table(direction);
+
+        printf("    %s: %d %d %d %d %d %d %d %d\n", direction_name(direction), levels[0],
+               levels[1], levels[2], levels[3], levels[4], levels[5], levels[6], levels[7]);
+        sprintf(what, "%s: table in force is the specification's", direction_name(direction));
+        EXPECT_EQ(tally, memcmp(srg_xc_table(direction), levels, sizeof worked), 0, what);
+        if (levels[1] >= 2) {
+            sprintf(what, "%s: code of -1 with level 1 at %d", direction_name(direction),
+                    levels[1]);
+            EXPECT_EQ(tally, srg_xc_code(direction, -1), 0, what);
+        }
+    }
+    check_codes_against_rule(tally, "specification");
+
+    /* Codes worked by hand, in both directions */
+    EXPECT_EQ(tally, srg_xc_set_tables(worked, worked), 0, "worked tables accepted");
+    for (direction = SRG_XC_FROM_EQ; direction <= SRG_XC_FROM_DEC; direction++) {
+        for (h = 0; h < sizeof hand / sizeof hand[0]; h++) {
+            sprintf(what, "%s 0 2 4 7 11 16 22 31: code of %d", direction_name(direction),
+                    hand[h][0]);
+            EXPECT_EQ(tally, srg_xc_code(direction, hand[h][0]), hand[h][1], what);
+        }
+    }
+
+    /* Other legal tables: level 1 at 1 gives -1 a sign, at 2 and 3 it does not */
+    for (t = 0; t < (int)(sizeof other / sizeof other[0]); t++) {
+        int reversed = (int)(sizeof other / sizeof other[0]) - 1 - t;
+
+        sprintf(what, "table set %d accepted", t);
+        EXPECT_EQ(tally, srg_xc_set_tables(other[t], other[reversed]), 0, what);
+        sprintf(what, "table set %d", t);
+        check_codes_against_rule(tally, what);
+        sprintf(what, "table set %d: code of -1 with level 1 at %d", t, other[t][1]);
+        EXPECT_EQ(tally, srg_xc_code(SRG_XC_FROM_EQ, -1),
+                  other[t][1] == 1 ? (SRG_XCODE_SIGN | 1) : 0, what);
+    }
+    EXPECT_EQ(tally, srg_xc_set_tables(spec_e, spec_d), 0, "specification tables restored");
+}
+
+/* Every code expands to its level with its sign, and the negative zero to 0 */
+static void test_xcode_expand(tally_t *tally)
+{
+    char what[128];
+    int direction;
+    int code;
+    int value;
+
+    for (direction = SRG_XC_FROM_EQ; direction <= SRG_XC_FROM_DEC; direction++) {
+        const int *levels = srg_xc_table(direction);
+
+        for (code = 0; code < 2 * SRG_XCODE_LEVELS; code++) {
+            int magnitude = levels[code % SRG_XCODE_LEVELS];
+
+            sprintf(what, "%s: value of code %d", direction_name(direction), code);
+            EXPECT_EQ(tally, srg_xc_expand(direction, code),
+                      code >= SRG_XCODE_SIGN ? -magnitude : magnitude, what);
+        }
+        sprintf(what, "%s: value of the negative zero", direction_name(direction));
+        EXPECT_EQ(tally, srg_xc_expand(direction, SRG_XCODE_SIGN), 0, what);
+
+        /* A stored value is the level nearest to the value, with its sign */
+        for (value = -SRG_XC_LLR_MAX; value <= SRG_XC_LLR_MAX; value++) {
+            int stored = srg_xc_store(direction, value);
+            int back = srg_xc_expand(direction, rule_code(levels, value));
+
+            sprintf(what, "%s: stored value of %d", direction_name(direction), value);
+            EXPECT_EQ(tally, stored, back, what);
+            sprintf(what, "%s: stored value of %d keeps the sign", direction_name(direction),
+                    value);
+            EXPECT_EQ(tally, stored * value >= 0, 1, what);
+        }
+    }
+}
+
+/* 6-bit storage keeps every value, and coding comes back after it */
+static void test_xcode_full(tally_t *tally)
+{
+    char what[128];
+    int direction;
+    int value;
+    int changed = 0;
+
+    srg_xc_set_full(1);
+    for (direction = SRG_XC_FROM_EQ; direction <= SRG_XC_FROM_DEC; direction++) {
+        for (value = -SRG_XC_LLR_MAX; value <= SRG_XC_LLR_MAX; value++) {
+            sprintf(what, "%s: 6-bit stored value of %d", direction_name(direction), value);
+            EXPECT_EQ(tally, srg_xc_store(direction, value), value, what);
+        }
+    }
+    srg_xc_set_full(0);
+    for (direction = SRG_XC_FROM_EQ; direction <= SRG_XC_FROM_DEC; direction++)
+        for (value = -SRG_XC_LLR_MAX; value <= SRG_XC_LLR_MAX; value++)
+            changed += srg_xc_store(direction, value) != value;
+    printf("    %d of 126 values change when coded\n", changed);
+    expect(tally, changed > 0, "coded storage after 6-bit storage changes values", changed, 1);
+}
+
+/* Tables that are not zero first, strictly rising and at most 31 are refused */
+static void test_xcode_tables(tally_t *tally)
+{
+    static const int good[SRG_XCODE_LEVELS] = {0, 1, 3, 6, 10, 15, 21, 28};
+    static const int bad[][SRG_XCODE_LEVELS] = {
+        {1, 2, 4, 7, 11, 16, 22, 31},
+        {0, 2, 4, 7, 11, 16, 22, 32},
+        {0, 2, 4, 4, 11, 16, 22, 31},
+        {0, 2, 4, 7, 6, 16, 22, 31},
+        {0, 0, 4, 7, 11, 16, 22, 31},
+        {0, -2, 4, 7, 11, 16, 22, 31},
+        {0, 2, 4, 7, 11, 16, 31, 31},
+    };
+    const int *spec_e = srg_xc_spec_table(SRG_XC_FROM_EQ);
+    const int *spec_d = srg_xc_spec_table(SRG_XC_FROM_DEC);
+    int before[2][SRG_XCODE_LEVELS];
+    char what[96];
+    size_t b;
+
+    memcpy(before[0], srg_xc_table(SRG_XC_FROM_EQ), sizeof before[0]);
+    memcpy(before[1], srg_xc_table(SRG_XC_FROM_DEC), sizeof before[1]);
+    for (b = 0; b < sizeof bad / sizeof bad[0]; b++) {
+        sprintf(what, "bad table %d as lambda_E refused", (int)b);
+        EXPECT_EQ(tally, srg_xc_set_tables(bad[b], good), -1, what);
+        sprintf(what, "bad table %d as lambda_D refused", (int)b);
+        EXPECT_EQ(tally, srg_xc_set_tables(good, bad[b]), -1, what);
+    }
+    EXPECT_EQ(tally, memcmp(srg_xc_table(SRG_XC_FROM_EQ), before[0], sizeof before[0]), 0,
+              "lambda_E unchanged by refused tables");
+    EXPECT_EQ(tally, memcmp(srg_xc_table(SRG_XC_FROM_DEC), before[1], sizeof before[1]), 0,
+              "lambda_D unchanged by refused tables");
+
+    /* A legal pair is taken in order, and the specification tables stay as they are */
+    EXPECT_EQ(tally, srg_xc_set_tables(good, spec_d), 0, "legal tables accepted");
+    EXPECT_EQ(tally, memcmp(srg_xc_table(SRG_XC_FROM_EQ), good, sizeof good), 0,
+              "lambda_E replaced");
+    EXPECT_EQ(tally, srg_xc_code(SRG_XC_FROM_EQ, 3), 2, "code of 3 with the replaced lambda_E");
+    EXPECT_EQ(tally, memcmp(srg_xc_table(SRG_XC_FROM_DEC), spec_d, sizeof good), 0,
+              "lambda_D kept");
+    EXPECT_EQ(tally, memcmp(srg_xc_spec_table(SRG_XC_FROM_EQ), before[0], sizeof good), 0,
+              "specification lambda_E unchanged");
+    EXPECT_EQ(tally, srg_xc_set_tables(spec_e, spec_d), 0, "specification tables restored");
+    EXPECT_EQ(tally, memcmp(srg_xc_table(SRG_XC_FROM_EQ), before[0], sizeof good), 0,
+              "lambda_E restored");
+}
+
+/* Counts of coded writes, directly and through the DPI layer */
+static void test_xcode_stats(tally_t *tally)
+{
+    const srg_xc_stats_t *eq = srg_xc_stats(SRG_XC_FROM_EQ);
+    const srg_xc_stats_t *dec = srg_xc_stats(SRG_XC_FROM_DEC);
+    char what[128];
+    int direction;
+    int value;
+    int q;
+    int c;
+
+    /* Every value once from the equalizer, and 9, -9 and 31 from the decoder */
+    srg_xc_stats_clear();
+    for (value = -SRG_XC_LLR_MAX; value <= SRG_XC_LLR_MAX; value++)
+        srg_xc_store(SRG_XC_FROM_EQ, value);
+    srg_xc_store(SRG_XC_FROM_DEC, 9);
+    srg_xc_store(SRG_XC_FROM_DEC, -9);
+    srg_xc_store(SRG_XC_FROM_DEC, 31);
+
+    /* 6-bit writes are not counted */
+    srg_xc_set_full(1);
+    srg_xc_store(SRG_XC_FROM_EQ, 31);
+    srg_xc_store(SRG_XC_FROM_DEC, 9);
+    srg_xc_set_full(0);
+
+    for (direction = SRG_XC_FROM_EQ; direction <= SRG_XC_FROM_DEC; direction++) {
+        const int *levels = srg_xc_table(direction);
+        const srg_xc_stats_t *stats = direction == SRG_XC_FROM_EQ ? eq : dec;
+        long codes = 0;
+
+        for (q = 1; q < SRG_XCODE_LEVELS; q++) {
+            int sum = levels[q - 1] + levels[q];
+            long want;
+
+            /* A tie needs an even sum, and the tie at 0.5 is value 0 alone */
+            if (direction == SRG_XC_FROM_EQ)
+                want = sum % 2 ? 0 : (sum == 0 ? 1 : 2);
+            else
+                want = (2 * 9 == sum) * 2 + (2 * 31 == sum);
+            sprintf(what, "%s: ties between levels %d and %d", direction_name(direction), q - 1,
+                    q);
+            EXPECT_EQ(tally, stats->ties[q], want, what);
+            EXPECT_EQ(tally, srg_dpi_xc_tie(direction, q), want, what);
+        }
+        sprintf(what, "%s: saturated values", direction_name(direction));
+        EXPECT_EQ(tally, stats->saturated, direction == SRG_XC_FROM_EQ ? 2 : 1, what);
+        EXPECT_EQ(tally, srg_dpi_xc_saturated(direction), stats->saturated, what);
+        for (c = 0; c < 2 * SRG_XCODE_LEVELS; c++) {
+            long want = 0;
+
+            if (direction == SRG_XC_FROM_EQ) {
+                for (value = -SRG_XC_LLR_MAX; value <= SRG_XC_LLR_MAX; value++)
+                    want += rule_code(levels, value) == c;
+            } else {
+                want = (rule_code(levels, 9) == c) + (rule_code(levels, -9) == c) +
+                       (rule_code(levels, 31) == c);
+            }
+            sprintf(what, "%s: writes of code %d", direction_name(direction), c);
+            EXPECT_EQ(tally, stats->codes[c], want, what);
+            EXPECT_EQ(tally, srg_dpi_xc_code_count(direction, c), want, what);
+            codes += stats->codes[c];
+        }
+        sprintf(what, "%s: coded writes", direction_name(direction));
+        EXPECT_EQ(tally, codes, direction == SRG_XC_FROM_EQ ? 63 : 3, what);
+        sprintf(what, "%s: negative-zero writes", direction_name(direction));
+        EXPECT_EQ(tally, stats->codes[SRG_XCODE_SIGN], 0, what);
+    }
+
+    /* Arguments out of range */
+    EXPECT_EQ(tally, srg_dpi_xc_tie(2, 1), -1, "DPI tie of direction 2");
+    EXPECT_EQ(tally, srg_dpi_xc_tie(SRG_XC_FROM_EQ, 0), -1, "DPI tie below level 0");
+    EXPECT_EQ(tally, srg_dpi_xc_tie(SRG_XC_FROM_EQ, SRG_XCODE_LEVELS), -1,
+              "DPI tie above the last level");
+    EXPECT_EQ(tally, srg_dpi_xc_saturated(-1), -1, "DPI saturated of direction -1");
+    EXPECT_EQ(tally, srg_dpi_xc_code_count(SRG_XC_FROM_DEC, 2 * SRG_XCODE_LEVELS), -1,
+              "DPI count of code 2^W");
+    printf("    messages about direction 2, levels 0 and %d, direction -1 and code %d are "
+           "expected here\n",
+           SRG_XCODE_LEVELS, 2 * SRG_XCODE_LEVELS);
+
+    /* Clear through the DPI layer */
+    srg_dpi_xc_clear();
+    for (direction = SRG_XC_FROM_EQ; direction <= SRG_XC_FROM_DEC; direction++) {
+        long left = 0;
+
+        for (q = 1; q < SRG_XCODE_LEVELS; q++)
+            left += srg_dpi_xc_tie(direction, q);
+        left += srg_dpi_xc_saturated(direction);
+        for (c = 0; c < 2 * SRG_XCODE_LEVELS; c++)
+            left += srg_dpi_xc_code_count(direction, c);
+        sprintf(what, "%s: counts after a clear", direction_name(direction));
+        EXPECT_EQ(tally, left, 0, what);
+    }
+}
+
+/* Noisy frames that take several passes, for the exchange storage tests */
+typedef struct {
+    int reduced;
+    int four_layer;
+    int noise;
+    int outer;
+    int inner;
+    uint32_t seed;
+    uint32_t sum_full;
+} xc_frame_t;
+
+/* FNV-1a of the final decisions of a frame, then of its converged flag, outer and
+   inner counts and unsatisfied checks, each as four bytes from the lowest */
+static uint32_t frame_checksum(const xc_frame_t *frame, uint8_t *decisions, int *n_out,
+                               srg_outcome_t *outcome)
+{
+    const srg_build_t *build = frame->reduced ? &reduced_build : &full_build;
+    int fields[4];
+    int taps = build->isi_mem + 1;
+    srg_code_t code;
+    srg_isi_t isi;
+    uint8_t word[1024];
+    int8_t y[1024];
+    uint32_t bits[32];
+    uint32_t rng = frame->seed;
+    uint32_t hash;
+    int n;
+    int f;
+    int b;
+
+    if (frame->four_layer)
+        four_layer_code(&code, 4, 2);
+    else
+        small_code(&code, 4, 1);
+    n = srg_code_n(&code);
+    random_codeword(&code, &rng, word);
+    strong_taps(&isi, taps);
+    transmit(&code, &isi, taps, word, &rng, frame->noise, y);
+    srg_frame_decode_full(build, &code, &isi, noise_scale(frame->noise), frame->outer,
+                          frame->inner, y, bits, decisions, outcome);
+    hash = checksum((const int8_t *)decisions, n);
+    fields[0] = outcome->converged;
+    fields[1] = outcome->outer;
+    fields[2] = outcome->inner;
+    fields[3] = outcome->unsat;
+    for (f = 0; f < 4; f++) {
+        for (b = 0; b < 4; b++) {
+            hash ^= (uint32_t)(fields[f] >> (8 * b)) & 0xffu;
+            hash *= 16777619u;
+        }
+    }
+    *n_out = n;
+    return hash;
+}
+
+/* Noisy frames of several passes (build, code, noise, outer, inner, seed, checksum).
+   The checksum is frame_checksum with 6-bit storage. Release 1.2 stored the exchanged
+   LLRs as 6-bit values, so with 6-bit storage every frame must still decode exactly
+   as the release 1.2 model did. These values were taken from this model and are
+   also what the release 1.2 model sources give when built with this test. Frames 0,
+   2 and 3 decode differently with codes, so a code reaching 6-bit storage shows. */
+static const xc_frame_t xc_frames[] = {
+    {0, 0, 20, 8, 2, 1u, 0x77e93681u},
+    {0, 0, 20, 8, 2, 2u, 0x6c0aafbfu},
+    {0, 0, 30, 8, 4, 61u, 0x80c9bf57u},
+    {0, 0, 60, 3, 1, 63u, 0x672077a4u},
+    {1, 1, 18, 8, 2, 3u, 0x74237a7bu},
+};
+
+#define XC_FRAMES ((int)(sizeof xc_frames / sizeof xc_frames[0]))
+
+/* 6-bit storage decodes as release 1.2 */
+static void test_xcode_frames_full(tally_t *tally)
+{
+    uint8_t decisions[1024];
+    srg_outcome_t outcome;
+    char what[96];
+    int n;
+    int f;
+
+    srg_xc_set_full(1);
+    for (f = 0; f < XC_FRAMES; f++) {
+        uint32_t sum = frame_checksum(&xc_frames[f], decisions, &n, &outcome);
+
+        printf("    frame %d, 6-bit storage: converged %d outer %d inner %d unsat %d, "
+               "checksum 0x%08x\n",
+               f, outcome.converged, outcome.outer, outcome.inner, outcome.unsat, sum);
+        sprintf(what, "frame %d checksum with 6-bit storage", f);
+        EXPECT_EQ(tally, sum, xc_frames[f].sum_full, what);
+    }
+    srg_xc_set_full(0);
+}
+
+/* Coded storage changes the stored values of these frames, and their decoding */
+static void test_xcode_frames_coded(tally_t *tally)
+{
+    uint8_t decisions[2][1024];
+    srg_outcome_t outcome[2];
+    char what[96];
+    int frames_changed = 0;
+    int n;
+    int f;
+
+    for (f = 0; f < XC_FRAMES; f++) {
+        const srg_xc_stats_t *stats[2];
+        long ties[2] = {0, 0};
+        int direction;
+        int differ;
+        int q;
+        int i;
+
+        srg_xc_set_full(1);
+        frame_checksum(&xc_frames[f], decisions[0], &n, &outcome[0]);
+        srg_xc_set_full(0);
+        srg_xc_stats_clear();
+        frame_checksum(&xc_frames[f], decisions[1], &n, &outcome[1]);
+        stats[0] = srg_xc_stats(SRG_XC_FROM_EQ);
+        stats[1] = srg_xc_stats(SRG_XC_FROM_DEC);
+
+        /* A value on a tie lies between two levels, so its stored value changed */
+        for (direction = 0; direction < 2; direction++)
+            for (q = 1; q < SRG_XCODE_LEVELS; q++)
+                ties[direction] += stats[direction]->ties[q];
+        differ = outcome[0].converged != outcome[1].converged ||
+                 outcome[0].outer != outcome[1].outer || outcome[0].inner != outcome[1].inner ||
+                 outcome[0].unsat != outcome[1].unsat;
+        for (i = 0; i < n; i++)
+            differ |= decisions[0][i] != decisions[1][i];
+        frames_changed += differ;
+        printf("    frame %d, codes: converged %d outer %d inner %d unsat %d, ties %ld and %ld, "
+               "%s 6-bit storage\n",
+               f, outcome[1].converged, outcome[1].outer, outcome[1].inner, outcome[1].unsat,
+               ties[0], ties[1], differ ? "differs from" : "as with");
+        sprintf(what, "frame %d: equalizer values on a tie", f);
+        expect(tally, ties[0] > 0, what, ties[0], 1);
+        if (outcome[1].outer > 1) {
+            sprintf(what, "frame %d: decoder values on a tie", f);
+            expect(tally, ties[1] > 0, what, ties[1], 1);
+        }
+        sprintf(what, "frame %d: negative-zero writes", f);
+        EXPECT_EQ(tally, stats[0]->codes[SRG_XCODE_SIGN] + stats[1]->codes[SRG_XCODE_SIGN], 0,
+                  what);
+    }
+    expect(tally, frames_changed > 0, "frames decoded differently with codes", frames_changed, 1);
+}
+
 /* Noisy random codeword through taps 0 to 3 and the four extra taps (even, so exact) */
 #define DPI_EXTRA_NOISE 6
 
@@ -2904,6 +3370,13 @@ int main(int argc, char **argv)
     run_test(&tally, "frame_zero", test_frame_zero);
     run_test(&tally, "decode_wrong_llrs", test_decode_wrong_llrs);
     run_test(&tally, "frame_random", test_frame_random);
+    run_test(&tally, "xcode_rule", test_xcode_rule);
+    run_test(&tally, "xcode_expand", test_xcode_expand);
+    run_test(&tally, "xcode_full", test_xcode_full);
+    run_test(&tally, "xcode_tables", test_xcode_tables);
+    run_test(&tally, "xcode_stats", test_xcode_stats);
+    run_test(&tally, "xcode_frames_full", test_xcode_frames_full);
+    run_test(&tally, "xcode_frames_coded", test_xcode_frames_coded);
     run_test(&tally, "dpi", test_dpi);
     run_test(&tally, "pilot_sequence", test_pilot_sequence);
     run_test(&tally, "pilot_exact", test_pilot_exact);
