@@ -141,7 +141,8 @@ int srg_xc_store(int direction, int value);
 
 /* Coded exchange writes of one direction since the last clear: values on the tie
    between levels q - 1 and q (ties[q], q = 1 to LEVELS - 1), values of magnitude 31
-   and each code written. Writes with 6-bit storage are not counted. */
+   and each code written. Writes with 6-bit storage are not counted. Two levels whose
+   sum is odd have no integer value halfway between them, so their count stays 0. */
 typedef struct {
     long ties[SRG_XCODE_LEVELS];
     long saturated;
