@@ -2191,16 +2191,19 @@ static void test_xcode_frames_coded(tally_t *tally)
     uint8_t decisions[2][1024];
     srg_outcome_t outcome[2];
     char what[96];
+    long ties_all[2][SRG_XCODE_LEVELS];
+    long saturated_all[2] = {0, 0};
     int frames_changed = 0;
+    int direction;
+    int q;
     int n;
     int f;
 
+    memset(ties_all, 0, sizeof ties_all);
     for (f = 0; f < XC_FRAMES; f++) {
         const srg_xc_stats_t *stats[2];
         long ties[2] = {0, 0};
-        int direction;
         int differ;
-        int q;
         int i;
 
         srg_xc_set_full(1);
@@ -2234,8 +2237,47 @@ static void test_xcode_frames_coded(tally_t *tally)
         sprintf(what, "frame %d: negative-zero writes", f);
         EXPECT_EQ(tally, stats[0]->codes[SRG_XCODE_SIGN] + stats[1]->codes[SRG_XCODE_SIGN], 0,
                   what);
+
+        /* Every pass writes N equalizer values, every pass but the last N decoder values */
+        for (direction = 0; direction < 2; direction++) {
+            long writes = 0;
+            int c;
+
+            for (c = 0; c < 2 * SRG_XCODE_LEVELS; c++)
+                writes += stats[direction]->codes[c];
+            sprintf(what, "frame %d: %s writes counted", f, direction_name(direction));
+            EXPECT_EQ(tally, writes, (long)n * (outcome[1].outer - direction), what);
+            for (q = 1; q < SRG_XCODE_LEVELS; q++)
+                ties_all[direction][q] += stats[direction]->ties[q];
+            saturated_all[direction] += stats[direction]->saturated;
+        }
     }
     expect(tally, frames_changed > 0, "frames decoded differently with codes", frames_changed, 1);
+
+    /* These frames reach every tie and saturate on both sides. Two levels with an odd
+       sum have no value halfway between them, so they never tie (shown as -). */
+    for (direction = 0; direction < 2; direction++) {
+        const int *levels = srg_xc_table(direction);
+
+        printf("    %s over the frames: ties", direction_name(direction));
+        for (q = 1; q < SRG_XCODE_LEVELS; q++) {
+            if ((levels[q - 1] + levels[q]) % 2)
+                printf(" -");
+            else
+                printf(" %ld", ties_all[direction][q]);
+        }
+        printf(", saturated %ld\n", saturated_all[direction]);
+        for (q = 1; q < SRG_XCODE_LEVELS; q++) {
+            int odd = (levels[q - 1] + levels[q]) % 2;
+
+            sprintf(what, "%s: ties between levels %d and %d over the frames",
+                    direction_name(direction), q - 1, q);
+            expect(tally, odd ? ties_all[direction][q] == 0 : ties_all[direction][q] > 0, what,
+                   ties_all[direction][q], odd ? 0 : 1);
+        }
+        sprintf(what, "%s: saturated values over the frames", direction_name(direction));
+        expect(tally, saturated_all[direction] > 0, what, saturated_all[direction], 1);
+    }
 }
 
 /* Noisy random codeword through taps 0 to 3 and the four extra taps (even, so exact) */
