@@ -131,6 +131,12 @@ $(eval $(call cov_test,ileave-full-vl,ileave,tb_ileave,,tb_ileave: PASS))
 $(eval $(call cov_test,ileave-shapes-vl,ileave,tb_ileave,+all_shapes,tb_ileave: PASS))
 $(eval $(call cov_test,ileave-reduced-vl,ileave_reduced,tb_ileave,,tb_ileave: PASS))
 
+# Exchange coder and expander
+$(eval $(call cov_config,xcode,$(XCODE_FILES),$(XCODE_CFILES),tb_xcode,,$(COV_UNIT_JOBS)))
+$(eval $(call cov_config,xcode_reduced,$(XCODE_REDUCED) $(XCODE_FILES),$(XCODE_CFILES),tb_xcode,,$(COV_UNIT_JOBS)))
+$(eval $(call cov_test,xcode-full-vl,xcode,tb_xcode,,tb_xcode: PASS))
+$(eval $(call cov_test,xcode-reduced-vl,xcode_reduced,tb_xcode,,tb_xcode: PASS))
+
 # RAM wrappers
 $(eval $(call cov_config,ram_1p,$(RAM_TB_FILES) dv/unit/ram/tb_ram_1p.sv,,tb_ram_1p,,$(COV_UNIT_JOBS)))
 $(eval $(call cov_config,ram_1r1w,$(RAM_TB_FILES) dv/unit/ram/tb_ram_1r1w.sv,,tb_ram_1r1w,,$(COV_UNIT_JOBS)))
