@@ -75,14 +75,14 @@
 //
 // A code stands for plus or minus one of the magnitudes of its table. Entry q
 // of a table sits at bits [5q+4:5q], entry 0 is zero and the entries rise.
-`define SRG_XCODE_IDX_W      3
+`define SRG_XCODE_IDX_W      4
 `define SRG_XCODE_W          (`SRG_XCODE_IDX_W + 1)
 `define SRG_XCODE_SIGN       (`SRG_XCODE_IDX_W)
 `define SRG_XCODE_LEVELS     (1 << `SRG_XCODE_IDX_W)
 `define SRG_XCODE_MAG_W      (`SRG_LLR_W - 1)
 `define SRG_XCODE_TABLE_W    (`SRG_XCODE_LEVELS * `SRG_XCODE_MAG_W)
-`define SRG_LAMBDA_E         {5'd31, 5'd22, 5'd16, 5'd11, 5'd7, 5'd4, 5'd2, 5'd0}
-`define SRG_LAMBDA_D         {5'd31, 5'd22, 5'd16, 5'd11, 5'd7, 5'd4, 5'd2, 5'd0}
+`define SRG_LAMBDA_E         {5'd31, 5'd25, 5'd21, 5'd18, 5'd15, 5'd13, 5'd11, 5'd9, 5'd7, 5'd6, 5'd5, 5'd4, 5'd3, 5'd2, 5'd1, 5'd0}
+`define SRG_LAMBDA_D         {5'd31, 5'd28, 5'd26, 5'd24, 5'd22, 5'd20, 5'd18, 5'd16, 5'd14, 5'd12, 5'd10, 5'd8, 5'd6, 5'd4, 5'd2, 5'd0}
 
 // Exchange context, 32 codes (16 symbols) a word
 `define SRG_XC_LLRS          32

@@ -119,10 +119,10 @@ int srg_soft_value(int llr);
 void srg_cancel(const srg_build_t *build, const srg_isi_t *isi, int nsym, const int8_t *y,
                 const int8_t *apriori, int8_t *y_out);
 
-/* Exchange codes: a sign bit over a 3-bit magnitude index. The equalizer's extrinsic
+/* Exchange codes: a sign bit over a 4-bit magnitude index. The equalizer's extrinsic
    LLRs are stored with table lambda_E, the decoder's with lambda_D. */
 #ifndef SRG_XCODE_IDX_W
-#define SRG_XCODE_IDX_W   3
+#define SRG_XCODE_IDX_W   4
 #endif
 #define SRG_XCODE_LEVELS  (1 << SRG_XCODE_IDX_W)
 #define SRG_XCODE_SIGN    SRG_XCODE_LEVELS

@@ -6,7 +6,8 @@
 
 #include "srg_model.h"
 
-/* Magnitude tables of the specification */
+/* Tables of the specification. A build with a 3-bit index, for the accuracy
+   run's candidates only, starts from the first pair of 3-bit tables tried. */
 #if SRG_XCODE_IDX_W == 3
 static const int lambda_e_spec[SRG_XCODE_LEVELS] = {0, 2, 4, 7, 11, 16, 22, 31};
 static const int lambda_d_spec[SRG_XCODE_LEVELS] = {0, 2, 4, 7, 11, 16, 22, 31};
