@@ -8,14 +8,20 @@ ACCURACY_SRCS    := $(filter-out %_cli.c,$(wildcard dv/model/srg_model_*.c))
 
 # Points of each code and model, placed around FER 1e-2 by a short sweep.
 # Each point runs until it holds ACCURACY_ERRORS frame errors, and points
-# above the first one below FER 1e-2 are skipped.
+# above the first one below FER 1e-2 are skipped. The floating-point model has
+# not changed since the sections of ACCURACY_RESULTS were written, so its
+# points are carried from there (--carry) and one point is run again to check
+# that it reproduces; its float= lists only name the points carried.
+# fixed-6bit= is the bit-exact model with 6-bit exchange storage, which gives
+# the cost of the exchange codes.
 ACCURACY_CODES           ?= t10240 r05_8192
-ACCURACY_POINTS_t10240   ?= float=3.20,3.30,3.36 fixed=3.30,3.34,3.37
-ACCURACY_POINTS_r05_8192 ?= float=2.70,2.75,2.80,3.00 fixed=2.80,2.95,3.00,3.10
+ACCURACY_POINTS_t10240   ?= float=3.20,3.30,3.36 fixed=3.30,3.34,3.37,3.40 fixed-6bit=3.30,3.34,3.37
+ACCURACY_POINTS_r05_8192 ?= float=2.70,2.75,2.80,3.00 fixed=2.80,2.95,3.00,3.10 \
+                            fixed-6bit=2.80,2.95,3.00,3.10
 ACCURACY_ERRORS          ?= 100
 ACCURACY_BATCHES         ?= 1000
 ACCURACY_SEED            ?= 1
-ACCURACY_JOBS            ?= 3
+ACCURACY_JOBS            ?= 5
 ACCURACY_RESULTS         ?= dv/accuracy/results.rst
 
 # ACCURACY_MINUTES stops new batches after that many minutes and reports what
@@ -28,10 +34,10 @@ ACCURACY_MINUTES         ?=
 # beside float= and fixed=.
 CANCEL_CODES           ?= t10240 r05_8192
 CANCEL_ISI             ?= ftn050_m3
-CANCEL_POINTS_t10240   ?= float=4.76,4.80,4.83,4.86,4.90 fixed=4.70,4.74,4.77,4.80,4.84,4.88 \
-                          fixed-noextra=4.76,4.80,4.83,4.86,4.90,4.94,4.98
-CANCEL_POINTS_r05_8192 ?= float=3.70,3.80,3.90,4.00,4.10 fixed=3.70,3.80,3.90,4.00,4.10 \
-                          float-noextra=3.70,3.80,3.90,4.00,4.10 fixed-noextra=3.70,3.80,3.90,4.00,4.10
+CANCEL_POINTS_t10240   ?= float=4.76,4.80,4.83,4.86,4.90 fixed=4.74,4.77,4.80,4.84,4.88 \
+                          fixed-noextra=4.83,4.86,4.90,4.94,4.98
+CANCEL_POINTS_r05_8192 ?= float=3.70,3.80,3.90,4.00,4.10 fixed=3.80,3.90,4.00,4.10 \
+                          float-noextra=3.70,3.80,3.90,4.00,4.10 fixed-noextra=3.90,4.00,4.10,4.20
 
 # Tap estimation run: mode 3 with a preamble of ESTIMATE_PERIODS, the profile's
 # taps on the same frames (fixed-profile=E,E) and the short preamble of M = 2
@@ -41,8 +47,9 @@ ESTIMATE_ISI             ?= ftn050_m3
 ESTIMATE_MODE            ?= 3
 ESTIMATE_PERIODS         ?= 8
 ESTIMATE_POINTS_t10240   ?= float=5.10,5.13,5.16,5.20 fixed=5.10,5.13,5.16,5.20 \
-                            fixed-profile=4.77,4.80,4.84 fixed-m2=6.05,6.10,6.15,6.20
-ESTIMATE_POINTS_r05_8192 ?= float=4.00,4.10,4.20,4.30,4.40,4.50 fixed=4.00,4.10,4.20,4.30,4.40,4.50
+                            fixed-profile=4.77,4.80,4.84,4.88 fixed-m2=6.05,6.10,6.15,6.20,6.25
+ESTIMATE_POINTS_r05_8192 ?= float=4.00,4.10,4.20,4.30,4.40,4.50 fixed=4.10,4.20,4.30,4.40 \
+                            fixed-profile=3.80,3.90,4.00,4.10 fixed-m2=4.90,5.00,5.10,5.20,5.30,5.40
 
 accuracy_vars = ACCURACY_CODES='$(ACCURACY_CODES)' \
     $(foreach code,$(ACCURACY_CODES),ACCURACY_POINTS_$(code)='$(ACCURACY_POINTS_$(code))') \
@@ -71,7 +78,7 @@ accuracy: $(ACCURACY_BUILDER) $(ACCURACY_CLI)
 	@rm -rf $(ACCURACY_DIR)/tmp
 	@{ python3 dv/accuracy/accuracy.py \
 	    $(foreach code,$(ACCURACY_CODES),--case $(code) $(ACCURACY_POINTS_$(code))) \
-	    --isi ftn080_m3 --outer 4 --inner 2 --max-batches $(ACCURACY_BATCHES) \
+	    --isi ftn080_m3 --outer 4 --inner 2 --max-batches $(ACCURACY_BATCHES) --carry float=release \
 	    --errors $(ACCURACY_ERRORS) --seed $(ACCURACY_SEED) --jobs $(ACCURACY_JOBS) \
 	    $(if $(ACCURACY_MINUTES),--minutes $(ACCURACY_MINUTES)) --make-vars "$(strip $(accuracy_vars))" \
 	    --builder $(ACCURACY_BUILDER) --cli $(ACCURACY_CLI) --work $(ACCURACY_DIR) \
@@ -84,6 +91,7 @@ accuracy: $(ACCURACY_BUILDER) $(ACCURACY_CLI)
 # shares the batch folder with the run above, so run one at a time.
 cancel_run = { python3 dv/accuracy/accuracy.py --case $(1) $(CANCEL_POINTS_$(1)) \
     --isi $(CANCEL_ISI) --outer 4 --inner 2 --max-batches $(ACCURACY_BATCHES) \
+    --carry float="cancellation $(1)" --carry float-noextra="cancellation $(1)" \
     --errors $(ACCURACY_ERRORS) --seed $(ACCURACY_SEED) --jobs $(ACCURACY_JOBS) \
     $(if $(ACCURACY_MINUTES),--minutes $(ACCURACY_MINUTES)) --make-vars "$(strip $(call cancel_vars,$(1)))" \
     --target accuracy-cancel --section "cancellation $(1)" \
@@ -105,7 +113,7 @@ accuracy-estimate: $(ACCURACY_BUILDER) $(ACCURACY_CLI)
 	@rm -rf $(ACCURACY_DIR)/tmp
 	@{ python3 dv/accuracy/accuracy.py \
 	    $(foreach code,$(ESTIMATE_CODES),--case $(code) $(ESTIMATE_POINTS_$(code))) \
-	    --isi $(ESTIMATE_ISI) --outer 4 --inner 2 --max-batches $(ACCURACY_BATCHES) \
+	    --isi $(ESTIMATE_ISI) --outer 4 --inner 2 --max-batches $(ACCURACY_BATCHES) --carry float=estimation \
 	    --estimate $(ESTIMATE_MODE) --periods $(ESTIMATE_PERIODS) \
 	    --errors $(ACCURACY_ERRORS) --seed $(ACCURACY_SEED) --jobs $(ACCURACY_JOBS) \
 	    $(if $(ACCURACY_MINUTES),--minutes $(ACCURACY_MINUTES)) --make-vars "$(strip $(estimate_vars))" \
