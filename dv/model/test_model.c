@@ -1800,18 +1800,90 @@ static const char *direction_name(int direction)
     return direction == SRG_XC_FROM_EQ ? "lambda_E" : "lambda_D";
 }
 
-/* Compare every value -31 to 31 of both directions with the rule, and count the
-   negative-zero codes */
-static void check_codes_against_rule(tally_t *tally, const char *tables)
+/* Print a table on one line */
+static void print_table(const char *name, const int *levels)
+{
+    int q;
+
+    printf("    %s:", name);
+    for (q = 0; q < SRG_XCODE_LEVELS; q++)
+        printf(" %d", levels[q]);
+    printf("\n");
+}
+
+/* Spread the levels evenly from first at index 1 to top at the last index */
+static void spread_table(int *levels, int first, int top)
+{
+    int steps = SRG_XCODE_LEVELS - 2;
+    int q;
+
+    levels[0] = 0;
+    for (q = 1; q < SRG_XCODE_LEVELS; q++)
+        levels[q] = first + ((top - first) * (q - 1) + steps / 2) / steps;
+}
+
+/* Put level q at q and the last level at 31 */
+static void unit_table(int *levels)
+{
+    int q;
+
+    for (q = 0; q < SRG_XCODE_LEVELS - 1; q++)
+        levels[q] = q;
+    levels[SRG_XCODE_LEVELS - 1] = SRG_XC_LLR_MAX;
+}
+
+/* Take the gaps of a table in reverse order, which keeps its top */
+static void mirror_table(int *levels, const int *from)
+{
+    int top = from[SRG_XCODE_LEVELS - 1];
+    int q;
+
+    for (q = 0; q < SRG_XCODE_LEVELS; q++)
+        levels[q] = top - from[SRG_XCODE_LEVELS - 1 - q];
+}
+
+/* Code of -1: level 1 at 1 keeps the sign, level 1 at 2 ties with level 0 and gives
+   the all-zero code, and a higher level 1 is farther than level 0 */
+static int minus_one_code(const int *levels)
+{
+    return levels[1] == 1 ? (SRG_XCODE_SIGN | 1) : 0;
+}
+
+#if SRG_XCODE_IDX_W == 4
+/* Tables of the specification, and codes of both worked by hand (value, code) */
+static const int hand_lambda[2][SRG_XCODE_LEVELS] = {
+    {0, 1, 2, 3, 4, 5, 6, 7, 9, 11, 13, 15, 18, 21, 25, 31},
+    {0, 2, 4, 6, 8, 10, 12, 14, 16, 18, 20, 22, 24, 26, 28, 31},
+};
+static const int hand_codes_e[][2] = {
+    {0, 0},    {1, 1},    {-1, 17},  {2, 2},    {-2, 18},  {7, 7},    {8, 7},
+    {-8, 23},  {9, 8},    {10, 8},   {-10, 24}, {12, 9},   {14, 10},  {-14, 26},
+    {16, 11},  {17, 12},  {-17, 28}, {19, 12},  {20, 13},  {22, 13},  {23, 13},
+    {-23, 29}, {24, 14},  {27, 14},  {28, 14},  {-28, 30}, {29, 15},  {30, 15},
+    {31, 15},  {-31, 31},
+};
+static const int hand_codes_d[][2] = {
+    {0, 0},    {1, 0},    {-1, 0},   {2, 1},    {-2, 17},  {3, 1},    {-3, 17},
+    {4, 2},    {5, 2},    {6, 3},    {-6, 19},  {15, 7},   {-15, 23}, {16, 8},
+    {17, 8},   {-17, 24}, {21, 10},  {26, 13},  {27, 13},  {-27, 29}, {28, 14},
+    {29, 14},  {-29, 30}, {30, 15},  {-30, 31}, {31, 15},  {-31, 31},
+};
+#endif
+
+/* Compare every value -31 to 31 of both directions with the rule, code each level
+   and each tie, and count the negative-zero codes. Ties found go to ties_out. */
+static void check_codes_against_rule(tally_t *tally, const char *tables, int ties_out[2])
 {
     char what[128];
     int direction;
     int value;
+    int q;
 
     for (direction = SRG_XC_FROM_EQ; direction <= SRG_XC_FROM_DEC; direction++) {
         const int *levels = srg_xc_table(direction);
         int negative_zero = 0;
         int mismatches = 0;
+        int ties = 0;
 
         for (value = -SRG_XC_LLR_MAX; value <= SRG_XC_LLR_MAX; value++) {
             int code = srg_xc_code(direction, value);
@@ -1826,70 +1898,124 @@ static void check_codes_against_rule(tally_t *tally, const char *tables)
         EXPECT_EQ(tally, mismatches, 0, what);
         sprintf(what, "%s %s: negative-zero codes", tables, direction_name(direction));
         EXPECT_EQ(tally, negative_zero, 0, what);
+
+        /* Each level codes to its own index, with the sign off level 0 */
+        for (q = 0; q < SRG_XCODE_LEVELS; q++) {
+            sprintf(what, "%s %s: code of level %d (%d)", tables, direction_name(direction), q,
+                    levels[q]);
+            EXPECT_EQ(tally, srg_xc_code(direction, levels[q]), q, what);
+            EXPECT_EQ(tally, srg_xc_code(direction, -levels[q]), q ? (SRG_XCODE_SIGN | q) : 0,
+                      what);
+        }
+
+        /* A value halfway between two levels takes the lower index, one above it the upper */
+        for (q = 1; q < SRG_XCODE_LEVELS; q++) {
+            int sum = levels[q - 1] + levels[q];
+
+            if (sum % 2)
+                continue;
+            ties++;
+            sprintf(what, "%s %s: code of the tie %d between levels %d and %d", tables,
+                    direction_name(direction), sum / 2, q - 1, q);
+            EXPECT_EQ(tally, srg_xc_code(direction, sum / 2), q - 1, what);
+            EXPECT_EQ(tally, srg_xc_code(direction, -sum / 2),
+                      q - 1 ? (SRG_XCODE_SIGN | (q - 1)) : 0, what);
+            sprintf(what, "%s %s: code of %d above the tie between levels %d and %d", tables,
+                    direction_name(direction), sum / 2 + 1, q - 1, q);
+            EXPECT_EQ(tally, srg_xc_code(direction, sum / 2 + 1), q, what);
+        }
+
+        /* -1 keeps its sign only when level 1 is at 1 */
+        sprintf(what, "%s %s: code of -1 with level 1 at %d", tables, direction_name(direction),
+                levels[1]);
+        EXPECT_EQ(tally, srg_xc_code(direction, -1), minus_one_code(levels), what);
+        if (ties_out)
+            ties_out[direction] = ties;
     }
 }
 
 /* Coding rule of the specification tables, then of other legal tables */
 static void test_xcode_rule(tally_t *tally)
 {
-    /* Value, code with the tables 0 2 4 7 11 16 22 31, worked by hand */
-    static const int worked[SRG_XCODE_LEVELS] = {0, 2, 4, 7, 11, 16, 22, 31};
-    static const int hand[][2] = {
-        {0, 0},   {1, 0},   {-1, 0},   {2, 1},   {-2, 9},   {3, 1},   {-3, 9},
-        {5, 2},   {6, 3},   {9, 3},    {10, 4},  {-13, 12}, {14, 5},  {19, 5},
-        {-20, 14}, {26, 6}, {27, 7},   {31, 7},  {-31, 15}, {-26, 14}, {-27, 15},
-    };
-    static const int other[][SRG_XCODE_LEVELS] = {
-        {0, 1, 2, 3, 4, 5, 6, 31},
-        {0, 3, 6, 10, 15, 20, 25, 30},
-        {0, 2, 5, 9, 14, 19, 24, 29},
-        {0, 1, 3, 6, 10, 15, 21, 28},
-    };
+    enum { OTHER_TABLES = 6 };
+    int other[OTHER_TABLES][SRG_XCODE_LEVELS];
     const int *spec_e = srg_xc_spec_table(SRG_XC_FROM_EQ);
     const int *spec_d = srg_xc_spec_table(SRG_XC_FROM_DEC);
+    int level_one[4] = {0, 0, 0, 0};
+    int ties[2];
     char what[128];
     int direction;
     int t;
-    size_t h;
 
-    /* Specification tables in force, with -1 coded as +0 where it ties with level 1 */
+    /* Check that the specification tables are in force and follow the rule */
     for (direction = SRG_XC_FROM_EQ; direction <= SRG_XC_FROM_DEC; direction++) {
         const int *levels = srg_xc_spec_table(direction);
 
-        printf("    %s: %d %d %d %d %d %d %d %d\n", direction_name(direction), levels[0],
-               levels[1], levels[2], levels[3], levels[4], levels[5], levels[6], levels[7]);
+        print_table(direction_name(direction), levels);
         sprintf(what, "%s: table in force is the specification's", direction_name(direction));
-        EXPECT_EQ(tally, memcmp(srg_xc_table(direction), levels, sizeof worked), 0, what);
-        if (levels[1] >= 2) {
-            sprintf(what, "%s: code of -1 with level 1 at %d", direction_name(direction),
-                    levels[1]);
-            EXPECT_EQ(tally, srg_xc_code(direction, -1), 0, what);
-        }
+        EXPECT_EQ(tally, memcmp(srg_xc_table(direction), levels, SRG_XCODE_LEVELS * sizeof(int)),
+                  0, what);
     }
-    check_codes_against_rule(tally, "specification");
+    check_codes_against_rule(tally, "specification", ties);
+    printf("    %d ties in lambda_E, %d in lambda_D\n", ties[0], ties[1]);
 
-    /* Codes worked by hand, in both directions */
-    EXPECT_EQ(tally, srg_xc_set_tables(worked, worked), 0, "worked tables accepted");
-    for (direction = SRG_XC_FROM_EQ; direction <= SRG_XC_FROM_DEC; direction++) {
-        for (h = 0; h < sizeof hand / sizeof hand[0]; h++) {
-            sprintf(what, "%s 0 2 4 7 11 16 22 31: code of %d", direction_name(direction),
-                    hand[h][0]);
-            EXPECT_EQ(tally, srg_xc_code(direction, hand[h][0]), hand[h][1], what);
+#if SRG_XCODE_IDX_W == 4
+    /* Check the codes worked by hand, with the worked tables set explicitly */
+    {
+        size_t h;
+
+        for (direction = SRG_XC_FROM_EQ; direction <= SRG_XC_FROM_DEC; direction++) {
+            sprintf(what, "%s: specification table as worked by hand", direction_name(direction));
+            EXPECT_EQ(tally, memcmp(srg_xc_spec_table(direction), hand_lambda[direction],
+                                    sizeof hand_lambda[direction]),
+                      0, what);
         }
+        EXPECT_EQ(tally, ties[0], 6, "ties in the specification lambda_E");
+        EXPECT_EQ(tally, ties[1], 14, "ties in the specification lambda_D");
+        EXPECT_EQ(tally, srg_xc_set_tables(hand_lambda[0], hand_lambda[1]), 0,
+                  "worked tables accepted");
+        for (h = 0; h < sizeof hand_codes_e / sizeof hand_codes_e[0]; h++) {
+            sprintf(what, "lambda_E worked by hand: code of %d", hand_codes_e[h][0]);
+            EXPECT_EQ(tally, srg_xc_code(SRG_XC_FROM_EQ, hand_codes_e[h][0]), hand_codes_e[h][1],
+                      what);
+        }
+        for (h = 0; h < sizeof hand_codes_d / sizeof hand_codes_d[0]; h++) {
+            sprintf(what, "lambda_D worked by hand: code of %d", hand_codes_d[h][0]);
+            EXPECT_EQ(tally, srg_xc_code(SRG_XC_FROM_DEC, hand_codes_d[h][0]),
+                      hand_codes_d[h][1], what);
+        }
+        printf("    %d lambda_E and %d lambda_D codes worked by hand\n",
+               (int)(sizeof hand_codes_e / sizeof hand_codes_e[0]),
+               (int)(sizeof hand_codes_d / sizeof hand_codes_d[0]));
     }
+#else
+    printf("    codes worked by hand are for the 4-bit index and not checked with %d bits\n",
+           SRG_XCODE_IDX_W);
+#endif
 
-    /* Other legal tables: level 1 at 1 gives -1 a sign, at 2 and 3 it does not */
-    for (t = 0; t < (int)(sizeof other / sizeof other[0]); t++) {
-        int reversed = (int)(sizeof other / sizeof other[0]) - 1 - t;
+    /* Build other legal tables, with level 1 at 1, 2, 3 and above */
+    unit_table(other[0]);
+    spread_table(other[1], 1, SRG_XC_LLR_MAX);
+    spread_table(other[2], 2, SRG_XC_LLR_MAX - 1);
+    spread_table(other[3], 3, SRG_XC_LLR_MAX - 2);
+    mirror_table(other[4], spec_e);
+    mirror_table(other[5], spec_d);
 
+    /* Pair each table as lambda_E with another as lambda_D and code with both */
+    for (t = 0; t < OTHER_TABLES; t++) {
+        int reversed = OTHER_TABLES - 1 - t;
+
+        sprintf(what, "table %d", t);
+        print_table(what, other[t]);
+        level_one[other[t][1] < 3 ? other[t][1] : 3]++;
         sprintf(what, "table set %d accepted", t);
         EXPECT_EQ(tally, srg_xc_set_tables(other[t], other[reversed]), 0, what);
         sprintf(what, "table set %d", t);
-        check_codes_against_rule(tally, what);
-        sprintf(what, "table set %d: code of -1 with level 1 at %d", t, other[t][1]);
-        EXPECT_EQ(tally, srg_xc_code(SRG_XC_FROM_EQ, -1),
-                  other[t][1] == 1 ? (SRG_XCODE_SIGN | 1) : 0, what);
+        check_codes_against_rule(tally, what, NULL);
     }
+    expect(tally, level_one[1] > 0, "other tables with level 1 at 1", level_one[1], 1);
+    expect(tally, level_one[2] > 0, "other tables with level 1 at 2", level_one[2], 1);
+    expect(tally, level_one[3] > 0, "other tables with level 1 above 2", level_one[3], 1);
     EXPECT_EQ(tally, srg_xc_set_tables(spec_e, spec_d), 0, "specification tables restored");
 }
 
@@ -1899,10 +2025,13 @@ static void test_xcode_expand(tally_t *tally)
     char what[128];
     int direction;
     int code;
+    int other;
     int value;
 
     for (direction = SRG_XC_FROM_EQ; direction <= SRG_XC_FROM_DEC; direction++) {
         const int *levels = srg_xc_table(direction);
+        int expanded = 0;
+        int shared = 0;
 
         for (code = 0; code < 2 * SRG_XCODE_LEVELS; code++) {
             int magnitude = levels[code % SRG_XCODE_LEVELS];
@@ -1910,9 +2039,32 @@ static void test_xcode_expand(tally_t *tally)
             sprintf(what, "%s: value of code %d", direction_name(direction), code);
             EXPECT_EQ(tally, srg_xc_expand(direction, code),
                       code >= SRG_XCODE_SIGN ? -magnitude : magnitude, what);
+            expanded++;
+
+            /* Only the two zero codes share a value */
+            for (other = 0; other < code; other++)
+                if (srg_xc_expand(direction, other) == srg_xc_expand(direction, code) &&
+                    !(other == 0 && code == SRG_XCODE_SIGN))
+                    shared++;
         }
+        printf("    %s: %d codes expanded\n", direction_name(direction), expanded);
+        sprintf(what, "%s: codes expanded", direction_name(direction));
+        EXPECT_EQ(tally, expanded, 1 << (SRG_XCODE_IDX_W + 1), what);
+        sprintf(what, "%s: pairs of nonzero codes with the same value", direction_name(direction));
+        EXPECT_EQ(tally, shared, 0, what);
         sprintf(what, "%s: value of the negative zero", direction_name(direction));
         EXPECT_EQ(tally, srg_xc_expand(direction, SRG_XCODE_SIGN), 0, what);
+
+#if SRG_XCODE_IDX_W == 4
+        /* Expand all 32 codes with the table worked by hand */
+        for (code = 0; code < 32; code++) {
+            int magnitude = hand_lambda[direction][code & 15];
+
+            sprintf(what, "%s worked by hand: value of code %d", direction_name(direction), code);
+            EXPECT_EQ(tally, srg_xc_expand(direction, code), code & 16 ? -magnitude : magnitude,
+                      what);
+        }
+#endif
 
         /* A stored value is the level nearest to the value, with its sign */
         for (value = -SRG_XC_LLR_MAX; value <= SRG_XC_LLR_MAX; value++) {
@@ -1926,6 +2078,10 @@ static void test_xcode_expand(tally_t *tally)
             EXPECT_EQ(tally, stored * value >= 0, 1, what);
         }
     }
+#if SRG_XCODE_IDX_W != 4
+    printf("    expansions worked by hand are for the 4-bit index and not checked with %d bits\n",
+           SRG_XCODE_IDX_W);
+#endif
 }
 
 /* 6-bit storage keeps every value, and coding comes back after it */
@@ -1952,42 +2108,80 @@ static void test_xcode_full(tally_t *tally)
 }
 
 /* Tables that are not zero first, strictly rising and at most 31 are refused */
+#define XC_LAST (SRG_XCODE_LEVELS - 1)
+#define XC_HALF (SRG_XCODE_LEVELS / 2)
+
 static void test_xcode_tables(tally_t *tally)
 {
-    static const int good[SRG_XCODE_LEVELS] = {0, 1, 3, 6, 10, 15, 21, 28};
-    static const int bad[][SRG_XCODE_LEVELS] = {
-        {1, 2, 4, 7, 11, 16, 22, 31},
-        {0, 2, 4, 7, 11, 16, 22, 32},
-        {0, 2, 4, 4, 11, 16, 22, 31},
-        {0, 2, 4, 7, 6, 16, 22, 31},
-        {0, 0, 4, 7, 11, 16, 22, 31},
-        {0, -2, 4, 7, 11, 16, 22, 31},
-        {0, 2, 4, 7, 11, 16, 31, 31},
+    /* One entry of the legal base changed, low and in the upper half */
+    static const struct {
+        int index;
+        int value;
+        const char *name;
+    } bad_change[] = {
+        {0, 1, "level 0 not zero"},
+        {XC_LAST, SRG_XC_LLR_MAX + 1, "last level above 31"},
+        {1, 0, "level 1 at zero"},
+        {1, -2, "negative level 1"},
+        {XC_LAST, 2 * (XC_LAST - 1), "last two levels equal"},
+        {XC_HALF, 2 * (XC_HALF - 1), "repeat in the upper half"},
+        {XC_HALF, 2 * (XC_HALF - 1) - 1, "fall in the upper half"},
+        {3, 4, "repeat in the lower half"},
+        {4, 5, "fall in the lower half"},
     };
+    const int bad_tables = (int)(sizeof bad_change / sizeof bad_change[0]);
+    int base[SRG_XCODE_LEVELS];
     const int *spec_e = srg_xc_spec_table(SRG_XC_FROM_EQ);
     const int *spec_d = srg_xc_spec_table(SRG_XC_FROM_DEC);
     int before[2][SRG_XCODE_LEVELS];
+    int good[SRG_XCODE_LEVELS];
+    int bad[SRG_XCODE_LEVELS];
     char what[96];
-    size_t b;
+    int changed = 0;
+    int value;
+    int b;
+    int q;
 
+    /* Build the legal base 0 2 4 .. and 31 at the top */
+    for (q = 0; q < XC_LAST; q++)
+        base[q] = 2 * q;
+    base[XC_LAST] = SRG_XC_LLR_MAX;
+    EXPECT_EQ(tally, srg_xc_set_tables(base, base), 0, "base of the bad tables accepted");
+    EXPECT_EQ(tally, srg_xc_set_tables(spec_e, spec_d), 0, "specification tables set again");
+
+    /* Refuse each bad table in either place, and keep the tables in force */
+    spread_table(good, 1, 28);
     memcpy(before[0], srg_xc_table(SRG_XC_FROM_EQ), sizeof before[0]);
     memcpy(before[1], srg_xc_table(SRG_XC_FROM_DEC), sizeof before[1]);
-    for (b = 0; b < sizeof bad / sizeof bad[0]; b++) {
-        sprintf(what, "bad table %d as lambda_E refused", (int)b);
-        EXPECT_EQ(tally, srg_xc_set_tables(bad[b], good), -1, what);
-        sprintf(what, "bad table %d as lambda_D refused", (int)b);
-        EXPECT_EQ(tally, srg_xc_set_tables(good, bad[b]), -1, what);
+    for (b = 0; b < bad_tables; b++) {
+        memcpy(bad, base, sizeof bad);
+        bad[bad_change[b].index] = bad_change[b].value;
+        sprintf(what, "bad table %d (%s) as lambda_E refused", b, bad_change[b].name);
+        EXPECT_EQ(tally, srg_xc_set_tables(bad, good), -1, what);
+        sprintf(what, "bad table %d (%s) as lambda_D refused", b, bad_change[b].name);
+        EXPECT_EQ(tally, srg_xc_set_tables(good, bad), -1, what);
     }
+    printf("    %d bad tables refused as lambda_E and as lambda_D\n", bad_tables);
     EXPECT_EQ(tally, memcmp(srg_xc_table(SRG_XC_FROM_EQ), before[0], sizeof before[0]), 0,
               "lambda_E unchanged by refused tables");
     EXPECT_EQ(tally, memcmp(srg_xc_table(SRG_XC_FROM_DEC), before[1], sizeof before[1]), 0,
               "lambda_D unchanged by refused tables");
 
     /* A legal pair is taken in order, and the specification tables stay as they are */
+    print_table("legal lambda_E", good);
     EXPECT_EQ(tally, srg_xc_set_tables(good, spec_d), 0, "legal tables accepted");
     EXPECT_EQ(tally, memcmp(srg_xc_table(SRG_XC_FROM_EQ), good, sizeof good), 0,
               "lambda_E replaced");
+    for (value = -SRG_XC_LLR_MAX; value <= SRG_XC_LLR_MAX; value++) {
+        sprintf(what, "code of %d with the replaced lambda_E", value);
+        EXPECT_EQ(tally, srg_xc_code(SRG_XC_FROM_EQ, value), rule_code(good, value), what);
+        changed += rule_code(good, value) != rule_code(spec_e, value);
+    }
+    printf("    %d of 63 codes change with the replaced lambda_E\n", changed);
+    expect(tally, changed > 0, "codes changed by the replaced lambda_E", changed, 1);
+#if SRG_XCODE_IDX_W == 4
     EXPECT_EQ(tally, srg_xc_code(SRG_XC_FROM_EQ, 3), 2, "code of 3 with the replaced lambda_E");
+#endif
     EXPECT_EQ(tally, memcmp(srg_xc_table(SRG_XC_FROM_DEC), spec_d, sizeof good), 0,
               "lambda_D kept");
     EXPECT_EQ(tally, memcmp(srg_xc_spec_table(SRG_XC_FROM_EQ), before[0], sizeof good), 0,
@@ -2185,6 +2379,20 @@ static void test_xcode_frames_full(tally_t *tally)
     srg_xc_set_full(0);
 }
 
+/* Frame f of the coded storage test. Past the frames above, frame 0 is repeated at
+   noise 14: it converges in one pass, and its equalizer values reach the top levels
+   of lambda_E (25 and 31, tie at 28), which the noisier frames never do. */
+#define XC_CODED_FRAMES (XC_FRAMES + 1)
+
+static xc_frame_t coded_frame(int f)
+{
+    xc_frame_t frame = xc_frames[f < XC_FRAMES ? f : 0];
+
+    if (f >= XC_FRAMES)
+        frame.noise = 14;
+    return frame;
+}
+
 /* Coded storage changes the stored values of these frames, and their decoding */
 static void test_xcode_frames_coded(tally_t *tally)
 {
@@ -2200,17 +2408,18 @@ static void test_xcode_frames_coded(tally_t *tally)
     int f;
 
     memset(ties_all, 0, sizeof ties_all);
-    for (f = 0; f < XC_FRAMES; f++) {
+    for (f = 0; f < XC_CODED_FRAMES; f++) {
+        xc_frame_t frame = coded_frame(f);
         const srg_xc_stats_t *stats[2];
         long ties[2] = {0, 0};
         int differ;
         int i;
 
         srg_xc_set_full(1);
-        frame_checksum(&xc_frames[f], decisions[0], &n, &outcome[0]);
+        frame_checksum(&frame, decisions[0], &n, &outcome[0]);
         srg_xc_set_full(0);
         srg_xc_stats_clear();
-        frame_checksum(&xc_frames[f], decisions[1], &n, &outcome[1]);
+        frame_checksum(&frame, decisions[1], &n, &outcome[1]);
         stats[0] = srg_xc_stats(SRG_XC_FROM_EQ);
         stats[1] = srg_xc_stats(SRG_XC_FROM_DEC);
 
@@ -2224,10 +2433,10 @@ static void test_xcode_frames_coded(tally_t *tally)
         for (i = 0; i < n; i++)
             differ |= decisions[0][i] != decisions[1][i];
         frames_changed += differ;
-        printf("    frame %d, codes: converged %d outer %d inner %d unsat %d, ties %ld and %ld, "
-               "%s 6-bit storage\n",
-               f, outcome[1].converged, outcome[1].outer, outcome[1].inner, outcome[1].unsat,
-               ties[0], ties[1], differ ? "differs from" : "as with");
+        printf("    frame %d (noise %d), codes: converged %d outer %d inner %d unsat %d, ties %ld "
+               "and %ld, %s 6-bit storage\n",
+               f, frame.noise, outcome[1].converged, outcome[1].outer, outcome[1].inner,
+               outcome[1].unsat, ties[0], ties[1], differ ? "differs from" : "as with");
         sprintf(what, "frame %d: equalizer values on a tie", f);
         expect(tally, ties[0] > 0, what, ties[0], 1);
         if (outcome[1].outer > 1) {
