@@ -696,13 +696,15 @@ def write_results(opts, cases, groups, verdicts):
                      "section ``%s`` of this file, which an earlier run wrote with the same "
                      "seed, batch size, error count and points. The floating-point model and "
                      "the frame stream decode those frames as they did in that run, so a rerun "
-                     "gives the same counts. This run decoded %s again and got the same "
-                     "frames, errors and converged count."
+                     "gives the same counts."
                      % (" and ".join("the %s" % HEADINGS[m].lower() for m, _ in carried),
-                        "``, ``".join(sorted({c for _, c in carried})),
-                        " and ".join("the point at %.2f dB of the %s on ``%s``"
-                                     % (p.ebn0, HEADINGS[p.model].lower(), p.opts.code)
-                                     for p in opts.rechecked)))
+                        "``, ``".join(sorted({c for _, c in carried}))))
+        if opts.rechecked:
+            lines[-1] += (" This run decoded %s again and got the same frames, errors and "
+                          "converged count."
+                          % " and ".join("the point at %.2f dB of the %s on ``%s``"
+                                         % (p.ebn0, HEADINGS[p.model].lower(), p.opts.code)
+                                         for p in opts.rechecked))
         lines.append("")
     for code_opts, code_groups in zip(cases, groups):
         title = "Code %s" % code_opts.code
@@ -949,6 +951,9 @@ def main():
     parser.add_argument("--carry", dest="carry_from", action="append", metavar="MODEL=SECTION",
                         help="take the points of a floating-point model from that section of "
                         "the results file instead of running them")
+    parser.add_argument("--recheck", action="store_true",
+                        help="run the smallest carried point of the first code again and fail "
+                        "unless it gives the same counts")
     parser.add_argument("--builder", required=True)
     parser.add_argument("--cli", required=True)
     parser.add_argument("--work", required=True)
@@ -994,7 +999,7 @@ def main():
 
     # Run the smallest carried point of each carried model of the first code again
     rechecks = []
-    for g in groups[0]:
+    for g in groups[0] if opts.recheck else []:
         if g[0].carried:
             done = [p for p in g if p.finished]
             if done:

@@ -10,8 +10,10 @@ ACCURACY_SRCS    := $(filter-out %_cli.c,$(wildcard dv/model/srg_model_*.c))
 # Each point runs until it holds ACCURACY_ERRORS frame errors, and points
 # above the first one below FER 1e-2 are skipped. The floating-point model has
 # not changed since the sections of ACCURACY_RESULTS were written, so its
-# points are carried from there (--carry) and one point is run again to check
-# that it reproduces; its float= lists only name the points carried.
+# points are carried from there (--carry). The release section was written
+# before the floating-point model last changed, so make accuracy runs one of
+# its points again (--recheck) and fails unless the counts are the same. The
+# float= lists only name the points carried.
 # fixed-6bit= is the bit-exact model with 6-bit exchange storage, which gives
 # the cost of the exchange codes.
 ACCURACY_CODES           ?= t10240 r05_8192
@@ -78,7 +80,7 @@ accuracy: $(ACCURACY_BUILDER) $(ACCURACY_CLI)
 	@rm -rf $(ACCURACY_DIR)/tmp
 	@{ python3 dv/accuracy/accuracy.py \
 	    $(foreach code,$(ACCURACY_CODES),--case $(code) $(ACCURACY_POINTS_$(code))) \
-	    --isi ftn080_m3 --outer 4 --inner 2 --max-batches $(ACCURACY_BATCHES) --carry float=release \
+	    --isi ftn080_m3 --outer 4 --inner 2 --max-batches $(ACCURACY_BATCHES) --carry float=release --recheck \
 	    --errors $(ACCURACY_ERRORS) --seed $(ACCURACY_SEED) --jobs $(ACCURACY_JOBS) \
 	    $(if $(ACCURACY_MINUTES),--minutes $(ACCURACY_MINUTES)) --make-vars "$(strip $(accuracy_vars))" \
 	    --builder $(ACCURACY_BUILDER) --cli $(ACCURACY_CLI) --work $(ACCURACY_DIR) \
