@@ -684,7 +684,10 @@ def write_results(opts, cases, groups, verdicts):
                  "draws ``w``, unrounded and unlimited. It is given ``var`` exactly.")
     lines.append("- The bit-exact model (``srg_model_cli``) receives the builder's ``.sym`` "
                  "samples, which use the 8-bit taps and ``var`` from them, rounded and limited "
-                 "to 8 bits, and the builder's recommended ``sigma``.")
+                 "to 8 bits, and the builder's recommended ``sigma``. It stores every LLR "
+                 "passed between its equalizer and decoder as a code of the algorithm "
+                 "specification's exchange tables%s."
+                 % (" (``--tables %s``)" % opts.tables if opts.tables else ""))
     lines.append("")
     lines.append("Eb/N0 is counted at each model's own taps, as in the test case guide. The "
                  "ranges of single points are Clopper-Pearson 95 % intervals.")
