@@ -264,7 +264,8 @@ Test            Case
 ``throughput``  Throughput code at 4 by 2 iterations with no early stop, samples
                 every 3.2 cycles, pass cycles and latency measured
 ``stops``       Frames that stop at LDPC iterations 3 and 4, in the first pass and
-                a later one, below and at the iteration limit
+                a later one, below and at the iteration limit, and frames that
+                stop with one iteration a pass, in a middle and in the last pass
 ``random``      Random mix on fixed seeds, described below
 ==============  ==================================================================
 

@@ -615,13 +615,16 @@
                         frame.exp_stat, stop_outer, stop_inner));
   endtask
 
-  // Stop frames at LDPC iterations 3 and 4, mid-run and in the last pass
+  // Stop frames at LDPC iterations 3 and 4, mid-run and in the last pass,
+  // and with one iteration a pass
   //
-  // The frame of each set differs between the builds (dv/tb/tests.mk).
+  // The frame of each set differs between the builds (dv/tb/tests.mk). With
+  // one iteration a pass a stop is always on the last iteration of its pass,
+  // so before the last pass the next pass finds it in its rebuild sweep.
 `ifdef SRG_REDUCED
-  int stop_index[5] = '{1, 0, 0, 2, 1};
+  int stop_index[7] = '{1, 0, 0, 0, 1, 0, 3};
 `else
-  int stop_index[5] = '{2, 0, 0, 0, 2};
+  int stop_index[7] = '{2, 3, 1, 0, 2, 3, 0};
 `endif
 
   task automatic test_stops();
@@ -634,6 +637,8 @@
     send_stop("stop_i3_p2", stop_index[2], 2, 4, 2, 3);
     send_stop("stop_i4_p2", stop_index[3], 2, 4, 2, 4);
     send_stop("stop_i4_mid", stop_index[4], 4, 4, 2, 4);
+    send_stop("stop_i1_p2", stop_index[5], 4, 1, 2, 1);
+    send_stop("stop_i1_p4", stop_index[6], 4, 1, 4, 1);
     wait_done();
     wait_cycles(4);
     check_counters();

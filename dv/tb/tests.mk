@@ -75,26 +75,32 @@ $(call tb_set,early_clean,r05_2048,ftn080_m3,1,114,1,--clean)
 $(call tb_set,flush,c256_z64,ftn080_m3,4,115,5)
 $(call tb_set,tput,t10240,ftn070_m3,1,116,5)
 
-# Frames that stop at LDPC iterations 3 and 4, one set a build
+# Frames that stop at LDPC iterations 3 and 4, and with one iteration a pass,
+# one set a build
 #
 # The seeds were chosen by dv/tests/cases/find_stops.py, which decodes the
-# builder's frames with the model's command line. The ISI taps differ between
-# the builds, so the same seed stops elsewhere and each build has its own.
-# The test names the frame of each set and checks the model's stop.
+# builder's frames with the model's command line, with the commands given in
+# dv/tests/cases/README.rst for the coded exchange. The ISI taps differ
+# between the builds, so the same seed stops elsewhere and each build has its
+# own. The test names the frame of each set and checks the model's stop.
 #
 # $(call tb_set_mem,NAME,CODE,ISI,EBN0,SEED,FRAMES,MEM)
 tb_set_mem = $(eval $(call tb_set_one,$(1)$(if $(filter 2,$(7)),_m2),$(2),$(3),$(4),$(5),$(6),,$(7)))
 
 $(call tb_set_mem,stop_i3_p1,r05_2048,ftn080_m3,2.5,8,3,3)
-$(call tb_set_mem,stop_i4_p1,r05_2048,ftn080_m3,2.5,2,1,3)
-$(call tb_set_mem,stop_i3_p2,r05_2048,ftn080_m3,2.5,1,1,3)
-$(call tb_set_mem,stop_i4_p2,r05_2048,ftn080_m3,2.5,16,1,3)
-$(call tb_set_mem,stop_i4_mid,r05_2048,ftn080_m3,1.5,5,3,3)
+$(call tb_set_mem,stop_i4_p1,r05_2048,ftn080_m3,2.5,4,4,3)
+$(call tb_set_mem,stop_i3_p2,r05_2048,ftn080_m3,2.5,5,2,3)
+$(call tb_set_mem,stop_i4_p2,r05_2048,ftn080_m3,2.5,1,1,3)
+$(call tb_set_mem,stop_i4_mid,r05_2048,ftn080_m3,1.5,8,3,3)
+$(call tb_set_mem,stop_i1_p2,r05_2048,ftn080_m3,3.5,4,4,3)
+$(call tb_set_mem,stop_i1_p4,r05_2048,ftn080_m3,3.5,1,1,3)
 $(call tb_set_mem,stop_i3_p1,r05_2048,ftn080_m2,2.5,11,2,2)
 $(call tb_set_mem,stop_i4_p1,r05_2048,ftn080_m2,2.5,2,1,2)
 $(call tb_set_mem,stop_i3_p2,r05_2048,ftn080_m2,2.5,1,1,2)
-$(call tb_set_mem,stop_i4_p2,r05_2048,ftn080_m2,2.5,19,3,2)
-$(call tb_set_mem,stop_i4_mid,r05_2048,ftn080_m2,1.5,13,2,2)
+$(call tb_set_mem,stop_i4_p2,r05_2048,ftn080_m2,2.5,18,1,2)
+$(call tb_set_mem,stop_i4_mid,r05_2048,ftn080_m2,1.5,23,2,2)
+$(call tb_set_mem,stop_i1_p2,r05_2048,ftn080_m2,3.5,2,1,2)
+$(call tb_set_mem,stop_i1_p4,r05_2048,ftn080_m2,3.5,2,4,2)
 
 # Cancellation sets
 #
