@@ -253,7 +253,8 @@ Test            Case
 ``profiles``    Code and ISI profiles changed while a frame in flight uses one,
                 every illegal profile refused, writes to a valid profile refused
 ``abort``       Abort with two frames in flight and a third filling, descriptors
-                ahead of their samples, a presented word held by backpressure
+                ahead of their samples, a presented word held by backpressure,
+                on frames that the model runs to the outer limit
 ``reset``       Reset in mid-traffic, then an APB access and a stream transfer
                 offered in the first cycle after reset
 ``short``       Frames shorter than two windows, partial and odd last windows

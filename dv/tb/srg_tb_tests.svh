@@ -211,7 +211,18 @@
     check_counters();
   endtask
 
+  // Check that the model runs a frame to its outer limit without converging
+  function automatic void expect_no_stop(srg_frame frame, string why);
+    if (frame.exp_stat[`SRG_STAT_CONVERGED]
+        || int'(frame.exp_stat[`SRG_STAT_OUTER]) != int'(frame.desc[`SRG_DESC_OUTER]) + 1)
+      sb.fail($sformatf("%s: model status %016h, the frame must run every outer pass %s", frame.name,
+                        frame.exp_stat, why));
+  endfunction
+
   // Abort frames in flight, filling and held at the output
+  //
+  // The frames that are in the loop when an abort comes must still be
+  // iterating then, so the model must run them for every outer pass.
   task automatic test_abort();
     srg_frame frame[13];
     int half;
@@ -223,6 +234,8 @@
     // Abort two frames in the loop and a third filling
     send_frame(frame[0]);
     send_frame(frame[1]);
+    expect_no_stop(frame[0], "to be in the loop at the first abort");
+    expect_no_stop(frame[1], "to be in the loop at the first abort");
     send_desc(frame[2]);
     half = frame[2].sample.size() / 2;
     send_samples(frame[2], 0, half);
@@ -246,6 +259,8 @@
     bits_hold = 1;
     send_frame(frame[5]);
     send_frame(frame[6]);
+    expect_no_stop(frame[5], "to be in the loop at the second abort");
+    expect_no_stop(frame[6], "to be in the loop at the second abort");
     send_desc(frame[7]);
     send_samples(frame[7], 0, 100);
     while (!bits_tvalid || frame[7].admit_cycle < 0 || sym_q.size() != 0) @(posedge clk);
@@ -262,6 +277,7 @@
 
     // Abort under FLUSH, with one frame admitted before any of its samples
     send_frame(frame[10]);
+    expect_no_stop(frame[10], "to be in the loop at the abort under FLUSH");
     send_desc(frame[11]);
     while (frame[11].admit_cycle < 0 || sym_q.size() != 0) @(posedge clk);
     wait_cycles(20);
@@ -407,6 +423,8 @@
     if (slow.exp_stat[`SRG_STAT_OUTER] < 3)
       sb.fail($sformatf("noisy frame stops after %0d passes in the model, too early for the test",
                         slow.exp_stat[`SRG_STAT_OUTER]));
+    if (slow.exp_stat[`SRG_STAT_CONVERGED])
+      sb.fail("noisy frame converges in the model, so the first stop need not be the clean frame's");
     if (fast.exp_stat[`SRG_STAT_OUTER] != 1 || !fast.exp_stat[`SRG_STAT_CONVERGED])
       sb.fail("clean frame does not converge on its first pass in the model");
     wait_done();
