@@ -211,6 +211,8 @@ Tests                   What they check
 ======================  =================================================================
 ``model*``, ``frames``  Reference model, frame builder, generated codes and illegal
                         profiles
+``picks``               Frames picked for a behaviour of the top-level tests still
+                        show it in the model
 ``unit_ram_*``          RAM wrappers against a behavioural array, both simulators
 ``regs-*``              Register map, access types, W1C, counters, interrupts, profile
                         checks against the model's mask for every case profile, and the
@@ -373,7 +375,18 @@ of ``tb-smoke-vl``.
 The frames of ``stops`` were chosen with ``dv/tests/cases/find_stops.py``,
 which decodes the frame builder's frames with the model's command line. Each
 build has its own seeds, named in ``dv/tb/tests.mk``, and the test fails if
-the model no longer stops a frame where intended.
+the model no longer stops a frame where intended. The model stores every
+exchanged LLR as a code, so any frame, even one that stops in its first
+pass, can decode differently when the code tables change. Every test that
+needs a behaviour of its frames checks it against the model: ``stops`` the
+pass and iteration of each stop, ``early`` a clean frame that converges on
+its first pass behind a noisy one that never converges, ``abort`` frames that
+run every outer pass, the throughput tests frames that never stop early,
+the cancellation tests three or more outer passes, and the estimation tests
+the settings that must change an outcome. ``make test-picks`` decodes all
+of these frames with the model alone, as described in the guide of
+``dv/tests/cases``, and ``dv/tests/cases/pick_frames.py --search`` picks a
+set again.
 
 ``random`` runs in the simulator on seeds 11, 12 and 13 (``tb-random-11`` and
 so on) and on the reduced build with seed 11, in Verilator on the reduced

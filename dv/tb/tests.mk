@@ -108,10 +108,11 @@ $(call tb_set_mem,stop_i1_p4,r05_2048,ftn080_m2,3.5,2,4,2)
 # and Q. The noise levels are low enough that the model runs every frame for
 # at least three outer passes, which the tests check. The window sets cover
 # one and two windows, three windows an engine, odd counts and partial last
-# windows.
+# windows. xwin_c480_z160 takes the seed that dv/tests/cases/pick_frames.py
+# found for coded exchange storage in both builds.
 $(call tb_set,xwin_c256_z64,c256_z64,xtaps_m3,3,301,2)
 $(call tb_set,xwin_c320_z32,c320_z32,xtaps_m3,2,302,2)
-$(call tb_set,xwin_c480_z160,c480_z160,xtaps_m3,5,303,2)
+$(call tb_set,xwin_c480_z160,c480_z160,xtaps_m3,5,310,2)
 $(call tb_set,xwin_c576_z96,c576_z96,xtaps_m3,3,304,2)
 $(call tb_set,xwin_c960_z192,c960_z192,xtaps_m3,4,305,2)
 $(call tb_set,xwin_c1088_l32,c1088_l32,xtaps_m3,6,306,2)

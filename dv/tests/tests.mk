@@ -80,6 +80,16 @@ test-frames: $(FRAMES_BIN)
 	 done
 	@echo "frames: passed"
 
+# Frames that the top-level tests picked for a behaviour, decoded with the
+# model's command line as the tests send them. The run fails as soon as a
+# frame has lost its behaviour, for example after a change of the exchange
+# tables, without waiting for a simulator.
+TESTS += picks
+
+test-picks: $(MODEL_CLI) $(MODEL_BUILDER)
+	@echo "picks: decoding the picked frames of the top-level tests"
+	python3 $(FRAMES_CASES)/pick_frames.py --bin $(MODEL_DIR) --jobs 2
+
 # Floating-point frame error rate of the throughput code, not run in CI
 FER_POINTS ?= 2.5 2.75 3.0 3.25 3.5 3.75 4.0 5.0 6.0
 FER_FRAMES ?= 1024
@@ -100,4 +110,4 @@ frames-regen:
 	$(FRAMES_DIR)/venv/bin/python $(FRAMES_CASES)/gen_codes.py
 	$(FRAMES_DIR)/venv/bin/python $(FRAMES_CASES)/gen_taps.py
 
-.PHONY: test-frames frames-regen frames-fer
+.PHONY: test-frames test-picks frames-regen frames-fer
