@@ -7,14 +7,22 @@
 #include "srg_model.h"
 
 /* Magnitude tables of the specification */
+#if SRG_XCODE_IDX_W == 3
 static const int lambda_e_spec[SRG_XCODE_LEVELS] = {0, 2, 4, 7, 11, 16, 22, 31};
 static const int lambda_d_spec[SRG_XCODE_LEVELS] = {0, 2, 4, 7, 11, 16, 22, 31};
+#else
+static const int lambda_e_spec[SRG_XCODE_LEVELS] = {0, 1, 2, 3, 4, 5, 6, 7, 9, 11, 13, 15, 18, 21, 25, 31};
+static const int lambda_d_spec[SRG_XCODE_LEVELS] = {0, 2, 4, 6, 8, 10, 12, 14, 16, 18, 20, 22, 24, 26, 28, 31};
+#endif
 
 /* Tables in force, replaced only for accuracy runs */
 static int chosen[2][SRG_XCODE_LEVELS];
 static const int *lambda_e = lambda_e_spec;
 static const int *lambda_d = lambda_d_spec;
 static int full_storage;
+
+/* Counts of coded exchange writes since the last clear */
+static srg_xc_stats_t stats[2];
 
 const int *srg_xc_table(int direction)
 {
@@ -51,9 +59,34 @@ int srg_xc_expand(int direction, int code)
 
 int srg_xc_store(int direction, int value)
 {
+    const int *levels = srg_xc_table(direction);
+    srg_xc_stats_t *count = &stats[direction == SRG_XC_FROM_EQ ? 0 : 1];
+    int magnitude = value < 0 ? -value : value;
+    int code;
+    int q;
+
     if (full_storage)
         return value;
-    return srg_xc_expand(direction, srg_xc_code(direction, value));
+    code = srg_xc_code(direction, value);
+
+    /* Count ties, saturated values and codes */
+    for (q = 1; q < SRG_XCODE_LEVELS; q++)
+        if (2 * magnitude == levels[q - 1] + levels[q])
+            count->ties[q]++;
+    if (magnitude == SRG_XC_LLR_MAX)
+        count->saturated++;
+    count->codes[code]++;
+    return srg_xc_expand(direction, code);
+}
+
+const srg_xc_stats_t *srg_xc_stats(int direction)
+{
+    return &stats[direction == SRG_XC_FROM_EQ ? 0 : 1];
+}
+
+void srg_xc_stats_clear(void)
+{
+    memset(stats, 0, sizeof stats);
 }
 
 void srg_xc_set_full(int full)
@@ -72,7 +105,7 @@ int srg_xc_set_tables(const int e[SRG_XCODE_LEVELS], const int d[SRG_XCODE_LEVEL
         if (tables[t][0] != 0)
             return -1;
         for (q = 1; q < SRG_XCODE_LEVELS; q++)
-            if (tables[t][q] <= tables[t][q - 1] || tables[t][q] > 31)
+            if (tables[t][q] <= tables[t][q - 1] || tables[t][q] > SRG_XC_LLR_MAX)
                 return -1;
     }
     memcpy(chosen[0], e, sizeof chosen[0]);
