@@ -640,9 +640,9 @@
   // one iteration a pass a stop is always on the last iteration of its pass,
   // so before the last pass the next pass finds it in its rebuild sweep.
 `ifdef SRG_REDUCED
-  int stop_index[7] = '{1, 0, 0, 0, 1, 0, 3};
+  int stop_index[7] = '{1, 0, 0, 2, 2, 0, 0};
 `else
-  int stop_index[7] = '{2, 3, 1, 0, 2, 3, 0};
+  int stop_index[7] = '{2, 0, 0, 0, 0, 0, 0};
 `endif
 
   task automatic test_stops();

@@ -79,28 +79,30 @@ $(call tb_set,tput,t10240,ftn070_m3,1,116,5)
 # one set a build
 #
 # The seeds were chosen by dv/tests/cases/find_stops.py, which decodes the
-# builder's frames with the model's command line, with the commands given in
-# dv/tests/cases/README.rst for the coded exchange. The ISI taps differ
-# between the builds, so the same seed stops elsewhere and each build has its
-# own. The test names the frame of each set and checks the model's stop.
+# builder's frames with the model's command line. A set keeps its seed while
+# its frame stops where the test needs it, which make test-picks checks, and
+# otherwise takes the frame that the commands in dv/tests/cases/README.rst
+# find. The ISI taps differ between the builds, so the same seed stops
+# elsewhere and each build has its own. The test names the frame of each set
+# and checks the model's stop.
 #
 # $(call tb_set_mem,NAME,CODE,ISI,EBN0,SEED,FRAMES,MEM)
 tb_set_mem = $(eval $(call tb_set_one,$(1)$(if $(filter 2,$(7)),_m2),$(2),$(3),$(4),$(5),$(6),,$(7)))
 
 $(call tb_set_mem,stop_i3_p1,r05_2048,ftn080_m3,2.5,8,3,3)
-$(call tb_set_mem,stop_i4_p1,r05_2048,ftn080_m3,2.5,4,4,3)
-$(call tb_set_mem,stop_i3_p2,r05_2048,ftn080_m3,2.5,5,2,3)
-$(call tb_set_mem,stop_i4_p2,r05_2048,ftn080_m3,2.5,1,1,3)
-$(call tb_set_mem,stop_i4_mid,r05_2048,ftn080_m3,1.5,8,3,3)
-$(call tb_set_mem,stop_i1_p2,r05_2048,ftn080_m3,3.5,4,4,3)
+$(call tb_set_mem,stop_i4_p1,r05_2048,ftn080_m3,2.5,2,1,3)
+$(call tb_set_mem,stop_i3_p2,r05_2048,ftn080_m3,2.5,1,1,3)
+$(call tb_set_mem,stop_i4_p2,r05_2048,ftn080_m3,2.5,16,1,3)
+$(call tb_set_mem,stop_i4_mid,r05_2048,ftn080_m3,1.5,6,1,3)
+$(call tb_set_mem,stop_i1_p2,r05_2048,ftn080_m3,3.5,2,1,3)
 $(call tb_set_mem,stop_i1_p4,r05_2048,ftn080_m3,3.5,1,1,3)
 $(call tb_set_mem,stop_i3_p1,r05_2048,ftn080_m2,2.5,11,2,2)
 $(call tb_set_mem,stop_i4_p1,r05_2048,ftn080_m2,2.5,2,1,2)
 $(call tb_set_mem,stop_i3_p2,r05_2048,ftn080_m2,2.5,1,1,2)
-$(call tb_set_mem,stop_i4_p2,r05_2048,ftn080_m2,2.5,18,1,2)
-$(call tb_set_mem,stop_i4_mid,r05_2048,ftn080_m2,1.5,23,2,2)
+$(call tb_set_mem,stop_i4_p2,r05_2048,ftn080_m2,2.5,19,3,2)
+$(call tb_set_mem,stop_i4_mid,r05_2048,ftn080_m2,1.5,5,3,2)
 $(call tb_set_mem,stop_i1_p2,r05_2048,ftn080_m2,3.5,2,1,2)
-$(call tb_set_mem,stop_i1_p4,r05_2048,ftn080_m2,3.5,2,4,2)
+$(call tb_set_mem,stop_i1_p4,r05_2048,ftn080_m2,3.5,1,1,2)
 
 # Cancellation sets
 #
@@ -108,11 +110,10 @@ $(call tb_set_mem,stop_i1_p4,r05_2048,ftn080_m2,3.5,2,4,2)
 # and Q. The noise levels are low enough that the model runs every frame for
 # at least three outer passes, which the tests check. The window sets cover
 # one and two windows, three windows an engine, odd counts and partial last
-# windows. xwin_c480_z160 takes the seed that dv/tests/cases/pick_frames.py
-# found for coded exchange storage in both builds.
+# windows.
 $(call tb_set,xwin_c256_z64,c256_z64,xtaps_m3,3,301,2)
 $(call tb_set,xwin_c320_z32,c320_z32,xtaps_m3,2,302,2)
-$(call tb_set,xwin_c480_z160,c480_z160,xtaps_m3,5,310,2)
+$(call tb_set,xwin_c480_z160,c480_z160,xtaps_m3,5,303,2)
 $(call tb_set,xwin_c576_z96,c576_z96,xtaps_m3,3,304,2)
 $(call tb_set,xwin_c960_z192,c960_z192,xtaps_m3,4,305,2)
 $(call tb_set,xwin_c1088_l32,c1088_l32,xtaps_m3,6,306,2)

@@ -126,7 +126,7 @@ class Pick:
 
 
 # Frame of each stop set, as in stop_index of dv/tb/srg_tb_tests.svh
-STOP_INDEX = {3: (2, 3, 1, 0, 2, 3, 0), 2: (1, 0, 0, 0, 1, 0, 3)}
+STOP_INDEX = {3: (2, 0, 0, 0, 0, 0, 0), 2: (1, 0, 0, 2, 2, 0, 0)}
 
 XWIN_CODES = ("c256_z64", "c320_z32", "c480_z160", "c576_z96", "c960_z192", "c1088_l32", "c1536_z256",
               "c1792_z224", "r05_2048")
