@@ -15,20 +15,20 @@ module srg_ileave (
     input  wire [`SRG_XC_ADDR_W-1:0] xe_wr_addr,
     input  wire [`SRG_XC_DATA_W-1:0] xe_wr_data,
 
-    input  wire                             dec_ctx,
-    input  wire [           `SRG_HDR_W-1:0] dec_hdr,
-    input  wire                             dec_abort,
-    input  wire                             xd_rd_en,
-    input  wire [       `SRG_DM_ADDR_W-1:0] xd_rd_addr,
-    output wire [`SRG_LANES*`SRG_LLR_W-1:0] xd_rd_data,
-    input  wire                             xd_wr_en,
-    input  wire [       `SRG_DM_ADDR_W-1:0] xd_wr_addr,
-    input  wire [`SRG_LANES*`SRG_LLR_W-1:0] xd_wr_data
+    input  wire                               dec_ctx,
+    input  wire [             `SRG_HDR_W-1:0] dec_hdr,
+    input  wire                               dec_abort,
+    input  wire                               xd_rd_en,
+    input  wire [         `SRG_DM_ADDR_W-1:0] xd_rd_addr,
+    output wire [`SRG_LANES*`SRG_XCODE_W-1:0] xd_rd_data,
+    input  wire                               xd_wr_en,
+    input  wire [         `SRG_DM_ADDR_W-1:0] xd_wr_addr,
+    input  wire [`SRG_LANES*`SRG_XCODE_W-1:0] xd_wr_data
 );
 
-    localparam LLR_W = `SRG_LLR_W;
+    localparam CODE_W = `SRG_XCODE_W;
     localparam LANES = `SRG_LANES;
-    localparam LANES_W = LANES * LLR_W;
+    localparam LANES_W = LANES * CODE_W;
     localparam WORD_LLRS = `SRG_XC_LLRS;
     localparam WORD_W = `SRG_XC_DATA_W;
     localparam ADDR_W = `SRG_XC_ADDR_W;
@@ -37,7 +37,7 @@ module srg_ileave (
     localparam CTXS = `SRG_CTXS;
     localparam BANKS = 4;
     localparam BANK_LLRS = 8;
-    localparam BANK_W = BANK_LLRS * LLR_W;
+    localparam BANK_W = BANK_LLRS * CODE_W;
     localparam WIDE_LANES = (LANES == WORD_LLRS);
 
     // Reciprocal of Z/32 for the decoder address split
@@ -350,7 +350,7 @@ module srg_ileave (
                             block = (bank - ({30'd0, phase_piece} << (2 - dec_ilv_reg))) & 3;
                             llr = block * BANK_LLRS + slot - (phase << (5 - dec_ilv_reg));
                             lane = (llr << dec_ilv_reg) + {30'd0, phase_piece};
-                            wr_data_of_phase[(phase*BANK_LLRS+slot)*LLR_W+:LLR_W] = xd_wr_data[(lane&(LANES-1))*LLR_W+:LLR_W];
+                            wr_data_of_phase[(phase*BANK_LLRS+slot)*CODE_W+:CODE_W] = xd_wr_data[(lane&(LANES-1))*CODE_W+:CODE_W];
                         end
                     end
                 end
@@ -394,7 +394,7 @@ module srg_ileave (
 
             always @(*) begin
                 for (rd_lane = 0; rd_lane < LANES; rd_lane = rd_lane + 1) begin
-                    rd_lanes[rd_lane*LLR_W+:LLR_W] = dec_bank_rd_data[dec_data_source_reg[rd_lane*SOURCE_W+:SOURCE_W]*LLR_W+:LLR_W];
+                    rd_lanes[rd_lane*CODE_W+:CODE_W] = dec_bank_rd_data[dec_data_source_reg[rd_lane*SOURCE_W+:SOURCE_W]*CODE_W+:CODE_W];
                 end
             end
 
@@ -430,7 +430,7 @@ module srg_ileave (
                 for (eq_bank = 0; eq_bank < BANKS; eq_bank = eq_bank + 1) begin
                     for (eq_slot = 0; eq_slot < BANK_LLRS; eq_slot = eq_slot + 1) begin
                         eq_llr = ((eq_bank >> (2 - eq_ilv)) << (5 - eq_ilv)) + (eq_slot << (2 - eq_ilv)) + (eq_bank & ~(-1 << (2 - eq_ilv)));
-                        eq_wr_scatter[(eq_bank * BANK_LLRS + eq_slot)*LLR_W+:LLR_W] = xe_wr_data[(eq_llr & (WORD_LLRS - 1))*LLR_W+:LLR_W];
+                        eq_wr_scatter[(eq_bank * BANK_LLRS + eq_slot)*CODE_W+:CODE_W] = xe_wr_data[(eq_llr & (WORD_LLRS - 1))*CODE_W+:CODE_W];
                     end
                 end
             end
@@ -440,7 +440,7 @@ module srg_ileave (
                 for (eq_llr = 0; eq_llr < WORD_LLRS; eq_llr = eq_llr + 1) begin
                     eq_bank = ((eq_llr >> (5 - eq_rd_ilv_reg)) << (2 - eq_rd_ilv_reg)) + (eq_llr & ~(-1 << (2 - eq_rd_ilv_reg)));
                     eq_slot = (eq_llr & ~(-1 << (5 - eq_rd_ilv_reg))) >> (2 - eq_rd_ilv_reg);
-                    eq_rd_gather[eq_llr*LLR_W+:LLR_W] = eq_bank_rd_data[((eq_bank & 3) * BANK_LLRS + (eq_slot & 7))*LLR_W+:LLR_W];
+                    eq_rd_gather[eq_llr*CODE_W+:CODE_W] = eq_bank_rd_data[((eq_bank & 3) * BANK_LLRS + (eq_slot & 7))*CODE_W+:CODE_W];
                 end
             end
 

@@ -4,7 +4,8 @@
 
 module tb_ileave;
 
-    localparam int LLR_W = `SRG_LLR_W;
+    localparam int CODE_W = `SRG_XCODE_W;
+    localparam int IDX_W = `SRG_XCODE_IDX_W;
     localparam int LANES = `SRG_LANES;
     localparam int WORD_LLRS = `SRG_XC_LLRS;
     localparam int NMAX = `SRG_NMAX;
@@ -27,10 +28,10 @@ module tb_ileave;
     logic                      dec_abort = 1'b0;
     logic                      xd_rd_en = 1'b0;
     logic [`SRG_DM_ADDR_W-1:0] xd_rd_addr = '0;
-    wire  [   LANES*LLR_W-1:0] xd_rd_data;
+    wire  [   LANES*CODE_W-1:0] xd_rd_data;
     logic                      xd_wr_en = 1'b0;
     logic [`SRG_DM_ADDR_W-1:0] xd_wr_addr = '0;
-    logic [   LANES*LLR_W-1:0] xd_wr_data = '0;
+    logic [   LANES*CODE_W-1:0] xd_wr_data = '0;
 
     always #5 clk = ~clk;
 
@@ -118,10 +119,10 @@ module tb_ileave;
 
     // Reads in flight, checked two cycles after the request
     logic                         eq_pipe_valid    [2];
-    logic   [WORD_LLRS*LLR_W-1:0] eq_pipe_data     [2];
+    logic   [WORD_LLRS*CODE_W-1:0] eq_pipe_data     [2];
     logic   [      WORD_LLRS-1:0] eq_pipe_known    [2];
     logic                         dec_pipe_valid;
-    logic   [    LANES*LLR_W-1:0] dec_pipe_data;
+    logic   [    LANES*CODE_W-1:0] dec_pipe_data;
     logic   [          LANES-1:0] dec_pipe_known;
 
     // Decoder accesses in the interleaver's stage, reaching the RAMs at the next edge
@@ -131,7 +132,7 @@ module tb_ileave;
     logic                         dec_stage_wr = 1'b0;
     int                           dec_stage_wr_ctx;
     logic   [      DM_ADDR_W-1:0] dec_stage_wr_addr;
-    logic   [    LANES*LLR_W-1:0] dec_stage_wr_data;
+    logic   [    LANES*CODE_W-1:0] dec_stage_wr_data;
     string                        phase = "reset";
     int                           checks = 0;
     int                           collisions = 0;
@@ -146,9 +147,9 @@ module tb_ileave;
     // decoder accesses one edge later. A read returns the contents before
     // the writes of its own edge.
     always @(posedge clk) begin
-        logic [WORD_LLRS*LLR_W-1:0] eq_expect;
+        logic [WORD_LLRS*CODE_W-1:0] eq_expect;
         logic [      WORD_LLRS-1:0] eq_known;
-        logic [    LANES*LLR_W-1:0] dec_expect;
+        logic [    LANES*CODE_W-1:0] dec_expect;
         logic [          LANES-1:0] dec_known;
         int                         position;
         int                         value;
@@ -163,12 +164,12 @@ module tb_ileave;
             for (int r = 0; r < WORD_LLRS; r++) begin
                 if (eq_pipe_known[1][r]) begin
                     checks++;
-                    if (xe_rd_data[r*LLR_W+:LLR_W] !== eq_pipe_data[1][r*LLR_W+:LLR_W]) begin
+                    if (xe_rd_data[r*CODE_W+:CODE_W] !== eq_pipe_data[1][r*CODE_W+:CODE_W]) begin
                         errors++;
                         if (errors < 20) begin
                             $error("tb_ileave: %s, eq read ctx %0d llr %0d got %0d expected %0d",
-                                   phase, eq_ctx, r, xe_rd_data[r*LLR_W+:LLR_W],
-                                   eq_pipe_data[1][r*LLR_W+:LLR_W]);
+                                   phase, eq_ctx, r, xe_rd_data[r*CODE_W+:CODE_W],
+                                   eq_pipe_data[1][r*CODE_W+:CODE_W]);
                         end
                     end
                 end
@@ -178,12 +179,12 @@ module tb_ileave;
             for (int p = 0; p < LANES; p++) begin
                 if (dec_pipe_known[p]) begin
                     checks++;
-                    if (xd_rd_data[p*LLR_W+:LLR_W] !== dec_pipe_data[p*LLR_W+:LLR_W]) begin
+                    if (xd_rd_data[p*CODE_W+:CODE_W] !== dec_pipe_data[p*CODE_W+:CODE_W]) begin
                         errors++;
                         if (errors < 20) begin
                             $error("tb_ileave: %s, dec read ctx %0d lane %0d got %0d expected %0d",
-                                   phase, dec_ctx, p, xd_rd_data[p*LLR_W+:LLR_W],
-                                   dec_pipe_data[p*LLR_W+:LLR_W]);
+                                   phase, dec_ctx, p, xd_rd_data[p*CODE_W+:CODE_W],
+                                   dec_pipe_data[p*CODE_W+:CODE_W]);
                         end
                     end
                 end
@@ -202,7 +203,7 @@ module tb_ileave;
             for (int r = 0; r < WORD_LLRS; r++) begin
                 value = model[eq_ctx][int'(xe_rd_addr)*WORD_LLRS+r];
                 eq_known[r] = (value >= 0);
-                eq_expect[r*LLR_W+:LLR_W] = value[LLR_W-1:0];
+                eq_expect[r*CODE_W+:CODE_W] = value[CODE_W-1:0];
             end
         end
         if (rst_n && dec_stage_rd) begin
@@ -210,7 +211,7 @@ module tb_ileave;
                 position = pi_pos(dec_stage_rd_ctx, dec_bit(dec_stage_rd_ctx, int'(dec_stage_rd_addr), p));
                 value = model[dec_stage_rd_ctx][position];
                 dec_known[p] = (value >= 0);
-                dec_expect[p*LLR_W+:LLR_W] = value[LLR_W-1:0];
+                dec_expect[p*CODE_W+:CODE_W] = value[CODE_W-1:0];
             end
         end
         eq_pipe_valid[0] = rst_n && xe_rd_en;
@@ -236,13 +237,13 @@ module tb_ileave;
         // Apply the equalizer write of this edge and the staged decoder write
         if (rst_n && xe_wr_en) begin
             for (int r = 0; r < WORD_LLRS; r++) begin
-                model[eq_ctx][int'(xe_wr_addr)*WORD_LLRS+r] = int'(xe_wr_data[r*LLR_W+:LLR_W]);
+                model[eq_ctx][int'(xe_wr_addr)*WORD_LLRS+r] = int'(xe_wr_data[r*CODE_W+:CODE_W]);
             end
         end
         if (rst_n && dec_stage_wr) begin
             for (int p = 0; p < LANES; p++) begin
                 position = pi_pos(dec_stage_wr_ctx, dec_bit(dec_stage_wr_ctx, int'(dec_stage_wr_addr), p));
-                model[dec_stage_wr_ctx][position] = int'(dec_stage_wr_data[p*LLR_W+:LLR_W]);
+                model[dec_stage_wr_ctx][position] = int'(dec_stage_wr_data[p*CODE_W+:CODE_W]);
             end
         end
 
@@ -259,18 +260,28 @@ module tb_ileave;
         dec_stage_wr_data = xd_wr_data;
     end
 
-    function automatic logic [WORD_LLRS*LLR_W-1:0] random_word();
-        logic [WORD_LLRS*LLR_W-1:0] word;
+    // Draw a code, never the negative zero that no coder makes
+    function automatic logic [CODE_W-1:0] random_code();
+        logic [CODE_W-1:0] code;
+        code = CODE_W'(rand32());
+        if (code[IDX_W-1:0] == '0) begin
+            code[`SRG_XCODE_SIGN] = 1'b0;
+        end
+        return code;
+    endfunction
+
+    function automatic logic [WORD_LLRS*CODE_W-1:0] random_word();
+        logic [WORD_LLRS*CODE_W-1:0] word;
         for (int r = 0; r < WORD_LLRS; r++) begin
-            word[r*LLR_W+:LLR_W] = LLR_W'(rand32());
+            word[r*CODE_W+:CODE_W] = random_code();
         end
         return word;
     endfunction
 
-    function automatic logic [LANES*LLR_W-1:0] random_lanes();
-        logic [LANES*LLR_W-1:0] word;
+    function automatic logic [LANES*CODE_W-1:0] random_lanes();
+        logic [LANES*CODE_W-1:0] word;
         for (int p = 0; p < LANES; p++) begin
-            word[p*LLR_W+:LLR_W] = LLR_W'(rand32());
+            word[p*CODE_W+:CODE_W] = random_code();
         end
         return word;
     endfunction
