@@ -43,7 +43,7 @@ module srg_dec (
     localparam LANES_W = `SRG_LANES_LOG2;
     localparam WORD_W = `SRG_DM_ADDR_W;
     localparam EDGE_W = `SRG_EDGE_IDX_W;
-    localparam LLR_DW = `SRG_LANES * `SRG_LLR_W;
+    localparam CODE_DW = `SRG_LANES * `SRG_XCODE_W;
     localparam ZMAX = 32 * `SRG_ZDIV_MAX;
     localparam QPTR_W = $clog2(2 * `SRG_ROW_BLOCKS_MAX);
 
@@ -88,10 +88,10 @@ module srg_dec (
     wire [      WORD_W-1:0] cp_addr;
     wire                    xd_rd_en;
     wire [      WORD_W-1:0] xd_rd_addr;
-    wire [      LLR_DW-1:0] xd_rd_data;
+    wire [     CODE_DW-1:0] xd_rd_data;
     wire                    xd_wr_en;
     wire [      WORD_W-1:0] xd_wr_addr;
-    wire [      LLR_DW-1:0] xd_wr_data;
+    wire [     CODE_DW-1:0] xd_wr_data;
 
     srg_ileave u_ileave (
         .clk       (clk),

@@ -55,12 +55,12 @@ module srg_ldpc_dp #(
     input wire [WORD_W-1:0] cp_addr,
 
     // Exchange context, decoder side
-    output wire                        xd_rd_en,
-    output wire [          WORD_W-1:0] xd_rd_addr,
-    input  wire [LANES*`SRG_LLR_W-1:0] xd_rd_data,
-    output wire                        xd_wr_en,
-    output wire [          WORD_W-1:0] xd_wr_addr,
-    output wire [LANES*`SRG_LLR_W-1:0] xd_wr_data,
+    output wire                          xd_rd_en,
+    output wire [            WORD_W-1:0] xd_rd_addr,
+    input  wire [LANES*`SRG_XCODE_W-1:0] xd_rd_data,
+    output wire                          xd_wr_en,
+    output wire [            WORD_W-1:0] xd_wr_addr,
+    output wire [LANES*`SRG_XCODE_W-1:0] xd_wr_data,
 
     // Decision memory, egress side
     input  wire              eg_dm_rd_en,
@@ -70,6 +70,7 @@ module srg_ldpc_dp #(
 );
 
     localparam LLR_W = `SRG_LLR_W;
+    localparam CODE_W = `SRG_XCODE_W;
     localparam POST_W = `SRG_POST_W;
     localparam POST_MAX = `SRG_POST_MAX;
     localparam MIN_W = `SRG_MIN_W;
@@ -83,6 +84,7 @@ module srg_ldpc_dp #(
     localparam POST_DW = LANES * ENTRY_W;
     localparam ROW_DW = LANES * ROW_W;
     localparam LLR_DW = LANES * LLR_W;
+    localparam CODE_DW = LANES * CODE_W;
     localparam QBUF_DW = POST_DW + WORD_W + LANES_W + 1;
     localparam QBUF_DEPTH = 1 << QPTR_W;
 
@@ -285,7 +287,6 @@ module srg_ldpc_dp #(
     reg  [      WORD_W-1:0] w4_addr_reg;
     reg  [LANES*POST_W-1:0] w4_post_reg;
     wire [LANES*POST_W-1:0] w4_post_next;
-    wire [      LLR_DW-1:0] w4_ext_data;
     wire [       LANES-1:0] w4_decision;
 
     // Load and copy
@@ -401,6 +402,34 @@ module srg_ldpc_dp #(
         row_reg            <= row_next;
     end
 
+    // Expand the channel codes and code the extrinsic values of each lane
+    //
+    // The read data comes straight from the sub-banks without a register,
+    // so one expander a lane serves the load, the rebuild and the extrinsic
+    // subtraction. The coders sit ahead of the interleaver's write stage,
+    // which then holds codes.
+    wire [ LLR_DW-1:0] channel;
+    wire [ LLR_DW-1:0] w4_ext_data;
+    wire [CODE_DW-1:0] w4_ext_code;
+
+    generate
+        for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+            srg_xc_expander #(
+                .LEVELS(`SRG_LAMBDA_E)
+            ) u_expand (
+                .code (xd_rd_data[lane*CODE_W+:CODE_W]),
+                .value(channel[lane*LLR_W+:LLR_W])
+            );
+
+            srg_xc_coder #(
+                .LEVELS(`SRG_LAMBDA_D)
+            ) u_code (
+                .value(w4_ext_data[lane*LLR_W+:LLR_W]),
+                .code (w4_ext_code[lane*CODE_W+:CODE_W])
+            );
+        end
+    endgenerate
+
     // Pick the source, rotate into check order and form the old messages
     wire [POST_DW-1:0] i2_source;
     wire               i2_use_lambda;
@@ -411,7 +440,7 @@ module srg_ldpc_dp #(
         for (lane = 0; lane < LANES; lane = lane + 1) begin : g_source
             wire [LLR_W-1:0] lambda;
 
-            assign lambda = xd_rd_data[lane*LLR_W+:LLR_W];
+            assign lambda = channel[lane*LLR_W+:LLR_W];
             assign i2_source[lane*ENTRY_W+:ENTRY_W] = i2_use_lambda ?
                 {1'b0, {(POST_W - LLR_W) {lambda[LLR_W-1]}}, lambda} :
                 i2_post_reg[lane*ENTRY_W+:ENTRY_W];
@@ -735,7 +764,7 @@ module srg_ldpc_dp #(
             wire signed [ SUM_W-1:0] diff;
 
             assign post = w4_post_reg[lane*POST_W+:POST_W];
-            assign lambda = xd_rd_data[lane*LLR_W+:LLR_W];
+            assign lambda = channel[lane*LLR_W+:LLR_W];
             assign diff = {{(SUM_W - POST_W) {post[POST_W-1]}}, post} - {{(SUM_W - LLR_W) {lambda[LLR_W-1]}}, lambda};
 
             assign w4_ext_data[lane*LLR_W+:LLR_W] = (diff > MIN_MAX) ? MIN_MAX[LLR_W-1:0] :
@@ -757,7 +786,7 @@ module srg_ldpc_dp #(
         for (lane = 0; lane < LANES; lane = lane + 1) begin : g_load
             wire [LLR_W-1:0] lambda;
 
-            assign lambda = xd_rd_data[lane*LLR_W+:LLR_W];
+            assign lambda = channel[lane*LLR_W+:LLR_W];
             assign ld2_post[lane*ENTRY_W+:ENTRY_W] = {1'b0, {(POST_W - LLR_W) {lambda[LLR_W-1]}}, lambda};
         end
     endgenerate
@@ -788,7 +817,7 @@ module srg_ldpc_dp #(
     assign xd_rd_addr  = ld_valid ? ld_addr : xd_rd_ext ? w2_addr_reg : is_addr;
     assign xd_wr_en    = w4_valid_reg & w4_ext_reg;
     assign xd_wr_addr  = w4_addr_reg;
-    assign xd_wr_data  = w4_ext_data;
+    assign xd_wr_data  = w4_ext_code;
 
     // Decision memory ports
     wire       dec_dm_rd;

@@ -1,6 +1,8 @@
 +incdir+rtl
 +incdir+dv/model
 -f rtl/srg_ram_sim.f
+rtl/srg_xc_coder.v
+rtl/srg_xc_expander.v
 rtl/srg_ileave.v
 rtl/srg_ldpc_rot.v
 rtl/srg_ldpc_dp.v

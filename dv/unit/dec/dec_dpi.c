@@ -22,9 +22,9 @@ typedef struct {
     int n;
     int k;
     int8_t lambda[SRG_MODEL_NMAX];
-    int8_t tx[SRG_MODEL_NMAX];
+    uint8_t tx_code[SRG_MODEL_NMAX];
     int8_t ext[SRG_MODEL_NMAX];
-    int8_t ext_tx[SRG_MODEL_NMAX];
+    uint8_t ext_code[SRG_MODEL_NMAX];
     uint8_t decisions[SRG_MODEL_NMAX];
     int stopped;
     int stop_iter;
@@ -178,16 +178,18 @@ int dec_dpi_frame_new(int ctx)
     return c->dec ? 0 : -1;
 }
 
-/* Channel LLRs of a pass.
+/* Channel LLRs of a pass, stored as the equalizer's codes.
    kind 0: uniform random in -31..31
    kind 1: all-zero codeword, mean mu/8 and deviation sigma/8
-   kind 2: all-zero codeword, strong positive LLRs 16..31 */
+   kind 2: all-zero codeword, strong positive LLRs 16..31
+   The reference decoder takes the expanded codes, as the lanes read them. */
 void dec_dpi_lambda(int ctx, int kind, int mu8, int sigma8)
 {
     dec_ctx_t *c = &ctxs[ctx];
 
     for (int i = 0; i < c->n; i++) {
         int v;
+        int code;
 
         if (kind == 0) {
             v = rng_below(63) - 31;
@@ -202,16 +204,16 @@ void dec_dpi_lambda(int ctx, int kind, int mu8, int sigma8)
             v = 31;
         if (v < -31)
             v = -31;
-        c->lambda[i] = (int8_t)v;
+        code = srg_xc_code(SRG_XC_FROM_EQ, v);
+        c->tx_code[srg_ileave_pos(&c->code, i)] = (uint8_t)code;
+        c->lambda[i] = (int8_t)srg_xc_expand(SRG_XC_FROM_EQ, code);
     }
-    for (int i = 0; i < c->n; i++)
-        c->tx[srg_ileave_pos(&c->code, i)] = c->lambda[i];
 }
 
-/* LLR at transmitted position j */
-int dec_dpi_tx_llr(int ctx, int j)
+/* Channel code at transmitted position j */
+int dec_dpi_tx_code(int ctx, int j)
 {
-    return ctxs[ctx].tx[j];
+    return ctxs[ctx].tx_code[j];
 }
 
 /* One reference decoder pass; returns 1 when the frame stopped */
@@ -223,7 +225,7 @@ int dec_dpi_pass(int ctx, int first_pass, int iters)
     c->stopped = srg_dec_pass(c->dec, c->lambda, first_pass, iters, &c->stop_iter, c->ext,
                               c->decisions, &c->unsat);
     for (int i = 0; i < c->n; i++)
-        c->ext_tx[srg_ileave_pos(&c->code, i)] = c->ext[i];
+        c->ext_code[srg_ileave_pos(&c->code, i)] = (uint8_t)srg_xc_code(SRG_XC_FROM_DEC, c->ext[i]);
     return c->stopped;
 }
 
@@ -237,10 +239,10 @@ int dec_dpi_unsat(int ctx)
     return ctxs[ctx].unsat;
 }
 
-/* Extrinsic LLR at transmitted position j */
-int dec_dpi_ext_tx(int ctx, int j)
+/* Code of the extrinsic LLR at transmitted position j */
+int dec_dpi_ext_code(int ctx, int j)
 {
-    return ctxs[ctx].ext_tx[j];
+    return ctxs[ctx].ext_code[j];
 }
 
 int dec_dpi_decision(int ctx, int i)

@@ -18,15 +18,15 @@ module tb_dec;
     import "DPI-C" function int dec_dpi_k(input int ctx);
     import "DPI-C" function int dec_dpi_frame_new(input int ctx);
     import "DPI-C" function void dec_dpi_lambda(input int ctx, input int kind, input int mu8, input int sigma8);
-    import "DPI-C" function int dec_dpi_tx_llr(input int ctx, input int j);
+    import "DPI-C" function int dec_dpi_tx_code(input int ctx, input int j);
     import "DPI-C" function int dec_dpi_pass(input int ctx, input int first_pass, input int iters);
     import "DPI-C" function int dec_dpi_stop_iter(input int ctx);
     import "DPI-C" function int dec_dpi_unsat(input int ctx);
-    import "DPI-C" function int dec_dpi_ext_tx(input int ctx, input int j);
+    import "DPI-C" function int dec_dpi_ext_code(input int ctx, input int j);
     import "DPI-C" function int dec_dpi_decision(input int ctx, input int i);
 
     localparam LANES      = `SRG_LANES;
-    localparam LLR_W      = `SRG_LLR_W;
+    localparam CODE_W     = `SRG_XCODE_W;
     localparam XC_LLRS    = `SRG_XC_LLRS;
     localparam NMAX       = `SRG_NMAX;
     localparam PASS_LIMIT = 200000;
@@ -173,7 +173,7 @@ module tb_dec;
         end
     endtask
 
-    // Write the channel LLRs of a context through the equalizer port
+    // Write the channel codes of a context through the equalizer port
     task automatic write_llrs(input int ctx);
         int words;
 
@@ -184,14 +184,14 @@ module tb_dec;
             xe_wr_en   = 1'b1;
             xe_wr_addr = a;
             for (int r = 0; r < XC_LLRS; r++) begin
-                xe_wr_data[r*LLR_W+:LLR_W] = dec_dpi_tx_llr(ctx, a * XC_LLRS + r);
+                xe_wr_data[r*CODE_W+:CODE_W] = dec_dpi_tx_code(ctx, a * XC_LLRS + r);
             end
             @(negedge clk);
         end
         xe_wr_en = 1'b0;
     endtask
 
-    // Read the extrinsic LLRs back and compare them with the model
+    // Read the extrinsic codes back and compare them with the model
     task automatic check_ext(input int ctx);
         int words;
         int bad;
@@ -210,11 +210,11 @@ module tb_dec;
                     int got;
                     int want;
 
-                    got  = $signed(data[r*LLR_W+:LLR_W]);
-                    want = dec_dpi_ext_tx(ctx, (a - 2) * XC_LLRS + r);
+                    got  = int'(data[r*CODE_W+:CODE_W]);
+                    want = dec_dpi_ext_code(ctx, (a - 2) * XC_LLRS + r);
                     if (got != want) begin
                         if (bad < 5) begin
-                            $display("  ext mismatch ctx %0d position %0d: got %0d want %0d",
+                            $display("  extrinsic code mismatch ctx %0d position %0d: got %0d want %0d",
                                      ctx, (a - 2) * XC_LLRS + r, got, want);
                         end
                         bad++;
@@ -225,7 +225,7 @@ module tb_dec;
         end
         xe_rd_en = 1'b0;
         if (bad != 0) begin
-            $display("  %0d extrinsic LLRs differ", bad);
+            $display("  %0d extrinsic codes differ", bad);
             errors++;
         end
     endtask

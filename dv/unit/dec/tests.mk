@@ -2,7 +2,8 @@
 
 DEC_SEED       ?= 1
 DEC_FILES      := dv/unit/dec/dec.f
-DEC_CFILES     := dv/unit/dec/dec_dpi.c dv/model/srg_model_code.c dv/model/srg_model_dec.c
+DEC_CFILES     := dv/unit/dec/dec_dpi.c dv/model/srg_model_code.c dv/model/srg_model_dec.c \
+                  dv/model/srg_model_xcode.c
 DEC_REDUCED    := +define+SRG_REDUCED
 DEC_CASES      := dv/tests/cases
 
