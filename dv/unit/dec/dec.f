@@ -10,5 +10,6 @@ rtl/srg_ldpc_sched.v
 rtl/srg_dec.v
 dv/checkers/srg_ldpc_chk.sv
 dv/checkers/srg_ileave_chk.sv
+dv/checkers/srg_xcode_chk.sv
 dv/unit/dec/dec_bind.sv
 dv/unit/dec/tb_dec.sv

@@ -1,0 +1,87 @@
+// Exchange code checker
+
+`include "srg_defs.vh"
+
+module srg_xcode_chk #(
+    parameter RAMS      = 8,
+    parameter BANK_CODES = 8
+) (
+    input wire                                   clk,
+    input wire                                   rst_n,
+    input wire [                       RAMS-1:0] ram_wr_en,
+    input wire [                       RAMS-1:0] ram_eq_wr,
+    input wire [RAMS*BANK_CODES*`SRG_XCODE_W-1:0] ram_wr_data
+);
+
+    localparam CODE_W = `SRG_XCODE_W;
+    localparam IDX_W = `SRG_XCODE_IDX_W;
+    localparam BANK_W = BANK_CODES * CODE_W;
+
+    // Find the sub-bank words that hold a negative zero
+    logic [RAMS-1:0] negative_zero;
+
+    always_comb begin
+        for (int ram = 0; ram < RAMS; ram++) begin
+            negative_zero[ram] = 1'b0;
+            for (int slot = 0; slot < BANK_CODES; slot++) begin
+                if (ram_wr_data[ram*BANK_W+slot*CODE_W+`SRG_XCODE_SIGN] &&
+                    ram_wr_data[ram*BANK_W+slot*CODE_W+:IDX_W] == '0) begin
+                    negative_zero[ram] = 1'b1;
+                end
+            end
+        end
+    end
+
+    // Check no side writes a negative zero into a sub-bank
+    a_eq_no_negative_zero :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(|(ram_wr_en & ram_eq_wr & negative_zero)));
+
+    a_dec_no_negative_zero :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(|(ram_wr_en & ~ram_eq_wr & negative_zero)));
+
+    // Check written words are known
+    a_write_known :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !$isunknown(ram_wr_en) && !$isunknown(negative_zero & ram_wr_en));
+
+endmodule
+
+bind srg_ileave srg_xcode_chk #(
+    .RAMS      (CTXS * BANKS),
+    .BANK_CODES(BANK_LLRS)
+) u_xcode_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .ram_wr_en  ({
+        g_ctx[1].g_sub[3].ram_wr_en,
+        g_ctx[1].g_sub[2].ram_wr_en,
+        g_ctx[1].g_sub[1].ram_wr_en,
+        g_ctx[1].g_sub[0].ram_wr_en,
+        g_ctx[0].g_sub[3].ram_wr_en,
+        g_ctx[0].g_sub[2].ram_wr_en,
+        g_ctx[0].g_sub[1].ram_wr_en,
+        g_ctx[0].g_sub[0].ram_wr_en
+    }),
+    .ram_eq_wr  ({
+        g_ctx[1].g_sub[3].eq_wr_sel,
+        g_ctx[1].g_sub[2].eq_wr_sel,
+        g_ctx[1].g_sub[1].eq_wr_sel,
+        g_ctx[1].g_sub[0].eq_wr_sel,
+        g_ctx[0].g_sub[3].eq_wr_sel,
+        g_ctx[0].g_sub[2].eq_wr_sel,
+        g_ctx[0].g_sub[1].eq_wr_sel,
+        g_ctx[0].g_sub[0].eq_wr_sel
+    }),
+    .ram_wr_data({
+        g_ctx[1].g_sub[3].ram_wr_data,
+        g_ctx[1].g_sub[2].ram_wr_data,
+        g_ctx[1].g_sub[1].ram_wr_data,
+        g_ctx[1].g_sub[0].ram_wr_data,
+        g_ctx[0].g_sub[3].ram_wr_data,
+        g_ctx[0].g_sub[2].ram_wr_data,
+        g_ctx[0].g_sub[1].ram_wr_data,
+        g_ctx[0].g_sub[0].ram_wr_data
+    })
+);
