@@ -39,12 +39,12 @@ cover: smtbmc yices
 mutant: abc bmc3
 
 [script]
-pass: read_slang -D SRG_REDUCED -D HAZARD_PROVE=1 -I . --top hazard_formal srg_ldpc_rot.v srg_ldpc_dp.v srg_ldpc_sched.v srg_ram_keep.v hazard_formal.sv
-front: read_slang -D SRG_REDUCED -D HAZARD_PROVE=2 -I . --top hazard_formal srg_ldpc_rot.v srg_ldpc_dp.v srg_ldpc_sched.v srg_ram_keep.v hazard_formal.sv
-flight: read_slang -D SRG_REDUCED -D HAZARD_PROVE=4 -I . --top hazard_formal srg_ldpc_rot.v srg_ldpc_dp.v srg_ldpc_sched.v srg_ram_keep.v hazard_formal.sv
-owed: read_slang -D SRG_REDUCED -D HAZARD_PROVE=8 -I . --top hazard_formal srg_ldpc_rot.v srg_ldpc_dp.v srg_ldpc_sched.v srg_ram_keep.v hazard_formal.sv
-cover: read_slang -D SRG_REDUCED -D HAZARD_COVER -D HAZARD_CHECKS_ONLY -I . --top hazard_formal srg_ldpc_rot.v srg_ldpc_dp.v srg_ldpc_sched.v srg_ram_keep.v hazard_formal.sv
-mutant: read_slang -D SRG_REDUCED -D HAZARD_CHECKS_ONLY -I . --top hazard_formal srg_ldpc_rot.v srg_ldpc_dp.v srg_ldpc_sched.v srg_ram_keep.v hazard_formal.sv
+pass: read_slang -D SRG_REDUCED -D HAZARD_PROVE=1 -I . --top hazard_formal srg_xc_coder.v srg_xc_expander.v srg_ldpc_rot.v srg_ldpc_dp.v srg_ldpc_sched.v srg_ram_keep.v hazard_formal.sv
+front: read_slang -D SRG_REDUCED -D HAZARD_PROVE=2 -I . --top hazard_formal srg_xc_coder.v srg_xc_expander.v srg_ldpc_rot.v srg_ldpc_dp.v srg_ldpc_sched.v srg_ram_keep.v hazard_formal.sv
+flight: read_slang -D SRG_REDUCED -D HAZARD_PROVE=4 -I . --top hazard_formal srg_xc_coder.v srg_xc_expander.v srg_ldpc_rot.v srg_ldpc_dp.v srg_ldpc_sched.v srg_ram_keep.v hazard_formal.sv
+owed: read_slang -D SRG_REDUCED -D HAZARD_PROVE=8 -I . --top hazard_formal srg_xc_coder.v srg_xc_expander.v srg_ldpc_rot.v srg_ldpc_dp.v srg_ldpc_sched.v srg_ram_keep.v hazard_formal.sv
+cover: read_slang -D SRG_REDUCED -D HAZARD_COVER -D HAZARD_CHECKS_ONLY -I . --top hazard_formal srg_xc_coder.v srg_xc_expander.v srg_ldpc_rot.v srg_ldpc_dp.v srg_ldpc_sched.v srg_ram_keep.v hazard_formal.sv
+mutant: read_slang -D SRG_REDUCED -D HAZARD_CHECKS_ONLY -I . --top hazard_formal srg_xc_coder.v srg_xc_expander.v srg_ldpc_rot.v srg_ldpc_dp.v srg_ldpc_sched.v srg_ram_keep.v hazard_formal.sv
 setundef -undriven -anyconst w:watch
 setundef -undriven -anyseq
 prep -top hazard_formal
@@ -58,6 +58,8 @@ opt_clean
 
 [files]
 ../../../rtl/srg_defs.vh
+../../../rtl/srg_xc_coder.v
+../../../rtl/srg_xc_expander.v
 ../../../rtl/srg_ldpc_rot.v
 ../../../rtl/srg_ldpc_dp.v
 ~mutant: ../../../rtl/srg_ldpc_sched.v

@@ -5,16 +5,16 @@
 module hazard_formal (
     input wire clk,
 
-    input wire                             env_start,
-    input wire                             env_ctx,
-    input wire                             env_first_pass,
-    input wire                             env_final_pass,
-    input wire [                      2:0] env_iters,
-    input wire                             env_abort,
-    input wire [           `SRG_HDR_W-1:0] env_hdr,
-    input wire [ 8*`SRG_ENT_W-1:0]         env_ent,
-    input wire [        `SRG_ENT_W-1:0]    env_ent_far,
-    input wire [`SRG_LANES*`SRG_LLR_W-1:0] env_llr
+    input wire                               env_start,
+    input wire                               env_ctx,
+    input wire                               env_first_pass,
+    input wire                               env_final_pass,
+    input wire [                        2:0] env_iters,
+    input wire                               env_abort,
+    input wire [             `SRG_HDR_W-1:0] env_hdr,
+    input wire [           8*`SRG_ENT_W-1:0] env_ent,
+    input wire [             `SRG_ENT_W-1:0] env_ent_far,
+    input wire [`SRG_LANES*`SRG_XCODE_W-1:0] env_code
 );
 
     localparam LANES_W = `SRG_LANES_LOG2;
@@ -23,7 +23,7 @@ module hazard_formal (
     localparam QPTR_W = $clog2(2 * `SRG_ROW_BLOCKS_MAX);
     localparam ROW_ADDR_W = 8;
     localparam ESIGN_ADDR_W = 12;
-    localparam LLR_DW = `SRG_LANES * `SRG_LLR_W;
+    localparam CODE_DW = `SRG_LANES * `SRG_XCODE_W;
     localparam ENT_W = `SRG_ENT_W;
     localparam HDR_W = `SRG_HDR_W;
 
@@ -206,7 +206,7 @@ module hazard_formal (
     end
 
     // Scheduler and datapath wired as in srg_dec of the reduced build, with
-    // free channel LLRs in place of the interleaver
+    // free channel codes in place of the interleaver
     wire                     dec_stop_prev;
     wire [              2:0] dec_stop_iter;
     wire [`SRG_UNSAT_W-1:0]  dec_unsat;
@@ -246,7 +246,7 @@ module hazard_formal (
     wire [       WORD_W-1:0] xd_rd_addr;
     wire                     xd_wr_en;
     wire [       WORD_W-1:0] xd_wr_addr;
-    wire [       LLR_DW-1:0] xd_wr_data;
+    wire [      CODE_DW-1:0] xd_wr_data;
     wire [   `SRG_LANES-1:0] eg_dm_rd_data;
 
     srg_ldpc_sched #(
@@ -358,7 +358,7 @@ module hazard_formal (
         .cp_addr       (cp_addr),
         .xd_rd_en      (xd_rd_en),
         .xd_rd_addr    (xd_rd_addr),
-        .xd_rd_data    (env_llr),
+        .xd_rd_data    (env_code),
         .xd_wr_en      (xd_wr_en),
         .xd_wr_addr    (xd_wr_addr),
         .xd_wr_data    (xd_wr_data),
