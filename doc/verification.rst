@@ -709,6 +709,50 @@ two cycles after ``pilot_last``, and the fill of the same frame comes at
 least 32 data samples later. ``cov_est_hold_fill`` is therefore listed in
 ``dv/known_issues.txt``, and the fill arm of the hold runs in no simulation.
 
+Exchange codes
+--------------
+
+The exchange contexts hold codes, so ``ileave-*`` writes and reads random
+codes on both ports, never a negative zero. ``dec-*`` writes the channel
+codes of each pass through the equalizer port. The model's
+``srg_xc_code(SRG_XC_FROM_EQ, v)`` makes them from the channel values, and
+``srg_dec_pass`` runs on their expansions, as the lanes read them. The test
+then reads every code back and compares it with
+``srg_xc_code(SRG_XC_FROM_DEC, e)`` of the model's extrinsic value ``e``.
+
+``srg_xcode_chk`` (``dv/checkers/srg_xcode_chk.sv``) is bound into
+``srg_ileave``. At the write port of each of the eight sub-banks it asserts
+that no code of a written word is a negative zero (sign set, index zero),
+with one assertion for each side (``a_eq_no_negative_zero``,
+``a_dec_no_negative_zero``). It runs in the interleaver, decoder and
+top-level tests. A copy of the interleaver testbench that writes negative
+zeros, a deliberate test bug, fails on both assertions.
+
+The cover points of the exchange codes are declared for each side. ``SIDE``
+is ``dec`` for the 32 lane coders of ``srg_ldpc_dp`` (8 in the reduced
+build), counted in the cycle of the exchange write, and ``eq`` for the
+coders ``u_code_i`` and ``u_code_q`` of each ``srg_llr``, counted in the
+cycle of ``m_valid``.
+
+=================================  ==================================================
+Cover point                        Case
+=================================  ==================================================
+``cov_xcode_SIDE_code_zero``       Code 0 written
+``cov_xcode_SIDE_code_pQ``         Code +Q written, for every index Q from 1 to
+                                   ``SRG_XCODE_LEVELS - 1``
+``cov_xcode_SIDE_code_nQ``         Code -Q written, for the same indices
+``cov_xcode_SIDE_tie``             A coder input whose magnitude lies exactly
+                                   halfway between two neighbouring magnitudes of
+                                   the side's table
+``cov_xcode_SIDE_saturated``       A coder input of magnitude 31
+=================================  ==================================================
+
+With 3-bit indices this gives 17 points for each side. Only the indices of
+the build's code width are declared, so a 4-bit index adds the points for 8
+to 15. A tie needs an even sum of two neighbouring magnitudes, which the
+tables of ``srg_defs.vh`` give at 1, 3, 9 and 19. The decoder points are
+also counted in the decoder unit runs of ``make coverage``.
+
 Measurements
 ------------
 

@@ -79,9 +79,12 @@ $(foreach test,$(TB_TESTS),$(eval $(call cov_test,tb-$(test)-vl,tb,tb,+test=$(te
 $(eval $(call cov_test,tb-random-vl,tb,tb,+test=random +frames=$(COV_TB_FRAMES) +cases=$(TB_CASES) \
     +max_cycles=$(TB_CYCLES_random) +random_frames=$(TB_RANDOM_FRAMES),TEST random PASS,coverage-tb-frames))
 
-# Decoder
-$(eval $(call cov_config,dec,$(DEC_FILES),$(DEC_CFILES),tb_dec,-CFLAGS -I$(abspath dv/model),$(COV_UNIT_JOBS)))
-$(eval $(call cov_config,dec_reduced,$(DEC_REDUCED) $(DEC_FILES),$(DEC_CFILES),tb_dec,-CFLAGS -I$(abspath dv/model),$(COV_UNIT_JOBS)))
+# Decoder, with the cover points, whose exchange code points are bound into
+# srg_ldpc_dp
+COV_DEC_COVER := dv/coverage/srg_cover.sv
+
+$(eval $(call cov_config,dec,$(DEC_FILES) $(COV_DEC_COVER),$(DEC_CFILES),tb_dec,-CFLAGS -I$(abspath dv/model),$(COV_UNIT_JOBS)))
+$(eval $(call cov_config,dec_reduced,$(DEC_REDUCED) $(DEC_FILES) $(COV_DEC_COVER),$(DEC_CFILES),tb_dec,-CFLAGS -I$(abspath dv/model),$(COV_UNIT_JOBS)))
 $(foreach test,$(DEC_VL_TESTS),$(eval $(call cov_test,dec-$(test)-vl,dec,tb_dec,$(call dec_args,$(test)),all match the model)))
 $(foreach test,$(DEC_RVL_TESTS),$(eval $(call cov_test,dec-reduced-$(test)-vl,dec_reduced,tb_dec,$(call dec_args,$(test)),all match the model)))
 

@@ -502,3 +502,185 @@ bind srg_top srg_cover_est u_cover_est (
     .copy_active  (u_ingress.copy_active),
     .copy_slot    (u_ingress.copy_slot_reg)
 );
+
+// Exchange codes written by one side
+//
+// A code counts in a cycle when any coder of the side writes it. A tie is a
+// coder input that lies halfway between two magnitudes of the side's table,
+// which the coder must settle on the lower one.
+module srg_cover_xcode_side #(
+    parameter [`SRG_XCODE_TABLE_W-1:0] LEVELS = `SRG_LAMBDA_E,
+    parameter                          CODERS = 2
+) (
+    input  wire                             valid,
+    input  wire [   CODERS*`SRG_LLR_W-1:0]  values,
+    input  wire [CODERS*`SRG_XCODE_W-1:0]   codes,
+    output reg  [2*`SRG_XCODE_LEVELS-1:0]   written,
+    output reg                              tie,
+    output reg                              saturated
+);
+
+    localparam LLR_W = `SRG_LLR_W;
+    localparam CODE_W = `SRG_XCODE_W;
+    localparam MAG_W = `SRG_XCODE_MAG_W;
+    localparam STEPS = `SRG_XCODE_LEVELS;
+
+    integer coder;
+    integer step;
+
+    always @(*) begin
+        written   = {(2 * STEPS) {1'b0}};
+        tie       = 1'b0;
+        saturated = 1'b0;
+        for (coder = 0; coder < CODERS; coder = coder + 1) begin : l_coder
+            reg signed [LLR_W-1:0] value;
+            reg        [LLR_W-1:0] magnitude;
+
+            value     = values[coder*LLR_W+:LLR_W];
+            magnitude = value[LLR_W-1] ? -value : value;
+            if (valid) begin
+                written[codes[coder*CODE_W+:CODE_W]] = 1'b1;
+                if (magnitude == `SRG_LLR_MAX) begin
+                    saturated = 1'b1;
+                end
+                for (step = 1; step < STEPS; step = step + 1) begin
+                    if ({magnitude, 1'b0} == {2'b00, LEVELS[(step-1)*MAG_W+:MAG_W]} + {2'b00, LEVELS[step*MAG_W+:MAG_W]}) begin
+                        tie = 1'b1;
+                    end
+                end
+            end
+        end
+    end
+
+endmodule
+
+// Points of one code index, declared only where the index exists
+`define SRG_COVER_XCODE_INDEX(SIDE, Q) \
+    if (Q < `SRG_XCODE_LEVELS) begin : g_index_``Q \
+        cov_xcode_``SIDE``_code_p``Q: cover property (@(posedge clk) disable iff (!rst_n) \
+            written[Q]); \
+        cov_xcode_``SIDE``_code_n``Q: cover property (@(posedge clk) disable iff (!rst_n) \
+            written[`SRG_XCODE_LEVELS+Q]); \
+    end
+
+// Exchange codes of the decoder's extrinsic values
+module srg_cover_xcode_dec #(
+    parameter CODERS = `SRG_LANES
+) (
+    input wire                           clk,
+    input wire                           rst_n,
+    input wire                           valid,
+    input wire [   CODERS*`SRG_LLR_W-1:0] values,
+    input wire [CODERS*`SRG_XCODE_W-1:0] codes
+);
+
+    wire [2*`SRG_XCODE_LEVELS-1:0] written;
+    wire                           tie;
+    wire                           saturated;
+
+    srg_cover_xcode_side #(
+        .LEVELS(`SRG_LAMBDA_D),
+        .CODERS(CODERS)
+    ) u_side (
+        .valid    (valid),
+        .values   (values),
+        .codes    (codes),
+        .written  (written),
+        .tie      (tie),
+        .saturated(saturated)
+    );
+
+    cov_xcode_dec_code_zero: cover property (@(posedge clk) disable iff (!rst_n)
+        written[0]);
+    `SRG_COVER_XCODE_INDEX(dec, 1)
+    `SRG_COVER_XCODE_INDEX(dec, 2)
+    `SRG_COVER_XCODE_INDEX(dec, 3)
+    `SRG_COVER_XCODE_INDEX(dec, 4)
+    `SRG_COVER_XCODE_INDEX(dec, 5)
+    `SRG_COVER_XCODE_INDEX(dec, 6)
+    `SRG_COVER_XCODE_INDEX(dec, 7)
+    `SRG_COVER_XCODE_INDEX(dec, 8)
+    `SRG_COVER_XCODE_INDEX(dec, 9)
+    `SRG_COVER_XCODE_INDEX(dec, 10)
+    `SRG_COVER_XCODE_INDEX(dec, 11)
+    `SRG_COVER_XCODE_INDEX(dec, 12)
+    `SRG_COVER_XCODE_INDEX(dec, 13)
+    `SRG_COVER_XCODE_INDEX(dec, 14)
+    `SRG_COVER_XCODE_INDEX(dec, 15)
+    cov_xcode_dec_tie: cover property (@(posedge clk) disable iff (!rst_n)
+        tie);
+    cov_xcode_dec_saturated: cover property (@(posedge clk) disable iff (!rst_n)
+        saturated);
+
+endmodule
+
+// Exchange codes of the equalizer's extrinsic values, two coders an engine
+module srg_cover_xcode_eq (
+    input wire                        clk,
+    input wire                        rst_n,
+    input wire                        valid,
+    input wire [   2*`SRG_LLR_W-1:0]  values,
+    input wire [2*`SRG_XCODE_W-1:0]   codes
+);
+
+    wire [2*`SRG_XCODE_LEVELS-1:0] written;
+    wire                           tie;
+    wire                           saturated;
+
+    srg_cover_xcode_side #(
+        .LEVELS(`SRG_LAMBDA_E),
+        .CODERS(2)
+    ) u_side (
+        .valid    (valid),
+        .values   (values),
+        .codes    (codes),
+        .written  (written),
+        .tie      (tie),
+        .saturated(saturated)
+    );
+
+    cov_xcode_eq_code_zero: cover property (@(posedge clk) disable iff (!rst_n)
+        written[0]);
+    `SRG_COVER_XCODE_INDEX(eq, 1)
+    `SRG_COVER_XCODE_INDEX(eq, 2)
+    `SRG_COVER_XCODE_INDEX(eq, 3)
+    `SRG_COVER_XCODE_INDEX(eq, 4)
+    `SRG_COVER_XCODE_INDEX(eq, 5)
+    `SRG_COVER_XCODE_INDEX(eq, 6)
+    `SRG_COVER_XCODE_INDEX(eq, 7)
+    `SRG_COVER_XCODE_INDEX(eq, 8)
+    `SRG_COVER_XCODE_INDEX(eq, 9)
+    `SRG_COVER_XCODE_INDEX(eq, 10)
+    `SRG_COVER_XCODE_INDEX(eq, 11)
+    `SRG_COVER_XCODE_INDEX(eq, 12)
+    `SRG_COVER_XCODE_INDEX(eq, 13)
+    `SRG_COVER_XCODE_INDEX(eq, 14)
+    `SRG_COVER_XCODE_INDEX(eq, 15)
+    cov_xcode_eq_tie: cover property (@(posedge clk) disable iff (!rst_n)
+        tie);
+    cov_xcode_eq_saturated: cover property (@(posedge clk) disable iff (!rst_n)
+        saturated);
+
+endmodule
+
+`undef SRG_COVER_XCODE_INDEX
+
+// Decoder side: the lane coders, on the cycle of the exchange write
+bind srg_ldpc_dp srg_cover_xcode_dec #(
+    .CODERS(LANES)
+) u_cover_xcode (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .valid (xd_wr_en),
+    .values(w4_ext_data),
+    .codes (w4_ext_code)
+);
+
+// Equalizer side: the two coders of each srg_llr, on the cycle of its output
+bind srg_llr srg_cover_xcode_eq u_cover_xcode (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .valid (m_valid),
+    .values({u_code_q.value, u_code_i.value}),
+    .codes ({u_code_q.code, u_code_i.code})
+);
