@@ -402,12 +402,10 @@ module srg_ldpc_dp #(
         row_reg            <= row_next;
     end
 
-    // Expand the channel codes and code the extrinsic values of each lane
+    // Expand channel codes and code extrinsic values
     //
-    // The read data comes straight from the sub-banks without a register,
-    // so one expander a lane serves the load, the rebuild and the extrinsic
-    // subtraction. The coders sit ahead of the interleaver's write stage,
-    // which then holds codes.
+    // Both sit on paths without a register of their own, so the exchange
+    // timing is unchanged and the interleaver's write stage holds codes.
     wire [ LLR_DW-1:0] channel;
     wire [ LLR_DW-1:0] w4_ext_data;
     wire [CODE_DW-1:0] w4_ext_code;
