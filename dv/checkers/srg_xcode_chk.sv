@@ -3,7 +3,7 @@
 `include "srg_defs.vh"
 
 module srg_xcode_chk #(
-    parameter RAMS      = 8,
+    parameter RAMS       = 8,
     parameter BANK_CODES = 8
 ) (
     input wire                                   clk,
