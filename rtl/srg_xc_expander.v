@@ -9,7 +9,6 @@ module srg_xc_expander #(
     output wire [  `SRG_LLR_W-1:0] value
 );
 
-    localparam LLR_W = `SRG_LLR_W;
     localparam MAG_W = `SRG_XCODE_MAG_W;
     localparam IDX_W = `SRG_XCODE_IDX_W;
 
