@@ -18,7 +18,7 @@ module srg_acs_bwd (
     output wire                          m_window,
     output wire [`SRG_EQ_TAG_WORD_W-1:0] m_word,
     output wire [                   3:0] m_offset,
-    output wire [      2*`SRG_LLR_W-1:0] m_prior,
+    output wire [   `SRG_EQ_PRIOR_W-1:0] m_prior,
     output wire [   `SRG_EQ_ALPHA_W-1:0] m_beta
 );
 
@@ -26,7 +26,7 @@ module srg_acs_bwd (
     localparam SM_W = `SRG_SM_W;
     localparam BM_W = `SRG_BM_W;
     localparam WORD_W = `SRG_EQ_TAG_WORD_W;
-    localparam PRIOR_W = 2 * `SRG_LLR_W;
+    localparam PRIOR_W = `SRG_EQ_PRIOR_W;
     localparam ALPHA_W = `SRG_EQ_ALPHA_W;
 
     genvar s;

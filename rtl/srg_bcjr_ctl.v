@@ -31,21 +31,21 @@ module srg_bcjr_ctl (
     output wire fwd_clear,
 
     output wire [ `SRG_EQ_STREAMS*`SRG_EQ_SAMPLE_W-1:0] m_sample,
-    output wire [     `SRG_EQ_STREAMS*2*`SRG_LLR_W-1:0] m_prior,
+    output wire [  `SRG_EQ_STREAMS*`SRG_EQ_PRIOR_W-1:0] m_prior,
     output wire [    `SRG_EQ_STREAMS*`SRG_EQ_TAG_W-1:0] m_tag,
     output wire [`SRG_EQ_STREAMS*`SRG_EQ_CONTEXT_W-1:0] m_context,
 
     input wire [                     1:0] llr_valid,
     input wire [2*`SRG_EQ_TAG_WORD_W-1:0] llr_word,
     input wire [                 2*4-1:0] llr_offset,
-    input wire [      2*2*`SRG_LLR_W-1:0] llr_ext
+    input wire [   2*`SRG_EQ_PRIOR_W-1:0] llr_ext
 );
 
     localparam STREAMS = `SRG_EQ_STREAMS;
     localparam TAG_W = `SRG_EQ_TAG_W;
     localparam WORD_W = `SRG_EQ_TAG_WORD_W;
     localparam SAMPLE_W = `SRG_EQ_SAMPLE_W;
-    localparam PRIOR_W = 2 * `SRG_LLR_W;
+    localparam PRIOR_W = `SRG_EQ_PRIOR_W;
     localparam SLOT_W = `SRG_SLOT_DATA_W;
     localparam XC_W = `SRG_XC_DATA_W;
     localparam SLOT_LAT = `SRG_SLOT_RD_LAT;
@@ -535,7 +535,7 @@ module srg_bcjr_ctl (
         handoff_reg <= handoff_next;
     end
 
-    // Gather extrinsic LLRs into words and write them
+    // Gather extrinsic codes into words and write them
     reg [  2*XC_W-1:0] gather_reg;
     reg [         1:0] pending_reg;
     reg [2*WORD_W-1:0] pending_word_reg;

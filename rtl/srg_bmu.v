@@ -13,7 +13,7 @@ module srg_bmu (
     input  wire [ `SRG_TAPS_W-1:0] taps,
 
     input wire [`SRG_EQ_STREAMS*`SRG_EQ_SAMPLE_W-1:0] s_sample,
-    input wire [    `SRG_EQ_STREAMS*2*`SRG_LLR_W-1:0] s_prior,
+    input wire [  `SRG_EQ_STREAMS*`SRG_EQ_PRIOR_W-1:0] s_prior,
     input wire [   `SRG_EQ_STREAMS*`SRG_EQ_TAG_W-1:0] s_tag,
 
     output wire [  `SRG_EQ_STREAMS*`SRG_EQ_TAG_W-1:0] m_tag,
@@ -30,7 +30,7 @@ module srg_bmu (
     localparam SUM_W = TAP_W + 4;
     localparam MAGNITUDE_W = 2 * SUM_W - 2;
     localparam SCALED_MAG_W = MAGNITUDE_W + `SRG_SCALE_W;
-    localparam PRIOR_W = 2 * `SRG_LLR_W;
+    localparam PRIOR_W = `SRG_EQ_PRIOR_W;
     localparam TAG_W = `SRG_EQ_TAG_W;
     localparam GAMMA_W = `SRG_EQ_GAMMA_W;
 

@@ -12,7 +12,7 @@ module srg_bmu_pipe (
     input wire [`SRG_EQ_CLASSES*`SRG_EQ_ENERGY_W-1:0] energy,
 
     input wire [`SRG_EQ_SAMPLE_W-1:0] s_sample,
-    input wire [    2*`SRG_LLR_W-1:0] s_prior,
+    input wire [ `SRG_EQ_PRIOR_W-1:0] s_prior,
     input wire [   `SRG_EQ_TAG_W-1:0] s_tag,
 
     output wire [  `SRG_EQ_TAG_W-1:0] m_tag,
@@ -25,6 +25,8 @@ module srg_bmu_pipe (
     localparam SCALED_W = `SRG_EQ_SCALED_W;
     localparam ENERGY_W = `SRG_EQ_ENERGY_W;
     localparam LLR_W = `SRG_LLR_W;
+    localparam CODE_W = `SRG_XCODE_W;
+    localparam PRIOR_W = `SRG_EQ_PRIOR_W;
     localparam BM_W = `SRG_BM_W;
     localparam TAG_W = `SRG_EQ_TAG_W;
     localparam PRODUCT_W = SAMPLE_W + SCALED_W - 1;
@@ -89,7 +91,7 @@ module srg_bmu_pipe (
 
     // Stage 1: input registers
     reg [`SRG_EQ_SAMPLE_W-1:0] sample_reg;
-    reg [         2*LLR_W-1:0] prior_reg;
+    reg [         PRIOR_W-1:0] prior_reg;
     reg [           TAG_W-1:0] tag1_reg;
 
     always @(posedge clk) begin
@@ -110,10 +112,23 @@ module srg_bmu_pipe (
     wire signed [   LLR_W-1:0] prior_i;
     wire signed [   LLR_W-1:0] prior_q;
 
-    assign y_i     = sample_reg[SAMPLE_W-1:0];
-    assign y_q     = sample_reg[2*SAMPLE_W-1:SAMPLE_W];
-    assign prior_i = prior_reg[LLR_W-1:0];
-    assign prior_q = prior_reg[2*LLR_W-1:LLR_W];
+    assign y_i = sample_reg[SAMPLE_W-1:0];
+    assign y_q = sample_reg[2*SAMPLE_W-1:SAMPLE_W];
+
+    // Expand the a-priori codes
+    srg_xc_expander #(
+        .LEVELS(`SRG_LAMBDA_D)
+    ) u_expand_i (
+        .code (prior_reg[0+:CODE_W]),
+        .value(prior_i)
+    );
+
+    srg_xc_expander #(
+        .LEVELS(`SRG_LAMBDA_D)
+    ) u_expand_q (
+        .code (prior_reg[CODE_W+:CODE_W]),
+        .value(prior_q)
+    );
 
     // Stage 2: products with the scaled taps
     reg  [TAPS*4*PRODUCT_W-1:0] product_reg;

@@ -11,20 +11,23 @@ module srg_cancel (
     input wire [`SRG_EXTRA_W-1:0] extra,
 
     input wire [ `SRG_EQ_SAMPLE_W-1:0] s_sample,
-    input wire [     2*`SRG_LLR_W-1:0] s_prior,
+    input wire [  `SRG_EQ_PRIOR_W-1:0] s_prior,
     input wire [    `SRG_EQ_TAG_W-1:0] s_tag,
     input wire [`SRG_EQ_CONTEXT_W-1:0] s_context,
 
     output wire [`SRG_EQ_SAMPLE_W-1:0] m_sample,
-    output wire [    2*`SRG_LLR_W-1:0] m_prior,
+    output wire [ `SRG_EQ_PRIOR_W-1:0] m_prior,
     output wire [   `SRG_EQ_TAG_W-1:0] m_tag
 );
 
     localparam TAPS = `SRG_EXTRA_TAPS;
     localparam TAP_W = `SRG_TAP_W;
-    localparam LLR_W = `SRG_LLR_W;
+    localparam CODE_W = `SRG_XCODE_W;
+    localparam IDX_W = `SRG_XCODE_IDX_W;
+    localparam CODES = `SRG_XCODE_LEVELS;
+    localparam MAG_W = `SRG_XCODE_MAG_W;
     localparam SAMPLE_W = `SRG_SAMPLE_W;
-    localparam PRIOR_W = 2 * `SRG_LLR_W;
+    localparam PRIOR_W = `SRG_EQ_PRIOR_W;
     localparam TAG_W = `SRG_EQ_TAG_W;
     localparam VALID = `SRG_EQ_TAG_VALID;
     localparam DATA_W = TAG_W - VALID - 1;
@@ -43,24 +46,37 @@ module srg_cancel (
     localparam signed [SHIFTED_W-1:0] LIMIT_HIGH = `SRG_SAMPLE_MAX;
     localparam signed [SHIFTED_W-1:0] LIMIT_LOW = `SRG_SAMPLE_MIN;
 
-    // Soft value level of an a-priori LLR
+    // Soft value level of an a-priori magnitude
     //
     // Levels 0 to 7 stand for T(|A|) = 0, 4, 7, 10, 12, 14, 15 and 16.
     function [LEVEL_W-1:0] soft_level;
-        input [LLR_W-1:0] llr;
+        input [MAG_W-1:0] magnitude;
         begin
-            case (llr)
-                6'd0:                     soft_level = 3'd0;
-                6'd1, -6'd1:              soft_level = 3'd1;
-                6'd2, -6'd2:              soft_level = 3'd2;
-                6'd3, -6'd3:              soft_level = 3'd3;
-                6'd4, -6'd4:              soft_level = 3'd4;
-                6'd5, 6'd6, -6'd5, -6'd6: soft_level = 3'd5;
-                6'd7, 6'd8, -6'd7, -6'd8: soft_level = 3'd6;
-                default:                  soft_level = 3'd7;
+            case (magnitude)
+                5'd0:       soft_level = 3'd0;
+                5'd1:       soft_level = 3'd1;
+                5'd2:       soft_level = 3'd2;
+                5'd3:       soft_level = 3'd3;
+                5'd4:       soft_level = 3'd4;
+                5'd5, 5'd6: soft_level = 3'd5;
+                5'd7, 5'd8: soft_level = 3'd6;
+                default:    soft_level = 3'd7;
             endcase
         end
     endfunction
+
+    // Level of each magnitude index of the decoder's code table
+    function [CODES*LEVEL_W-1:0] index_levels;
+        input [`SRG_XCODE_TABLE_W-1:0] magnitudes;
+        integer q;
+        begin
+            for (q = 0; q < CODES; q = q + 1) begin
+                index_levels[q*LEVEL_W+:LEVEL_W] = soft_level(magnitudes[q*MAG_W+:MAG_W]);
+            end
+        end
+    endfunction
+
+    localparam [CODES*LEVEL_W-1:0] INDEX_LEVELS = index_levels(`SRG_LAMBDA_D);
 
     // Signed digits of a level
     //
@@ -109,7 +125,7 @@ module srg_cancel (
         end
     end
 
-    // Stage 1: soft value levels and signs
+    // Stage 1: soft value levels and signs of the context codes
     reg  [BITS*LEVEL_W-1:0] level_reg;
     reg  [        BITS-1:0] sign_reg;
     reg  [  2*SAMPLE_W-1:0] sample1_reg;
@@ -121,8 +137,11 @@ module srg_cancel (
 
     generate
         for (k = 0; k < BITS; k = k + 1) begin : g_level
-            assign level_next[k*LEVEL_W+:LEVEL_W] = soft_level(s_context[k*LLR_W+:LLR_W]);
-            assign sign_next[k] = s_context[(k+1)*LLR_W-1];
+            wire [IDX_W-1:0] index;
+
+            assign index = s_context[k*CODE_W+:IDX_W];
+            assign level_next[k*LEVEL_W+:LEVEL_W] = INDEX_LEVELS[index*LEVEL_W+:LEVEL_W];
+            assign sign_next[k] = s_context[k*CODE_W+`SRG_XCODE_SIGN];
         end
     endgenerate
 

@@ -35,7 +35,7 @@ module srg_eq (
     localparam ALPHA_W = `SRG_EQ_ALPHA_W;
     localparam ADDR_W = `SRG_EQ_ADDR_W;
     localparam WORD_W = `SRG_EQ_TAG_WORD_W;
-    localparam PRIOR_W = 2 * `SRG_LLR_W;
+    localparam PRIOR_W = `SRG_EQ_PRIOR_W;
     localparam STREAMS = `SRG_EQ_STREAMS;
     localparam SAMPLE_W = `SRG_EQ_SAMPLE_W;
     localparam CONTEXT_W = `SRG_EQ_CONTEXT_W;

@@ -3,6 +3,9 @@
 `ifndef SRG_EQ_TAGS_VH
 `define SRG_EQ_TAGS_VH
 
+// A-priori pair of a symbol, two exchange codes
+`define SRG_EQ_PRIOR_W (2 * `SRG_XCODE_W)
+
 // Fields of the tag that travels with each sample
 `define SRG_EQ_TAG_VALID 0
 `define SRG_EQ_TAG_WINDOW 1
@@ -15,7 +18,7 @@
 `define SRG_EQ_TAG_WORD_LSB 11
 `define SRG_EQ_TAG_WORD_W (`SRG_XC_ADDR_W)
 `define SRG_EQ_TAG_PRIOR_LSB (`SRG_EQ_TAG_WORD_LSB + `SRG_EQ_TAG_WORD_W)
-`define SRG_EQ_TAG_PRIOR_W (2 * `SRG_LLR_W)
+`define SRG_EQ_TAG_PRIOR_W (`SRG_EQ_PRIOR_W)
 `define SRG_EQ_TAG_W (`SRG_EQ_TAG_PRIOR_LSB + `SRG_EQ_TAG_PRIOR_W)
 
 // Widths of the code header fields NB and ZDIV
@@ -32,8 +35,8 @@
 `define SRG_EQ_GAMMA_W (`SRG_BRANCHES * `SRG_BM_W)
 `define SRG_EQ_ADDR_W (`SRG_WIN_LOG2)
 
-// Cancellation context of a step: a-priori pairs of symbols n-L-1 to n-L-4
-`define SRG_EQ_CONTEXT_W (`SRG_EXTRA_TAPS * 2 * `SRG_LLR_W)
+// Cancellation context of a step: a-priori code pairs of symbols n-L-1 to n-L-4
+`define SRG_EQ_CONTEXT_W (`SRG_EXTRA_TAPS * `SRG_EQ_PRIOR_W)
 `define SRG_EQ_LOWER (`SRG_ISI_MEM + `SRG_EXTRA_TAPS)
 `define SRG_CANCEL_LAT 2
 

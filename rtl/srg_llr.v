@@ -11,7 +11,7 @@ module srg_llr (
     input wire                          s_window,
     input wire [`SRG_EQ_TAG_WORD_W-1:0] s_word,
     input wire [                   3:0] s_offset,
-    input wire [      2*`SRG_LLR_W-1:0] s_prior,
+    input wire [   `SRG_EQ_PRIOR_W-1:0] s_prior,
     input wire [   `SRG_EQ_ALPHA_W-1:0] s_alpha,
     input wire [   `SRG_EQ_ALPHA_W-1:0] s_beta,
     input wire [   `SRG_EQ_GAMMA_W-1:0] s_gamma,
@@ -19,7 +19,7 @@ module srg_llr (
     output wire                          m_valid,
     output wire [`SRG_EQ_TAG_WORD_W-1:0] m_word,
     output wire [                   3:0] m_offset,
-    output wire [      2*`SRG_LLR_W-1:0] m_ext
+    output wire [   `SRG_EQ_PRIOR_W-1:0] m_ext
 );
 
     localparam STATES = `SRG_STATES;
@@ -31,7 +31,8 @@ module srg_llr (
     localparam BIT_W = LAMBDA_W + 1;
     localparam LEVELS = 2 * `SRG_ISI_MEM;
     localparam WORD_W = `SRG_EQ_TAG_WORD_W;
-    localparam PRIOR_W = 2 * LLR_W;
+    localparam CODE_W = `SRG_XCODE_W;
+    localparam PRIOR_W = `SRG_EQ_PRIOR_W;
     localparam DELAY = 2 + LEVELS / 2;
     localparam NODES = 2 * STATES;
 
@@ -164,17 +165,33 @@ module srg_llr (
         llr_q_reg <= min_q1 - min_q0;
     end
 
-    // Remove the a-priori part and limit
+    // Expand the a-priori codes
     wire        [PRIOR_W-1:0] prior;
     wire signed [  LLR_W-1:0] prior_i;
     wire signed [  LLR_W-1:0] prior_q;
     wire        [  LLR_W-1:0] ext_i;
     wire        [  LLR_W-1:0] ext_q;
-    reg         [2*LLR_W-1:0] ext_reg;
+    wire        [ CODE_W-1:0] code_i;
+    wire        [ CODE_W-1:0] code_q;
+    reg         [PRIOR_W-1:0] ext_reg;
 
-    assign prior   = prior_reg[(DELAY-2)*PRIOR_W+:PRIOR_W];
-    assign prior_i = prior[0+:LLR_W];
-    assign prior_q = prior[LLR_W+:LLR_W];
+    assign prior = prior_reg[(DELAY-2)*PRIOR_W+:PRIOR_W];
+
+    srg_xc_expander #(
+        .LEVELS(`SRG_LAMBDA_D)
+    ) u_expand_i (
+        .code (prior[0+:CODE_W]),
+        .value(prior_i)
+    );
+
+    srg_xc_expander #(
+        .LEVELS(`SRG_LAMBDA_D)
+    ) u_expand_q (
+        .code (prior[CODE_W+:CODE_W]),
+        .value(prior_q)
+    );
+
+    // Remove the a-priori part and limit
 
     srg_llr_ext u_ext_i (
         .llr  (llr_i_reg),
@@ -188,8 +205,23 @@ module srg_llr (
         .ext  (ext_q)
     );
 
+    // Code the extrinsic values for the exchange
+    srg_xc_coder #(
+        .LEVELS(`SRG_LAMBDA_E)
+    ) u_code_i (
+        .value(ext_i),
+        .code (code_i)
+    );
+
+    srg_xc_coder #(
+        .LEVELS(`SRG_LAMBDA_E)
+    ) u_code_q (
+        .value(ext_q),
+        .code (code_q)
+    );
+
     always @(posedge clk) begin
-        ext_reg <= {ext_q, ext_i};
+        ext_reg <= {code_q, code_i};
     end
 
     wire [STEP_W-1:0] step_out;
