@@ -3,7 +3,7 @@
 `include "srg_defs.vh"
 `include "srg_eq_tags.vh"
 
-// Pass-start a-priori values of the equalizer
+// Pass-start a-priori codes of the equalizer
 //
 // Every exchange read of a pass must find its word unwritten by the pass, so
 // the read data is the pass-start value. The shadow keeps that data word by
@@ -33,7 +33,7 @@ module srg_cancel_chk (
   localparam int TagW = `SRG_EQ_TAG_W;
   localparam int ContextW = `SRG_EQ_CONTEXT_W;
   localparam int Pairs = `SRG_EXTRA_TAPS;
-  localparam int PairW = 2 * `SRG_LLR_W;
+  localparam int PairW = `SRG_EQ_PRIOR_W;
   localparam int SymbolsPerWord = `SRG_SYMS_PER_WORD;
   localparam int IsiMem = `SRG_ISI_MEM;
 

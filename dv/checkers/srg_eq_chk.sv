@@ -5,18 +5,35 @@
 
 // Pass handshake and memory port use
 module srg_eq_chk (
-    input wire       clk,
-    input wire       rst_n,
-    input wire       eq_start,
-    input wire       eq_abort,
-    input wire       eq_done,
-    input wire       eq_busy,
-    input wire       table_start,
-    input wire       eq_sym_rd_en,
-    input wire       xe_rd_en,
-    input wire       xe_wr_en,
-    input wire [1:0] pending
+    input wire                      clk,
+    input wire                      rst_n,
+    input wire                      eq_start,
+    input wire                      eq_abort,
+    input wire                      eq_done,
+    input wire                      eq_busy,
+    input wire                      table_start,
+    input wire                      eq_sym_rd_en,
+    input wire                      xe_rd_en,
+    input wire                      xe_wr_en,
+    input wire [`SRG_XC_DATA_W-1:0] xe_wr_data,
+    input wire [               1:0] pending
 );
+
+  localparam int CodeW = `SRG_XCODE_W;
+  localparam int IdxW = `SRG_XCODE_IDX_W;
+  localparam int Codes = `SRG_XC_LLRS;
+
+  // Find a negative zero among the written codes
+  logic negative_zero;
+
+  always_comb begin
+    negative_zero = 1'b0;
+    for (int j = 0; j < Codes; j++) begin
+      if (xe_wr_data[j*CodeW+`SRG_XCODE_SIGN] && xe_wr_data[j*CodeW+:IdxW] == '0) begin
+        negative_zero = 1'b1;
+      end
+    end
+  end
 
   start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) eq_start |-> !eq_busy)
@@ -65,6 +82,10 @@ module srg_eq_chk (
   xe_write_busy :
   assert property (@(posedge clk) disable iff (!rst_n) xe_wr_en |-> eq_busy)
   else $error("exchange context write while idle");
+
+  no_negative_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) xe_wr_en |-> !negative_zero)
+  else $error("extrinsic word with a negative zero code written at %0d", $sampled(xe_wr_data));
 
   one_writer :
   assert property (@(posedge clk) disable iff (!rst_n) !(pending[0] && pending[1]))
@@ -231,20 +252,33 @@ module srg_eq_spread_chk #(
 
 endmodule
 
-// Extrinsic output range
+// Extrinsic values at the coders and their codes
+//
+// The coder inputs of a step are registered as its codes, so the values are
+// checked one cycle before the codes leave with m_valid.
 module srg_eq_llr_chk (
     input wire                         clk,
     input wire                         rst_n,
     input wire                         m_valid,
-    input wire [2*`SRG_LLR_W-1:0]      m_ext
+    input wire [2*`SRG_LLR_W-1:0]      code_value,
+    input wire [`SRG_EQ_PRIOR_W-1:0]   m_ext
 );
 
   localparam int LlrW = `SRG_LLR_W;
+  localparam int CodeW = `SRG_XCODE_W;
+  localparam int IdxW = `SRG_XCODE_IDX_W;
 
   ext_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_valid |-> $signed(m_ext[0+:LlrW]) >= -`SRG_LLR_MAX && $signed(m_ext[LlrW+:LlrW]) >= -`SRG_LLR_MAX)
-  else $error("extrinsic LLR below -%0d", `SRG_LLR_MAX);
+      m_valid |-> $past($signed(code_value[0+:LlrW]) >= -`SRG_LLR_MAX)
+                  && $past($signed(code_value[LlrW+:LlrW]) >= -`SRG_LLR_MAX))
+  else $error("extrinsic LLR below -%0d at a coder", `SRG_LLR_MAX);
+
+  ext_no_negative_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_valid |-> !(m_ext[`SRG_XCODE_SIGN] && m_ext[0+:IdxW] == '0)
+                  && !(m_ext[CodeW+`SRG_XCODE_SIGN] && m_ext[CodeW+:IdxW] == '0))
+  else $error("extrinsic code pair %h holds a negative zero", $sampled(m_ext));
 
 endmodule
 
@@ -259,6 +293,7 @@ bind srg_bcjr_ctl srg_eq_chk u_eq_chk (
     .eq_sym_rd_en (eq_sym_rd_en),
     .xe_rd_en     (xe_rd_en),
     .xe_wr_en     (xe_wr_en),
+    .xe_wr_data   (xe_wr_data),
     .pending      (pending_reg)
 );
 
@@ -301,8 +336,9 @@ bind srg_acs_bwd srg_eq_spread_chk #(
 );
 
 bind srg_llr srg_eq_llr_chk u_llr_chk (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .m_valid (m_valid),
-    .m_ext   (m_ext)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .m_valid    (m_valid),
+    .code_value ({u_code_q.value, u_code_i.value}),
+    .m_ext      (m_ext)
 );
