@@ -34,6 +34,7 @@ static struct {
     srg_isi_t isi;
     int8_t y[2 * EQ_DPI_SYMBOLS];
     int8_t prior[2 * EQ_DPI_SYMBOLS];
+    uint8_t prior_code[2 * EQ_DPI_SYMBOLS];
     int8_t ext[2 * EQ_DPI_SYMBOLS];
     uint8_t symbol[EQ_DPI_SYMBOLS + 4];
 } frame;
@@ -57,6 +58,15 @@ static int random_range(int lo, int hi)
 static int clamp8(int x)
 {
     return x < -128 ? -128 : (x > 127 ? 127 : x);
+}
+
+/* Give a-priori LLR j the code of value, and the model the value of that code */
+static void set_prior(int j, int value)
+{
+    int code = srg_xc_code(SRG_XC_FROM_DEC, value);
+
+    frame.prior_code[j] = (uint8_t)code;
+    frame.prior[j] = (int8_t)srg_xc_expand(SRG_XC_FROM_DEC, code);
 }
 
 int eq_dpi_random(int lo, int hi)
@@ -129,8 +139,8 @@ void eq_dpi_frame(int isi_mem, int nmax, int nsym, int sigma, int samples, int w
             frame.y[2 * n] = (int8_t)random_range(-128, 127);
             frame.y[2 * n + 1] = (int8_t)random_range(-128, 127);
         }
-        frame.prior[2 * n] = (int8_t)(with_prior ? random_range(-31, 31) : 0);
-        frame.prior[2 * n + 1] = (int8_t)(with_prior ? random_range(-31, 31) : 0);
+        set_prior(2 * n, with_prior ? random_range(-31, 31) : 0);
+        set_prior(2 * n + 1, with_prior ? random_range(-31, 31) : 0);
     }
 
     /* Draw the extra taps, and give half the LLRs small magnitudes on the soft value slope */
@@ -148,7 +158,7 @@ void eq_dpi_frame(int isi_mem, int nmax, int nsym, int sigma, int samples, int w
     if (with_prior) {
         for (n = 0; n < 2 * nsym; n++) {
             if (random_range(0, 1))
-                frame.prior[n] = (int8_t)random_range(-9, 9);
+                set_prior(n, random_range(-9, 9));
         }
     }
 }
@@ -189,9 +199,16 @@ int eq_dpi_sample(int n)
     return (int)((uint32_t)(uint8_t)frame.y[2 * n] | ((uint32_t)(uint8_t)frame.y[2 * n + 1] << 8));
 }
 
+/* Code of a-priori LLR j, as the decoder writes it */
 int eq_dpi_prior(int j)
 {
-    return frame.prior[j];
+    return frame.prior_code[j];
+}
+
+/* Any code, negative zero included, for words outside the frame */
+int eq_dpi_random_code(void)
+{
+    return random_range(0, 2 * SRG_XCODE_LEVELS - 1);
 }
 
 /* Transmitted symbol of frame symbol n (n may be negative down to -isi_mem) */
@@ -213,6 +230,12 @@ void eq_dpi_run(int with_prior)
 int eq_dpi_ext(int j)
 {
     return frame.ext[j];
+}
+
+/* Code the equalizer must write for extrinsic LLR j */
+int eq_dpi_ext_code(int j)
+{
+    return srg_xc_code(SRG_XC_FROM_EQ, frame.ext[j]);
 }
 
 #ifdef __cplusplus

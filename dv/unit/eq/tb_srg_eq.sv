@@ -19,6 +19,8 @@ module tb_srg_eq;
   import "DPI-C" function int eq_dpi_symbol(input int n);
   import "DPI-C" function void eq_dpi_run(input int with_prior);
   import "DPI-C" function int eq_dpi_ext(input int j);
+  import "DPI-C" function int eq_dpi_ext_code(input int j);
+  import "DPI-C" function int eq_dpi_random_code();
 
   localparam int IsiMem = `SRG_ISI_MEM;
   localparam int Nmax = `SRG_NMAX;
@@ -26,7 +28,7 @@ module tb_srg_eq;
   localparam int Words = `SRG_XC_WORDS;
   localparam int SlotW = `SRG_SLOT_DATA_W;
   localparam int XcW = `SRG_XC_DATA_W;
-  localparam int LlrW = `SRG_LLR_W;
+  localparam int CodeW = `SRG_XCODE_W;
   localparam int SlotLat = `SRG_SLOT_RD_LAT;
   localparam int XcLat = `SRG_XC_RD_LAT;
   localparam int TagW = `SRG_EQ_TAG_W;
@@ -35,7 +37,7 @@ module tb_srg_eq;
   localparam int Streams = `SRG_EQ_STREAMS;
   localparam int ContextW = `SRG_EQ_CONTEXT_W;
   localparam int Pairs = `SRG_EXTRA_TAPS;
-  localparam int PairW = 2 * `SRG_LLR_W;
+  localparam int PairW = `SRG_EQ_PRIOR_W;
 
   localparam int SamplesRandom = 0;
   localparam int SamplesRails = 1;
@@ -250,8 +252,8 @@ module tb_srg_eq;
         slot_mem[w][16*i+:16] = (w < words) ? 16'(eq_dpi_sample(16 * w + i)) : 16'(eq_dpi_random(0, 65535));
       end
       for (int r = 0; r < 32; r++) begin
-        if (later && w < words) xe_mem[w][LlrW*r+:LlrW] = LlrW'(eq_dpi_prior(32 * w + r));
-        else xe_mem[w][LlrW*r+:LlrW] = LlrW'(eq_dpi_random(-32, 31));
+        if (later && w < words) xe_mem[w][CodeW*r+:CodeW] = CodeW'(eq_dpi_prior(32 * w + r));
+        else xe_mem[w][CodeW*r+:CodeW] = CodeW'(eq_dpi_random_code());
       end
       written[w] = 1'b0;
       start_mem[w] = xe_mem[w];
@@ -367,17 +369,17 @@ module tb_srg_eq;
       errors++;
     end
 
-    // Compare every LLR
+    // Compare every code with the code of the model's LLR
     for (int j = 0; j < 2 * nsym; j++) begin
       int model;
       int got;
       word = xe_mem[j/32];
-      model = eq_dpi_ext(j);
-      got = int'($signed(word[LlrW*(j%32)+:LlrW]));
+      model = eq_dpi_ext_code(j);
+      got = int'(word[CodeW*(j%32)+:CodeW]);
       if (model != got) begin
         if (mismatches == 0) begin
-          $error("%s: first mismatch at symbol %0d bit %0d: model %0d, DUT %0d", name, j / 2,
-                 j % 2, model, got);
+          $error("%s: first mismatch at symbol %0d bit %0d: model LLR %0d code %h, DUT code %h",
+                 name, j / 2, j % 2, eq_dpi_ext(j), model, got);
         end
         mismatches++;
       end

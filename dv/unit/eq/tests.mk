@@ -5,15 +5,15 @@ EQ_BUILD       := build/eq
 EQ_TB_FILES    := rtl/srg_ram_sim.f dv/unit/eq/eq_rtl.f dv/checkers/srg_eq_chk.sv dv/checkers/srg_cancel_chk.sv \
                   dv/unit/eq/tb_srg_eq.sv
 EQ_REDUCED     := +define+SRG_REDUCED
-EQ_SIM_CFILES  := dv/unit/eq/eq_dpi.c dv/model/srg_model_eq.c
+EQ_SIM_CFILES  := dv/unit/eq/eq_dpi.c dv/model/srg_model_eq.c dv/model/srg_model_xcode.c
 
 # Verilator compiles C sources as C++, so the model is built as C beforehand
-EQ_MODEL_OBJ   := $(EQ_BUILD)/model/srg_model_eq.o
+EQ_MODEL_OBJ   := $(EQ_BUILD)/model/srg_model_eq.o $(EQ_BUILD)/model/srg_model_xcode.o
 EQ_VL_CFILES   := dv/unit/eq/eq_dpi.c $(EQ_MODEL_OBJ)
 
-$(EQ_MODEL_OBJ): dv/model/srg_model_eq.c dv/model/srg_model.h
+$(EQ_BUILD)/model/%.o: dv/model/%.c dv/model/srg_model.h
 	mkdir -p $(@D)
-	$(CC) -std=c99 -O2 -c dv/model/srg_model_eq.c -o $@
+	$(CC) -std=c99 -O2 -c $< -o $@
 
 TESTS += eq-full-sim eq-full-vl eq-reduced-sim eq-reduced-vl
 
