@@ -70,6 +70,17 @@ int cancel_dpi_soft(int llr)
     return srg_soft_value(llr);
 }
 
+/* Code the decoder writes for an LLR, and the LLR the equalizer reads from a code */
+int cancel_dpi_code(int llr)
+{
+    return srg_xc_code(SRG_XC_FROM_DEC, llr);
+}
+
+int cancel_dpi_expand(int code)
+{
+    return srg_xc_expand(SRG_XC_FROM_DEC, code);
+}
+
 /* Extra taps of the pass, tap j I in bits [16j+7:16j] and Q in [16j+15:16j+8] */
 void cancel_dpi_taps(int isi_mem, long long extra)
 {
@@ -84,11 +95,13 @@ void cancel_dpi_taps(int isi_mem, long long extra)
     }
 }
 
+/* A-priori LLR of code field index of a context */
 static int llr_field(uint64_t context, int index)
 {
-    int value = (int)((context >> (6 * index)) & 0x3f);
+    int code_w = SRG_XCODE_IDX_W + 1;
+    int code = (int)((context >> (code_w * index)) & ((1u << code_w) - 1));
 
-    return value >= 32 ? value - 64 : value;
+    return srg_xc_expand(SRG_XC_FROM_DEC, code);
 }
 
 /* Cancelled sample of one step by the model, I in [7:0] and Q in [15:8]

@@ -12,6 +12,8 @@ module tb_cancel;
   );
   import "DPI-C" function int cancel_dpi_table_errors();
   import "DPI-C" function int cancel_dpi_soft(input int llr);
+  import "DPI-C" function int cancel_dpi_code(input int llr);
+  import "DPI-C" function int cancel_dpi_expand(input int code);
   import "DPI-C" function void cancel_dpi_taps(
     input int isi_mem,
     input longint extra
@@ -29,11 +31,12 @@ module tb_cancel;
   localparam int Lat = `SRG_CANCEL_LAT;
   localparam int TagW = `SRG_EQ_TAG_W;
   localparam int SampleW = `SRG_EQ_SAMPLE_W;
-  localparam int PriorW = 2 * `SRG_LLR_W;
+  localparam int PriorW = `SRG_EQ_PRIOR_W;
   localparam int ContextW = `SRG_EQ_CONTEXT_W;
   localparam int ExtraW = `SRG_EXTRA_W;
   localparam int Taps = `SRG_EXTRA_TAPS;
-  localparam int LlrW = `SRG_LLR_W;
+  localparam int CodeW = `SRG_XCODE_W;
+  localparam int Codes = 1 << CodeW;
   localparam int LlrMax = `SRG_LLR_MAX;
   localparam string ComponentNames[2] = '{"I", "Q"};
   localparam string RailNames[2] = '{"lower", "upper"};
@@ -86,7 +89,7 @@ module tb_cancel;
   int limited_steps = 0;
 
   // Cover counts of the directed cases
-  int llr_hits[-LlrMax:LlrMax];
+  int code_hits[Codes];
   int rail_limited[2][2];
   int rail_exact[2][2];
   int tap_low_hits[2*Taps];
@@ -104,29 +107,32 @@ module tb_cancel;
     return {16'(cancel_dpi_random(0, 65535)), 16'(cancel_dpi_random(0, 65535))};
   endfunction
 
-  function automatic logic [LlrW-1:0] random_llr();
-    return LlrW'(cancel_dpi_random(-LlrMax, LlrMax));
+  // Code of an LLR as the decoder writes it
+  function automatic logic [CodeW-1:0] code_of(input int llr);
+    return CodeW'(cancel_dpi_code(llr));
+  endfunction
+
+  function automatic int llr_of(input logic [CodeW-1:0] code);
+    return cancel_dpi_expand(int'(code));
   endfunction
 
   function automatic logic [ContextW-1:0] random_context();
     logic [ContextW-1:0] context_value;
-    for (int i = 0; i < 2 * Taps; i++) context_value[i*LlrW+:LlrW] = random_llr();
+    for (int i = 0; i < 2 * Taps; i++) begin
+      context_value[i*CodeW+:CodeW] = code_of(cancel_dpi_random(-LlrMax, LlrMax));
+    end
     return context_value;
   endfunction
 
   // Count the cases that a valid step reaches
   function automatic void count_step(input logic [ContextW-1:0] context_value, input int formula);
-    for (int i = 0; i < 2 * Taps; i++) begin
-      int llr;
-      llr = int'($signed(context_value[i*LlrW+:LlrW]));
-      if (llr >= -LlrMax && llr <= LlrMax) llr_hits[llr]++;
-    end
+    for (int i = 0; i < 2 * Taps; i++) code_hits[int'(context_value[i*CodeW+:CodeW])]++;
 
     // A tap reaches the sum through the soft values of both bits of its pair
     for (int j = 0; j < Taps; j++) begin
       bit active;
-      active = cancel_dpi_soft(int'($signed(context_value[2*j*LlrW+:LlrW]))) != 0 ||
-          cancel_dpi_soft(int'($signed(context_value[(2*j+1)*LlrW+:LlrW]))) != 0;
+      active = cancel_dpi_soft(llr_of(context_value[2*j*CodeW+:CodeW])) != 0 ||
+          cancel_dpi_soft(llr_of(context_value[(2*j+1)*CodeW+:CodeW])) != 0;
       for (int c = 0; c < 2; c++) begin
         int tap;
         tap = int'($signed(taps_now[16*j+8*c+:8]));
@@ -279,19 +285,22 @@ module tb_cancel;
       $display("tb_cancel: zero taps, %0d steps", steps);
     end
 
-    // Every LLR in every pair position, on taps at both limits
+    // Every code in every pair position, on taps at both limits
+    //
+    // The negative zero is never written, but it is driven too and must
+    // cancel nothing.
     if (selected("table")) begin
       load_taps(64'h807f_7f80_7f7f_8080);
       for (int position = 0; position < 2 * Taps; position++) begin
-        for (int llr = -LlrMax; llr <= LlrMax; llr++) begin
+        for (int code = 0; code < Codes; code++) begin
           context_value = '0;
-          context_value[position*LlrW+:LlrW] = LlrW'(llr);
+          context_value[position*CodeW+:CodeW] = CodeW'(code);
           step(SampleW'(random_word()), context_value);
         end
       end
       load_taps(random_taps());
-      for (int llr = -LlrMax; llr <= LlrMax; llr++) begin
-        for (int i = 0; i < 2 * Taps; i++) context_value[i*LlrW+:LlrW] = LlrW'(llr);
+      for (int code = 0; code < Codes; code++) begin
+        for (int i = 0; i < 2 * Taps; i++) context_value[i*CodeW+:CodeW] = CodeW'(code);
         step(SampleW'(random_word()), context_value);
       end
       $display("tb_cancel: soft table, %0d steps so far", steps);
@@ -306,7 +315,7 @@ module tb_cancel;
         load_taps(taps);
         for (int signs = 0; signs < 256; signs++) begin
           for (int i = 0; i < 2 * Taps; i++) begin
-            context_value[i*LlrW+:LlrW] = signs[i] ? LlrW'(-LlrMax) : LlrW'(LlrMax);
+            context_value[i*CodeW+:CodeW] = signs[i] ? code_of(-LlrMax) : code_of(LlrMax);
           end
           step({8'h7f, 8'h80}, context_value);
           step({8'h80, 8'h7f}, context_value);
@@ -326,7 +335,7 @@ module tb_cancel;
           64'h0000_0000_0000_e000
       };
       context_value = '0;
-      context_value[0+:LlrW] = LlrW'(LlrMax);
+      context_value[0+:CodeW] = code_of(LlrMax);
       for (int e = 0; e < 4; e++) begin
         load_taps(edge_taps[e]);
         for (int y = -128; y <= 127; y++) begin
@@ -348,7 +357,7 @@ module tb_cancel;
           context_value = random_context();
           for (int f = 0; f < 2 * Taps; f++) begin
             if (cancel_dpi_random(0, 7) == 0) begin
-              context_value[f*LlrW+:LlrW] = LlrW'(cancel_dpi_random(0, 1) != 0 ? LlrMax : -LlrMax);
+              context_value[f*CodeW+:CodeW] = code_of(cancel_dpi_random(0, 1) != 0 ? LlrMax : -LlrMax);
             end
           end
           step(SampleW'(random_word()), context_value);
@@ -368,9 +377,9 @@ module tb_cancel;
 
     // Check the directed cases were reached
     if (test == "all") begin
-      for (int llr = -LlrMax; llr <= LlrMax; llr++) begin
-        if (llr_hits[llr] == 0) begin
-          fail($sformatf("no step with an LLR of %0d", llr));
+      for (int code = 0; code < Codes; code++) begin
+        if (code_hits[code] == 0) begin
+          fail($sformatf("no step with the code %h", code));
         end
       end
       for (int c = 0; c < 2; c++) begin

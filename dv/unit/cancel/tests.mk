@@ -4,15 +4,15 @@ CANCEL_SEED       ?= 1
 CANCEL_BUILD      := build/unit/cancel
 CANCEL_FILES      := +incdir+rtl rtl/srg_cancel.v dv/unit/cancel/tb_cancel.sv
 CANCEL_REDUCED    := +define+SRG_REDUCED
-CANCEL_SIM_CFILES := dv/unit/cancel/cancel_dpi.c dv/model/srg_model_eq.c
+CANCEL_SIM_CFILES := dv/unit/cancel/cancel_dpi.c dv/model/srg_model_eq.c dv/model/srg_model_xcode.c
 
 # Verilator compiles C sources as C++, so the model is built as C beforehand
-CANCEL_MODEL_OBJ  := $(CANCEL_BUILD)/model/srg_model_eq.o
+CANCEL_MODEL_OBJ  := $(CANCEL_BUILD)/model/srg_model_eq.o $(CANCEL_BUILD)/model/srg_model_xcode.o
 CANCEL_VL_CFILES  := dv/unit/cancel/cancel_dpi.c $(CANCEL_MODEL_OBJ)
 
-$(CANCEL_MODEL_OBJ): dv/model/srg_model_eq.c dv/model/srg_model.h
+$(CANCEL_BUILD)/model/%.o: dv/model/%.c dv/model/srg_model.h
 	mkdir -p $(@D)
-	$(CC) -std=c99 -O2 -c dv/model/srg_model_eq.c -o $@
+	$(CC) -std=c99 -O2 -c $< -o $@
 
 CANCEL_TESTS := cancel-full-sim cancel-full-vl cancel-reduced-sim cancel-reduced-vl
 
