@@ -70,6 +70,7 @@ module srg_cancel (
         input [`SRG_XCODE_TABLE_W-1:0] magnitudes;
         integer q;
         begin
+            index_levels = {(CODES * LEVEL_W) {1'b0}};
             for (q = 0; q < CODES; q = q + 1) begin
                 index_levels[q*LEVEL_W+:LEVEL_W] = soft_level(magnitudes[q*MAG_W+:MAG_W]);
             end
