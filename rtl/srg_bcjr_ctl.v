@@ -536,21 +536,22 @@ module srg_bcjr_ctl (
     end
 
     // Gather extrinsic codes into words and write them
-    reg [  2*XC_W-1:0] gather_reg;
-    reg [         1:0] pending_reg;
-    reg [2*WORD_W-1:0] pending_word_reg;
+    wire [  2*XC_W-1:0] gather;
+    reg  [         1:0] pending_reg;
+    reg  [2*WORD_W-1:0] pending_word_reg;
 
     generate
         for (k = 0; k < 2; k = k + 1) begin : g_gather
-            wire       take;
-            wire [3:0] offset;
+            reg  [XC_W-1:0] gather_reg;
+            wire            take;
+            wire [     3:0] offset;
 
             assign take   = llr_valid[k] && (running || state_reg == STATE_DRAIN);
             assign offset = llr_offset[k*4+:4];
 
             always @(posedge clk) begin
                 if (take) begin
-                    gather_reg[k*XC_W+offset*PRIOR_W+:PRIOR_W] <= llr_ext[k*PRIOR_W+:PRIOR_W];
+                    gather_reg[offset*PRIOR_W+:PRIOR_W] <= llr_ext[k*PRIOR_W+:PRIOR_W];
                 end
                 if (take && offset == 4'd0) begin
                     pending_word_reg[k*WORD_W+:WORD_W] <= llr_word[k*WORD_W+:WORD_W];
@@ -564,13 +565,15 @@ module srg_bcjr_ctl (
                     pending_reg[k] <= take && (offset == 4'd0);
                 end
             end
+
+            assign gather[k*XC_W+:XC_W] = gather_reg;
         end
     endgenerate
 
     assign write_any = pending_reg[0] || pending_reg[1];
     assign xe_wr_en = write_any;
     assign xe_wr_addr = pending_reg[0] ? pending_word_reg[0 +: WORD_W] : pending_word_reg[WORD_W +: WORD_W];
-    assign xe_wr_data = pending_reg[0] ? gather_reg[0+:XC_W] : gather_reg[XC_W+:XC_W];
+    assign xe_wr_data = pending_reg[0] ? gather[0+:XC_W] : gather[XC_W+:XC_W];
 
     // Count the written words
     assign written_next = start ? {COUNT_W{1'b0}} : written_reg + write_any;
