@@ -85,7 +85,7 @@ module srg_eq_chk (
 
   no_negative_zero :
   assert property (@(posedge clk) disable iff (!rst_n) xe_wr_en |-> !negative_zero)
-  else $error("extrinsic word with a negative zero code written at %0d", $sampled(xe_wr_data));
+  else $error("extrinsic word %h written with a negative zero code", $sampled(xe_wr_data));
 
   one_writer :
   assert property (@(posedge clk) disable iff (!rst_n) !(pending[0] && pending[1]))
