@@ -39,10 +39,11 @@ Received samples are ``y_n = (yI_n, yQ_n)``, signed 8-bit integers. Taps
 channel is modelled as ``2 y_n = sum_{k=0..L} h_k x_{n-k}`` plus noise, with
 symbols before the frame unknown.
 
-Log-likelihood ratios (LLRs) are positive when bit 0 is more likely. All
-exchanged LLRs are 6-bit signed integers limited to -31 to +31, in units of
-one half. Branch and state metrics are costs in units of one quarter, and
-smaller is more likely.
+Log-likelihood ratios (LLRs) are positive when bit 0 is more likely. The
+equalizer and the decoder compute the LLRs they pass to each other as 6-bit
+signed integers limited to -31 to +31, in units of one half, and the block
+stores them between the two as codes (see Exchange codes). Branch and state
+metrics are costs in units of one quarter, and smaller is more likely.
 
 Branch metrics
 --------------
@@ -119,6 +120,16 @@ entries in sixteenths::
 units. The soft symbol of symbol ``n`` is ``xsI_n = xs(A_2n)`` and
 ``xsQ_n = xs(A_2n+1)``. A symbol before the frame has a soft symbol of zero.
 
+Every a-priori LLR is the expansion of a code of table ``LAMBDA_D`` (see
+Exchange codes), so a soft value depends on the code alone. A code with index
+``q`` gives::
+
+    xs = T(LAMBDA_D[q])    when its sign bit is 0
+    xs = -T(LAMBDA_D[q])   when its sign bit is 1
+
+The table of Exchange codes lists ``T(LAMBDA_D[q])``. Only those soft
+values and their negatives occur.
+
 The interference, in sixteenths of a half sample step::
 
     II_n = sum_{j=0..3} ( gI_j * xsI_{n-L-1-j} - gQ_j * xsQ_{n-L-1-j} )
@@ -135,8 +146,8 @@ covers taps 0 to ``L`` only and is unchanged. ``A`` is the a-priori LLR held
 at the start of the pass, as everywhere in the pass.
 
 On a frame's first outer pass every ``A`` is zero, so ``y' = y``. A profile
-whose extra taps are all zero also gives ``y' = y``, and the block then
-decodes exactly as without cancellation.
+whose extra taps are all zero also gives ``y' = y``, so such a frame decodes
+exactly as if the cancellation of this section were left out.
 
 Tap estimation
 --------------
@@ -192,8 +203,9 @@ symbols in steps of 16.
 Engine 0 takes windows ``0 .. W0-1`` with ``W0 = ceil(W/2)``, and engine 1
 takes the rest. A frame of one window uses engine 0 only.
 
-Every a-priori LLR used in an equalizer pass is the value held at the start
-of that pass, although the pass writes extrinsic LLRs over the same words.
+Every a-priori LLR used in an equalizer pass is the expansion of the code
+held at the start of that pass, although the pass writes the codes of its
+extrinsic LLRs over the same words.
 
 Forward recursion
 -----------------
@@ -249,7 +261,8 @@ with the true compare, and the outputs above are exact. The formal proofs in
 ``dv/formal`` check both statements at small size. The bound depends only on the
 branch metric range. Cancellation changes the sample, not the range of
 ``y'`` (the same 8-bit range as ``y``) or the limit of 511, so the bound and
-the proofs hold with it.
+the proofs hold with it. An expanded a-priori LLR lies in -31 to 31 like a
+6-bit one, so they also hold with exchange codes.
 
 Interleaver
 -----------
@@ -259,9 +272,72 @@ The code profile sets the column count ``C = m Z / 32`` with ``m`` in
 
     pi(i) = (i mod C) * R + (i div C)
 
-The decoder's channel LLR of codeword bit ``i`` is ``lambda_i = E_pi(i)``. The
-decoder's extrinsic LLR of bit ``i`` becomes the equalizer's a-priori LLR
-``A_pi(i)`` in the next outer pass.
+The decoder's channel LLR of codeword bit ``i`` is
+``lambda_i = store_E(E_pi(i))``. The decoder's extrinsic LLR ``D_i`` of bit
+``i`` becomes the equalizer's a-priori LLR ``A_pi(i) = store_D(D_i)`` in the
+next outer pass. ``store_E`` and ``store_D`` are defined below.
+
+Exchange codes
+--------------
+
+Every LLR that passes between the equalizer and the decoder is stored as a
+code of ``SRG_XCODE_IDX_W + 1`` bits, 4 bits in this release. The low
+``SRG_XCODE_IDX_W`` bits hold a magnitude index ``q``, and the top bit is a
+sign bit. The code stands for ``LAMBDA[q]`` when the sign bit is 0 and for
+``-LAMBDA[q]`` when it is 1, where ``LAMBDA`` is a constant table of
+``2^SRG_XCODE_IDX_W`` magnitudes. ``LAMBDA[0]`` is 0, the entries rise
+strictly, and none exceeds 31.
+
+Each direction has its own table. ``LAMBDA_E`` codes the equalizer's
+extrinsic LLRs ``E``, which the decoder reads as channel LLRs, and
+``LAMBDA_D`` codes the decoder's extrinsic LLRs ``D``, which the equalizer
+reads as a-priori LLRs. The decoder reads only codes that the equalizer
+wrote, and the equalizer only codes that the decoder wrote, so the reader of
+a code always knows its table. The tables of this release are
+``SRG_LAMBDA_E`` and ``SRG_LAMBDA_D`` in ``rtl/srg_defs.vh``:
+
+=====  ===============  =============  ===============  =============  ==================
+``q``  ``LAMBDA_E[q]``  ``|E|`` coded  ``LAMBDA_D[q]``  ``|D|`` coded  ``T(LAMBDA_D[q])``
+                        as ``q``                        as ``q``
+=====  ===============  =============  ===============  =============  ==================
+0      0                0-1            0                0-1            0
+1      2                2-3            2                2-3            7
+2      4                4-5            4                4-5            12
+3      7                6-9            7                6-9            15
+4      11               10-13          11               10-13          16
+5      16               14-19          16               14-19          16
+6      22               20-26          22               20-26          16
+7      31               27-31          31               27-31          16
+=====  ===============  =============  ===============  =============  ==================
+
+A value ``v`` in -31 to 31 is coded with a table ``LAMBDA`` as follows. Its
+index ``q`` is that of the magnitude nearest to ``|v|``, and the lower of the
+two when ``|v|`` lies halfway between them. In integers, ``q`` is the number
+of indices ``k`` from 1 to ``2^SRG_XCODE_IDX_W - 1`` with::
+
+    2 |v| > LAMBDA[k-1] + LAMBDA[k]
+
+The sign bit is 1 only when ``v`` is negative and ``q`` is not zero. A value
+that rounds to index 0 is therefore stored as the all-zero code whatever its
+sign, and no negative zero is ever written. For example, -1 lies halfway
+between 0 and 2, takes index 0 and is stored as the code of +0. A stored word
+thus depends on the values alone.
+
+The expansion of a code is ``LAMBDA[q]``, negated when the sign bit is set.
+``store(v)`` is the expansion of the code of ``v``, the value that the reader
+sees. ``store_E`` uses ``LAMBDA_E`` and ``store_D`` uses ``LAMBDA_D``.
+
+The codes are written and read at these points of the outer loop:
+
+* The equalizer codes each extrinsic LLR ``E`` with ``LAMBDA_E`` as it
+  writes it, and the decoder reads ``lambda_i = store_E(E_pi(i))`` in every
+  sweep that uses a channel LLR.
+* The decoder codes each extrinsic LLR ``D`` with ``LAMBDA_D`` as it writes
+  it, and the equalizer's a-priori LLR is its expansion,
+  ``A_pi(i) = store_D(D_i)``, in the branch metrics, in the extrinsic output
+  and, through the soft values, in the cancellation.
+
+Every other computation of this chapter works on the expanded 6-bit values.
 
 Code
 ----
@@ -283,16 +359,17 @@ Decoder
 
 The decoder runs layered normalized min-sum. Its values are:
 
-============================  ===========  ==============
+============================  ===========  ========================
 Value                         Range        Note
-============================  ===========  ==============
-Channel LLR ``lambda``        -31 to 31    6 bits
+============================  ===========  ========================
+Channel LLR ``lambda``        -31 to 31    6 bits, expanded from a
+                                           code
 Posterior ``P``               -127 to 127  8 bits
 Variable message ``Q``        -127 to 127  8 bits
 Stored minima ``m1``, ``m2``  0 to 31      already scaled
 Check message ``R``           -31 to 31
 Scale ``alpha``               1 to 16      sixteenths
-============================  ===========  ==============
+============================  ===========  ========================
 
 ``sat8(x) = clamp(x, -127, 127)``. The sign of a value is 1 when it is below
 zero.
@@ -337,7 +414,8 @@ the decisions of its bits is zero. The frame stops at the first iteration
 whose decisions satisfy every check.
 
 **Extrinsic output.** At the end of a decoder pass that does not stop the
-frame, the extrinsic LLR of bit ``v`` is ``clamp(P_v - lambda_v, -31, 31)``.
+frame, the extrinsic LLR of bit ``v`` is
+``D_v = clamp(P_v - lambda_v, -31, 31)``.
 
 Outer loop
 ----------
@@ -348,11 +426,11 @@ and the LDPC iterations per outer pass ``I`` (1 to 4). For pass
 
 1. Equalizer pass with a-priori LLRs ``A`` (zero when ``p = 1``), giving
    ``E``.
-2. ``lambda_i = E_pi(i)``.
+2. ``lambda_i = store_E(E_pi(i))``.
 3. Decoder pass: initial posterior, then up to ``I`` iterations, each
    followed by the stop check.
-4. If the frame has not stopped and ``p < O``, ``A_pi(i)`` is set to the
-   decoder's extrinsic LLR of bit ``i``.
+4. If the frame has not stopped and ``p < O``, ``A_pi(i)`` is set to
+   ``store_D(D_i)``.
 
 A frame that stops in iteration ``i`` of pass ``p`` is converged, with outer
 count ``p``, inner count ``i``, no unsatisfied checks, and the decisions of
