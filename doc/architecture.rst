@@ -42,10 +42,12 @@ Unit                Job
 ``srg_acs_fwd``     Radix-4 forward recursion, one step a cycle, modulo state
                     metrics, ping-pong alpha window RAM.
 ``srg_acs_bwd``     Backward recursion with its warm-up and the window sequence.
-``srg_llr``         Branch sums, per-bit minimum trees, extrinsic output.
+``srg_llr``         Branch sums, per-bit minimum trees, extrinsic output and
+                    its coders.
 ``srg_bcjr_ctl``    Splits a frame between the engines, fetches samples and
-                    a-priori LLRs, writes extrinsic LLRs.
-``srg_ileave``      Two exchange contexts and the interleaver addressing.
+                    a-priori codes, writes extrinsic codes.
+``srg_ileave``      Two exchange contexts of codes and the interleaver
+                    addressing.
 ``srg_ldpc_dp``     Posterior memory, cyclic shifter, check-node units, message,
                     Q buffer and decision memories.
 ``srg_ldpc_sched``  Sweeps of a decoder pass, hazard stalls, syndrome.
@@ -295,6 +297,70 @@ the decoder is idle in the next cycle, and the aborted frame's context must
 start again with ``dec_first_pass``. Egress must not read the decision memory
 of the context being decoded, because the read port is shared.
 
+Exchange codes
+--------------
+
+The exchange contexts hold codes (:doc:`algorithm`, Exchange codes) in
+place of 6-bit LLRs. A value is coded where it is produced and expanded where
+it is used, so every register and memory between the two ends holds codes.
+``srg_xc_coder`` and ``srg_xc_expander`` make the conversions, each with the
+table of its direction as the parameter ``LEVELS``. A coder compares twice
+the magnitude of its value with the sum of each pair of neighbouring table
+entries, and an expander selects one of the table entries. Both modules are
+combinational.
+
+======================  ==========================  ============  ================
+Unit                    Conversion                  Table         Instances, full
+                                                                  size
+======================  ==========================  ============  ================
+``srg_llr``             Extrinsic LLR to code       ``LAMBDA_E``  4, two an engine
+Equalizer streams       A-priori code to LLR        ``LAMBDA_D``  8, two a stream
+``srg_cancel``          Context code to soft level  ``LAMBDA_D``  In each of the
+                                                                  four streams
+Decoder lanes, reads    Channel code to LLR         ``LAMBDA_E``  32, one a lane
+Decoder lanes, writes   Extrinsic LLR to code       ``LAMBDA_D``  32, one a lane
+======================  ==========================  ============  ================
+
+On the equalizer side each ``srg_llr`` produces the two extrinsic LLRs of a
+step in one cycle and codes both. The word registers of ``srg_bcjr_ctl``, the
+boundary-word copy, the lower contexts, the forward streams' context shift
+registers and the hand-off entries of Interference cancellation hold codes.
+Each stream expands the two a-priori codes of the symbol it steps, and the
+expanded values serve the a-priori terms of its branch metrics and the
+extrinsic subtraction in ``srg_llr``.
+
+Soft symbols do not pass through these expanders. A backward stream needs
+the soft symbols of the ``L+1`` to ``L+4`` symbols below the one it steps,
+and it steps those symbols only later. At symbol 255 of the full size, for
+example, it needs symbols 248 to 251, which it steps 4 to 7 cycles later and
+which exist only as codes in its word register, its lower context or a
+hand-off entry. ``srg_cancel`` therefore maps each code of its context
+straight to a soft level, in all four streams, with a constant table of
+``T(LAMBDA_D[q])`` indexed by ``q`` and negated by the sign bit.
+
+On the decoder side the lanes expand every channel code they read: in the
+load sweep, in the rebuild sweep and for the channel LLR that the extrinsic
+output needs at a column's last use. They code every extrinsic LLR they
+write.
+
+``srg_ileave`` keeps each context in 4 sub-banks of 512 words at the full
+size, and a sub-bank word holds 8 codes (32 bits with 4-bit codes). A
+context therefore holds 16,384 codes, and the two contexts hold
+2 x 16,384 x 4 = 131,072 bits. The addressing, the rotation of sub-blocks
+over the sub-banks and the one read and one write a cycle of each sub-bank
+do not depend on the code width.
+
+Every a-priori code that the equalizer uses in a pass must be the one held
+when the pass started, in every window, at the engine boundary and in the
+hand-off. A stage that you add to a coder or an expander for timing moves
+the equalizer's exchange writes, or the use of the data it reads, by a
+cycle, so check the read cycles of Interference cancellation against this
+rule again. On the decoder side such a stage must keep the last extrinsic
+write of a pass at least two cycles before ``dec_done`` (see Pass control).
+The bound checkers of Interference cancellation assert the rule in every
+simulation, and a further bound checker asserts that no word written to a
+context holds a negative zero code (a sign bit over index 0).
+
 Interference cancellation
 -------------------------
 
@@ -305,20 +371,21 @@ streams keep one trellis step a cycle, and every stream is delayed by the
 same ``SRG_CANCEL_LAT`` cycles, so their relative timing is as before.
 
 ``srg_bcjr_ctl`` gives each stream, beside its sample, a-priori pair and
-tag, the context ``m_context``: the a-priori pairs of symbols ``n-L-1`` to
-``n-L-4``, pair ``j`` (symbol ``n-L-1-j``) in bits ``[12j+11:12j]``, I in the
-low six bits. Pairs of symbols before the frame are zero, and on a first
-pass the whole context is zero. ``srg_cancel`` maps the pairs to soft
-symbols, forms ``y'`` and passes it on with the pair and tag of the step.
+tag, the context ``m_context``: the a-priori code pairs of symbols ``n-L-1``
+to ``n-L-4``, pair ``j`` (symbol ``n-L-1-j``) in bits
+``[2Wj+2W-1:2Wj]`` with ``W = SRG_XCODE_W``, I in the low ``W`` bits. Pairs
+of symbols before the frame are zero, and on a first pass the whole context
+is zero. ``srg_cancel`` maps the codes straight to soft symbols (see Exchange
+codes), forms ``y'`` and passes it on with the pair and tag of the step.
 It takes the extra taps of the pass from ``eq_extra`` at ``table_start``.
 An internal wire ``sample_limited`` is high in a cycle in which either
 component of a valid step was limited.
 
-Every a-priori value in a context must be the one held at the pass start,
-although the pass writes extrinsic LLRs over the words it reads. A stream
-keeps, with the word of 16 samples and pairs that it steps through, the
-pairs of the ``L+4`` symbols below that word (its lower context), and picks
-the context of each step from the two. The lower context comes from:
+Every a-priori code in a context must be the one held at the pass start,
+although the pass writes extrinsic codes over the words it reads. A stream
+keeps, with the word of 16 samples and code pairs that it steps through, the
+code pairs of the ``L+4`` symbols below that word (its lower context), and
+picks the context of each step from the two. The lower context comes from:
 
 ==========================  ===================================================
 Stream and word             Source of the lower context
@@ -336,9 +403,9 @@ warm-up word included       lies in the window being stepped, or below the
                             warm-up word, and the pass has not yet written it
 ==========================  ===================================================
 
-The hand-off carries the pairs of the last ``L+4`` symbols below each window
-from the forward stream of an engine to its backward stream, in two entries
-an engine. The forward stream writes entry ``l mod 2`` for local window
+The hand-off carries the code pairs of the last ``L+4`` symbols below each
+window from the forward stream of an engine to its backward stream, in two
+entries an engine. The forward stream writes entry ``l mod 2`` for local window
 ``l`` at the last step of the word below that window, in phase ``l``. The
 backward stream of window ``l`` copies the entry into its lower context in
 phase ``l+1``, with the window's lowest word, 11 cycles before the forward
@@ -370,13 +437,13 @@ lower context read, and no read is made. A backward stream uses its lower
 context in cycles ``k+15-L`` to ``k+18`` of the group, after the previous
 word's last use in cycle ``k+2``, so you can move its read to any free read
 cycle whose data cycle lies from ``k+2`` to ``k+14-L``. A forward stream
-keeps the last ``L+4`` pairs it stepped through in a shift register, which
+keeps the last ``L+4`` code pairs it stepped through in a shift register, which
 holds across the idle group 0 of every phase. ``m_context`` is taken from
 registers in all four streams.
 
 Two bound checkers in ``dv/checkers`` assert that no exchange read of the
 equalizer returns a word that the pass has already written, and that every
-context pair that a stream uses equals the pass-start value of its symbol.
+context pair that a stream uses equals the pass-start codes of its symbol.
 
 Registers and counters
 ----------------------
@@ -420,8 +487,9 @@ Port              Owner    User     Organization
 ``snap_rd_*``     ingress  dec      Code entries of slot ``dec_slot``
 ``prof_rd_*``     regs     ingress  Resident code entries for the copy
 ``xe_*``          dec      eq       Context ``eq_ctx``, transmitted order,
-                                    LLR ``r`` of word ``a`` is bit ``32a+r``
-                                    in bits ``[6r+5:6r]``
+                                    code ``r`` of word ``a`` is bit
+                                    ``32a+r``, in bits ``[Wr+W-1:Wr]``
+                                    with ``W = SRG_XCODE_W``
 ``eg_dm_rd_*``    dec      egress   Decision word ``b k + q`` holds bits
                                     ``b Z + q + k p`` in lane ``p``,
                                     ``k = Z / lanes``
