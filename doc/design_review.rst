@@ -6,8 +6,7 @@ no part in it and who saw only the requirements and the plan. Each worked
 concrete cases through the plan step by step and reported only faults that
 a case could show. A second review of the same kind followed. Every finding
 below was fixed in the plan and in this specification, and each has a test
-or run that covers it. The last column names the make target, and every
-test named there passes.
+or run that covers it. The last column names the make target.
 
 First review
 ------------
@@ -296,3 +295,98 @@ The budgets were recomputed and none fails. The preamble adds ``3.2 P``
 cycles of input time to a frame and no decoding work, and the estimator,
 its output stage and the published registers are flip-flops, so the SRAM
 total is unchanged.
+
+Review of compressed exchange storage
+-------------------------------------
+
+Compressed exchange storage was reviewed in the same way before its RTL was
+written, by a reviewer who saw the requirements, the plan and the released
+specification. The reviewer found five faults, none of them high, and each
+was fixed in the plan and in this specification. The reviewer also
+recomputed and found sound that the reader of a context always knows the
+writer's table, because the decoder reads only values that the equalizer
+wrote and the equalizer only values that the decoder wrote. This holds in
+every window, at the engine boundary, in the cancellation hand-off, on the
+first pass, at an early stop, at an abort and for frames of one and two
+windows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - X1
+     - With ``LAMBDA[1] = 2`` the value -1 lies halfway between 0 and 2 and
+       rounds to index 0. Coded with its own sign it became a negative zero,
+       which the new checker forbids, in nearly every frame. A model that
+       kept the sign and RTL that forced +0 would have stored different
+       words for equal values.
+     - medium
+     - The sign bit is set only when the value is negative and the index is
+       not zero (:doc:`algorithm`, Exchange codes), in the model as in the
+       RTL.
+     - The coder and expander unit test in ``dv/unit/xcode`` (every value
+       from -31 to 31 through both tables, against the model), the bound
+       checker of negative zero codes, ``test-tb-xcode_*`` on both builds
+   * - X2
+     - ``r05_8192`` with ``ftn080_m3`` loses 0.087 dB, with an upper end of
+       0.151 dB. A cost of compression near 0.05 dB takes the upper end past
+       0.2 dB, and the plan would have listed the miss and released the
+       loss of a target that was met.
+     - medium
+     - The feature is released only when every accuracy row with a limit
+       passes. If codes of a 3-bit index miss it with two pairs of tables,
+       the index grows to 4 bits, and if those miss too, the exchange keeps
+       its 6-bit values.
+     - ``make accuracy``, ``make accuracy-cancel`` and
+       ``make accuracy-estimate`` on ``t10240`` and ``r05_8192``, with the
+       upper end of each interval, and the cost of compression against
+       6-bit storage in the same model
+   * - X3
+     - With one outer pass, a value of 7 between the levels 5 and 9 of a
+       candidate table is stored as 5, so the load sweep starts from another
+       posterior and the decisions and counts of the frame can change. The
+       plan expected changes only in frames of several passes, which would
+       have left the one-pass checksums and the stimuli picked under release
+       1.2 in place.
+     - low
+     - Any frame may decode differently from release 1.2. Every checksum of
+       the model is regenerated with its reason, and every stimulus picked
+       for a behaviour is picked again and checked to still show it.
+     - ``test-model`` with the regenerated checksums, and ``test-tb-early``,
+       ``test-tb-stops`` and ``test-tb-cancel_early``, which fail unless
+       their frames show the behaviour they were picked for
+   * - X4
+     - A backward stream at symbol 255 needs the soft symbols of symbols
+       248 to 251, which it steps 4 to 7 cycles later and which exist until
+       then only as codes. Eight expanders for the stepped symbols cannot
+       supply them.
+     - low
+     - ``srg_cancel`` maps codes straight to soft levels in all four
+       streams, and the expanders serve only the a-priori terms and the
+       extrinsic subtraction (:doc:`architecture`, Exchange codes).
+     - The cancellation top-level tests ``test-tb-cancel_*`` on both builds
+       (one, two and three or more windows an engine, passes 2 to 4,
+       nonzero extra taps), bit-exact with the model, and the context
+       checker of ``srg_cancel_chk`` on codes
+   * - X5
+     - The plan's decoder section still checked the previous pass's last
+       iteration in the next pass's first iteration. With one iteration a
+       pass, that check reads decisions that the iteration's own last uses
+       overwrite. The released specification already made the check in the
+       rebuild sweep.
+     - low
+     - The plan was brought in line with the specification
+       (:doc:`architecture`, Pass control) before the timing of the
+       decoder's coders and expanders was designed.
+     - ``test-dec-stops-sim`` and ``test-dec-reduced-stops-sim`` (every stop
+       class, 1 to 4 iterations a pass) and ``test-tb-stops``, run with the
+       exchange codes and bit-exact with the model
+
+The budgets were recomputed and none fails. The passes of the throughput
+case stay within ``0.4 N`` and the status within ``4.8 N``, and the SRAM
+total falls to 1,406,656 bits (1,439,424 bits with a 4-bit index).
