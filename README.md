@@ -5,7 +5,7 @@ faster-than-Nyquist QPSK. Two sliding-window max-log BCJR equalizer engines
 with a 64-state trellis exchange extrinsic information with a 32-lane layered
 LDPC decoder, and a frame runs up to 8 outer iterations until its parity
 checks are satisfied. The block is hand-written Verilog-2005 for ASAP7 at
-320 MHz, with one clock and a synchronous reset. This is version 1.2.
+320 MHz, with one clock and a synchronous reset. This is version 1.3.
 
 ```
  s_axis_sym  --+                                          +--> m_axis_bits
@@ -42,8 +42,9 @@ checks are satisfied. The block is hand-written Verilog-2005 for ASAP7 at
 - Soft interference cancellation of four taps beyond the trellis memory.
   Each ISI profile holds four extra taps, and every equalizer stream removes
   their interference from the sample with soft symbols made from the
-  decoder's feedback, one trellis step a cycle. Extra taps of zero, the
-  value after reset, give the results of release 1.0 bit for bit.
+  decoder's feedback, one trellis step a cycle. A frame whose extra taps
+  are zero, the value after reset, decodes bit for bit as the same frame
+  with cancellation left out.
 - Pilot-aided tap estimation. A frame whose ISI profile turns estimation on
   carries a preamble of 8 + 16 M pilot samples (M = 1, 2, 4 or 8) ahead of
   its data. The block correlates it with a programmable 16-symbol pilot
@@ -52,7 +53,14 @@ checks are satisfied. The block is hand-written Verilog-2005 for ASAP7 at
   included. The estimator takes one sample a cycle with two shared adders
   and no multiplier, and the estimate is written into the frame's own tap
   snapshot, so no memory is added. With estimation off, the value after
-  reset, the results of release 1.1 stand bit for bit.
+  reset, a frame carries no preamble and decodes bit for bit as the same
+  frame with estimation left out.
+- Compressed exchange storage. Every LLR that passes between the equalizer
+  and the decoder is stored as a 4-bit code, a sign and the index of one of
+  eight magnitudes, with a constant table for each direction. Values are
+  coded where they are produced and expanded where they are used, so every
+  unit still computes with 6-bit LLRs, and the exchange contexts take
+  131,072 bits. The codes are always on, in both builds, with no register.
 
 ## Using the block
 
@@ -144,10 +152,10 @@ the same frames, with at least 100 frame errors at each of the two points
 that bracket FER 1e-2 in each model (`dv/accuracy/results.rst`). Every
 loss above passes by the rule of `doc/verification.rst`, which takes the
 upper end of its 95% interval. The
-two accuracy rows on `ftn080_m3` come from the run of release 1.0. The model
-decodes those frames as it did then, because frames without extra taps take
-no cancellation (`make test-model` compares them with checksums of the
-release 1.0 model).
+two accuracy rows on `ftn080_m3` come from the run of release 1.0. Frames
+without extra taps take no cancellation, so the model decodes them exactly as
+with cancellation left out (`make test-model` compares such frames with
+checksums of the model without the cancellation step).
 Verilator counts line coverage by whole `always` blocks and gives
 continuous assigns no points, so the coverage figure overstates what was
 exercised.
@@ -183,7 +191,7 @@ flip-flops.
 |---|---|---|
 | Slot RAMs | 3 x 512 x 256 | 393,216 |
 | Alpha windows | 2 engines x 2 banks x 128 x 768 | 393,216 |
-| Exchange contexts | 2 x 4 sub-banks x 512 x 48 | 196,608 |
+| Exchange contexts | 2 x 4 sub-banks x 512 x 32 | 131,072 |
 | Posterior | 512 x 288 | 147,456 |
 | Check rows | 2 contexts x 128 x 512 | 131,072 |
 | Edge signs | 2 contexts x 2,048 x 32 | 131,072 |
@@ -192,13 +200,14 @@ flip-flops.
 | Resident code profiles | 1,024 x 15 | 15,360 |
 | Profile snapshots | 768 x 15 | 11,520 |
 | Last-use flags | 2 x 256 x 1 | 512 |
-| Total | | 1,472,192 |
+| Total | | 1,406,656 |
 
-The specification's limit is 1.5 Mbit, read as 1,500,000 bits. The extra
-taps, their slot snapshots and the cancellation registers are flip-flops, and
-so are the pilot estimator, its output stage, the published estimate and the
-36 snapshot bits a slot of tap estimation, so the total is that of release
-1.0.
+The specification's limit is 1.5 Mbit, read as 1,500,000 bits. A word of an
+exchange sub-bank holds 8 codes of 4 bits (`doc/algorithm.rst`, section
+Exchange codes). The extra taps, their slot snapshots and the cancellation
+registers are flip-flops, and so are the pilot estimator, its output stage,
+the published estimate and the 36 snapshot bits a slot of tap estimation, so
+neither cancellation nor tap estimation adds SRAM.
 
 ## Release notes
 
