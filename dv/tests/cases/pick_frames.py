@@ -161,6 +161,7 @@ def all_picks():
         Pick("early", "early_clean", [Decode(0, 8, 4, plain)], FIRST),
         Pick("abort", "abort", [Decode(i, 8, 4, "ftn070_m3") for i in (0, 1, 5, 6, 10)], NEVER),
         Pick("throughput", "tput", [Decode(i, 4, 2, "ftn070_m3") for i in range(5)], NEVER, (3,)),
+        Pick("throughput-n16384", "tput_n16384", [Decode(i, 4, 2, "ftn070_m3") for i in range(12)], NEVER, (3,)),
         Pick("cancel_throughput", "xtput", [Decode(i, 4, 2, "ftn050_m3") for i in range(4)], NEVER, (3,)),
         Pick("pilot_throughput", "ptput", [Decode(i, 4, 2, "ftn070_m3", est=est_ctrl(3, 8)) for i in range(5)],
              NEVER, (3,)),
@@ -242,6 +243,13 @@ def read_sets(path=TESTS_MK):
     for match in re.finditer(r"^\$\(eval \$\(call tb_set_one,(\w+)_m2,([^\n]*)\)\)$", text, re.M):
         fields = match.group(2).split(",")
         add(match.group(1), 2, *fields[:6])
+
+    # Take the N = 16,384 throughput set from its own rule
+    count = re.search(r"^TB_N16384_COUNT\s*:=\s*(\d+)", text, re.M)
+    rule = re.search(r"--code \$\(TB_CASES\)/(\w+)\.code .*?--isi \$\(TB_CASES\)/(\w+)\.isi[\s\\]*"
+                     r"--ebn0 (\S+) --seed (\d+) --frames \$\(TB_N16384_COUNT\)", text, re.S)
+    if count and rule:
+        add("tput_n16384", 3, *rule.groups(), count.group(1), "")
     return sets
 
 
