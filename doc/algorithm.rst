@@ -281,11 +281,11 @@ Exchange codes
 --------------
 
 Every LLR that passes between the equalizer and the decoder is stored as a
-code of ``SRG_XCODE_IDX_W + 1`` bits, 4 bits in this release. The low
-``SRG_XCODE_IDX_W`` bits hold a magnitude index ``q``, and the top bit is a
-sign bit. The code stands for ``LAMBDA[q]`` when the sign bit is 0 and for
+code of ``SRG_XCODE_IDX_W + 1`` bits, 5 bits in this release. The low
+``SRG_XCODE_IDX_W`` bits (4) hold a magnitude index ``q``, and the top bit is
+a sign bit. The code stands for ``LAMBDA[q]`` when the sign bit is 0 and for
 ``-LAMBDA[q]`` when it is 1, where ``LAMBDA`` is a constant table of
-``2^SRG_XCODE_IDX_W`` magnitudes. ``LAMBDA[0]`` is 0, the entries rise
+``2^SRG_XCODE_IDX_W`` magnitudes (16). ``LAMBDA[0]`` is 0, the entries rise
 strictly, and none exceeds 31.
 
 Each direction has its own table. ``LAMBDA_E`` codes the equalizer's
@@ -300,14 +300,22 @@ a code always knows its table. The tables of this release are
 ``q``  ``LAMBDA_E[q]``  ``|E|`` coded  ``LAMBDA_D[q]``  ``|D|`` coded  ``T(LAMBDA_D[q])``
                         as ``q``                        as ``q``
 =====  ===============  =============  ===============  =============  ==================
-0      0                0-1            0                0-1            0
-1      2                2-3            2                2-3            7
-2      4                4-5            4                4-5            12
-3      7                6-9            7                6-9            15
-4      11               10-13          11               10-13          16
-5      16               14-19          16               14-19          16
-6      22               20-26          22               20-26          16
-7      31               27-31          31               27-31          16
+0      0                0              0                0-1            0
+1      1                1              2                2-3            7
+2      2                2              4                4-5            12
+3      3                3              6                6-7            14
+4      4                4              8                8-9            15
+5      5                5              10               10-11          16
+6      6                6              12               12-13          16
+7      7                7-8            14               14-15          16
+8      9                9-10           16               16-17          16
+9      11               11-12          18               18-19          16
+10     13               13-14          20               20-21          16
+11     15               15-16          22               22-23          16
+12     18               17-19          24               24-25          16
+13     21               20-23          26               26-27          16
+14     25               24-28          28               28-29          16
+15     31               29-31          31               30-31          16
 =====  ===============  =============  ===============  =============  ==================
 
 A value ``v`` in -31 to 31 is coded with a table ``LAMBDA`` as follows. Its
@@ -317,11 +325,18 @@ of indices ``k`` from 1 to ``2^SRG_XCODE_IDX_W - 1`` with::
 
     2 |v| > LAMBDA[k-1] + LAMBDA[k]
 
+A magnitude can lie halfway only between two neighbouring entries whose sum
+is even. In ``LAMBDA_E`` these are 7 and 9, 9 and 11, 11 and 13, 13 and 15,
+21 and 25, and 25 and 31, so 8, 10, 12, 14, 23 and 28 take the lower index.
+In ``LAMBDA_D`` every pair of neighbours ties except 28 and 31, so each odd
+magnitude from 1 to 27 takes the lower index.
+
 The sign bit is 1 only when ``v`` is negative and ``q`` is not zero. A value
 that rounds to index 0 is therefore stored as the all-zero code whatever its
-sign, and no negative zero is ever written. For example, -1 lies halfway
-between 0 and 2, takes index 0 and is stored as the code of +0. A stored word
-thus depends on the values alone.
+sign, and no negative zero is ever written. With ``LAMBDA_D``, for example,
+-1 lies halfway between 0 and 2, takes index 0 and is stored as the all-zero
+code. With ``LAMBDA_E``, whose entry 1 is 1, -1 takes index 1 and keeps its
+sign. A stored word thus depends on the values alone.
 
 The expansion of a code is ``LAMBDA[q]``, negated when the sign bit is set.
 ``store(v)`` is the expansion of the code of ``v``, the value that the reader
