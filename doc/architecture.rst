@@ -42,8 +42,8 @@ Unit                Job
 ``srg_acs_fwd``     Radix-4 forward recursion, one step a cycle, modulo state
                     metrics, ping-pong alpha window RAM.
 ``srg_acs_bwd``     Backward recursion with its warm-up and the window sequence.
-``srg_llr``         Branch sums, per-bit minimum trees, extrinsic output and
-                    its coders.
+``srg_llr``         Branch sums, per-bit minimum trees, extrinsic output, its
+                    a-priori expanders and its coders.
 ``srg_bcjr_ctl``    Splits a frame between the engines, fetches samples and
                     a-priori codes, writes extrinsic codes.
 ``srg_ileave``      Two exchange contexts of codes and the interleaver
@@ -301,33 +301,43 @@ Exchange codes
 --------------
 
 The exchange contexts hold codes (:doc:`algorithm`, Exchange codes) in
-place of 6-bit LLRs. A value is coded where it is produced and expanded where
-it is used, so every register and memory between the two ends holds codes.
-``srg_xc_coder`` and ``srg_xc_expander`` make the conversions, each with the
-table of its direction as the parameter ``LEVELS``. A coder compares twice
-the magnitude of its value with the sum of each pair of neighbouring table
-entries, and an expander selects one of the table entries. Both modules are
-combinational.
+place of 6-bit LLRs, 5 bits a code in this release. A value is coded where
+it is produced and expanded where it is used, so every register and memory
+between the two ends holds codes. ``srg_xc_coder`` and ``srg_xc_expander``
+make the conversions, each with the table of its direction as the parameter
+``LEVELS``. A coder compares twice the magnitude of its value with the sum
+of each pair of neighbouring table entries (15 comparisons), and an expander
+selects one of the 16 table entries. Both modules are combinational, and no
+pipeline stage was added for them on either side.
 
-======================  ==========================  ============  ================
-Unit                    Conversion                  Table         Instances, full
-                                                                  size
-======================  ==========================  ============  ================
-``srg_llr``             Extrinsic LLR to code       ``LAMBDA_E``  4, two an engine
-Equalizer streams       A-priori code to LLR        ``LAMBDA_D``  8, two a stream
-``srg_cancel``          Context code to soft level  ``LAMBDA_D``  In each of the
-                                                                  four streams
-Decoder lanes, reads    Channel code to LLR         ``LAMBDA_E``  32, one a lane
-Decoder lanes, writes   Extrinsic LLR to code       ``LAMBDA_D``  32, one a lane
-======================  ==========================  ============  ================
+=====================  ============================  ============  ==========  =======
+Place                  Conversion                    Table         Full size   Reduced
+=====================  ============================  ============  ==========  =======
+``srg_llr``            Extrinsic LLR to code         ``LAMBDA_E``  4           4
+``srg_bmu_pipe``       A-priori code to LLR, for     ``LAMBDA_D``  8           8
+                       the branch metrics
+``srg_llr``            A-priori code to LLR, for     ``LAMBDA_D``  4           4
+                       the extrinsic subtraction
+``srg_cancel``         Context code to soft level    ``LAMBDA_D``  4 streams   4 streams
+``srg_ldpc_dp`` lanes  Channel code to LLR           ``LAMBDA_E``  32          8
+``srg_ldpc_dp`` lanes  Extrinsic LLR to code         ``LAMBDA_D``  32          8
+=====================  ============================  ============  ==========  =======
 
 On the equalizer side each ``srg_llr`` produces the two extrinsic LLRs of a
-step in one cycle and codes both. The word registers of ``srg_bcjr_ctl``, the
-boundary-word copy, the lower contexts, the forward streams' context shift
-registers and the hand-off entries of Interference cancellation hold codes.
-Each stream expands the two a-priori codes of the symbol it steps, and the
-expanded values serve the a-priori terms of its branch metrics and the
-extrinsic subtraction in ``srg_llr``.
+step in one cycle. Its coders ``u_code_i`` and ``u_code_q`` sit between the
+saturation of the extrinsic values and the output register, so the exchange
+writes and the pass length are as they were with 6-bit LLRs. The word
+registers of ``srg_bcjr_ctl``, the boundary-word copy, the lower contexts, the
+forward streams' context shift registers and the hand-off entries of
+Interference cancellation hold codes.
+
+The a-priori pair of a step travels as two codes all the way to its points
+of use, in the stream tags and in the pipelines of ``srg_cancel``,
+``srg_bmu_pipe`` and the recursions. Each ``srg_bmu_pipe`` expands the pair
+after its first stage register for the a-priori terms of its branch
+metrics, and each ``srg_llr`` expands the pair again before the extrinsic
+subtraction. Expanding twice takes 12 expanders where 8 would serve, and
+keeps every pipeline register of the pair at code width.
 
 Soft symbols do not pass through these expanders. A backward stream needs
 the soft symbols of the ``L+1`` to ``L+4`` symbols below the one it steps,
@@ -335,20 +345,26 @@ and it steps those symbols only later. At symbol 255 of the full size, for
 example, it needs symbols 248 to 251, which it steps 4 to 7 cycles later and
 which exist only as codes in its word register, its lower context or a
 hand-off entry. ``srg_cancel`` therefore maps each code of its context
-straight to a soft level, in all four streams, with a constant table of
-``T(LAMBDA_D[q])`` indexed by ``q`` and negated by the sign bit.
+straight to a soft level, in all four streams. The map has one entry for
+each of the 16 indices, computed from ``LAMBDA_D`` at elaboration, and gives
+``T(LAMBDA_D[q])`` for index ``q``, negated by the sign bit.
 
-On the decoder side the lanes expand every channel code they read: in the
-load sweep, in the rebuild sweep and for the channel LLR that the extrinsic
-output needs at a column's last use. They code every extrinsic LLR they
-write.
+On the decoder side each lane of ``srg_ldpc_dp`` has one expander on the
+exchange read data, which serves the load sweep, the rebuild sweep and the
+channel LLR that the extrinsic output needs at a column's last use. Each
+lane also has one coder on the saturated extrinsic LLR, so the write stage
+of ``srg_ileave`` registers codes. Neither adds a stage, so the exchange
+read latency and the write timing are unchanged.
 
 ``srg_ileave`` keeps each context in 4 sub-banks of 512 words at the full
-size, and a sub-bank word holds 8 codes (32 bits with 4-bit codes). A
+size, and a sub-bank word holds 8 codes (40 bits with 5-bit codes). A
 context therefore holds 16,384 codes, and the two contexts hold
-2 x 16,384 x 4 = 131,072 bits. The addressing, the rotation of sub-blocks
-over the sub-banks and the one read and one write a cycle of each sub-bank
-do not depend on the code width.
+2 x 16,384 x 5 = 163,840 bits. The RAM wrapper maps a sub-bank of 512 x 40
+onto four ``fakeregfile_128x64`` macros, as it mapped the sub-bank of
+512 x 48 with 6-bit LLRs, so the exchange macros do not shrink. The codes
+save SRAM bits and the flip-flops of the registers listed above. The
+addressing, the rotation of sub-blocks over the sub-banks and the one read
+and one write a cycle of each sub-bank do not depend on the code width.
 
 Every a-priori code that the equalizer uses in a pass must be the one held
 when the pass started, in every window, at the engine boundary and in the
@@ -358,8 +374,9 @@ cycle, so check the read cycles of Interference cancellation against this
 rule again. On the decoder side such a stage must keep the last extrinsic
 write of a pass at least two cycles before ``dec_done`` (see Pass control).
 The bound checkers of Interference cancellation assert the rule in every
-simulation, and a further bound checker asserts that no word written to a
-context holds a negative zero code (a sign bit over index 0).
+simulation. ``srg_xcode_chk``, bound into ``srg_ileave`` at the write port
+of every sub-bank, asserts that neither side writes a negative zero code (a
+sign bit over index 0).
 
 Interference cancellation
 -------------------------
@@ -488,8 +505,7 @@ Port              Owner    User     Organization
 ``prof_rd_*``     regs     ingress  Resident code entries for the copy
 ``xe_*``          dec      eq       Context ``eq_ctx``, transmitted order,
                                     code ``r`` of word ``a`` is bit
-                                    ``32a+r``, in bits ``[Wr+W-1:Wr]``
-                                    with ``W = SRG_XCODE_W``
+                                    ``32a+r``, in bits ``[5r+4:5r]``
 ``eg_dm_rd_*``    dec      egress   Decision word ``b k + q`` holds bits
                                     ``b Z + q + k p`` in lane ``p``,
                                     ``k = Z / lanes``
