@@ -320,18 +320,20 @@ windows.
      - Fix
      - Covered by
    * - X1
-     - With ``LAMBDA[1] = 2`` the value -1 lies halfway between 0 and 2 and
-       rounds to index 0. Coded with its own sign it became a negative zero,
-       which the new checker forbids, in nearly every frame. A model that
-       kept the sign and RTL that forced +0 would have stored different
-       words for equal values.
+     - With ``LAMBDA[1] = 2``, as in ``LAMBDA_D``, the value -1 lies halfway
+       between 0 and 2 and rounds to index 0. Coded with its own sign it
+       became a negative zero, which the new checker forbids, in nearly
+       every frame. A model that kept the sign and RTL that forced +0 would
+       have stored different words for equal values. ``LAMBDA_E`` has
+       ``LAMBDA_E[1] = 1``, so -1 keeps its sign there.
      - medium
      - The sign bit is set only when the value is negative and the index is
        not zero (:doc:`algorithm`, Exchange codes), in the model as in the
        RTL.
-     - The coder and expander unit test in ``dv/unit/xcode`` (every value
-       from -31 to 31 through both tables, against the model), the bound
-       checker of negative zero codes, ``test-tb-xcode_*`` on both builds
+     - The coder and expander unit tests ``test-xcode-*`` (every value
+       from -31 to 31 through both tables, against the model, on both
+       builds), and the bound checker ``srg_xcode_chk`` in the interleaver,
+       decoder and top-level tests
    * - X2
      - ``r05_8192`` with ``ftn080_m3`` loses 0.087 dB, with an upper end of
        0.151 dB. A cost of compression near 0.05 dB takes the upper end past
@@ -341,14 +343,18 @@ windows.
      - The feature is released only when every accuracy row with a limit
        passes. If codes of a 3-bit index miss it with two pairs of tables,
        the index grows to 4 bits, and if those miss too, the exchange keeps
-       its 6-bit values.
+       its 6-bit values. The first of these fallbacks was taken. Short runs
+       of the bit-exact model on ``r05_8192`` with ``ftn080_m3`` left both
+       pairs of 3-bit tables too far behind 6-bit storage for the interval
+       to fit under 0.2 dB, so the 3-bit index was dropped and the index has
+       4 bits. Those short runs wrote no results.
      - ``make accuracy``, ``make accuracy-cancel`` and
        ``make accuracy-estimate`` on ``t10240`` and ``r05_8192``, with the
        upper end of each interval, and the cost of compression against
        6-bit storage in the same model
    * - X3
-     - With one outer pass, a value of 7 between the levels 5 and 9 of a
-       candidate table is stored as 5, so the load sweep starts from another
+     - With one outer pass, a value of 8 between the levels 7 and 9 of
+       ``LAMBDA_E`` is stored as 7, so the load sweep starts from another
        posterior and the decisions and counts of the frame can change. The
        plan expected changes only in frames of several passes, which would
        have left the one-pass checksums and the stimuli picked under release
@@ -388,5 +394,8 @@ windows.
        exchange codes and bit-exact with the model
 
 The budgets were recomputed and none fails. The passes of the throughput
-case stay within ``0.4 N`` and the status within ``4.8 N``, and the SRAM
-total falls to 1,406,656 bits (1,439,424 bits with a 4-bit index).
+case stay within ``0.4 N`` and the status within ``4.8 N``, because no
+coder or expander adds a stage. With 5-bit codes the exchange contexts take
+163,840 bits, and the SRAM total falls from 1,472,192 to 1,439,424 bits. The
+exchange sub-banks keep their four macros each (:doc:`architecture`,
+Exchange codes), so the saving is in bits and in flip-flops.
