@@ -56,11 +56,11 @@ checks are satisfied. The block is hand-written Verilog-2005 for ASAP7 at
   reset, a frame carries no preamble and decodes bit for bit as the same
   frame with estimation left out.
 - Compressed exchange storage. Every LLR that passes between the equalizer
-  and the decoder is stored as a 4-bit code, a sign and the index of one of
-  eight magnitudes, with a constant table for each direction. Values are
+  and the decoder is stored as a 5-bit code, a sign and the index of one of
+  16 magnitudes, with a constant table for each direction. Values are
   coded where they are produced and expanded where they are used, so every
   unit still computes with 6-bit LLRs, and the exchange contexts take
-  131,072 bits. The codes are always on, in both builds, with no register.
+  163,840 bits. The codes are always on, in both builds, with no register.
 
 ## Using the block
 
@@ -191,7 +191,7 @@ flip-flops.
 |---|---|---|
 | Slot RAMs | 3 x 512 x 256 | 393,216 |
 | Alpha windows | 2 engines x 2 banks x 128 x 768 | 393,216 |
-| Exchange contexts | 2 x 4 sub-banks x 512 x 32 | 131,072 |
+| Exchange contexts | 2 x 4 sub-banks x 512 x 40 | 163,840 |
 | Posterior | 512 x 288 | 147,456 |
 | Check rows | 2 contexts x 128 x 512 | 131,072 |
 | Edge signs | 2 contexts x 2,048 x 32 | 131,072 |
@@ -200,14 +200,17 @@ flip-flops.
 | Resident code profiles | 1,024 x 15 | 15,360 |
 | Profile snapshots | 768 x 15 | 11,520 |
 | Last-use flags | 2 x 256 x 1 | 512 |
-| Total | | 1,406,656 |
+| Total | | 1,439,424 |
 
 The specification's limit is 1.5 Mbit, read as 1,500,000 bits. A word of an
-exchange sub-bank holds 8 codes of 4 bits (`doc/algorithm.rst`, section
-Exchange codes). The extra taps, their slot snapshots and the cancellation
-registers are flip-flops, and so are the pilot estimator, its output stage,
-the published estimate and the 36 snapshot bits a slot of tap estimation, so
-neither cancellation nor tap estimation adds SRAM.
+exchange sub-bank holds 8 codes of 5 bits (`doc/algorithm.rst`, section
+Exchange codes). The wrapper maps each 512 x 40 sub-bank onto four
+`fakeregfile_128x64` macros, as it did the 512 x 48 sub-bank of 6-bit LLRs,
+so the codes save bits and flip-flops but no exchange macro. The extra
+taps, their slot snapshots and the cancellation registers are flip-flops,
+and so are the pilot estimator, its output stage, the published estimate
+and the 36 snapshot bits a slot of tap estimation, so neither cancellation
+nor tap estimation adds SRAM.
 
 ## Release notes
 
