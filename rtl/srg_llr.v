@@ -192,7 +192,6 @@ module srg_llr (
     );
 
     // Remove the a-priori part and limit
-
     srg_llr_ext u_ext_i (
         .llr  (llr_i_reg),
         .prior(prior_i),
