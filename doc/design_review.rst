@@ -363,9 +363,11 @@ windows.
      - Any frame may decode differently from release 1.2. Every checksum of
        the model is regenerated with its reason, and every stimulus picked
        for a behaviour is picked again and checked to still show it.
-     - ``test-model`` with the regenerated checksums, and ``test-tb-early``,
-       ``test-tb-stops`` and ``test-tb-cancel_early``, which fail unless
-       their frames show the behaviour they were picked for
+     - ``test-model`` with the regenerated checksums, ``test-picks``, which
+       decodes every frame picked for a top-level test with the model, and
+       ``test-tb-early``, ``test-tb-stops``, ``test-tb-abort`` and
+       ``test-tb-cancel_early``, which fail unless their frames show the
+       behaviour they were picked for
    * - X4
      - A backward stream at symbol 255 needs the soft symbols of symbols
        248 to 251, which it steps 4 to 7 cycles later and which exist until
@@ -390,8 +392,9 @@ windows.
        (:doc:`architecture`, Pass control) before the timing of the
        decoder's coders and expanders was designed.
      - ``test-dec-stops-sim`` and ``test-dec-reduced-stops-sim`` (every stop
-       class, 1 to 4 iterations a pass) and ``test-tb-stops``, run with the
-       exchange codes and bit-exact with the model
+       class, 1 to 4 iterations a pass) and ``test-tb-stops`` (with frames
+       that stop with one iteration a pass, in pass 2 and in the last pass),
+       run with the exchange codes and bit-exact with the model
 
 The budgets were recomputed and none fails. The passes of the throughput
 case stay within ``0.4 N`` and the status within ``4.8 N``, because no
