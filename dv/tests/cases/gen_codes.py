@@ -323,6 +323,7 @@ def all_codes():
         ("c1792_z224", 224, 8, 3, 4, 11, "seven full windows"),
         ("c288_z96", 96, 3, 1, 1, 12, "two windows, last of 16"),
         ("c480_z160", 160, 3, 1, 1, 12, "two windows, last of 112"),
+        ("c512_z128", 128, 4, 2, 2, 12, "two full windows"),
     ]
     for name, z, nb, mb, m, scale, note in small:
         kb = nb - mb
