@@ -12,7 +12,7 @@ static void usage(void)
             "usage: srg_model_cli --code F.code --isi F.isi --sym F.sym --desc HEX\n"
             "                     [--mem 2|3] [--out PREFIX] [--no-extra]\n"
             "                     [--est HEX [--seq HEX] [--profile-taps]]\n"
-            "                     [--store-6bit | --tables E0,..,E7/D0,..,D7]\n"
+            "                     [--store-6bit | --tables E0,..,E7/D0,..,D7] [--counts]\n"
             "       srg_model_cli --check F.code [--mem 2|3]\n"
             "Decodes one frame. F.sym holds one sample a line as 4 hex digits (Q in the\n"
             "high byte). The bits words go to PREFIX.bits and the status word to\n"
@@ -24,7 +24,11 @@ static void usage(void)
             "PREFIX.est, or to standard output after the bits. --profile-taps decodes\n"
             "the data samples with the taps of F.isi whatever the mode.\n"
             "--store-6bit keeps the exchanged LLRs at 6 bits instead of coding them, and\n"
-            "--tables codes them with other magnitude tables; both serve accuracy runs.\n");
+            "--tables codes them with other magnitude tables; both serve accuracy runs.\n"
+            "--counts writes the counts of coded exchange writes to PREFIX.xc, or to\n"
+            "standard output last: for the equalizer (E) and the decoder (D) each, the\n"
+            "values at +/-31, the values on the tie below each level above 0, and how\n"
+            "often each code was written, sign bit included.\n");
     exit(2);
 }
 
@@ -52,6 +56,40 @@ static void set_tables(const char *text)
                 text);
         exit(2);
     }
+}
+
+/* Write the counts of coded exchange writes, one direction a line */
+static int write_counts(const char *out)
+{
+    FILE *file = stdout;
+    int direction;
+    int i;
+
+    if (out) {
+        char path[4096];
+
+        snprintf(path, sizeof path, "%s.xc", out);
+        file = fopen(path, "w");
+        if (!file) {
+            fprintf(stderr, "srg_model_cli: cannot write %s\n", path);
+            return 1;
+        }
+    }
+    for (direction = SRG_XC_FROM_EQ; direction <= SRG_XC_FROM_DEC; direction++) {
+        const srg_xc_stats_t *stats = srg_xc_stats(direction);
+
+        fprintf(file, "%c saturated %ld ties", direction == SRG_XC_FROM_EQ ? 'E' : 'D',
+                stats->saturated);
+        for (i = 1; i < SRG_XCODE_LEVELS; i++)
+            fprintf(file, " %ld", stats->ties[i]);
+        fprintf(file, " codes");
+        for (i = 0; i < 2 * SRG_XCODE_LEVELS; i++)
+            fprintf(file, " %ld", stats->codes[i]);
+        fprintf(file, "\n");
+    }
+    if (out)
+        fclose(file);
+    return 0;
 }
 
 /* Read the samples of one frame, one 16-bit word a line */
@@ -99,6 +137,7 @@ int main(int argc, char **argv)
     int have_desc = 0;
     int no_extra = 0;
     int profile_taps = 0;
+    int counts = 0;
     uint32_t est_ctrl = 0;
     uint32_t seq = SRG_PILOT_SEQ_RESET;
     uint32_t est_words[SRG_EST_WORDS];
@@ -123,6 +162,10 @@ int main(int argc, char **argv)
         }
         if (!strcmp(argv[i], "--store-6bit")) {
             srg_xc_set_full(1);
+            continue;
+        }
+        if (!strcmp(argv[i], "--counts")) {
+            counts = 1;
             continue;
         }
         if (!strcmp(argv[i], "--profile-taps")) {
@@ -192,6 +235,7 @@ int main(int argc, char **argv)
         est_ctrl = (est_ctrl & ~3u) | SRG_EST_PUBLISH;
 
     /* Decode and assemble the status word */
+    srg_xc_stats_clear();
     srg_frame_decode_pilot(&build, &code, &isi, est_ctrl, seq, (int)((desc >> 24) & 0xff),
                            (int)((desc >> 32) & 7) + 1, (int)((desc >> 36) & 3) + 1, y, bits, NULL,
                            &outcome, &est);
@@ -242,5 +286,9 @@ int main(int argc, char **argv)
         if (out)
             fclose(est_file);
     }
+
+    /* Write the exchange counts */
+    if (counts && write_counts(out) != 0)
+        return 1;
     return 0;
 }
