@@ -368,6 +368,45 @@ an offered sample and the block took at least one of those samples in that
 cycle. ``tb-pilot-vl`` runs ``pilot_mixed`` in Verilator in the build folder
 of ``tb-smoke-vl``.
 
+The exchange code tests count, in the model, the values that each frame
+writes into the exchange. They run on both builds.
+
+===================  ==================================================================
+Test                 Case
+===================  ==================================================================
+``xcode_saturated``  Frames at 6 dB and one LDPC iteration a pass, and inputs at the
+                     rails at noise scale 255, with values at +/-31 written by the
+                     equalizer and by the decoder
+``xcode_ties``       Values on every tie between two levels of both tables, written
+                     by the equalizer and by the decoder
+``xcode_windows``    Frames of one window, two full windows, two windows with a
+                     partial last one and four windows an engine, three or more
+                     outer passes each, contexts alternating between the sizes
+``xcode_cancel``     Strong extra taps over one window, two full windows and three
+                     and four windows an engine, four or more outer passes each
+``xcode_pilot``      Mode 3 on the tau 0.5 sets with no extra taps in the profiles,
+                     four or more outer passes each
+``xcode_abort``      Abort with frames in both contexts after coded passes, and of two
+                     cancelling frames with a third filling, each followed by frames
+                     decoded in the same contexts
+===================  ==================================================================
+
+Before each frame the testbench clears the model's counts
+(``srg_dpi_xc_clear``), and after the frame's expectation it reads the values
+at +/-31, the values on each tie and the codes written, for the equalizer's
+writes (table E) and the decoder's (table D). The log gives these for every
+frame. The two-window sets use ``c512_z128``, whose 256 symbols give each
+engine one full window. A test fails when its frames do not show what their
+sets were picked for: a tie that the build's tables (``SRG_LAMBDA_E`` and
+``SRG_LAMBDA_D``) allow but that no write reached, a tie counted between two
+levels whose sum is odd, no value at +/-31 or the top level written with one
+sign only, too few outer passes, a missing window shape, or a negative zero
+code in the model. ``xcode_pilot`` also fails unless every frame has nonzero
+estimated extra taps and some frame decodes otherwise in mode 2. The sets
+were picked with ``dv/tests/cases/find_xcode.py``, whose searches the README
+of that folder gives. ``tb-xcode-vl`` runs ``xcode_saturated`` in Verilator
+in the build folder of ``tb-smoke-vl``.
+
 The frames of ``stops`` were chosen with ``dv/tests/cases/find_stops.py``,
 which decodes the frame builder's frames with the model's command line. Each
 build has its own seeds, named in ``dv/tb/tests.mk``, and the test fails if

@@ -352,6 +352,7 @@ module tb;
   `include "srg_tb_cancel.svh"
   `include "srg_tb_pilot.svh"
   `include "srg_tb_pilot_err.svh"
+  `include "srg_tb_xcode.svh"
 
   // Read the plusargs and run the selected test
   initial begin

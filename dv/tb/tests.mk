@@ -10,24 +10,26 @@ TB_SEED     ?= 1
 TB_CANCEL_TESTS := cancel_windows cancel_profiles cancel_abort cancel_early cancel_rails cancel_legacy
 TB_PILOT_TESTS  := pilot_modes pilot_periods pilot_back_to_back pilot_mixed pilot_short pilot_cancel
 TB_PILOT_ERR_TESTS := pilot_slots pilot_reject pilot_abort pilot_reset pilot_regs pilot_sat
+TB_XCODE_TESTS  := xcode_saturated xcode_ties xcode_windows xcode_cancel xcode_pilot xcode_abort
 TB_TESTS    := smoke main reject profiles abort reset short rails early flush throughput stops \
-    $(TB_CANCEL_TESTS) cancel_throughput $(TB_PILOT_TESTS) pilot_throughput $(TB_PILOT_ERR_TESTS)
+    $(TB_CANCEL_TESTS) cancel_throughput $(TB_PILOT_TESTS) pilot_throughput $(TB_PILOT_ERR_TESTS) \
+    $(TB_XCODE_TESTS)
 
 # Reduced build: the tests whose codes fit N = 2048, on sets built for ISI memory 2
 TB_RED_FILES := rtl/srg_reduced_sim.f dv/tb/tb.f
 TB_RED_TESTS := smoke reject profiles abort reset short rails early flush stops $(TB_CANCEL_TESTS) cancel_tap3 \
-    $(TB_PILOT_TESTS) $(TB_PILOT_ERR_TESTS)
+    $(TB_PILOT_TESTS) $(TB_PILOT_ERR_TESTS) $(TB_XCODE_TESTS)
 TB_RED_CODES := r05_2048 c64_z32 c192_z96 c256_z64 c320_z32 c576_z96 c640_z160 c960_z192 c288_z96 c480_z160 \
-    c1088_l32 c1536_z256 c1792_z224
+    c1088_l32 c1536_z256 c1792_z224 c512_z128
 
 # TB_RANDOM_INIT=1 starts the design's registers at random values from the seed
 TB_RANDOM_INIT ?= 0
 TB_SIM_INIT := $(if $(filter 1,$(TB_RANDOM_INIT)),srg_top)
 
-TESTS += $(addprefix tb-,$(TB_TESTS)) tb-smoke-vl tb-cancel-vl tb-pilot-vl \
+TESTS += $(addprefix tb-,$(TB_TESTS)) tb-smoke-vl tb-cancel-vl tb-pilot-vl tb-xcode-vl \
     $(addsuffix -reduced,$(addprefix tb-,$(TB_RED_TESTS)))
 
-.PHONY: $(addprefix test-tb-,$(TB_TESTS)) test-tb-smoke-vl test-tb-cancel-vl test-tb-pilot-vl \
+.PHONY: $(addprefix test-tb-,$(TB_TESTS)) test-tb-smoke-vl test-tb-cancel-vl test-tb-pilot-vl test-tb-xcode-vl \
     $(addsuffix -reduced,$(addprefix test-tb-,$(TB_RED_TESTS)))
 
 $(TB_BUILDER): dv/model/srg_frames.c
@@ -170,6 +172,46 @@ $(call tb_set,perr_seq,c256_z64,ftn080_rot_m3,4,507,3,--preamble 4 --seq 0123ABC
 $(call tb_set,perr_rails_p2,c256_z64,ftn080_m3,3,508,2,--rails --preamble 2)
 $(call tb_set,perr_rails_p8,c640_z160,ftn080_m3,3,509,2,--rails --preamble 8)
 
+# Exchange code sets
+#
+# Each set was picked on both builds with dv/tests/cases/find_xcode.py, which
+# builds the frames and decodes them with the model's command line, for the
+# behaviour named above it (dv/tests/cases/README.rst gives the searches). The
+# tests check that behaviour again in the model's counts of its exchange
+# writes or in its status, so a set that loses it fails.
+#
+# Frames at 6 dB decoded at one LDPC iteration a pass: the equalizer writes
+# +/-31 in every frame, and the frames that need a second pass make the
+# decoder write +/-31 with both signs.
+$(call tb_set,xcode_sat_high,r05_2048,ftn080_m3,6,601,4)
+# Samples at the rails, decoded at noise scale 255 for at least two passes:
+# the equalizer writes +/-31 in every frame, the decoder in the c640_z160 set.
+$(call tb_set,xcode_rails_r05_2048,r05_2048,ftn080_m3,3,611,2,--rails)
+$(call tb_set,xcode_rails_c640_z160,c640_z160,ftn060_m3,3,612,2,--rails)
+# Two or more passes at one iteration, with values on every tie of both tables
+$(call tb_set,xcode_ties,r05_2048,ftn070_m3,3,621,2)
+# One window, two full windows, two windows with a partial last one and four
+# windows an engine, every frame running three or more passes, and an
+# r05_2048 frame that converges after them
+$(call tb_set,xcode_win_c256_z64,c256_z64,ftn080_m3,3,701,2)
+$(call tb_set,xcode_win_c512_z128,c512_z128,ftn080_m3,3,702,2)
+$(call tb_set,xcode_win_c480_z160,c480_z160,ftn080_m3,3,703,2)
+$(call tb_set,xcode_win_r05_2048,r05_2048,ftn080_m3,2.5,733,2)
+# Strong extra taps over one window, two full windows, and four and three
+# windows an engine, every frame running four or more passes, so passes 2 to
+# 4 cancel with soft symbols from codes
+$(call tb_set,xcode_cancel_c256_z64,c256_z64,xtaps_m3,4,761,2)
+$(call tb_set,xcode_cancel_c512_z128,c512_z128,xtaps_m3,4,762,2)
+$(call tb_set,xcode_cancel_r05_2048,r05_2048,xtaps_m3,4,741,2)
+$(call tb_set,xcode_cancel_c1536_z256,c1536_z256,xtaps_m3,4,751,2)
+# Preambles on the tau 0.5 set, decoded in mode 3 without profile extra taps
+# for four or more passes
+$(call tb_set,xcode_pilot_r05_2048,r05_2048,ftn050_m3,3,641,2,--preamble 8)
+$(call tb_set,xcode_pilot_c512_z128,c512_z128,ftn050_m3,3,642,2,--preamble 2)
+# Frames at 0 dB that run all eight passes of 8 by 4, so they are in flight at the aborts
+$(call tb_set,xcode_abort_r05_2048,r05_2048,ftn070_m3,0,631,5)
+$(call tb_set,xcode_abort_c512_z128,c512_z128,xtaps_m3,0,632,4)
+
 # Random regression sets: every code of the reduced build at five noise levels
 TB_RANDOM_CODES := r05_2048 c1536_z256 c1792_z224 c1088_l32 c960_z192 c640_z160 c576_z96 c480_z160 c320_z32 \
     c288_z96 c256_z64 c192_z96 c64_z32
@@ -227,6 +269,12 @@ TB_CYCLES_pilot_abort        := 60000
 TB_CYCLES_pilot_reset        := 25000
 TB_CYCLES_pilot_regs         := 32000
 TB_CYCLES_pilot_sat          := 20000
+TB_CYCLES_xcode_saturated    := 300000
+TB_CYCLES_xcode_ties         := 150000
+TB_CYCLES_xcode_windows      := 300000
+TB_CYCLES_xcode_cancel       := 400000
+TB_CYCLES_xcode_pilot        := 300000
+TB_CYCLES_xcode_abort        := 600000
 
 # The release 1.0 sequence runs from a random start state on a seed of its own
 TB_SEED_cancel_legacy := 21
@@ -288,7 +336,7 @@ test-tb-random-reduced-vl: tb-frames
 	@echo "tb-random-reduced-vl: running"
 	$(call vl_run,$(TB_RED_FILES),$(TB_CFILES),tb,11,$(TB_DIR)/vl_random_reduced,$(tb_random_args))
 
-# Three Verilator runs of the full build share one build folder
+# Four Verilator runs of the full build share one build folder
 #
 # A lock keeps them apart. A later run finds the build up to date, so the
 # build is made once when they run in parallel.
@@ -308,6 +356,12 @@ test-tb-pilot-vl: tb-frames
 	@echo "tb-pilot-vl: running"
 	$(TB_VL_LOCK) && $(call vl_run,$(TB_FILES),$(TB_CFILES),tb,$(TB_SEED),$(TB_DIR)/vl,+test=pilot_mixed \
 	    +frames=$(TB_FRAMES) +cases=$(TB_CASES) +max_cycles=$(TB_CYCLES_pilot_mixed))
+
+# The saturated exchange values reach the top levels of the coders
+test-tb-xcode-vl: tb-frames
+	@echo "tb-xcode-vl: running"
+	$(TB_VL_LOCK) && $(call vl_run,$(TB_FILES),$(TB_CFILES),tb,$(TB_SEED),$(TB_DIR)/vl,+test=xcode_saturated \
+	    +frames=$(TB_FRAMES) +cases=$(TB_CASES) +max_cycles=$(TB_CYCLES_xcode_saturated))
 
 .PHONY: tb-frames
 
