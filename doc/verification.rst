@@ -369,7 +369,10 @@ cycle. ``tb-pilot-vl`` runs ``pilot_mixed`` in Verilator in the build folder
 of ``tb-smoke-vl``.
 
 The exchange code tests count, in the model, the values that each frame
-writes into the exchange. They run on both builds.
+writes into the exchange. They run in the simulator on both builds. Only
+``xcode_saturated`` is built into the Verilator image, because every test adds
+to the one coroutine that Verilator compiles for the testbench, so the other
+five are not part of ``make coverage``.
 
 ===================  ==================================================================
 Test                 Case

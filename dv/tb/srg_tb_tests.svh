@@ -676,11 +676,13 @@
       "pilot_regs": test_pilot_regs();
       "pilot_sat": test_pilot_sat();
       "xcode_saturated": test_xcode_saturated();
+`ifndef VERILATOR
       "xcode_ties": test_xcode_ties();
       "xcode_windows": test_xcode_windows();
       "xcode_cancel": test_xcode_cancel();
       "xcode_pilot": test_xcode_pilot();
       "xcode_abort": test_xcode_abort();
+`endif
       default: sb.fail($sformatf("unknown test %s", test_name));
     endcase
   endtask

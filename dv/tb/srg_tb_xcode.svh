@@ -189,6 +189,12 @@
     report_xcode();
   endtask
 
+  // Build the other tests for the simulator only
+  //
+  // Verilator puts every test into one coroutine, whose compile time grows
+  // with each test, so its image holds only xcode_saturated.
+`ifndef VERILATOR
+
   // Values on every tie of both tables
   task automatic test_xcode_ties();
     xc_counts_t counts;
@@ -370,3 +376,5 @@
     if (sb.cnt_aborted < 5) sb.fail($sformatf("only %0d frames aborted, expected 5", sb.cnt_aborted));
     report_xcode();
   endtask
+
+`endif
