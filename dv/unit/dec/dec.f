@@ -1,6 +1,8 @@
 +incdir+rtl
 +incdir+dv/model
 -f rtl/srg_ram_sim.f
+rtl/srg_xc_coder.v
+rtl/srg_xc_expander.v
 rtl/srg_ileave.v
 rtl/srg_ldpc_rot.v
 rtl/srg_ldpc_dp.v
@@ -8,5 +10,6 @@ rtl/srg_ldpc_sched.v
 rtl/srg_dec.v
 dv/checkers/srg_ldpc_chk.sv
 dv/checkers/srg_ileave_chk.sv
+dv/checkers/srg_xcode_chk.sv
 dv/unit/dec/dec_bind.sv
 dv/unit/dec/tb_dec.sv
