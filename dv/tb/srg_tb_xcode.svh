@@ -191,8 +191,8 @@
 
   // Build the other tests for the simulator only
   //
-  // Verilator puts every test into one coroutine, whose compile time grows
-  // with each test, so its image holds only xcode_saturated.
+  // The Verilator image holds every test in one coroutine, whose compile
+  // time grows with each test, so it takes only xcode_saturated.
 `ifndef VERILATOR
 
   // Values on every tie of both tables

@@ -272,12 +272,12 @@ TB_CYCLES_pilot_abort        := 60000
 TB_CYCLES_pilot_reset        := 25000
 TB_CYCLES_pilot_regs         := 32000
 TB_CYCLES_pilot_sat          := 20000
-TB_CYCLES_xcode_saturated    := 300000
-TB_CYCLES_xcode_ties         := 150000
-TB_CYCLES_xcode_windows      := 300000
-TB_CYCLES_xcode_cancel       := 400000
-TB_CYCLES_xcode_pilot        := 300000
-TB_CYCLES_xcode_abort        := 600000
+TB_CYCLES_xcode_saturated    := 160000
+TB_CYCLES_xcode_ties         := 60000
+TB_CYCLES_xcode_windows      := 130000
+TB_CYCLES_xcode_cancel       := 180000
+TB_CYCLES_xcode_pilot        := 160000
+TB_CYCLES_xcode_abort        := 170000
 
 # The release 1.0 sequence runs from a random start state on a seed of its own
 TB_SEED_cancel_legacy := 21
