@@ -375,10 +375,12 @@ windows.
      - ``srg_cancel`` maps codes straight to soft levels in all four
        streams, and the expanders serve only the a-priori terms and the
        extrinsic subtraction (:doc:`architecture`, Exchange codes).
-     - The cancellation top-level tests ``test-tb-cancel_*`` on both builds
-       (one, two and three or more windows an engine, passes 2 to 4,
-       nonzero extra taps), bit-exact with the model, and the context
-       checker of ``srg_cancel_chk`` on codes
+     - The cancellation top-level tests ``test-tb-cancel_*`` (one, two and
+       three or more windows an engine, two or more cancelling passes) and
+       ``test-tb-xcode_cancel`` (one window, two full windows, three and four
+       windows an engine, every frame cancelling on passes 2 to 4), with
+       nonzero extra taps on both builds and bit-exact with the model, and
+       the context checker of ``srg_cancel_chk`` on codes
    * - X5
      - The plan's decoder section still checked the previous pass's last
        iteration in the next pass's first iteration. With one iteration a
