@@ -10,8 +10,14 @@
 # the macro. The router still ran an M5 wire along one pin column and dropped
 # a via through the cut block onto a pin, so M5 is blocked over the column
 # as well.
+#
+# Beside the column, V2 and M2 are blocked in a strip 48 nm wide outside the
+# macro edge. The router otherwise came down on M3 just outside the cut block
+# and turned through a V2 via onto M2, whose end lay 13 nm from the macro's
+# M2 blockage, a spacing fault that six rounds of repair did not clear.
 set pin_access_outside 24
 set pin_access_inside 100
+set pin_access_beside 48
 set pin_access_count 0
 set block [ord::get_db_block]
 foreach inst [$block getInsts] {
@@ -65,6 +71,20 @@ foreach inst [$block getInsts] {
         }
         odb::dbObstruction_create $block $layer {*}$strip
     }
+
+    # Block V2 and M2 beside the column, outside the macro
+    set beside [expr {$pin_access_beside * $dbu / 1000}]
+    if {$left == [[$inst getBBox] xMin]} {
+        set side_strip [list [expr {$left - $beside}] [expr {$bottom - $outside}] \
+            $left [expr {$top + $outside}]]
+    } else {
+        set side_strip [list $right [expr {$bottom - $outside}] \
+            [expr {$right + $beside}] [expr {$top + $outside}]]
+    }
+    set lower_cut [[[$pin_layer getLowerLayer] getLowerLayer] getLowerLayer]
+    foreach layer [list $lower_cut [$lower_cut getLowerLayer]] {
+        odb::dbObstruction_create $block $layer {*}$side_strip
+    }
     incr pin_access_count
 }
-puts "macro_pin_access: cuts blocked at the pins of $pin_access_count macros"
+puts "macro_pin_access: cuts blocked at the pins of $pin_access_count macros, V2 and M2 beside them"
