@@ -676,11 +676,15 @@ bind srg_ldpc_dp srg_cover_xcode_dec #(
     .codes (w4_ext_code)
 );
 
-// Equalizer side: the two coders of each srg_llr, on the cycle of its output
+// Equalizer side: the two coders of each srg_llr
+//
+// The coders work one cycle ahead of m_valid, since their codes are
+// registered into ext_reg. Their inputs are therefore qualified by the valid
+// bit of the stage before the output, not by m_valid.
 bind srg_llr srg_cover_xcode_eq u_cover_xcode (
     .clk   (clk),
     .rst_n (rst_n),
-    .valid (m_valid),
+    .valid (step_reg[(DELAY-2)*STEP_W]),
     .values({u_code_q.value, u_code_i.value}),
     .codes ({u_code_q.code, u_code_i.code})
 );
