@@ -732,7 +732,8 @@ The cover points of the exchange codes are declared for each side. ``SIDE``
 is ``dec`` for the 32 lane coders of ``srg_ldpc_dp`` (8 in the reduced
 build), counted in the cycle of the exchange write, and ``eq`` for the
 coders ``u_code_i`` and ``u_code_q`` of each ``srg_llr``, counted in the
-cycle of ``m_valid``.
+cycle in which they code a valid step. That cycle comes one before
+``m_valid``, because the codes are registered before the output.
 
 =================================  ==================================================
 Cover point                        Case
@@ -747,11 +748,13 @@ Cover point                        Case
 ``cov_xcode_SIDE_saturated``       A coder input of magnitude 31
 =================================  ==================================================
 
-With 3-bit indices this gives 17 points for each side. Only the indices of
-the build's code width are declared, so a 4-bit index adds the points for 8
-to 15. A tie needs an even sum of two neighbouring magnitudes, which the
-tables of ``srg_defs.vh`` give at 1, 3, 9 and 19. The decoder points are
-also counted in the decoder unit runs of ``make coverage``.
+With 4-bit indices this gives 33 points for each side. Only the indices of
+the build's code width are declared, so a 3-bit index would leave out the
+points for 8 to 15. A tie needs an even sum of two neighbouring magnitudes,
+which the tables of ``srg_defs.vh`` give at 8, 10, 12, 14, 23 and 28 for
+``SRG_LAMBDA_E`` and at every odd magnitude from 1 to 27 for
+``SRG_LAMBDA_D``. The decoder points are also counted in the decoder unit
+runs of ``make coverage``.
 
 Measurements
 ------------
