@@ -39,10 +39,11 @@ Received samples are ``y_n = (yI_n, yQ_n)``, signed 8-bit integers. Taps
 channel is modelled as ``2 y_n = sum_{k=0..L} h_k x_{n-k}`` plus noise, with
 symbols before the frame unknown.
 
-Log-likelihood ratios (LLRs) are positive when bit 0 is more likely. All
-exchanged LLRs are 6-bit signed integers limited to -31 to +31, in units of
-one half. Branch and state metrics are costs in units of one quarter, and
-smaller is more likely.
+Log-likelihood ratios (LLRs) are positive when bit 0 is more likely. The
+equalizer and the decoder compute the LLRs they pass to each other as 6-bit
+signed integers limited to -31 to +31, in units of one half, and the block
+stores them between the two as codes (see Exchange codes). Branch and state
+metrics are costs in units of one quarter, and smaller is more likely.
 
 Branch metrics
 --------------
@@ -119,6 +120,16 @@ entries in sixteenths::
 units. The soft symbol of symbol ``n`` is ``xsI_n = xs(A_2n)`` and
 ``xsQ_n = xs(A_2n+1)``. A symbol before the frame has a soft symbol of zero.
 
+Every a-priori LLR is the expansion of a code of table ``LAMBDA_D`` (see
+Exchange codes), so a soft value depends on the code alone. A code with index
+``q`` gives::
+
+    xs = T(LAMBDA_D[q])    when its sign bit is 0
+    xs = -T(LAMBDA_D[q])   when its sign bit is 1
+
+The table of Exchange codes lists ``T(LAMBDA_D[q])``. Only those soft
+values and their negatives occur.
+
 The interference, in sixteenths of a half sample step::
 
     II_n = sum_{j=0..3} ( gI_j * xsI_{n-L-1-j} - gQ_j * xsQ_{n-L-1-j} )
@@ -135,8 +146,8 @@ covers taps 0 to ``L`` only and is unchanged. ``A`` is the a-priori LLR held
 at the start of the pass, as everywhere in the pass.
 
 On a frame's first outer pass every ``A`` is zero, so ``y' = y``. A profile
-whose extra taps are all zero also gives ``y' = y``, and the block then
-decodes exactly as without cancellation.
+whose extra taps are all zero also gives ``y' = y``, so such a frame decodes
+exactly as if the cancellation of this section were left out.
 
 Tap estimation
 --------------
@@ -192,8 +203,9 @@ symbols in steps of 16.
 Engine 0 takes windows ``0 .. W0-1`` with ``W0 = ceil(W/2)``, and engine 1
 takes the rest. A frame of one window uses engine 0 only.
 
-Every a-priori LLR used in an equalizer pass is the value held at the start
-of that pass, although the pass writes extrinsic LLRs over the same words.
+Every a-priori LLR used in an equalizer pass is the expansion of the code
+held at the start of that pass, although the pass writes the codes of its
+extrinsic LLRs over the same words.
 
 Forward recursion
 -----------------
@@ -249,7 +261,8 @@ with the true compare, and the outputs above are exact. The formal proofs in
 ``dv/formal`` check both statements at small size. The bound depends only on the
 branch metric range. Cancellation changes the sample, not the range of
 ``y'`` (the same 8-bit range as ``y``) or the limit of 511, so the bound and
-the proofs hold with it.
+the proofs hold with it. An expanded a-priori LLR lies in -31 to 31 like a
+6-bit one, so they also hold with exchange codes.
 
 Interleaver
 -----------
@@ -259,9 +272,87 @@ The code profile sets the column count ``C = m Z / 32`` with ``m`` in
 
     pi(i) = (i mod C) * R + (i div C)
 
-The decoder's channel LLR of codeword bit ``i`` is ``lambda_i = E_pi(i)``. The
-decoder's extrinsic LLR of bit ``i`` becomes the equalizer's a-priori LLR
-``A_pi(i)`` in the next outer pass.
+The decoder's channel LLR of codeword bit ``i`` is
+``lambda_i = store_E(E_pi(i))``. The decoder's extrinsic LLR ``D_i`` of bit
+``i`` becomes the equalizer's a-priori LLR ``A_pi(i) = store_D(D_i)`` in the
+next outer pass. ``store_E`` and ``store_D`` are defined below.
+
+Exchange codes
+--------------
+
+Every LLR that passes between the equalizer and the decoder is stored as a
+code of ``SRG_XCODE_IDX_W + 1`` bits, 5 bits in this release. The low
+``SRG_XCODE_IDX_W`` bits (4) hold a magnitude index ``q``, and the top bit is
+a sign bit. The code stands for ``LAMBDA[q]`` when the sign bit is 0 and for
+``-LAMBDA[q]`` when it is 1, where ``LAMBDA`` is a constant table of
+``2^SRG_XCODE_IDX_W`` magnitudes (16). ``LAMBDA[0]`` is 0, the entries rise
+strictly, and none exceeds 31.
+
+Each direction has its own table. ``LAMBDA_E`` codes the equalizer's
+extrinsic LLRs ``E``, which the decoder reads as channel LLRs, and
+``LAMBDA_D`` codes the decoder's extrinsic LLRs ``D``, which the equalizer
+reads as a-priori LLRs. The decoder reads only codes that the equalizer
+wrote, and the equalizer only codes that the decoder wrote, so the reader of
+a code always knows its table. The tables of this release are
+``SRG_LAMBDA_E`` and ``SRG_LAMBDA_D`` in ``rtl/srg_defs.vh``:
+
+=====  ===============  =============  ===============  =============  ==================
+``q``  ``LAMBDA_E[q]``  ``|E|`` coded  ``LAMBDA_D[q]``  ``|D|`` coded  ``T(LAMBDA_D[q])``
+                        as ``q``                        as ``q``
+=====  ===============  =============  ===============  =============  ==================
+0      0                0              0                0-1            0
+1      1                1              2                2-3            7
+2      2                2              4                4-5            12
+3      3                3              6                6-7            14
+4      4                4              8                8-9            15
+5      5                5              10               10-11          16
+6      6                6              12               12-13          16
+7      7                7-8            14               14-15          16
+8      9                9-10           16               16-17          16
+9      11               11-12          18               18-19          16
+10     13               13-14          20               20-21          16
+11     15               15-16          22               22-23          16
+12     18               17-19          24               24-25          16
+13     21               20-23          26               26-27          16
+14     25               24-28          28               28-29          16
+15     31               29-31          31               30-31          16
+=====  ===============  =============  ===============  =============  ==================
+
+A value ``v`` in -31 to 31 is coded with a table ``LAMBDA`` as follows. Its
+index ``q`` is that of the magnitude nearest to ``|v|``, and the lower of the
+two when ``|v|`` lies halfway between them. In integers, ``q`` is the number
+of indices ``k`` from 1 to ``2^SRG_XCODE_IDX_W - 1`` with::
+
+    2 |v| > LAMBDA[k-1] + LAMBDA[k]
+
+A magnitude can lie halfway only between two neighbouring entries whose sum
+is even. In ``LAMBDA_E`` these are 7 and 9, 9 and 11, 11 and 13, 13 and 15,
+21 and 25, and 25 and 31, so 8, 10, 12, 14, 23 and 28 take the lower index.
+In ``LAMBDA_D`` every pair of neighbours ties except 28 and 31, so each odd
+magnitude from 1 to 27 takes the lower index.
+
+The sign bit is 1 only when ``v`` is negative and ``q`` is not zero. A value
+that rounds to index 0 is therefore stored as the all-zero code whatever its
+sign, and no negative zero is ever written. With ``LAMBDA_D``, for example,
+-1 lies halfway between 0 and 2, takes index 0 and is stored as the all-zero
+code. With ``LAMBDA_E``, whose entry 1 is 1, -1 takes index 1 and keeps its
+sign. A stored word thus depends on the values alone.
+
+The expansion of a code is ``LAMBDA[q]``, negated when the sign bit is set.
+``store(v)`` is the expansion of the code of ``v``, the value that the reader
+sees. ``store_E`` uses ``LAMBDA_E`` and ``store_D`` uses ``LAMBDA_D``.
+
+The codes are written and read at these points of the outer loop:
+
+* The equalizer codes each extrinsic LLR ``E`` with ``LAMBDA_E`` as it
+  writes it, and the decoder reads ``lambda_i = store_E(E_pi(i))`` in every
+  sweep that uses a channel LLR.
+* The decoder codes each extrinsic LLR ``D`` with ``LAMBDA_D`` as it writes
+  it, and the equalizer's a-priori LLR is its expansion,
+  ``A_pi(i) = store_D(D_i)``, in the branch metrics, in the extrinsic output
+  and, through the soft values, in the cancellation.
+
+Every other computation of this chapter works on the expanded 6-bit values.
 
 Code
 ----
@@ -283,16 +374,17 @@ Decoder
 
 The decoder runs layered normalized min-sum. Its values are:
 
-============================  ===========  ==============
+============================  ===========  ========================
 Value                         Range        Note
-============================  ===========  ==============
-Channel LLR ``lambda``        -31 to 31    6 bits
+============================  ===========  ========================
+Channel LLR ``lambda``        -31 to 31    6 bits, expanded from a
+                                           code
 Posterior ``P``               -127 to 127  8 bits
 Variable message ``Q``        -127 to 127  8 bits
 Stored minima ``m1``, ``m2``  0 to 31      already scaled
 Check message ``R``           -31 to 31
 Scale ``alpha``               1 to 16      sixteenths
-============================  ===========  ==============
+============================  ===========  ========================
 
 ``sat8(x) = clamp(x, -127, 127)``. The sign of a value is 1 when it is below
 zero.
@@ -337,7 +429,8 @@ the decisions of its bits is zero. The frame stops at the first iteration
 whose decisions satisfy every check.
 
 **Extrinsic output.** At the end of a decoder pass that does not stop the
-frame, the extrinsic LLR of bit ``v`` is ``clamp(P_v - lambda_v, -31, 31)``.
+frame, the extrinsic LLR of bit ``v`` is
+``D_v = clamp(P_v - lambda_v, -31, 31)``.
 
 Outer loop
 ----------
@@ -348,11 +441,11 @@ and the LDPC iterations per outer pass ``I`` (1 to 4). For pass
 
 1. Equalizer pass with a-priori LLRs ``A`` (zero when ``p = 1``), giving
    ``E``.
-2. ``lambda_i = E_pi(i)``.
+2. ``lambda_i = store_E(E_pi(i))``.
 3. Decoder pass: initial posterior, then up to ``I`` iterations, each
    followed by the stop check.
-4. If the frame has not stopped and ``p < O``, ``A_pi(i)`` is set to the
-   decoder's extrinsic LLR of bit ``i``.
+4. If the frame has not stopped and ``p < O``, ``A_pi(i)`` is set to
+   ``store_D(D_i)``.
 
 A frame that stops in iteration ``i`` of pass ``p`` is converged, with outer
 count ``p``, inner count ``i``, no unsatisfied checks, and the decisions of

@@ -211,6 +211,8 @@ Tests                   What they check
 ======================  =================================================================
 ``model*``, ``frames``  Reference model, frame builder, generated codes and illegal
                         profiles
+``picks``               Frames picked for a behaviour of the top-level tests still
+                        show it in the model
 ``unit_ram_*``          RAM wrappers against a behavioural array, both simulators
 ``regs-*``              Register map, access types, W1C, counters, interrupts, profile
                         checks against the model's mask for every case profile, and the
@@ -253,7 +255,8 @@ Test            Case
 ``profiles``    Code and ISI profiles changed while a frame in flight uses one,
                 every illegal profile refused, writes to a valid profile refused
 ``abort``       Abort with two frames in flight and a third filling, descriptors
-                ahead of their samples, a presented word held by backpressure
+                ahead of their samples, a presented word held by backpressure,
+                on frames that the model runs to the outer limit
 ``reset``       Reset in mid-traffic, then an APB access and a stream transfer
                 offered in the first cycle after reset
 ``short``       Frames shorter than two windows, partial and odd last windows
@@ -264,7 +267,8 @@ Test            Case
 ``throughput``  Throughput code at 4 by 2 iterations with no early stop, samples
                 every 3.2 cycles, pass cycles and latency measured
 ``stops``       Frames that stop at LDPC iterations 3 and 4, in the first pass and
-                a later one, below and at the iteration limit
+                a later one, below and at the iteration limit, and frames that
+                stop with one iteration a pass, in a middle and in the last pass
 ``random``      Random mix on fixed seeds, described below
 ==============  ==================================================================
 
@@ -368,10 +372,63 @@ an offered sample and the block took at least one of those samples in that
 cycle. ``tb-pilot-vl`` runs ``pilot_mixed`` in Verilator in the build folder
 of ``tb-smoke-vl``.
 
+The exchange code tests count, in the model, the values that each frame
+writes into the exchange. They run in the simulator on both builds. Only
+``xcode_saturated`` is built into the Verilator image, because every test adds
+to the one coroutine that Verilator compiles for the testbench, so the other
+five are not part of ``make coverage``.
+
+===================  ==================================================================
+Test                 Case
+===================  ==================================================================
+``xcode_saturated``  Frames at 6 dB and one LDPC iteration a pass, and inputs at the
+                     rails at noise scale 255, with values at +/-31 written by the
+                     equalizer and by the decoder
+``xcode_ties``       Values on every tie between two levels of both tables, written
+                     by the equalizer and by the decoder
+``xcode_windows``    Frames of one window, two full windows, two windows with a
+                     partial last one and four windows an engine, three or more
+                     outer passes each, contexts alternating between the sizes
+``xcode_cancel``     Strong extra taps over one window, two full windows and three
+                     and four windows an engine, four or more outer passes each
+``xcode_pilot``      Mode 3 on the tau 0.5 sets with no extra taps in the profiles,
+                     four or more outer passes each
+``xcode_abort``      Abort with frames in both contexts after coded passes, and of two
+                     cancelling frames with a third filling, each followed by frames
+                     decoded in the same contexts
+===================  ==================================================================
+
+Before each frame the testbench clears the model's counts
+(``srg_dpi_xc_clear``), and after the frame's expectation it reads the values
+at +/-31, the values on each tie and the codes written, for the equalizer's
+writes (table E) and the decoder's (table D). The log gives these for every
+frame. The two-window sets use ``c512_z128``, whose 256 symbols give each
+engine one full window. A test fails when its frames do not show what their
+sets were picked for: a tie that the build's tables (``SRG_LAMBDA_E`` and
+``SRG_LAMBDA_D``) allow but that no write reached, a tie counted between two
+levels whose sum is odd, no value at +/-31 or the top level written with one
+sign only, too few outer passes, a missing window shape, or a negative zero
+code in the model. ``xcode_pilot`` also fails unless every frame has nonzero
+estimated extra taps and some frame decodes otherwise in mode 2. The sets
+were picked with ``dv/tests/cases/find_xcode.py``, whose searches the README
+of that folder gives. ``tb-xcode-vl`` runs ``xcode_saturated`` in Verilator
+in the build folder of ``tb-smoke-vl``.
+
 The frames of ``stops`` were chosen with ``dv/tests/cases/find_stops.py``,
 which decodes the frame builder's frames with the model's command line. Each
 build has its own seeds, named in ``dv/tb/tests.mk``, and the test fails if
-the model no longer stops a frame where intended.
+the model no longer stops a frame where intended. The model stores every
+exchanged LLR as a code, so any frame, even one that stops in its first
+pass, can decode differently when the code tables change. Every test that
+needs a behaviour of its frames checks it against the model: ``stops`` the
+pass and iteration of each stop, ``early`` a clean frame that converges on
+its first pass behind a noisy one that never converges, ``abort`` frames that
+run every outer pass, the throughput tests frames that never stop early,
+the cancellation tests three or more outer passes, and the estimation tests
+the settings that must change an outcome. ``make test-picks`` decodes all
+of these frames with the model alone, as described in the guide of
+``dv/tests/cases``, and ``dv/tests/cases/pick_frames.py --search`` picks a
+set again.
 
 ``random`` runs in the simulator on seeds 11, 12 and 13 (``tb-random-11`` and
 so on) and on the reduced build with seed 11, in Verilator on the reduced
