@@ -94,12 +94,12 @@ $(foreach test,$(DEC_RVL_TESTS),$(eval $(call cov_test,dec-reduced-$(test)-vl,de
 # cancellation points are bound into srg_eq and srg_cancel.
 COV_CANCEL_COVER := dv/coverage/srg_cover.sv
 
-COV_EQ_MODEL_OBJ := $(COV_DIR)/eq_model/srg_model_eq.o
+COV_EQ_MODEL_OBJ := $(COV_DIR)/eq_model/srg_model_eq.o $(COV_DIR)/eq_model/srg_model_xcode.o
 COV_EQ_CFILES    := dv/unit/eq/eq_dpi.c $(COV_EQ_MODEL_OBJ)
 
-$(COV_EQ_MODEL_OBJ): dv/model/srg_model_eq.c dv/model/srg_model.h
+$(COV_DIR)/eq_model/%.o: dv/model/%.c dv/model/srg_model.h
 	mkdir -p $(@D)
-	$(CC) -std=c99 -O2 -c dv/model/srg_model_eq.c -o $@
+	$(CC) -std=c99 -O2 -c $< -o $@
 
 $(eval $(call cov_config,eq,$(EQ_TB_FILES) $(COV_CANCEL_COVER),$(COV_EQ_CFILES),tb_srg_eq,,$(COV_UNIT_JOBS),$(COV_EQ_MODEL_OBJ)))
 $(eval $(call cov_config,eq_reduced,$(EQ_REDUCED) $(EQ_TB_FILES) $(COV_CANCEL_COVER),$(COV_EQ_CFILES),tb_srg_eq,,$(COV_UNIT_JOBS),$(COV_EQ_MODEL_OBJ)))
