@@ -1040,16 +1040,45 @@ are new or changed since release 1.1, in ``srg_pilot``, ``srg_preamble`` and
 ``srg_regs``, with ``pilot-full-sim``, ``flow-preamble`` and ``regs-sim`` as
 their catching tests.
 
-Of the 52 rows, 49 are killed, 2 are proved equivalent (ties in a minimum
-select) and 1 is waived with its reason in the table. Every row of the two
-later draws is killed by the catching tests that ``dv/mutants/catching.txt``
-names.
+A fourth draw (``--since 67e02b8``) added 12 rows on the lines that are
+new or changed since release 1.2, for the exchange codes. Those lines hold
+only one control statement, the threshold count of ``srg_xc_coder``, because
+most of the changed lines select bits, and the operators skip index ranges.
+The draw was therefore run with ``--add 22``, which asks for 11 rows of each
+kind and gave the one control row and 11 data rows. Five rows lie in
+``srg_xc_coder`` and ``srg_xc_expander``, whose catching test is
+``xcode-full-sim``, and seven in the two functions of ``srg_cancel`` that
+fill its table of soft levels at elaboration, caught by
+``cancel-full-sim``.
+
+Of the 64 rows, 58 are killed, 5 are proved equivalent and 1 is waived with
+its reason in the table. Two of the equivalent rows are ties in a minimum
+select (m020 and m027). The other three change what ``srg_cancel`` does with
+a magnitude that no entry of ``SRG_LAMBDA_D`` holds, or the clear of the
+level table that its fill then overwrites:
+
+=====  ===============================================================
+Row    Fault that cannot reach the ports
+=====  ===============================================================
+m038   Digits of soft level 1 (T = 4), which only a magnitude of 1 gives
+m057   Soft level of magnitude 3
+m061   Clear of ``index_levels`` before every field is written
+=====  ===============================================================
+
+m038 was killed before the exchange codes, when every LLR value reached the
+level table. The proofs of these three rows read ``srg_defs.vh`` of the tree
+under test, so they run again on the tables that the accuracy run fixes. A
+row whose entry a new table reaches then survives and needs a test. Every
+row of the three later draws other than m038, m057 and m061 is killed by the
+catching tests that ``dv/mutants/catching.txt`` names.
 
 The runner takes as many jobs as the machine has cores. You can set
 ``MUTANT_JOBS`` to run fewer, and ``MUTANT_WALL`` to change the limit of one
-build or test (300 s). With ``MUTANT_JOBS=3`` on a shared 8-core machine,
-``make mutants`` took 500 s, of which about 65 s is the build and test of the
-unchanged tree, which runs one step at a time before the rows.
+build or test (300 s). With ``MUTANT_JOBS=2`` on a shared 8-core machine with
+a load average of about 20, ``make mutants`` took 1,071 s, including the
+build and test of the unchanged tree, which runs one step at a time before
+the rows. The figures above come from that run. No row ended in a time-out
+or a build error.
 
 Coverage
 --------
@@ -1078,30 +1107,33 @@ The last run of ``make coverage`` on this tree gave the figures below.
 ==========================  ===============================================
 Figure                      ``make coverage``
 ==========================  ===============================================
-Lines                       2,012 of 2,012 (100.0 %)
-Branches                    846 of 846 (100.0 %)
-Excluded                    81 lines and 22 branch points, in 7 entries
-Cover points                40 of 41 hit, ``cov_est_hold_fill`` listed as a
-                            known issue
-Runs                        58 runs of 15 testbench builds, all passed
-Wall time                   800 s with ``COV_JOBS=3 COV_TB_JOBS=1``
+Lines                       2,007 of 2,007 (100.0 %)
+Branches                    844 of 844 (100.0 %)
+Excluded                    98 lines and 30 branch points, in 9 entries
+Cover points                106 of 107 hit, ``cov_est_hold_fill`` listed as
+                            a known issue
+Runs                        61 runs of 17 testbench builds, all passed
+Wall time                   2,652 s with ``COV_JOBS=2 COV_TB_JOBS=1``
 ==========================  ===============================================
 
-The specification's threshold is 90 % of lines and of branches. The wall
-time was measured from an empty ``build/coverage`` on a shared 8-core
-machine with a load average of about 11. The default
+The specification's threshold is 90 % of lines and of branches. Every one
+of the 66 exchange code points (``cov_xcode_*``) was hit. The wall time was
+measured on a shared 8-core machine with a load average of about 20 to 25,
+and not from an empty ``build/coverage``: eleven unit builds whose files had
+not changed were taken from an earlier run. The default
 ``COV_JOBS=5 COV_TB_JOBS=2`` takes up to six cores and was not timed. The
-build of the top-level testbench (429 s on one core) is the longest step,
+build of the top-level testbench (1,037 s on one core) is the longest step,
 and every top-level run waits for it. Nearly all of it is the compile of the
 testbench's coroutine, which Verilator writes as one function in a file of
-about 361,000 lines, so more jobs do not shorten it. The unit runs are asked
+about 376,000 lines, so more jobs do not shorten it. The unit runs are asked
 for first, so they fill the other jobs while it builds, and the top-level
 runs then start with the highest watchdog limit first. The builds took
-1,122 s and the runs 1,149 s in all. ``build/coverage/cover_tests.txt``
+2,041 s and the runs 2,989 s in all. ``build/coverage/cover_tests.txt``
 lists the tests that hit each cover point, with their counts.
 
 The exclusions fall into three kinds: constant functions that run only at
-elaboration (``srg_bmu_pipe``, ``srg_llr``, ``srg_ram_1r1w``), the loop
+elaboration (``srg_bmu_pipe``, ``srg_cancel``, ``srg_llr``,
+``srg_ram_1r1w``), the loop
 bodies of the profile read pipeline in ``srg_ingress``, which exist only
 when ``SRG_PROF_RD_LAT`` is above 1, and the default arm of the LDPC
 scheduler's state decode.
@@ -1119,6 +1151,13 @@ cancellation tests with extra taps (``cancel_windows``, ``cancel_profiles``,
 ``L`` some of the context pairs come from the word itself, so a hit there
 can come from those pairs alone. The point also does not tell engine 0's
 backward stream from engine 1's.
+
+The arms of ``level_digits`` in ``srg_cancel`` for soft levels 1 and 3 count
+as hit, but only from the random start state of ``level_reg`` before its
+first clock edge (204 hits each). After that edge the register holds only
+levels of ``SRG_LAMBDA_D``, which gives neither level, so no frame reaches
+those arms. Mutant m038 on one of them is proved equivalent for the same
+reason.
 
 Accuracy
 --------
