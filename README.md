@@ -133,16 +133,16 @@ target in the last column.
 | Loss of the bit-exact model with a preamble of M = 2, against the floating-point model at M = 8, `t10240`, `ftn050_m3` | | 1.049 dB (95% interval 0.968 to 1.113), 100 frame errors at every bracketing point | `make accuracy-estimate` |
 | Loss of the bit-exact model with tap estimation (mode 3, M = 8) at FER 1e-2, `r05_8192`, `ftn050_m3` | at most 0.2 dB | 0.062 dB (95% interval 0.028 to 0.116), 100 frame errors at every bracketing point (bit-exact 5,190 and 10,350 frames at 4.10 and 4.20 dB, floating-point 8,220 and 14,460 frames at the same points) | `make accuracy-estimate` |
 | Loss of tap estimation against the profile's taps and loss at M = 2, `r05_8192`, `ftn050_m3` | | not measured, the two models were not run on this code | `make accuracy-estimate` |
-| SRAM at N = 16,384 | at most 1.5 Mbit | 1,472,192 bits | table below |
-| Line and branch coverage | at least 90% | 100% of 2,012 lines, 100% of 846 branches | `make coverage` |
-| Cover points | every point of the test plan | 40 of 41; `cov_est_hold_fill` cannot be reached and is listed in `dv/known_issues.txt` | `make coverage` |
-| Deliberate test bugs (mutants) | 30 drawn, at most 2 waived, later draws only add | 52 rows: 49 killed, 2 proved equivalent, 1 waived | `make mutants` |
+| SRAM at N = 16,384 | at most 1.5 Mbit | 1,439,424 bits (release 1.2: 1,472,192) | table below |
+| Line and branch coverage | at least 90% | 100% of 2,007 lines, 100% of 844 branches | `make coverage` |
+| Cover points | every point of the test plan | 106 of 107, every one of the 66 exchange code points included; `cov_est_hold_fill` cannot be reached and is listed in `dv/known_issues.txt` | `make coverage` |
+| Deliberate test bugs (mutants) | 30 drawn, at most 2 waived, later draws only add | 64 rows: 58 killed, 5 proved equivalent, 1 waived | `make mutants` |
 | Proofs | decided, depth stated | all tasks pass (methods in the verification guide) | `make formal` |
-| Synthesis, full size, slow corner | 320 MHz | +69.4 ps by the layout estimate, -27.1 ps worst slack before repair (two ends of the decoder read address, see Known issues) | `make synth` |
-| Cells, full size | least area | 344,947 cells (39,891 registers), 99,913 um2 with macros (release 1.1: 340,070 cells, 99,205 um2) | `make synth` |
-| Layout of the reduced build, WC and BC | no negative setup or hold slack, no router fault | setup +774.7 and +991.4 ps, hold +25.4 and +7.0 ps, 0 faults, every net routed, 1,427 hold cells | `make pnr-layout` |
+| Synthesis, full size, slow corner | 320 MHz | +19.2 ps by the layout estimate (decoder read address), -124.4 ps worst slack before repair (mask pins of the profile RAM, see Known issues) | `make synth` |
+| Cells, full size | least area | 340,898 cells (39,061 registers), 99,417 um2 with macros (release 1.2: 344,947 cells, 99,913 um2) | `make synth` |
+| Layout of the reduced build, WC and BC | no negative setup or hold slack, no router fault | setup +680.8 and +962.3 ps, hold +15.0 and +4.3 ps, 0 faults, every net routed, 536 hold cells | `make pnr-layout` |
 | Equivalence of the routed reduced build | proved equal to the RTL | equivalent: the synthesized netlist against the RTL, the routed netlist against the synthesized one | `make pnr-eq` |
-| Gate-level runs of the reduced build | one top-level test, known control outputs from x | `gls-smoke` passes, and every control output is known in all 4,195 cycles after reset. `gls-pilot_modes` passes, 16 frames of which 12 carry a preamble, with 60 estimate checks | `make gls-smoke`, `make gls-known`, `make gls-pilot_modes` |
+| Gate-level runs of the reduced build | one top-level test, known control outputs from x | `gls-smoke` passes, and every control output is known in all 4,195 cycles after reset. `gls-pilot_modes` (18 frames, 14 with a preamble, 62 estimate checks), `gls-reset`, `gls-short` and `gls-random` (64 frames) pass | `make gls-smoke`, `make gls-known`, `make gls-pilot_modes`, `make gls-reset`, `make gls-short`, `make gls-random` |
 
 The throughput case is the code `t10240` (N = 10,240, rate 0.8) at 4 outer
 by 2 inner iterations with no early stop. `doc/verification.rst` describes
@@ -160,17 +160,16 @@ Verilator counts line coverage by whole `always` blocks and gives
 continuous assigns no points, so the coverage figure overstates what was
 exercised.
 
-The worst full-size paths by the layout estimate of `make synth` are the
-energy table paths from the noise scale (`u_eq.u_bmu.sigma_reg[2]` to
-`energy_reg`, +69.4 ps, with three more bits within 0.1 ps), then the reset
-port paths `rst_n` to `irq` (+148.3 ps) and to `s_axis_desc_tready`
-(+345.3 ps). The new input path from `s_axis_sym_tdata` into the pilot
-accumulators has +457.2 ps. Before repair, two ends of the decoder's read
-address into the interleaver (`u_dec.u_sched.ld_active_reg` to
-`u_dec.u_ileave.dec_rd_addr_reg[8]` and `[17]`) miss by 27.1 and 25.0 ps.
-No RTL on that path changed in this release. The release 1.1 RTL,
-synthesized again by the same command, still gives +95.6 ps there, so the
-difference comes from how synthesis maps the same adders in the larger
+The worst full-size paths by the layout estimate of `make synth` are two
+ends of the decoder's read address into the interleaver
+(`u_dec.u_sched.ld_active_reg` to `u_dec.u_ileave.dec_rd_addr_reg[17]` and
+`[26]`, +19.2 and +20.1 ps), then the reset port path `rst_n` to
+`s_axis_desc_tready` (+49.6 ps). Before repair, 60 ends miss, all of them
+mask pins of the two profile RAM macros in `u_regs`, which one address
+register drives through two gates with 30 loads each and no buffer yet
+(-124.4 ps). No RTL on either path changed in this release. The release 1.2
+RTL, synthesized again by the same command, still gives its own figures
+(+69.4 ps, -27.1 ps), so the shift comes from how synthesis maps the changed
 design.
 
 Interference cancellation added a front end to each of the four equalizer
@@ -179,7 +178,12 @@ new RAM, and took full-size synthesis from 328,552 cells and 97,275 um2 in
 release 1.0 to 340,070 cells and 99,205 um2 in release 1.1. Tap estimation
 adds `srg_pilot`, the preamble counter, 36 snapshot bits a slot and the
 published registers, all in flip-flops, and takes it to 344,947 cells and
-99,913 um2 (+4,877 cells, +708 um2), macros included, all from `make synth`.
+99,913 um2 in release 1.2. The exchange codes take it to 340,898 cells and
+99,417 um2 (-4,049 cells, -497 um2), macros included, all from `make
+synth`. The exchange macros are the same, so the saving is in flip-flops
+(-241 um2) and other logic (-255 um2). `srg_bcjr_ctl` gives the most
+(-191 um2) and `srg_ldpc_dp`, with its 32 lane coders and expanders, grows
+by 117 um2 (a synthesis run with the units kept).
 
 ## Memory
 
@@ -213,6 +217,32 @@ and the 36 snapshot bits a slot of tap estimation, so neither cancellation
 nor tap estimation adds SRAM.
 
 ## Release notes
+
+### 1.3
+
+Release 1.3 adds compressed exchange storage, the third of the later
+features of the requirements. Everything below passes its tests, synthesis,
+layout, equivalence and gate-level runs (Measured results).
+
+- Exchange codes: every LLR that passes between the equalizer and the
+  decoder is stored as a 5-bit code, a sign over a 4-bit index into a
+  table of 16 magnitudes, one table for each direction (`doc/algorithm.rst`,
+  section Exchange codes). Values are coded where they are produced and
+  expanded where they are used, so every unit still computes with 6-bit
+  LLRs. The codes are always on, in both builds, and have no register.
+- The exchange contexts fall from 196,608 to 163,840 bits and the SRAM
+  total from 1,472,192 to 1,439,424 bits. A sub-bank word of 40 bits still
+  takes the same register-file macros as one of 48 bits, so the area saved
+  is in flip-flops: full-size synthesis falls from 344,947 to 340,898 cells
+  and from 99,913 to 99,417 um2 with macros.
+- A 3-bit index, which would have halved the exchange macros, cost about
+  0.07 dB on `r05_8192` in short runs of two pairs of tables, which left no
+  room under the 0.2 dB limit. The accuracy results record the candidates.
+- Results can differ from release 1.2 on any frame, a one-pass frame
+  included, because the decoder reads its channel LLRs through the codes.
+  The stimuli that tests picked for a behaviour were picked again where the
+  codes changed it, and each test now fails if its frames lose that
+  behaviour (`make test-picks`).
 
 ### 1.2
 
@@ -337,7 +367,7 @@ Other open items:
 | Latency outside the throughput case | Only the bound of `doc/interface.rst` is stated. At 8 by 4 iterations or for frames of a few windows the work exceeds 4.8 N. |
 | Proof sizes | The flow proof is at N = 64 with passes of at most 2 cycles, and its wait bound is proved at that size only. The hazard proof takes Z = 32 with up to 4 block columns, 3 layers and 7 entries, and reset only in the first cycle. No proof covers the cancellation hand-off. Bound checkers assert it in every simulation. |
 | Energy table | Ready 66 cycles after a pass starts, not within its budget of 64 (`make test-eq-full-sim`). The pass still meets 0.4 N. |
-| Timing margin | Full-size synthesis meets the layout estimate by 69.4 ps, on the energy table paths. Before repair two ends of the decoder's read address miss by up to 27.1 ps (TNS -52.1 ps), although no RTL on that path changed since release 1.1, where the same end had +95.6 ps (`make synth`). Synthesis of the larger design maps the path's 14 adders into slower cells. A register after the divide in the interleaver's address would remove the path but changes the read latency of the exchange contexts, and was not done. The energy table path before repair has read between +29 and +220 ps from run to run without any change to the equalizer. The layout of the reduced build meets setup with more than 770 ps. |
+| Timing margin | Full-size synthesis meets the layout estimate by 19.2 ps, on two ends of the decoder's read address into the interleaver (+69.4 ps on the energy table paths in release 1.2). Before repair, 60 mask pins of the two profile RAM macros miss by up to 124.4 ps (TNS -7,466.7 ps), because one address register drives them through two unbuffered gates. No RTL on either path changed in this release, and the release 1.2 RTL synthesized again by the same command still gives +69.4 and -27.1 ps, so the margin moves with how synthesis maps the design. A register after the divide in the interleaver's address would remove the read address path but changes the read latency of the exchange contexts, and was not done (`make synth`). The layout of the reduced build meets setup with more than 680 ps. |
 | Accuracy of cancellation on `r05_8192` | The loss passes, but the bit-exact gain of cancellation, 0.127 dB, has a 95% interval of -0.027 to 0.172 dB. The bit-exact model without extra taps has almost the same FER at 3.90 and 4.00 dB (1.15e-2 and 1.01e-2), so its crossing has a long lower tail. The floating-point gain, 0.089 dB (0.051 to 0.132), is above zero. More errors at those points would narrow the bit-exact gain (`make accuracy-cancel`, `dv/accuracy/results.rst`). An earlier run on `r05_2048` left its loss undecided (-0.008 dB, interval -0.242 to 0.206 dB), and `r05_8192` replaced that code. The run covers `ftn050_m3` only, not the `_m2` or tau 0.55 sets. |
 | Reported losses of tap estimation on `r05_8192` | The loss against the profile's taps (0.328 dB) and the loss at M = 2 (1.049 dB) were measured on `t10240` only. On `r05_8192` only the floating-point and bit-exact models with estimation ran (`make accuracy-estimate`). |
 | Cancellation with strong extra taps | In the model, hand-made extra taps as large as the main tap (for example -30+24j after `ftn080_m3`, 10 dB) left more unsatisfied checks with cancellation than without, in every frame tried. The gain is measured only on `ftn050_m3`, whose extra taps hold 1.9 % of the response energy. |
@@ -349,6 +379,10 @@ Other open items:
 | Equivalence of `srg_cancel` alone | The unit-by-unit check of the layout gave no answer for `srg_cancel` in 2,220 s. The whole synthesized netlist, `srg_cancel` included, is proved equal to the RTL with the synthesis stage files as hints (`syn/README.rst`). |
 | Mutant waiver | The one waived row (m019) is argued equivalent at the ports in its reason, without a proof. |
 | Area | Arrays of 4,096 bits or less stay in flip-flops by the wrapper rule, about 25,000 registers of them in the interleaver of the reduced build. The four branch-metric pipelines are about 40% of the cells. |
+| Exchange macros | A sub-bank word of 8 codes of 5 bits (40 bits) takes four `fakeregfile_128x64` macros a sub-bank, as the 48-bit word of release 1.2 did, so the codes save 32,768 SRAM bits but no macro area. Words of 32 bits or less would pack two to a macro word and save 16 of the 32 exchange macros (about 4,400 um2), but a 3-bit index cost about 0.07 dB on `r05_8192` in short runs, which leaves no room under the 0.2 dB limit (`dv/accuracy/results.rst`, Choice of the exchange tables). |
+| Hold margin of the reduced layout | Hold is met at BC by 4.3 ps (7.0 ps in release 1.2), at the write data of an alpha window macro, which asks for 50 ps of hold (`make pnr-layout`). |
+| Deliberate test bugs of the exchange codes | The draw skips bit selects, so most lines changed for the codes (the lane coders and expanders of `srg_ldpc_dp`, the gather and scatter of `srg_ileave`, the word registers of `srg_bcjr_ctl`) got no row. Of the 12 rows drawn, 7 are in the level functions of `srg_cancel`, which run at elaboration, and 2 of them are proved equivalent, m057 because no magnitude of `LAMBDA_D` reaches its level and m061 because the table fill overwrites its clear. An older row in the same function, m038, is now proved equivalent for the first reason. The top-level and unit tests compare every written code with the model. |
+| Exchange code tests in coverage | Five of the six top-level exchange code tests (`xcode_ties`, `xcode_windows`, `xcode_cancel`, `xcode_pilot`, `xcode_abort`) run only in the simulator, to keep the Verilator build of the testbench small, so `make coverage` does not count them. Every exchange code cover point is hit without them. |
 
 ## Repository
 
