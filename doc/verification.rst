@@ -28,6 +28,8 @@ File                   Contents
 ``srg_model_frame.c``  Outer loop, stop rule, status fields, information words
 ``srg_model_pilot.c``  Preamble symbols, tap estimate, estimate registers, taps
                        of each mode, frames with a preamble
+``srg_model_xcode.c``  Exchange codes: coder, expander, the two tables, 6-bit
+                       storage for the accuracy run, counts of coded writes
 ``srg_dpi.c``          Scalar DPI-C layer for the SystemVerilog testbenches
 ``srg_model_cli.c``    Command line, used by the accuracy run
 ``srg_frames.c``       Frame builder: encoder, interleaver, QPSK, pilot
@@ -177,7 +179,34 @@ checks, at both sizes and for M = 1, 2, 4 and 8:
   ``srg_dpi_frame_begin`` turns estimation off.
 
 The checksums of the extrinsic LLRs without cancellation are unchanged, so
-frames without a preamble give the release 1.1 results.
+a frame without a preamble decodes as the same frame with estimation left
+out of the model.
+
+The model stores every exchanged LLR as a code. ``srg_frame_decode_full``
+codes each extrinsic LLR of an equalizer pass with ``LAMBDA_E`` and each one
+of a decoder pass with ``LAMBDA_D`` (``srg_xc_store``), and the next reader
+takes the expanded values, so the rest of the model still computes with
+6-bit LLRs. ``srg_xc_set_full`` keeps the 6-bit values instead, and the
+command line's options ``--store-6bit`` and ``--tables`` serve the accuracy
+run. The model also counts, for each direction, the values on each tie, the
+values at +/-31 and each code written, which the top-level tests read
+through DPI and the command line prints with ``--counts``.
+
+``test-model`` checks the coding rule on every value from -31 to 31 against
+a second reading of the rule and against codes worked by hand for both
+tables of the specification (every tie, both limits, and -1, which keeps its
+sign with ``LAMBDA_E`` and is the all-zero code with ``LAMBDA_D``), the
+expansion of all 32 codes, other legal tables generated from the rule, and
+the refusal of illegal ones. No value gives a negative zero. Five noisy
+multi-pass frames decoded with 6-bit storage give checksums of their
+decisions and status that the release 1.2 model gave on the same frames, and
+with codes three of them decode differently. The coded frames reach every
+tie that the tables allow and saturate on both sides. The regression
+checksums of single equalizer passes above do not pass through the codes, so
+none of them changed with the codes. The unit test ``xcode`` (simulator and
+Verilator, both builds) runs every value through the RTL coder and every
+code through the RTL expander of both tables against the model, and checks
+that the tables of ``srg_defs.vh`` are the model's.
 
 ``test-model_frames`` builds clean frames with a preamble through the even
 taps ``48-6j``, ``10+4j``, ``-6+2j`` and ``4-2j`` and the extra taps above,
