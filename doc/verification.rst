@@ -198,9 +198,10 @@ tables of the specification (every tie, both limits, and -1, which keeps its
 sign with ``LAMBDA_E`` and is the all-zero code with ``LAMBDA_D``), the
 expansion of all 32 codes, other legal tables generated from the rule, and
 the refusal of illegal ones. No value gives a negative zero. Five noisy
-multi-pass frames decoded with 6-bit storage give checksums of their
-decisions and status that the release 1.2 model gave on the same frames, and
-with codes three of them decode differently. The coded frames reach every
+multi-pass frames decoded with 6-bit storage must give fixed checksums of
+their decisions and status, which the model sources of release 1.2 gave as
+well when the checksums were taken, and with codes three of them decode
+differently. The coded frames reach every
 tie that the tables allow and saturate on both sides. The regression
 checksums of single equalizer passes above do not pass through the codes, so
 none of them changed with the codes. The unit test ``xcode`` (simulator and
