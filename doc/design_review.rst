@@ -347,7 +347,8 @@ windows.
        of the bit-exact model on ``r05_8192`` with ``ftn080_m3`` left both
        pairs of 3-bit tables too far behind 6-bit storage for the interval
        to fit under 0.2 dB, so the 3-bit index was dropped and the index has
-       4 bits. Those short runs wrote no results.
+       4 bits. The accuracy results record those short runs
+       (``dv/accuracy/results.rst``, Choice of the exchange tables).
      - ``make accuracy``, ``make accuracy-cancel`` and
        ``make accuracy-estimate`` on ``t10240`` and ``r05_8192``, with the
        upper end of each interval, and the cost of compression against
@@ -361,9 +362,12 @@ windows.
        1.2 in place.
      - low
      - Any frame may decode differently from release 1.2. Every checksum of
-       the model is regenerated with its reason, and every stimulus picked
-       for a behaviour is picked again and checked to still show it.
-     - ``test-model`` with the regenerated checksums, ``test-picks``, which
+       the model is checked for whether the codes reach it, and every
+       stimulus picked for a behaviour is picked again and checked to still
+       show it.
+     - ``test-model``, whose checksums of single equalizer passes do not
+       pass through the codes and stand, and whose new checksums of whole
+       frames with 6-bit storage equal those of release 1.2, ``test-picks``, which
        decodes every frame picked for a top-level test with the model, and
        ``test-tb-early``, ``test-tb-stops``, ``test-tb-abort`` and
        ``test-tb-cancel_early``, which fail unless their frames show the
