@@ -122,16 +122,17 @@ target in the last column.
 | Throughput case with an M = 8 preamble (`ftn070_m3`, mode 3) | as above | one per 3.19992 cycles, equalizer pass 3,111, decoder passes 2,164, 2,746, 3,651, status within 27,636 (2.70 N) | `make test-tb-pilot_throughput` |
 | Input rate at N = 16,384, 4 by 2 iterations, 12 frames | one sample per 3.2 cycles | one per 3.199997 cycles after the first four frames, with the input stalled 5,520 cycles in every second frame (see Known issues) | `make test-tb-throughput-n16384` |
 | Decoder busy share at N = 16,384 | | 96.1 % after the first four frames | `make test-tb-throughput-n16384` |
-| Loss of the bit-exact model at FER 1e-2, `t10240`, `ftn080_m3` | at most 0.2 dB | 0.045 dB (95% interval 0.031 to 0.058) | `make accuracy` |
-| Loss of the bit-exact model at FER 1e-2, `r05_8192`, `ftn080_m3` | at most 0.2 dB | 0.087 dB (95% interval 0.043 to 0.151) | `make accuracy` |
-| Loss of the bit-exact model with cancellation at FER 1e-2, `t10240`, `ftn050_m3` | at most 0.2 dB | -0.033 dB (95% interval -0.050 to -0.019), 100 frame errors at every bracketing point | `make accuracy-cancel` |
+| Loss of the bit-exact model at FER 1e-2, `t10240`, `ftn080_m3` | at most 0.2 dB | 0.052 dB (95% interval 0.038 to 0.068) | `make accuracy` |
+| Loss of the bit-exact model at FER 1e-2, `r05_8192`, `ftn080_m3` | at most 0.2 dB | 0.095 dB (95% interval 0.053 to 0.157) | `make accuracy` |
+| Cost of the exchange codes at FER 1e-2, `ftn080_m3`, against the same bit-exact model with 6-bit storage on the same frames | | `t10240` 0.007 dB (95% interval -0.005 to 0.022), `r05_8192` 0.008 dB (-0.039 to 0.052) | `make accuracy` |
+| Loss of the bit-exact model with cancellation at FER 1e-2, `t10240`, `ftn050_m3` | at most 0.2 dB | -0.043 dB (95% interval -0.059 to -0.031), 100 frame errors at every bracketing point | `make accuracy-cancel` |
 | Gain of cancellation at FER 1e-2, `t10240`, `ftn050_m3`, same frames without the extra taps | | 0.089 dB (95% interval 0.070 to 0.103), 100 frame errors at every bracketing point | `make accuracy-cancel` |
-| Loss of the bit-exact model with cancellation at FER 1e-2, `r05_8192`, `ftn050_m3` | at most 0.2 dB | 0.078 dB (95% interval 0.040 to 0.115), 100 frame errors at every bracketing point, 97,140 frames in all | `make accuracy-cancel` |
+| Loss of the bit-exact model with cancellation at FER 1e-2, `r05_8192`, `ftn050_m3` | at most 0.2 dB | 0.083 dB (95% interval 0.039 to 0.138), 100 frame errors at every bracketing point | `make accuracy-cancel` |
 | Gain of cancellation at FER 1e-2, `r05_8192`, `ftn050_m3`, same frames without the extra taps | | bit-exact 0.127 dB (95% interval -0.027 to 0.172), floating-point 0.089 dB (0.051 to 0.132), 100 frame errors at every bracketing point | `make accuracy-cancel` |
-| Loss of the bit-exact model with tap estimation (mode 3, M = 8) at FER 1e-2, `t10240`, `ftn050_m3` | at most 0.2 dB | -0.009 dB (95% interval -0.028 to 0.005), 100 frame errors at every bracketing point (bit-exact 7,320 and 14,760 frames at 5.10 and 5.13 dB, floating-point 7,440 and 11,160 frames at the same points) | `make accuracy-estimate` |
+| Loss of the bit-exact model with tap estimation (mode 3, M = 8) at FER 1e-2, `t10240`, `ftn050_m3` | at most 0.2 dB | -0.017 dB (95% interval -0.042 to -0.004), 100 frame errors at every bracketing point (bit-exact 9,150 and 16,710 frames at 5.10 and 5.13 dB, floating-point 7,440 and 11,160 frames at the same points) | `make accuracy-estimate` |
 | Loss of tap estimation against the profile's taps, bit-exact, `t10240`, `ftn050_m3`, same frames | | 0.328 dB (95% interval 0.318 to 0.339), 100 frame errors at every bracketing point | `make accuracy-estimate` |
 | Loss of the bit-exact model with a preamble of M = 2, against the floating-point model at M = 8, `t10240`, `ftn050_m3` | | 1.049 dB (95% interval 0.968 to 1.113), 100 frame errors at every bracketing point | `make accuracy-estimate` |
-| Loss of the bit-exact model with tap estimation (mode 3, M = 8) at FER 1e-2, `r05_8192`, `ftn050_m3` | at most 0.2 dB | 0.062 dB (95% interval 0.028 to 0.116), 100 frame errors at every bracketing point (bit-exact 5,190 and 10,350 frames at 4.10 and 4.20 dB, floating-point 8,220 and 14,460 frames at the same points) | `make accuracy-estimate` |
+| Loss of the bit-exact model with tap estimation (mode 3, M = 8) at FER 1e-2, `r05_8192`, `ftn050_m3` | at most 0.2 dB | 0.056 dB (95% interval 0.026 to 0.103), 100 frame errors at every bracketing point (bit-exact 4,800 and 10,770 frames at 4.10 and 4.20 dB, floating-point 8,220 and 14,460 frames at the same points) | `make accuracy-estimate` |
 | Loss of tap estimation against the profile's taps and loss at M = 2, `r05_8192`, `ftn050_m3` | | not measured, the two models were not run on this code | `make accuracy-estimate` |
 | SRAM at N = 16,384 | at most 1.5 Mbit | 1,439,424 bits (release 1.2: 1,472,192) | table below |
 | Line and branch coverage | at least 90% | 100% of 2,007 lines, 100% of 844 branches | `make coverage` |
@@ -151,11 +152,11 @@ accuracy run compares the bit-exact model with the floating-point model on
 the same frames, with at least 100 frame errors at each of the two points
 that bracket FER 1e-2 in each model (`dv/accuracy/results.rst`). Every
 loss above passes by the rule of `doc/verification.rst`, which takes the
-upper end of its 95% interval. The
-two accuracy rows on `ftn080_m3` come from the run of release 1.0. Frames
-without extra taps take no cancellation, so the model decodes them exactly as
-with cancellation left out (`make test-model` compares such frames with
-checksums of the model without the cancellation step).
+upper end of its 95% interval. The bit-exact model of every row stores the
+exchanged LLRs as codes, as the block does, and was run again for this
+release. The floating-point model has not changed, so its points are carried
+from the earlier runs, and `make accuracy` decodes one of them again to check
+that it reproduces.
 Verilator counts line coverage by whole `always` blocks and gives
 continuous assigns no points, so the coverage figure overstates what was
 exercised.
