@@ -237,11 +237,12 @@ layout, equivalence and gate-level runs (Measured results).
   is in flip-flops: full-size synthesis falls from 344,947 to 340,898 cells
   and from 99,913 to 99,417 um2 with macros.
 - Accuracy: every row with a limit was measured again with the codes and
-  passes at the upper end of its 95% interval. The bit-exact model loses
-  0.052 dB on `t10240` and 0.095 dB (upper end 0.157 dB) on `r05_8192` with
-  `ftn080_m3`, 0.043 dB less than the floating-point model and 0.083 dB
-  (upper end 0.138 dB) with cancellation, and 0.017 dB less and 0.056 dB
-  (upper end 0.103 dB) with tap estimation. Against 6-bit storage on the
+  passes at the upper end of its 95% interval. With `ftn080_m3` the
+  bit-exact model loses 0.052 dB on `t10240` and 0.095 dB (upper end
+  0.157 dB) on `r05_8192`. With cancellation it crosses FER 1e-2 0.043 dB
+  ahead of the floating-point model on `t10240` and loses 0.083 dB (upper
+  end 0.138 dB) on `r05_8192`, and with tap estimation it crosses 0.017 dB
+  ahead and loses 0.056 dB (upper end 0.103 dB). Against 6-bit storage on the
   same frames the codes cost 0.007 dB on `t10240` and 0.008 dB on
   `r05_8192` (`make accuracy`).
 - A 3-bit index, which would have halved the exchange macros, cost about
