@@ -28,6 +28,8 @@ File                   Contents
 ``srg_model_frame.c``  Outer loop, stop rule, status fields, information words
 ``srg_model_pilot.c``  Preamble symbols, tap estimate, estimate registers, taps
                        of each mode, frames with a preamble
+``srg_model_xcode.c``  Exchange codes: coder, expander, the two tables, 6-bit
+                       storage for the accuracy run, counts of coded writes
 ``srg_dpi.c``          Scalar DPI-C layer for the SystemVerilog testbenches
 ``srg_model_cli.c``    Command line, used by the accuracy run
 ``srg_frames.c``       Frame builder: encoder, interleaver, QPSK, pilot
@@ -177,7 +179,35 @@ checks, at both sizes and for M = 1, 2, 4 and 8:
   ``srg_dpi_frame_begin`` turns estimation off.
 
 The checksums of the extrinsic LLRs without cancellation are unchanged, so
-frames without a preamble give the release 1.1 results.
+a frame without a preamble decodes as the same frame with estimation left
+out of the model.
+
+The model stores every exchanged LLR as a code. ``srg_frame_decode_full``
+codes each extrinsic LLR of an equalizer pass with ``LAMBDA_E`` and each one
+of a decoder pass with ``LAMBDA_D`` (``srg_xc_store``), and the next reader
+takes the expanded values, so the rest of the model still computes with
+6-bit LLRs. ``srg_xc_set_full`` keeps the 6-bit values instead, and the
+command line's options ``--store-6bit`` and ``--tables`` serve the accuracy
+run. The model also counts, for each direction, the values on each tie, the
+values at +/-31 and each code written, which the top-level tests read
+through DPI and the command line prints with ``--counts``.
+
+``test-model`` checks the coding rule on every value from -31 to 31 against
+a second reading of the rule and against codes worked by hand for both
+tables of the specification (every tie, both limits, and -1, which keeps its
+sign with ``LAMBDA_E`` and is the all-zero code with ``LAMBDA_D``), the
+expansion of all 32 codes, other legal tables generated from the rule, and
+the refusal of illegal ones. No value gives a negative zero. Five noisy
+multi-pass frames decoded with 6-bit storage must give fixed checksums of
+their decisions and status, which the model sources of release 1.2 gave as
+well when the checksums were taken, and with codes three of them decode
+differently. The coded frames reach every
+tie that the tables allow and saturate on both sides. The regression
+checksums of single equalizer passes above do not pass through the codes, so
+none of them changed with the codes. The unit test ``xcode`` (simulator and
+Verilator, both builds) runs every value through the RTL coder and every
+code through the RTL expander of both tables against the model, and checks
+that the tables of ``srg_defs.vh`` are the model's.
 
 ``test-model_frames`` builds clean frames with a preamble through the even
 taps ``48-6j``, ``10+4j``, ``-6+2j`` and ``4-2j`` and the extra taps above,
@@ -211,6 +241,8 @@ Tests                   What they check
 ======================  =================================================================
 ``model*``, ``frames``  Reference model, frame builder, generated codes and illegal
                         profiles
+``picks``               Frames picked for a behaviour of the top-level tests still
+                        show it in the model
 ``unit_ram_*``          RAM wrappers against a behavioural array, both simulators
 ``regs-*``              Register map, access types, W1C, counters, interrupts, profile
                         checks against the model's mask for every case profile, and the
@@ -253,7 +285,8 @@ Test            Case
 ``profiles``    Code and ISI profiles changed while a frame in flight uses one,
                 every illegal profile refused, writes to a valid profile refused
 ``abort``       Abort with two frames in flight and a third filling, descriptors
-                ahead of their samples, a presented word held by backpressure
+                ahead of their samples, a presented word held by backpressure,
+                on frames that the model runs to the outer limit
 ``reset``       Reset in mid-traffic, then an APB access and a stream transfer
                 offered in the first cycle after reset
 ``short``       Frames shorter than two windows, partial and odd last windows
@@ -264,7 +297,8 @@ Test            Case
 ``throughput``  Throughput code at 4 by 2 iterations with no early stop, samples
                 every 3.2 cycles, pass cycles and latency measured
 ``stops``       Frames that stop at LDPC iterations 3 and 4, in the first pass and
-                a later one, below and at the iteration limit
+                a later one, below and at the iteration limit, and frames that
+                stop with one iteration a pass, in a middle and in the last pass
 ``random``      Random mix on fixed seeds, described below
 ==============  ==================================================================
 
@@ -368,10 +402,63 @@ an offered sample and the block took at least one of those samples in that
 cycle. ``tb-pilot-vl`` runs ``pilot_mixed`` in Verilator in the build folder
 of ``tb-smoke-vl``.
 
+The exchange code tests count, in the model, the values that each frame
+writes into the exchange. They run in the simulator on both builds. Only
+``xcode_saturated`` is built into the Verilator image, because every test adds
+to the one coroutine that Verilator compiles for the testbench, so the other
+five are not part of ``make coverage``.
+
+===================  ==================================================================
+Test                 Case
+===================  ==================================================================
+``xcode_saturated``  Frames at 6 dB and one LDPC iteration a pass, and inputs at the
+                     rails at noise scale 255, with values at +/-31 written by the
+                     equalizer and by the decoder
+``xcode_ties``       Values on every tie between two levels of both tables, written
+                     by the equalizer and by the decoder
+``xcode_windows``    Frames of one window, two full windows, two windows with a
+                     partial last one and four windows an engine, three or more
+                     outer passes each, contexts alternating between the sizes
+``xcode_cancel``     Strong extra taps over one window, two full windows and three
+                     and four windows an engine, four or more outer passes each
+``xcode_pilot``      Mode 3 on the tau 0.5 sets with no extra taps in the profiles,
+                     four or more outer passes each
+``xcode_abort``      Abort with frames in both contexts after coded passes, and of two
+                     cancelling frames with a third filling, each followed by frames
+                     decoded in the same contexts
+===================  ==================================================================
+
+Before each frame the testbench clears the model's counts
+(``srg_dpi_xc_clear``), and after the frame's expectation it reads the values
+at +/-31, the values on each tie and the codes written, for the equalizer's
+writes (table E) and the decoder's (table D). The log gives these for every
+frame. The two-window sets use ``c512_z128``, whose 256 symbols give each
+engine one full window. A test fails when its frames do not show what their
+sets were picked for: a tie that the build's tables (``SRG_LAMBDA_E`` and
+``SRG_LAMBDA_D``) allow but that no write reached, a tie counted between two
+levels whose sum is odd, no value at +/-31 or the top level written with one
+sign only, too few outer passes, a missing window shape, or a negative zero
+code in the model. ``xcode_pilot`` also fails unless every frame has nonzero
+estimated extra taps and some frame decodes otherwise in mode 2. The sets
+were picked with ``dv/tests/cases/find_xcode.py``, whose searches the README
+of that folder gives. ``tb-xcode-vl`` runs ``xcode_saturated`` in Verilator
+in the build folder of ``tb-smoke-vl``.
+
 The frames of ``stops`` were chosen with ``dv/tests/cases/find_stops.py``,
 which decodes the frame builder's frames with the model's command line. Each
 build has its own seeds, named in ``dv/tb/tests.mk``, and the test fails if
-the model no longer stops a frame where intended.
+the model no longer stops a frame where intended. The model stores every
+exchanged LLR as a code, so any frame, even one that stops in its first
+pass, can decode differently when the code tables change. Every test that
+needs a behaviour of its frames checks it against the model: ``stops`` the
+pass and iteration of each stop, ``early`` a clean frame that converges on
+its first pass behind a noisy one that never converges, ``abort`` frames that
+run every outer pass, the throughput tests frames that never stop early,
+the cancellation tests three or more outer passes, and the estimation tests
+the settings that must change an outcome. ``make test-picks`` decodes all
+of these frames with the model alone, as described in the guide of
+``dv/tests/cases``, and ``dv/tests/cases/pick_frames.py --search`` picks a
+set again.
 
 ``random`` runs in the simulator on seeds 11, 12 and 13 (``tb-random-11`` and
 so on) and on the reduced build with seed 11, in Verilator on the reduced
@@ -709,6 +796,53 @@ two cycles after ``pilot_last``, and the fill of the same frame comes at
 least 32 data samples later. ``cov_est_hold_fill`` is therefore listed in
 ``dv/known_issues.txt``, and the fill arm of the hold runs in no simulation.
 
+Exchange codes
+--------------
+
+The exchange contexts hold codes, so ``ileave-*`` writes and reads random
+codes on both ports, never a negative zero. ``dec-*`` writes the channel
+codes of each pass through the equalizer port. The model's
+``srg_xc_code(SRG_XC_FROM_EQ, v)`` makes them from the channel values, and
+``srg_dec_pass`` runs on their expansions, as the lanes read them. The test
+then reads every code back and compares it with
+``srg_xc_code(SRG_XC_FROM_DEC, e)`` of the model's extrinsic value ``e``.
+
+``srg_xcode_chk`` (``dv/checkers/srg_xcode_chk.sv``) is bound into
+``srg_ileave``. At the write port of each of the eight sub-banks it asserts
+that no code of a written word is a negative zero (sign set, index zero),
+with one assertion for each side (``a_eq_no_negative_zero``,
+``a_dec_no_negative_zero``). It runs in the interleaver, decoder and
+top-level tests. A copy of the interleaver testbench that writes negative
+zeros, a deliberate test bug, fails on both assertions.
+
+The cover points of the exchange codes are declared for each side. ``SIDE``
+is ``dec`` for the 32 lane coders of ``srg_ldpc_dp`` (8 in the reduced
+build), counted in the cycle of the exchange write, and ``eq`` for the
+coders ``u_code_i`` and ``u_code_q`` of each ``srg_llr``, counted in the
+cycle in which they code a valid step. That cycle comes one before
+``m_valid``, because the codes are registered before the output.
+
+=================================  ==================================================
+Cover point                        Case
+=================================  ==================================================
+``cov_xcode_SIDE_code_zero``       Code 0 written
+``cov_xcode_SIDE_code_pQ``         Code +Q written, for every index Q from 1 to
+                                   ``SRG_XCODE_LEVELS - 1``
+``cov_xcode_SIDE_code_nQ``         Code -Q written, for the same indices
+``cov_xcode_SIDE_tie``             A coder input whose magnitude lies exactly
+                                   halfway between two neighbouring magnitudes of
+                                   the side's table
+``cov_xcode_SIDE_saturated``       A coder input of magnitude 31
+=================================  ==================================================
+
+With 4-bit indices this gives 33 points for each side. Only the indices of
+the build's code width are declared, so a 3-bit index would leave out the
+points for 8 to 15. A tie needs an even sum of two neighbouring magnitudes,
+which the tables of ``srg_defs.vh`` give at 8, 10, 12, 14, 23 and 28 for
+``SRG_LAMBDA_E`` and at every odd magnitude from 1 to 27 for
+``SRG_LAMBDA_D``. The decoder points are also counted in the decoder unit
+runs of ``make coverage``.
+
 Measurements
 ------------
 
@@ -936,16 +1070,45 @@ are new or changed since release 1.1, in ``srg_pilot``, ``srg_preamble`` and
 ``srg_regs``, with ``pilot-full-sim``, ``flow-preamble`` and ``regs-sim`` as
 their catching tests.
 
-Of the 52 rows, 49 are killed, 2 are proved equivalent (ties in a minimum
-select) and 1 is waived with its reason in the table. Every row of the two
-later draws is killed by the catching tests that ``dv/mutants/catching.txt``
-names.
+A fourth draw (``--since 67e02b8``) added 12 rows on the lines that are
+new or changed since release 1.2, for the exchange codes. Those lines hold
+only one control statement, the threshold count of ``srg_xc_coder``, because
+most of the changed lines select bits, and the operators skip index ranges.
+The draw was therefore run with ``--add 22``, which asks for 11 rows of each
+kind and gave the one control row and 11 data rows. Five rows lie in
+``srg_xc_coder`` and ``srg_xc_expander``, whose catching test is
+``xcode-full-sim``, and seven in the two functions of ``srg_cancel`` that
+fill its table of soft levels at elaboration, caught by
+``cancel-full-sim``.
+
+Of the 64 rows, 58 are killed, 5 are proved equivalent and 1 is waived with
+its reason in the table. Two of the equivalent rows are ties in a minimum
+select (m020 and m027). The other three change what ``srg_cancel`` does with
+a magnitude that no entry of ``SRG_LAMBDA_D`` holds, or the clear of the
+level table that its fill then overwrites:
+
+=====  ===============================================================
+Row    Fault that cannot reach the ports
+=====  ===============================================================
+m038   Digits of soft level 1 (T = 4), which only a magnitude of 1 gives
+m057   Soft level of magnitude 3
+m061   Clear of ``index_levels`` before every field is written
+=====  ===============================================================
+
+m038 was killed before the exchange codes, when every LLR value reached the
+level table. The proofs of these three rows read ``srg_defs.vh`` of the tree
+under test, so they run again on the tables that the accuracy run fixes. A
+row whose entry a new table reaches then survives and needs a test. Every
+row of the three later draws other than m038, m057 and m061 is killed by the
+catching tests that ``dv/mutants/catching.txt`` names.
 
 The runner takes as many jobs as the machine has cores. You can set
 ``MUTANT_JOBS`` to run fewer, and ``MUTANT_WALL`` to change the limit of one
-build or test (300 s). With ``MUTANT_JOBS=3`` on a shared 8-core machine,
-``make mutants`` took 500 s, of which about 65 s is the build and test of the
-unchanged tree, which runs one step at a time before the rows.
+build or test (300 s). With ``MUTANT_JOBS=2`` on a shared 8-core machine with
+a load average of about 20, ``make mutants`` took 1,071 s, including the
+build and test of the unchanged tree, which runs one step at a time before
+the rows. The figures above come from that run. No row ended in a time-out
+or a build error.
 
 Coverage
 --------
@@ -974,30 +1137,33 @@ The last run of ``make coverage`` on this tree gave the figures below.
 ==========================  ===============================================
 Figure                      ``make coverage``
 ==========================  ===============================================
-Lines                       2,012 of 2,012 (100.0 %)
-Branches                    846 of 846 (100.0 %)
-Excluded                    81 lines and 22 branch points, in 7 entries
-Cover points                40 of 41 hit, ``cov_est_hold_fill`` listed as a
-                            known issue
-Runs                        58 runs of 15 testbench builds, all passed
-Wall time                   800 s with ``COV_JOBS=3 COV_TB_JOBS=1``
+Lines                       2,007 of 2,007 (100.0 %)
+Branches                    844 of 844 (100.0 %)
+Excluded                    98 lines and 30 branch points, in 9 entries
+Cover points                106 of 107 hit, ``cov_est_hold_fill`` listed as
+                            a known issue
+Runs                        61 runs of 17 testbench builds, all passed
+Wall time                   2,652 s with ``COV_JOBS=2 COV_TB_JOBS=1``
 ==========================  ===============================================
 
-The specification's threshold is 90 % of lines and of branches. The wall
-time was measured from an empty ``build/coverage`` on a shared 8-core
-machine with a load average of about 11. The default
+The specification's threshold is 90 % of lines and of branches. Every one
+of the 66 exchange code points (``cov_xcode_*``) was hit. The wall time was
+measured on a shared 8-core machine with a load average of about 20 to 25,
+and not from an empty ``build/coverage``: eleven unit builds whose files had
+not changed were taken from an earlier run. The default
 ``COV_JOBS=5 COV_TB_JOBS=2`` takes up to six cores and was not timed. The
-build of the top-level testbench (429 s on one core) is the longest step,
+build of the top-level testbench (1,037 s on one core) is the longest step,
 and every top-level run waits for it. Nearly all of it is the compile of the
 testbench's coroutine, which Verilator writes as one function in a file of
-about 361,000 lines, so more jobs do not shorten it. The unit runs are asked
+about 376,000 lines, so more jobs do not shorten it. The unit runs are asked
 for first, so they fill the other jobs while it builds, and the top-level
 runs then start with the highest watchdog limit first. The builds took
-1,122 s and the runs 1,149 s in all. ``build/coverage/cover_tests.txt``
+2,041 s and the runs 2,989 s in all. ``build/coverage/cover_tests.txt``
 lists the tests that hit each cover point, with their counts.
 
 The exclusions fall into three kinds: constant functions that run only at
-elaboration (``srg_bmu_pipe``, ``srg_llr``, ``srg_ram_1r1w``), the loop
+elaboration (``srg_bmu_pipe``, ``srg_cancel``, ``srg_llr``,
+``srg_ram_1r1w``), the loop
 bodies of the profile read pipeline in ``srg_ingress``, which exist only
 when ``SRG_PROF_RD_LAT`` is above 1, and the default arm of the LDPC
 scheduler's state decode.
@@ -1015,6 +1181,13 @@ cancellation tests with extra taps (``cancel_windows``, ``cancel_profiles``,
 ``L`` some of the context pairs come from the word itself, so a hit there
 can come from those pairs alone. The point also does not tell engine 0's
 backward stream from engine 1's.
+
+The arms of ``level_digits`` in ``srg_cancel`` for soft levels 1 and 3 count
+as hit, but only from the random start state of ``level_reg`` before its
+first clock edge (204 hits each). After that edge the register holds only
+levels of ``SRG_LAMBDA_D``, which gives neither level, so no frame reaches
+those arms. Mutant m038 on one of them is proved equivalent for the same
+reason.
 
 Accuracy
 --------

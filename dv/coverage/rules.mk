@@ -74,14 +74,17 @@ endef
 COV_TB_FILES := $(TB_FILES) dv/coverage/srg_cover.sv
 
 $(eval $(call cov_config,tb,$(COV_TB_FILES),$(TB_CFILES),tb,,$(COV_TB_JOBS)))
-$(foreach test,$(TB_TESTS),$(eval $(call cov_test,tb-$(test)-vl,tb,tb,+test=$(test) \
+$(foreach test,$(filter-out $(TB_SIM_ONLY_TESTS),$(TB_TESTS)),$(eval $(call cov_test,tb-$(test)-vl,tb,tb,+test=$(test) \
     +frames=$(COV_TB_FRAMES) +cases=$(TB_CASES) +max_cycles=$(TB_CYCLES_$(test)),TEST $(test) PASS,coverage-tb-frames)))
 $(eval $(call cov_test,tb-random-vl,tb,tb,+test=random +frames=$(COV_TB_FRAMES) +cases=$(TB_CASES) \
     +max_cycles=$(TB_CYCLES_random) +random_frames=$(TB_RANDOM_FRAMES),TEST random PASS,coverage-tb-frames))
 
-# Decoder
-$(eval $(call cov_config,dec,$(DEC_FILES),$(DEC_CFILES),tb_dec,-CFLAGS -I$(abspath dv/model),$(COV_UNIT_JOBS)))
-$(eval $(call cov_config,dec_reduced,$(DEC_REDUCED) $(DEC_FILES),$(DEC_CFILES),tb_dec,-CFLAGS -I$(abspath dv/model),$(COV_UNIT_JOBS)))
+# Decoder, with the cover points, whose exchange code points are bound into
+# srg_ldpc_dp
+COV_DEC_COVER := dv/coverage/srg_cover.sv
+
+$(eval $(call cov_config,dec,$(DEC_FILES) $(COV_DEC_COVER),$(DEC_CFILES),tb_dec,-CFLAGS -I$(abspath dv/model),$(COV_UNIT_JOBS)))
+$(eval $(call cov_config,dec_reduced,$(DEC_REDUCED) $(DEC_FILES) $(COV_DEC_COVER),$(DEC_CFILES),tb_dec,-CFLAGS -I$(abspath dv/model),$(COV_UNIT_JOBS)))
 $(foreach test,$(DEC_VL_TESTS),$(eval $(call cov_test,dec-$(test)-vl,dec,tb_dec,$(call dec_args,$(test)),all match the model)))
 $(foreach test,$(DEC_RVL_TESTS),$(eval $(call cov_test,dec-reduced-$(test)-vl,dec_reduced,tb_dec,$(call dec_args,$(test)),all match the model)))
 
@@ -91,12 +94,12 @@ $(foreach test,$(DEC_RVL_TESTS),$(eval $(call cov_test,dec-reduced-$(test)-vl,de
 # cancellation points are bound into srg_eq and srg_cancel.
 COV_CANCEL_COVER := dv/coverage/srg_cover.sv
 
-COV_EQ_MODEL_OBJ := $(COV_DIR)/eq_model/srg_model_eq.o
+COV_EQ_MODEL_OBJ := $(COV_DIR)/eq_model/srg_model_eq.o $(COV_DIR)/eq_model/srg_model_xcode.o
 COV_EQ_CFILES    := dv/unit/eq/eq_dpi.c $(COV_EQ_MODEL_OBJ)
 
-$(COV_EQ_MODEL_OBJ): dv/model/srg_model_eq.c dv/model/srg_model.h
+$(COV_DIR)/eq_model/%.o: dv/model/%.c dv/model/srg_model.h
 	mkdir -p $(@D)
-	$(CC) -std=c99 -O2 -c dv/model/srg_model_eq.c -o $@
+	$(CC) -std=c99 -O2 -c $< -o $@
 
 $(eval $(call cov_config,eq,$(EQ_TB_FILES) $(COV_CANCEL_COVER),$(COV_EQ_CFILES),tb_srg_eq,,$(COV_UNIT_JOBS),$(COV_EQ_MODEL_OBJ)))
 $(eval $(call cov_config,eq_reduced,$(EQ_REDUCED) $(EQ_TB_FILES) $(COV_CANCEL_COVER),$(COV_EQ_CFILES),tb_srg_eq,,$(COV_UNIT_JOBS),$(COV_EQ_MODEL_OBJ)))
