@@ -946,7 +946,7 @@ def main():
                         help="estimation mode of every frame, 0 for no preamble")
     parser.add_argument("--periods", type=int, default=8, choices=(1, 2, 4, 8),
                         help="pilot periods M of the preamble")
-    parser.add_argument("--tables", help="exchange tables E0,..,E7/D0,..,D7 of the bit-exact models "
+    parser.add_argument("--tables", help="exchange tables E0,..,E15/D0,..,D15 of the bit-exact models "
                         "in place of the specification's, to compare candidates")
     parser.add_argument("--candidate", action="store_true",
                         help="run the bit-exact points alone and print their crossings, "

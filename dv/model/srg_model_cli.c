@@ -12,7 +12,7 @@ static void usage(void)
             "usage: srg_model_cli --code F.code --isi F.isi --sym F.sym --desc HEX\n"
             "                     [--mem 2|3] [--out PREFIX] [--no-extra]\n"
             "                     [--est HEX [--seq HEX] [--profile-taps]]\n"
-            "                     [--store-6bit | --tables E0,..,E7/D0,..,D7] [--counts]\n"
+            "                     [--store-6bit | --tables E0,..,E15/D0,..,D15] [--counts]\n"
             "       srg_model_cli --check F.code [--mem 2|3]\n"
             "Decodes one frame. F.sym holds one sample a line as 4 hex digits (Q in the\n"
             "high byte). The bits words go to PREFIX.bits and the status word to\n"
@@ -32,7 +32,7 @@ static void usage(void)
     exit(2);
 }
 
-/* Exchange tables from E0,..,E7/D0,..,D7 */
+/* Exchange tables from E0,..,E15/D0,..,D15, one magnitude a level */
 static void set_tables(const char *text)
 {
     int levels[2][SRG_XCODE_LEVELS];
