@@ -126,9 +126,9 @@ target in the last column.
 | Loss of the bit-exact model at FER 1e-2, `r05_8192`, `ftn080_m3` | at most 0.2 dB | 0.095 dB (95% interval 0.053 to 0.157) | `make accuracy` |
 | Cost of the exchange codes at FER 1e-2, `ftn080_m3`, against the same bit-exact model with 6-bit storage on the same frames | | `t10240` 0.007 dB (95% interval -0.005 to 0.022), `r05_8192` 0.008 dB (-0.039 to 0.052) | `make accuracy` |
 | Loss of the bit-exact model with cancellation at FER 1e-2, `t10240`, `ftn050_m3` | at most 0.2 dB | -0.043 dB (95% interval -0.059 to -0.031), 100 frame errors at every bracketing point | `make accuracy-cancel` |
-| Gain of cancellation at FER 1e-2, `t10240`, `ftn050_m3`, same frames without the extra taps | | 0.089 dB (95% interval 0.070 to 0.103), 100 frame errors at every bracketing point | `make accuracy-cancel` |
+| Gain of cancellation at FER 1e-2, `t10240`, `ftn050_m3`, same frames without the extra taps | | 0.093 dB (95% interval 0.071 to 0.106), 100 frame errors at every bracketing point | `make accuracy-cancel` |
 | Loss of the bit-exact model with cancellation at FER 1e-2, `r05_8192`, `ftn050_m3` | at most 0.2 dB | 0.083 dB (95% interval 0.039 to 0.138), 100 frame errors at every bracketing point | `make accuracy-cancel` |
-| Gain of cancellation at FER 1e-2, `r05_8192`, `ftn050_m3`, same frames without the extra taps | | bit-exact 0.127 dB (95% interval -0.027 to 0.172), floating-point 0.089 dB (0.051 to 0.132), 100 frame errors at every bracketing point | `make accuracy-cancel` |
+| Gain of cancellation at FER 1e-2, `r05_8192`, `ftn050_m3`, same frames without the extra taps | | bit-exact 0.110 dB (95% interval -0.211 to 0.500), floating-point 0.089 dB (0.051 to 0.131), 100 frame errors at every bracketing point | `make accuracy-cancel` |
 | Loss of the bit-exact model with tap estimation (mode 3, M = 8) at FER 1e-2, `t10240`, `ftn050_m3` | at most 0.2 dB | -0.017 dB (95% interval -0.042 to -0.004), 100 frame errors at every bracketing point (bit-exact 9,150 and 16,710 frames at 5.10 and 5.13 dB, floating-point 7,440 and 11,160 frames at the same points) | `make accuracy-estimate` |
 | Loss of tap estimation against the profile's taps, bit-exact, `t10240`, `ftn050_m3`, same frames | | 0.328 dB (95% interval 0.318 to 0.339), 100 frame errors at every bracketing point | `make accuracy-estimate` |
 | Loss of the bit-exact model with a preamble of M = 2, against the floating-point model at M = 8, `t10240`, `ftn050_m3` | | 1.049 dB (95% interval 0.968 to 1.113), 100 frame errors at every bracketing point | `make accuracy-estimate` |
@@ -378,7 +378,7 @@ Other open items:
 | Proof sizes | The flow proof is at N = 64 with passes of at most 2 cycles, and its wait bound is proved at that size only. The hazard proof takes Z = 32 with up to 4 block columns, 3 layers and 7 entries, and reset only in the first cycle. No proof covers the cancellation hand-off. Bound checkers assert it in every simulation. |
 | Energy table | Ready 66 cycles after a pass starts, not within its budget of 64 (`make test-eq-full-sim`). The pass still meets 0.4 N. |
 | Timing margin | Full-size synthesis meets the layout estimate by 19.2 ps, on two ends of the decoder's read address into the interleaver (+69.4 ps on the energy table paths in release 1.2). Before repair, 60 mask pins of the two profile RAM macros miss by up to 124.4 ps (TNS -7,466.7 ps), because one address register drives them through two unbuffered gates. No RTL on either path changed in this release, and the release 1.2 RTL synthesized again by the same command still gives +69.4 and -27.1 ps, so the margin moves with how synthesis maps the design. A register after the divide in the interleaver's address would remove the read address path but changes the read latency of the exchange contexts, and was not done (`make synth`). The layout of the reduced build meets setup with more than 680 ps. |
-| Accuracy of cancellation on `r05_8192` | The loss passes, but the bit-exact gain of cancellation, 0.127 dB, has a 95% interval of -0.027 to 0.172 dB. The bit-exact model without extra taps has almost the same FER at 3.90 and 4.00 dB (1.15e-2 and 1.01e-2), so its crossing has a long lower tail. The floating-point gain, 0.089 dB (0.051 to 0.132), is above zero. More errors at those points would narrow the bit-exact gain (`make accuracy-cancel`, `dv/accuracy/results.rst`). An earlier run on `r05_2048` left its loss undecided (-0.008 dB, interval -0.242 to 0.206 dB), and `r05_8192` replaced that code. The run covers `ftn050_m3` only, not the `_m2` or tau 0.55 sets. |
+| Accuracy of cancellation on `r05_8192` | The loss passes, but the bit-exact gain of cancellation, 0.110 dB, has a 95% interval of -0.211 to 0.500 dB. The bit-exact model without extra taps has 1.19e-2 at 3.90 dB and 9.80e-3 at 4.00 dB, so its crossing lies between two points whose intervals both hold 1e-2, and its bootstrap interval is wide (3.670 to 4.385 dB). The floating-point gain, 0.089 dB (0.051 to 0.131), is above zero. A point between 3.90 and 4.00 dB, or more errors at both, would narrow the bit-exact gain (`make accuracy-cancel`, `dv/accuracy/results.rst`). The run covers `ftn050_m3` only, not the `_m2` or tau 0.55 sets. |
 | Reported losses of tap estimation on `r05_8192` | The loss against the profile's taps (0.328 dB) and the loss at M = 2 (1.049 dB) were measured on `t10240` only. On `r05_8192` only the floating-point and bit-exact models with estimation ran (`make accuracy-estimate`). |
 | Cancellation with strong extra taps | In the model, hand-made extra taps as large as the main tap (for example -30+24j after `ftn080_m3`, 10 dB) left more unsatisfied checks with cancellation than without, in every frame tried. The gain is measured only on `ftn050_m3`, whose extra taps hold 1.9 % of the response energy. |
 | Cancellation cover points | The three context points count only steps at which the front end changed the sample, but `cov_cancel_backward_boundary` takes offsets up to L+3 of a window's lowest word. Above offset L some context pairs come from the word itself, so a hit there need not involve the hand-off. The point also counts the backward streams of both engines together (`doc/verification.rst`, section Coverage). |
