@@ -241,14 +241,16 @@ layout, equivalence and gate-level runs (Measured results).
   bit-exact model loses 0.052 dB on `t10240` and 0.095 dB (upper end
   0.157 dB) on `r05_8192`. With cancellation it crosses FER 1e-2 0.043 dB
   ahead of the floating-point model on `t10240` and loses 0.083 dB (upper
-  end 0.138 dB) on `r05_8192`, where cancellation gains it 0.093 and
-  0.110 dB, and with tap estimation it crosses 0.017 dB
-  ahead and loses 0.056 dB (upper end 0.103 dB). Estimated taps cost
-  0.330 dB on `t10240` against the profile's own taps, and a preamble of
-  M = 2 costs 1.024 dB against the floating-point model at M = 8; both were
-  not measured on `r05_8192` (Known issues). Against 6-bit storage on the
-  same frames the codes cost 0.007 dB on `t10240` and 0.008 dB on
+  end 0.138 dB) on `r05_8192`. With tap estimation it crosses 0.017 dB
+  ahead and loses 0.056 dB (upper end 0.103 dB). Against 6-bit storage on
+  the same frames the codes cost 0.007 dB on `t10240` and 0.008 dB on
   `r05_8192` (`make accuracy`).
+- Rows without a limit, measured again with the codes: cancellation gains
+  the bit-exact model 0.093 dB on `t10240` and 0.110 dB on `r05_8192`,
+  whose interval still reaches below zero. Estimated taps cost 0.330 dB on
+  `t10240` against the profile's own taps, and a preamble of M = 2 costs
+  1.024 dB there against the floating-point model at M = 8. These two were
+  not measured on `r05_8192` (Known issues).
 - A 3-bit index, which would have halved the exchange macros, cost about
   0.07 dB on `r05_8192` in short runs of two pairs of tables, which left no
   room under the 0.2 dB limit. The accuracy results record the candidates.
