@@ -1207,133 +1207,75 @@ of the interval is over it, the loss is undecided, and when the measured
 loss itself is over the limit, the loss is missed. A run that is cut short,
 or that leaves a crossing unbracketed or a bracketing point with fewer than
 100 frame errors, is undecided as well. The report gives each code one of
-these three words, and both targets exit with an error unless every loss
-passes. The release section of ``dv/accuracy/results.rst`` was written
-before this rule and says "meets it" in place of a verdict. Both of its
-losses pass the rule.
+these three words, and the targets exit with an error unless every loss
+passes.
 
-The last run gave the figures below, with the tables of every point in
-``dv/accuracy/results.rst``. Every bracketing point of both codes holds at
-least 100 frame errors.
+The bit-exact model stores every exchanged LLR as a code, as the block
+does. The floating-point model has not changed since the sections of
+``dv/accuracy/results.rst`` were written, so the runs take its points from
+there (``--carry``) instead of decoding its frames again. The release
+section predates the last change of ``float_model.py``, so ``make accuracy``
+decodes its smallest floating-point point again (``--recheck``, 2,550 frames
+at 3.20 dB on ``t10240``) and fails unless frames, errors and converged
+count come out the same. They did. The cancellation and estimation sections
+were written after that change. The bit-exact model with 6-bit exchange
+storage (``--store-6bit``, model ``fixed-6bit``) decodes the same frames as
+the bit-exact model, and the difference of the two crossings is the cost of
+the exchange codes, which is reported and not checked.
 
-============  =======================  ==================  ========  =========================
-Code          Floating-point crossing  Bit-exact crossing  Loss      95 % interval of the loss
-============  =======================  ==================  ========  =========================
-``t10240``    3.286 dB                 3.330 dB            0.045 dB  0.031 to 0.058 dB
-``r05_8192``  2.826 dB                 2.913 dB            0.087 dB  0.043 to 0.151 dB
-============  =======================  ==================  ========  =========================
+The tables of the codes were chosen from short runs of the model on
+``r05_8192`` with ``ftn080_m3``, the row with the least room under the
+limit. Two pairs of tables with a 3-bit index crossed FER 1e-2 about 0.06
+to 0.07 dB behind 6-bit storage, and the 4-bit index of the specification
+0.015 dB behind it (``dv/accuracy/results.rst``, Choice of the exchange
+tables).
 
-The floating-point FER of ``r05_8192`` stays near 1e-2 from 2.70 to 2.80 dB
-(1.17e-2, 1.02e-2 and 1.12e-2, each from 100 errors), and the interval of
-every one of those points holds 1e-2. Its crossing can therefore lie
-anywhere from about 2.70 to 2.86 dB, and the loss from about 0.02 to 0.25
-dB, which is wider than the bootstrap interval above, since that interval
-counts only the two bracketing points.
+The runs of this release gave the figures below, with the tables of every
+point in ``dv/accuracy/results.rst``. Every bracketing point of the checked
+models holds at least 100 frame errors.
 
-``make accuracy-cancel`` runs the same comparison with interference
-cancellation on the tap set ``ftn050_m3`` (tau 0.5, whose extra taps hold
-1.9 % of the response energy), with ``t10240`` and the rate-1/2 code
-``r05_8192``. The channel of both models holds every tap of the set, and
-both cancel the extra taps, the floating-point model with soft symbols
-``tanh(A/2)``. The bit-exact model also decodes the same frames with the
-extra taps left out (``--no-extra``), which gives the gain of cancellation,
-and on ``r05_8192`` the floating-point model does the same. Each code
-writes its own section of ``dv/accuracy/results.rst`` and leaves the other
-sections as they are. Every bracketing point of every model holds at least
-100 frame errors.
+=========================================  ===================================  ===================================  =======
+Figure                                     ``t10240``                           ``r05_8192``                         Target
+=========================================  ===================================  ===================================  =======
+Loss, ``ftn080_m3``                        0.052 dB (0.038 to 0.068 dB), pass   0.095 dB (0.053 to 0.157 dB), pass   ``make accuracy``
+Cost of the codes against 6-bit storage    0.007 dB (-0.005 to 0.022 dB)        0.008 dB (-0.039 to 0.052 dB)        ``make accuracy``
+Loss with cancellation, ``ftn050_m3``      -0.043 dB (-0.059 to -0.031 dB),     0.083 dB (0.039 to 0.138 dB), pass   ``make accuracy-cancel``
+                                           pass
+Bit-exact gain of cancellation             0.093 dB (0.071 to 0.106 dB)         0.110 dB (-0.211 to 0.500 dB)        ``make accuracy-cancel``
+Loss with tap estimation, mode 3, M = 8    -0.017 dB (-0.042 to -0.004 dB),     0.056 dB (0.025 to 0.103 dB), pass   ``make accuracy-estimate``
+                                           pass
+Loss against the profile's taps, reported  0.330 dB (0.315 to 0.345 dB)         not measured                         ``make accuracy-estimate``
+Loss at M = 2, reported                    1.024 dB (0.994 to 1.092 dB)         not measured                         ``make accuracy-estimate``
+=========================================  ===================================  ===================================  =======
 
-============  ===============================  =======  ===============================
-Code          Loss (95 % interval)             Verdict  Bit-exact gain of cancellation
-                                                        (95 % interval)
-============  ===============================  =======  ===============================
-``t10240``    -0.033 dB (-0.050 to -0.019 dB)  pass     0.089 dB (0.070 to 0.103 dB)
-``r05_8192``  0.078 dB (0.040 to 0.115 dB)     pass     0.127 dB (-0.027 to 0.172 dB)
-============  ===============================  =======  ===============================
 
-An earlier run measured ``r05_2048`` in place of ``r05_8192``. Its bit-exact
-points around FER 1e-2 were too close in FER to settle the loss (-0.008 dB,
-95 % interval -0.242 to 0.206 dB), so ``r05_8192`` replaced it. The rerun of
-``t10240`` gave the tables of that earlier run again, point for point, in
-about 60 minutes on four jobs after half an hour on two. On
-``r05_8192`` the run decoded 97,140 frames in about 85 minutes on four jobs,
-at 4 to 9 s for a batch of 30 frames on a shared machine.
+The bit-exact crossings moved little from release 1.2. With 6-bit storage
+the model decodes exactly the frames and counts of the release 1.2 bit-exact
+model, point for point, so the cost of the codes is measured on the same
+frames. On ``r05_8192`` with ``ftn080_m3`` the floating-point FER stays near
+1e-2 from 2.70 to 2.80 dB (1.17e-2, 1.02e-2 and 1.12e-2, each from 100
+errors), so its crossing can lie anywhere from about 2.70 to 2.86 dB, which
+is wider than the bootstrap interval, since that counts only the two
+bracketing points.
 
-On ``r05_8192`` the bit-exact model without extra taps has almost the same
-FER at 3.90 and 4.00 dB (1.15e-2 and 1.01e-2). Its crossing, from the points
-at 4.00 and 4.10 dB, therefore has a long lower tail (3.853 to 4.039 dB),
-and the interval of the bit-exact gain of cancellation reaches below zero.
-The floating-point model gains 0.089 dB (0.051 to 0.132 dB) on the same
-frames. More frame errors at 3.90 to 4.10 dB in the bit-exact model without
-extra taps would narrow the bit-exact gain.
+On ``r05_8192`` the bit-exact model without extra taps has FER 1.19e-2 at
+3.90 dB and 9.80e-3 at 4.00 dB, whose intervals both hold 1e-2, so its
+crossing and the bit-exact gain of cancellation have wide intervals. The
+floating-point gain on the same frames is 0.089 dB (0.051 to 0.131 dB). On
+``t10240`` the bit-exact models with cancellation and with tap estimation
+cross FER 1e-2 ahead of the floating-point models. The two models do not
+see the same channel: the bit-exact model gets the 8-bit taps and the
+builder's noise scale, the floating-point model the unquantized taps and the
+exact variance, and Eb/N0 counts at each model's own taps.
 
-On ``t10240`` the bit-exact model with cancellation crosses FER 1e-2
-slightly before the floating-point model with cancellation, and the
-interval of the loss does not hold zero. The two models do not see the same channel: the bit-exact
-model gets the 8-bit taps and the builder's noise scale, the floating-point
-model the unquantized taps and the exact variance, and Eb/N0 counts at each
-model's own taps. The run does not show which of these gives the bit-exact
-model its small lead.
+The models with the profile's taps and with M = 2 on ``r05_8192`` were
+started and stopped for time before any point held 100 frame errors, and the
+results leave them out. The runs took about 45 minutes for the checked
+models of ``make accuracy``, 80 for ``make accuracy-cancel`` and 45 for
+``make accuracy-estimate``, with 5 jobs on a machine shared with other
+builds, and the reported models ran afterwards with 7 jobs. Near FER 1e-2 a
+batch of 30 frames took 5 to 9 s.
 
-``make accuracy-estimate`` measures the loss with tap estimation on
-``ftn050_m3`` with ``t10240`` and ``r05_8192``. Every frame carries a
-preamble of M = 8 periods, and both models estimate taps 0 to ``L+4`` from
-it in mode 3 and decode with the estimate, so the loss includes the rounding
-and limiting of the bit-exact estimate. The floating-point model estimates
-from its unquantized preamble samples and decodes with the unquantized
-estimate. The script reproduces the builder's preamble noise as well, and
-before the sweep it compares the samples of a batch with a preamble of M = 8
-and of M = 2, pilot samples included, with those of the builder.
-
-Two more bit-exact models are reported and not checked. One decodes the same
-frames with the profile's taps (``--profile-taps``), which gives the loss of
-estimation against known taps. The other has a preamble of M = 2, and its
-loss is taken against the floating-point model at M = 8. Its data samples
-are those of M = 8, because the last preamble symbols are the same for every
-M. A shortfall of these two models does not change the verdict. The run
-writes its own section of ``dv/accuracy/results.rst``.
-
-On ``t10240`` every bracketing point of the four models holds at least 100
-frame errors:
-
-======================================  ============  ==========================
-Figure                                  Value         95 % interval
-======================================  ============  ==========================
-Floating-point crossing                 5.122 dB      5.110 to 5.140 dB
-Bit-exact crossing                      5.113 dB      5.106 to 5.119 dB
-Loss                                    -0.009 dB     -0.028 to 0.005 dB
-Bit-exact crossing with the profile's   4.785 dB      4.776 to 4.792 dB
-taps
-Loss against the profile's taps         0.328 dB      0.318 to 0.339 dB
-Bit-exact crossing at M = 2             6.171 dB      6.097 to 6.234 dB
-Loss at M = 2, against the              1.049 dB      0.968 to 1.113 dB
-floating-point model at M = 8
-======================================  ============  ==========================
-
-The loss passes the specification's limit. The crossing with the profile's
-taps lies within 0.001 dB of the bit-exact crossing of ``make
-accuracy-cancel`` (4.786 dB), whose frames have the same data noise and no
-preamble. The FER at M = 2 falls slowly with Eb/N0 (2.01e-2 at 6.05 dB,
-8.64e-3 at 6.20 dB), so its crossing is less certain than the others.
-
-On ``r05_8192`` the floating-point and bit-exact models ran, each with at
-least 100 frame errors at every bracketing point, and the loss passes:
-
-=======================  ========  ====================
-Figure                   Value     95 % interval
-=======================  ========  ====================
-Floating-point crossing  4.135 dB  4.096 to 4.158 dB
-Bit-exact crossing       4.196 dB  4.173 to 4.233 dB
-Loss                     0.062 dB  0.028 to 0.116 dB
-=======================  ========  ====================
-
-The models with the profile's taps and with M = 2 were not run on
-``r05_8192``, so its loss against the profile's taps and its loss at M = 2
-are not measured. Short sweeps with 10 frame errors a point placed the
-points. The run took about 140 minutes on three jobs: 50 for the two checked
-models of ``t10240``, 50 for its two reported models and 40 for
-``r05_8192``. Near FER 1e-2 a batch of 30 ``t10240`` frames took about 5 s
-in the bit-exact model and 8 s in the floating-point model, on a shared
-machine.
 
 It does not run in CI. ``ACCURACY_CODES`` picks the codes and
 ``ACCURACY_POINTS_CODE`` their points. Batch results are kept in
