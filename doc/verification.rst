@@ -96,7 +96,8 @@ Function                    Result
 ==========================  ===================================================
 
 A frame in mode 0 goes straight to ``srg_frame_decode_full``, so frames
-without a preamble decode exactly as before. In mode 2 or 3 at the reduced
+without a preamble decode exactly as the same frames with estimation left
+out of the model. In mode 2 or 3 at the reduced
 size, the tap 3 field of the profile is left as it was, because that build
 ignores it.
 
@@ -154,7 +155,8 @@ Entry point                                        Use
 ``use_extra=False``. Its ``y`` holds the data samples only. ``frames`` draws
 the preamble's noise after that of the data. The ``fer`` and ``decode``
 commands take ``--estimate MODE``, ``--periods M`` and ``--seq HEX``. Without
-``taps`` or ``pilots`` the model draws and decodes exactly as before.
+``taps`` or ``pilots`` the model draws and decodes exactly as it does without
+estimation.
 
 ``test-model`` checks that the sequence 0x78CCB400 is the Frank sequence of
 its formula, with periodic autocorrelation 32 at shift 0 and 0 at every
@@ -230,8 +232,8 @@ Test inputs
 
 ``dv/tests/cases`` holds the code profiles, generators and tap sets that the
 project made, each with its generator script. Its README lists every code.
-Frames are built from fixed seeds at test time and are not committed.
-``dv/tests/fixtures`` is reserved for inputs taken from elsewhere and is empty.
+Frames are built from fixed seeds at test time and are not committed. No
+test input is taken from elsewhere, so there is no ``dv/tests/fixtures``.
 
 Tests
 -----
@@ -1003,8 +1005,8 @@ Task                  Method                 Time
 ``loop_ind``          k-induction, depth 3   6 s
 ====================  =====================  =====
 
-The times were taken on a shared 8-core machine with a load average of about
-25, where they vary by up to a factor of two from run to run. The whole
+The times were taken on the release 1.2 tree, before the exchange codes,
+on a shared 8-core machine with a load average of about 25, where they vary by up to a factor of two from run to run. The whole
 ``make formal`` run, hazard and modulo included, took 6 minutes 53 seconds,
 and 10 minutes 38 seconds of processor time. ``joint_cover_late`` took 208 s
 in an earlier run of the tree without tap estimation, and 275 s when that
@@ -1115,8 +1117,8 @@ Coverage
 
 ``make coverage`` builds the unit and top-level testbenches in Verilator with
 coverage, runs them, and reports line and branch figures of the unit RTL
-against the 90% target, with every exclusion and its reason in
-``dv/coverage/exclusions.txt``. It also counts the cover points of
+against the specification's 90% threshold, with every exclusion and its
+reason in ``dv/coverage/exclusions.txt``. It also counts the cover points of
 ``dv/coverage/srg_cover.sv``, and a point that no run reaches fails the
 target unless ``dv/known_issues.txt`` lists it as ``cover:NAME`` with its
 reason. CI runs ``make lint test elab mutants`` and then ``make -j2 coverage

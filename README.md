@@ -134,7 +134,7 @@ target in the last column.
 | Loss of the bit-exact model with a preamble of M = 2, against the floating-point model at M = 8, `t10240`, `ftn050_m3` | | 1.024 dB (95% interval 0.994 to 1.092), 100 frame errors at every bracketing point | `make accuracy-estimate` |
 | Loss of the bit-exact model with tap estimation (mode 3, M = 8) at FER 1e-2, `r05_8192`, `ftn050_m3` | at most 0.2 dB | 0.056 dB (95% interval 0.025 to 0.103), 100 frame errors at every bracketing point (bit-exact 4,800 and 10,770 frames at 4.10 and 4.20 dB, floating-point 8,220 and 14,460 frames at the same points) | `make accuracy-estimate` |
 | Loss of tap estimation against the profile's taps and loss at M = 2, `r05_8192`, `ftn050_m3` | | not measured; both models were started with the exchange codes and stopped before any point was complete (Known issues) | `make accuracy-estimate` |
-| SRAM at N = 16,384 | at most 1.5 Mbit | 1,439,424 bits (release 1.2: 1,472,192) | table below |
+| SRAM at N = 16,384 | at most 1.5 Mbit | 1,439,424 bits (release 1.2: 1,472,192) | counted from the RAM organizations of the Memory table |
 | Line and branch coverage | at least 90% | 100% of 2,007 lines, 100% of 844 branches | `make coverage` |
 | Cover points | every point of the test plan | 106 of 107, every one of the 66 exchange code points included; `cov_est_hold_fill` cannot be reached and is listed in `dv/known_issues.txt` | `make coverage` |
 | Deliberate test bugs (mutants) | 30 drawn, at most 2 waived, later draws only add | 64 rows: 58 killed, 5 proved equivalent, 1 waived | `make mutants` |
@@ -180,7 +180,7 @@ release 1.0 to 340,070 cells and 99,205 um2 in release 1.1. Tap estimation
 adds `srg_pilot`, the preamble counter, 36 snapshot bits a slot and the
 published registers, all in flip-flops, and takes it to 344,947 cells and
 99,913 um2 in release 1.2. The exchange codes take it to 340,898 cells and
-99,417 um2 (-4,049 cells, -497 um2), macros included, all from `make
+99,417 um2 (-4,049 cells, -496 um2), macros included, all from `make
 synth`. The exchange macros are the same, so the saving is in flip-flops
 (-241 um2) and other logic (-255 um2). `srg_bcjr_ctl` gives the most
 (-191 um2) and `srg_ldpc_dp`, with its 32 lane coders and expanders, grows
@@ -222,8 +222,9 @@ nor tap estimation adds SRAM.
 ### 1.3
 
 Release 1.3 adds compressed exchange storage, the third of the later
-features of the requirements. Everything below passes its tests, synthesis,
-layout, equivalence and gate-level runs (Measured results).
+features of the requirements. `make test` passes 168 tests and fails only
+`tb-throughput-n16384`, as listed, and the synthesis, layout, equivalence
+and gate-level runs of Measured results pass.
 
 - Exchange codes: every LLR that passes between the equalizer and the
   decoder is stored as a 5-bit code, a sign over a 4-bit index into a
@@ -241,10 +242,11 @@ layout, equivalence and gate-level runs (Measured results).
   bit-exact model loses 0.052 dB on `t10240` and 0.095 dB (upper end
   0.157 dB) on `r05_8192`. With cancellation it crosses FER 1e-2 0.043 dB
   ahead of the floating-point model on `t10240` and loses 0.083 dB (upper
-  end 0.138 dB) on `r05_8192`. With tap estimation it crosses 0.017 dB
-  ahead and loses 0.056 dB (upper end 0.103 dB). Against 6-bit storage on
-  the same frames the codes cost 0.007 dB on `t10240` and 0.008 dB on
-  `r05_8192` (`make accuracy`).
+  end 0.138 dB) on `r05_8192` (`make accuracy-cancel`). With tap
+  estimation it crosses 0.017 dB ahead on `t10240` and loses 0.056 dB
+  (upper end 0.103 dB) on `r05_8192` (`make accuracy-estimate`). Against
+  6-bit storage on the same frames the codes cost 0.007 dB on `t10240` and
+  0.008 dB on `r05_8192` (`make accuracy`).
 - Rows without a limit, measured again with the codes: cancellation gains
   the bit-exact model 0.093 dB on `t10240` and 0.110 dB on `r05_8192`,
   whose interval still reaches below zero. Estimated taps cost 0.330 dB on
@@ -252,8 +254,9 @@ layout, equivalence and gate-level runs (Measured results).
   1.024 dB there against the floating-point model at M = 8. These two were
   not measured on `r05_8192` (Known issues).
 - A 3-bit index, which would have halved the exchange macros, cost about
-  0.07 dB on `r05_8192` in short runs of two pairs of tables, which left no
-  room under the 0.2 dB limit. The accuracy results record the candidates.
+  0.06 to 0.07 dB on `r05_8192` in short runs of two pairs of tables, which
+  left no room under the specification's 0.2 dB limit. The accuracy
+  results record the candidates.
 - Results can differ from release 1.2 on any frame, a one-pass frame
   included, because the decoder reads its channel LLRs through the codes.
   The stimuli that tests picked for a behaviour were picked again where the
@@ -280,10 +283,10 @@ below passes its tests, synthesis, layout, equivalence and gate-level runs
 - Accuracy with estimation (mode 3, M = 8, `ftn050_m3`): the bit-exact
   model loses -0.009 dB (95% interval -0.028 to 0.005) on `t10240` and
   0.062 dB (0.028 to 0.116) on `r05_8192` against the floating-point model
-  with the same estimator, within the 0.2 dB limit. Estimated taps cost
-  0.328 dB on `t10240` against the profile's own taps, and with a preamble
-  of M = 2 the bit-exact model loses 1.049 dB against the floating-point
-  model at M = 8.
+  with the same estimator, within the specification's 0.2 dB limit.
+  Estimated taps cost 0.328 dB on `t10240` against the profile's own taps,
+  and with a preamble of M = 2 the bit-exact model loses 1.049 dB against
+  the floating-point model at M = 8.
 - The estimate is written into the frame's own tap snapshot, and a frame
   leaves intake only after that write is done or dropped, so the write can
   never reach the next frame in the same slot.
@@ -309,7 +312,7 @@ trellis memory, the first of the later features of the requirements, and
 fixes found in the review of release 1.0. Everything below passes its
 tests, synthesis, layout, equivalence and gate-level runs. Its accuracy run
 with cancellation measured `t10240` and `r05_2048`, and on `r05_2048` the
-interval of the loss reached past the 0.2 dB limit. Release 1.2 replaced
+interval of the loss reached past the specification's 0.2 dB limit. Release 1.2 replaced
 that figure with a run on `r05_8192`, which passes.
 
 - Cancellation: four extra taps per ISI profile in the new registers
@@ -351,10 +354,7 @@ Against the specification's targets (figures in Measured results):
 - Throughput case: one sample per 3.19992 cycles, every pass within 0.4 N,
   status within 2.66 N of the last sample.
 - Accuracy: 0.045 dB loss on `t10240` and 0.087 dB on `r05_8192`, against
-  a limit of 0.2 dB.
-- Accuracy with tap estimation (mode 3, M = 8, `ftn050_m3`): -0.009 dB loss
-  on `t10240` and 0.062 dB on `r05_8192`, both within the 0.2 dB limit at the
-  upper end of the 95% interval.
+  the specification's limit of 0.2 dB.
 - SRAM: 1,472,192 bits, against 1.5 Mbit.
 - Full-size synthesis meets 320 MHz at the slow corner, by 7.4 ps in the
   layout estimate.
@@ -395,7 +395,7 @@ Other open items:
 | Equivalence of `srg_cancel` alone | The unit-by-unit check of the layout gave no answer for `srg_cancel` in 2,220 s. The whole synthesized netlist, `srg_cancel` included, is proved equal to the RTL with the synthesis stage files as hints (`syn/README.rst`). |
 | Mutant waiver | The one waived row (m019) is argued equivalent at the ports in its reason, without a proof. |
 | Area | Arrays of 4,096 bits or less stay in flip-flops by the wrapper rule, about 25,000 registers of them in the interleaver of the reduced build. The four branch-metric pipelines are about 40% of the cells. |
-| Exchange macros | A sub-bank word of 8 codes of 5 bits (40 bits) takes four `fakeregfile_128x64` macros a sub-bank, as the 48-bit word of release 1.2 did, so the codes save 32,768 SRAM bits but no macro area. Words of 32 bits or less would pack two to a macro word and save 16 of the 32 exchange macros (about 4,400 um2), but a 3-bit index cost about 0.07 dB on `r05_8192` in short runs, which leaves no room under the 0.2 dB limit (`dv/accuracy/results.rst`, Choice of the exchange tables). |
+| Exchange macros | A sub-bank word of 8 codes of 5 bits (40 bits) takes four `fakeregfile_128x64` macros a sub-bank, as the 48-bit word of release 1.2 did, so the codes save 32,768 SRAM bits but no macro area. Words of 32 bits or less would pack two to a macro word and save 16 of the 32 exchange macros (about 4,400 um2), but a 3-bit index cost about 0.06 to 0.07 dB on `r05_8192` in short runs, which leaves no room under the specification's 0.2 dB limit (`dv/accuracy/results.rst`, Choice of the exchange tables). |
 | Hold margin of the reduced layout | Hold is met at BC by 4.3 ps (7.0 ps in release 1.2), at the write data of an alpha window macro, which asks for 50 ps of hold (`make pnr-layout`). |
 | Deliberate test bugs of the exchange codes | The draw skips bit selects, so most lines changed for the codes (the lane coders and expanders of `srg_ldpc_dp`, the gather and scatter of `srg_ileave`, the word registers of `srg_bcjr_ctl`) got no row. Of the 12 rows drawn, 7 are in the level functions of `srg_cancel`, which run at elaboration, and 2 of them are proved equivalent, m057 because no magnitude of `LAMBDA_D` reaches its level and m061 because the table fill overwrites its clear. An older row in the same function, m038, is now proved equivalent for the first reason. The top-level and unit tests compare every written code with the model. |
 | Exchange code tests in coverage | Five of the six top-level exchange code tests (`xcode_ties`, `xcode_windows`, `xcode_cancel`, `xcode_pilot`, `xcode_abort`) run only in the simulator, to keep the Verilator build of the testbench small, so `make coverage` does not count them. Every exchange code cover point is hit without them. |
