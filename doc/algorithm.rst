@@ -62,8 +62,9 @@ Energy table, computed once each time a frame enters the equalizer::
     SQ_b = sum_k ( hI_k * xQ(u_k(b)) + hQ_k * xI(u_k(b)) )
     e_b  = (sigma * (SI_b^2 + SQ_b^2)) >> 12
 
-Per sample, the products with the conjugated taps, the 16 correlation terms
-(four at reduced size for each tap) and the sample energy::
+Per sample, the products with the conjugated taps, the correlation terms
+(four for each tap, so 16 at the full size and 12 at the reduced size) and
+the sample energy::
 
     cI_k   = yI * hI_k + yQ * hQ_k
     cQ_k   = yQ * hI_k - yI * hQ_k
