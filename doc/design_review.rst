@@ -1,10 +1,10 @@
 Design review
 =============
 
-The plan of the block was reviewed before design work by reviewers who had
-no part in it and who saw only the requirements and the plan. Each worked
-concrete cases through the plan step by step and reported only faults that
-a case could show. A second review of the same kind followed. Every finding
+The plan of the block had an independent review before design work, which
+saw only the requirements and the plan. Concrete cases were worked through
+the plan step by step, and only faults that a case could show were reported.
+A second review of the same kind followed. Every finding
 below was fixed in the plan and in this specification, and each has a test
 or run that covers it. The last column names the make target.
 
@@ -157,7 +157,7 @@ Review of interference cancellation
 -----------------------------------
 
 Interference cancellation changed the equalizer's data flow, so its plan
-had a review of the same kind before design work. The reviewer saw the
+had a review of the same kind before design work. The review saw the
 requirements, the plan and the specification of the previous release, and
 worked cases through the new section. Every finding below was fixed before
 the RTL was written.
@@ -231,9 +231,9 @@ cancellation path is feed-forward.
 Review of tap estimation
 ------------------------
 
-Pilot-aided tap estimation was reviewed in the same way before its RTL was
-written, by a reviewer who saw the requirements, the plan and the released
-specification. The reviewer also recomputed and found sound the periodic
+Pilot-aided tap estimation had a review of the same kind before its RTL
+was written, which saw the requirements, the plan and the released
+specification. The review also recomputed and found sound the periodic
 autocorrelation of the Frank sequence (32 at shift 0 and 0 elsewhere), the
 exact integer taps that ``c_k / 16 M`` gives for ``M`` = 1 to 8 with the
 8-symbol prefix, the 17-bit accumulators, the reduced build with ``L`` = 2,
@@ -299,13 +299,13 @@ total is unchanged.
 Review of compressed exchange storage
 -------------------------------------
 
-Compressed exchange storage was reviewed in the same way before its RTL was
-written, by a reviewer who saw the requirements, the plan and the released
-specification. The reviewer found five faults, none of them high, and each
-was fixed in the plan and in this specification. The reviewer also
-recomputed and found sound that the reader of a context always knows the
-writer's table, because the decoder reads only values that the equalizer
-wrote and the equalizer only values that the decoder wrote. This holds in
+Compressed exchange storage had a review of the same kind before its RTL
+was written, which saw the requirements, the plan and the released
+specification. It found five faults, none of them high, and each was fixed
+in the plan and in this specification. The review also recomputed and found
+sound that the reader of a context always knows the writer's table, because
+the decoder reads only values that the equalizer wrote and the equalizer
+only values that the decoder wrote. This holds in
 every window, at the engine boundary, in the cancellation hand-off, on the
 first pass, at an early stop, at an abort and for frames of one and two
 windows.
