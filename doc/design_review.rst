@@ -4,9 +4,9 @@ Design review
 The plan of the block had an independent review before design work, which
 saw only the requirements and the plan. Concrete cases were worked through
 the plan step by step, and only faults that a case could show were reported.
-A second review of the same kind followed. Every finding
-below was fixed in the plan and in this specification, and each has a test
-or run that covers it. The last column names the make target.
+A second review of the same kind followed. Every finding below was fixed
+in the plan and in this specification. The last column names the tests,
+checkers and runs that check each fix, by make target where there is one.
 
 First review
 ------------
@@ -19,7 +19,7 @@ First review
      - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Checked by
    * - R1
      - The posterior memory is shared by both frames. A frame's next pass
        checked its previous last iteration against the posterior, which by
@@ -116,7 +116,7 @@ Second review
      - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Checked by
    * - S1
      - Descriptors A, B and C hold all three slots while A's samples arrive.
        An abort frees the slots, and descriptors D and E take them. The
@@ -170,7 +170,7 @@ the RTL was written.
      - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Checked by
    * - C1
      - A hand-off of two entries, written by the forward stream and read
        in place by the backward stream. The forward stream of window 2
@@ -248,7 +248,7 @@ total.
      - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Checked by
    * - P1
      - Slots 0 to 2 held by frames A, B and C, with D's descriptor waiting.
        A (mode 2, ``M`` = 1, ``P`` = 24) ends with ``tlast`` on its first
@@ -318,7 +318,7 @@ windows.
      - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Checked by
    * - X1
      - With ``LAMBDA[1] = 2``, as in ``LAMBDA_D``, the value -1 lies halfway
        between 0 and 2 and rounds to index 0. Coded with its own sign it
