@@ -335,10 +335,10 @@ windows.
        builds), and the bound checker ``srg_xcode_chk`` in the interleaver,
        decoder and top-level tests
    * - X2
-     - ``r05_8192`` with ``ftn080_m3`` loses 0.087 dB, with an upper end of
-       0.151 dB. A cost of compression near 0.05 dB takes the upper end past
-       0.2 dB, and the plan would have listed the miss and released the
-       loss of a target that was met.
+     - In release 1.2, ``r05_8192`` with ``ftn080_m3`` lost 0.087 dB, with
+       an upper end of 0.151 dB. A cost of compression near 0.05 dB takes the
+       upper end past the specification's 0.2 dB, and the plan would have
+       listed the miss and released the loss of a target that was met.
      - medium
      - The feature is released only when every accuracy row with a limit
        passes. If codes of a 3-bit index miss it with two pairs of tables,
