@@ -59,7 +59,7 @@ First review
        (about 63,000 cycles against 49,152 at ``N = 10,240``) nor for
        one-window frames.
      - high as written
-     - The latency target applies to the throughput case, and
+     - The specification's latency target applies to the throughput case, and
        :doc:`interface` gives the bound for other settings.
      - ``test-tb-throughput``
    * - R6
