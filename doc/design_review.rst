@@ -1,12 +1,12 @@
 Design review
 =============
 
-The plan of the block was reviewed before design work by reviewers who had
-no part in it and who saw only the requirements and the plan. Each worked
-concrete cases through the plan step by step and reported only faults that
-a case could show. A second review of the same kind followed. Every finding
-below was fixed in the plan and in this specification, and each has a test
-or run that covers it. The last column names the make target.
+The plan of the block had an independent review before design work, which
+saw only the requirements and the plan. Concrete cases were worked through
+the plan step by step, and only faults that a case could show were reported.
+A second review of the same kind followed. Every finding below was fixed
+in the plan and in this specification. The last column names the tests,
+checkers and runs that check each fix, by make target where there is one.
 
 First review
 ------------
@@ -19,7 +19,7 @@ First review
      - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Checked by
    * - R1
      - The posterior memory is shared by both frames. A frame's next pass
        checked its previous last iteration against the posterior, which by
@@ -59,7 +59,7 @@ First review
        (about 63,000 cycles against 49,152 at ``N = 10,240``) nor for
        one-window frames.
      - high as written
-     - The latency target applies to the throughput case, and
+     - The specification's latency target applies to the throughput case, and
        :doc:`interface` gives the bound for other settings.
      - ``test-tb-throughput``
    * - R6
@@ -116,7 +116,7 @@ Second review
      - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Checked by
    * - S1
      - Descriptors A, B and C hold all three slots while A's samples arrive.
        An abort frees the slots, and descriptors D and E take them. The
@@ -157,7 +157,7 @@ Review of interference cancellation
 -----------------------------------
 
 Interference cancellation changed the equalizer's data flow, so its plan
-had a review of the same kind before design work. The reviewer saw the
+had a review of the same kind before design work. The review saw the
 requirements, the plan and the specification of the previous release, and
 worked cases through the new section. Every finding below was fixed before
 the RTL was written.
@@ -170,7 +170,7 @@ the RTL was written.
      - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Checked by
    * - C1
      - A hand-off of two entries, written by the forward stream and read
        in place by the backward stream. The forward stream of window 2
@@ -231,9 +231,9 @@ cancellation path is feed-forward.
 Review of tap estimation
 ------------------------
 
-Pilot-aided tap estimation was reviewed in the same way before its RTL was
-written, by a reviewer who saw the requirements, the plan and the released
-specification. The reviewer also recomputed and found sound the periodic
+Pilot-aided tap estimation had a review of the same kind before its RTL
+was written, which saw the requirements, the plan and the released
+specification. The review also recomputed and found sound the periodic
 autocorrelation of the Frank sequence (32 at shift 0 and 0 elsewhere), the
 exact integer taps that ``c_k / 16 M`` gives for ``M`` = 1 to 8 with the
 8-symbol prefix, the 17-bit accumulators, the reduced build with ``L`` = 2,
@@ -248,7 +248,7 @@ total.
      - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Checked by
    * - P1
      - Slots 0 to 2 held by frames A, B and C, with D's descriptor waiting.
        A (mode 2, ``M`` = 1, ``P`` = 24) ends with ``tlast`` on its first
@@ -299,13 +299,13 @@ total is unchanged.
 Review of compressed exchange storage
 -------------------------------------
 
-Compressed exchange storage was reviewed in the same way before its RTL was
-written, by a reviewer who saw the requirements, the plan and the released
-specification. The reviewer found five faults, none of them high, and each
-was fixed in the plan and in this specification. The reviewer also
-recomputed and found sound that the reader of a context always knows the
-writer's table, because the decoder reads only values that the equalizer
-wrote and the equalizer only values that the decoder wrote. This holds in
+Compressed exchange storage had a review of the same kind before its RTL
+was written, which saw the requirements, the plan and the released
+specification. It found five faults, none of them high, and each was fixed
+in the plan and in this specification. The review also recomputed and found
+sound that the reader of a context always knows the writer's table, because
+the decoder reads only values that the equalizer wrote and the equalizer
+only values that the decoder wrote. This holds in
 every window, at the engine boundary, in the cancellation hand-off, on the
 first pass, at an early stop, at an abort and for frames of one and two
 windows.
@@ -318,7 +318,7 @@ windows.
      - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Checked by
    * - X1
      - With ``LAMBDA[1] = 2``, as in ``LAMBDA_D``, the value -1 lies halfway
        between 0 and 2 and rounds to index 0. Coded with its own sign it
@@ -335,10 +335,10 @@ windows.
        builds), and the bound checker ``srg_xcode_chk`` in the interleaver,
        decoder and top-level tests
    * - X2
-     - ``r05_8192`` with ``ftn080_m3`` loses 0.087 dB, with an upper end of
-       0.151 dB. A cost of compression near 0.05 dB takes the upper end past
-       0.2 dB, and the plan would have listed the miss and released the
-       loss of a target that was met.
+     - In release 1.2, ``r05_8192`` with ``ftn080_m3`` lost 0.087 dB, with
+       an upper end of 0.151 dB. A cost of compression near 0.05 dB takes the
+       upper end past the specification's 0.2 dB, and the plan would have
+       listed the miss and released the loss of a target that was met.
      - medium
      - The feature is released only when every accuracy row with a limit
        passes. If codes of a 3-bit index miss it with two pairs of tables,
