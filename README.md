@@ -290,8 +290,9 @@ below passes its tests, synthesis, layout, equivalence and gate-level runs
 - The estimate is written into the frame's own tap snapshot, and a frame
   leaves intake only after that write is done or dropped, so the write can
   never reach the next frame in the same slot.
-- A frame whose profile has estimation off, the value after reset, is
-  decoded bit for bit as in release 1.1. Every earlier test passes, every
+- In this release, a frame whose profile has estimation off, the value
+  after reset, was decoded bit for bit as in release 1.1 (release 1.3
+  changes results through the exchange codes). Every earlier test passes, every
   earlier deliberate test bug is still caught, and every target is still
   met. One figure that has no target of its own moved: the worst slack of
   full-size synthesis before repair fell from +95.6 to -27.1 ps on an
@@ -320,8 +321,10 @@ that figure with a run on `r05_8192`, which passes.
   admission. Each equalizer stream cancels their interference with soft
   symbols from the a-priori LLRs of its pass (`doc/algorithm.rst`). The
   throughput case keeps its line rate with cancellation active, and each
-  pass gains two cycles. Software written for release 1.0, which never
-  writes the new registers, gets the results of release 1.0 bit for bit.
+  pass gains two cycles. In this release, software written for release
+  1.0, which never writes the new registers, got the results of release
+  1.0 bit for bit (release 1.3 changes results through the exchange
+  codes).
 - Hold has a clock uncertainty of its own (20 ps, setup keeps 60 ps). The
   reduced layout needs 1,527 hold cells in place of 79,075 and ends with
   fewer cells and less area than release 1.0 despite the new logic.
