@@ -2035,11 +2035,11 @@ static void test_xcode_expand(tally_t *tally)
 
         for (code = 0; code < 2 * SRG_XCODE_LEVELS; code++) {
             int magnitude = levels[code % SRG_XCODE_LEVELS];
+            int want = code >= SRG_XCODE_SIGN ? -magnitude : magnitude;
 
             sprintf(what, "%s: value of code %d", direction_name(direction), code);
-            EXPECT_EQ(tally, srg_xc_expand(direction, code),
-                      code >= SRG_XCODE_SIGN ? -magnitude : magnitude, what);
-            expanded++;
+            EXPECT_EQ(tally, srg_xc_expand(direction, code), want, what);
+            expanded += srg_xc_expand(direction, code) == want;
 
             /* Only the two zero codes share a value */
             for (other = 0; other < code; other++)
@@ -2047,8 +2047,8 @@ static void test_xcode_expand(tally_t *tally)
                     !(other == 0 && code == SRG_XCODE_SIGN))
                     shared++;
         }
-        printf("    %s: %d codes expanded\n", direction_name(direction), expanded);
-        sprintf(what, "%s: codes expanded", direction_name(direction));
+        printf("    %s: %d codes expanded to their levels\n", direction_name(direction), expanded);
+        sprintf(what, "%s: codes expanded to their levels", direction_name(direction));
         EXPECT_EQ(tally, expanded, 1 << (SRG_XCODE_IDX_W + 1), what);
         sprintf(what, "%s: pairs of nonzero codes with the same value", direction_name(direction));
         EXPECT_EQ(tally, shared, 0, what);
@@ -2604,6 +2604,326 @@ static void dpi_extra_frames(tally_t *tally, const srg_code_t *code, const srg_i
         EXPECT_EQ(tally, dpi_differences(&outcome[pass], bits[pass], decisions[pass], words, 384),
                   0, pass == 0 ? "DPI frame with extra taps" : "DPI frame after frame_begin");
     }
+}
+
+/* Value that the reader sees after storing value with an explicit table under the
+   rule, or the value itself without a table */
+static int rule_store(const int *levels, int value)
+{
+    int code;
+    int magnitude;
+
+    if (!levels)
+        return value;
+    code = rule_code(levels, value);
+    magnitude = levels[code & (SRG_XCODE_LEVELS - 1)];
+    return (code & SRG_XCODE_SIGN) ? -magnitude : magnitude;
+}
+
+/* Outer loop as the specification states it, with its own stores: lambda_i =
+   store_E(E_pi(i)) in every pass, and A_pi(i) = store_D(D_i) after a pass that neither
+   stops the frame nor is the last. A is all zero on the first pass. */
+static void reference_frame(const srg_build_t *build, const srg_code_t *code,
+                            const srg_isi_t *isi, int sigma, int outer_max, int inner,
+                            const int8_t *y, const int *table_e, const int *table_d,
+                            uint8_t *decisions, srg_outcome_t *outcome)
+{
+    int n = srg_code_n(code);
+    srg_dec_t *dec = srg_dec_new(code);
+    int8_t *apriori = calloc((size_t)n, 1);
+    int8_t *eq_ext = malloc((size_t)n);
+    int8_t *lambda = malloc((size_t)n);
+    int8_t *dec_ext = malloc((size_t)n);
+    int pass;
+    int i;
+
+    memset(outcome, 0, sizeof *outcome);
+    for (pass = 1; pass <= outer_max; pass++) {
+        int stop_iter;
+        int unsat;
+
+        srg_eq_pass(build, isi, sigma, n / 2, y, apriori, eq_ext);
+
+        /* Decode the stored channel LLRs */
+        for (i = 0; i < n; i++)
+            lambda[i] = (int8_t)rule_store(table_e, eq_ext[srg_ileave_pos(code, i)]);
+        if (srg_dec_pass(dec, lambda, pass == 1, inner, &stop_iter, dec_ext, decisions, &unsat)) {
+            outcome->converged = 1;
+            outcome->outer = pass;
+            outcome->inner = stop_iter;
+            break;
+        }
+        if (pass == outer_max) {
+            outcome->outer = outer_max;
+            outcome->inner = inner;
+            outcome->unsat = unsat;
+            break;
+        }
+
+        /* Store the decoder output as the next a-priori LLRs */
+        for (i = 0; i < n; i++)
+            apriori[srg_ileave_pos(code, i)] = (int8_t)rule_store(table_d, dec_ext[i]);
+    }
+    srg_dec_free(dec);
+    free(apriori);
+    free(eq_ext);
+    free(lambda);
+    free(dec_ext);
+}
+
+/* Frames of the outer loop test: the frames of the storage tests, and frames through
+   the four extra taps that take several passes */
+#define LOOP_EXTRA_FRAMES 4
+#define LOOP_FRAMES       (XC_CODED_FRAMES + LOOP_EXTRA_FRAMES)
+#define LOOP_N_MAX        1024
+
+typedef struct {
+    const srg_build_t *build;
+    srg_code_t code;
+    srg_isi_t isi;
+    int sigma;
+    int outer;
+    int inner;
+    int extra;
+    int8_t y[LOOP_N_MAX];
+} loop_frame_t;
+
+static const struct {
+    int noise;
+    int outer;
+    int inner;
+    uint32_t seed;
+} loop_extra[LOOP_EXTRA_FRAMES] = {
+    {16, 8, 1, 22u},
+    {18, 8, 1, 24u},
+    {18, 8, 1, 25u},
+    {22, 8, 1, 21u},
+};
+
+static void loop_frame(int f, loop_frame_t *frame)
+{
+    uint8_t word[LOOP_N_MAX];
+    uint32_t rng;
+
+    memset(frame, 0, sizeof *frame);
+    if (f < XC_CODED_FRAMES) {
+        xc_frame_t xc = coded_frame(f);
+
+        frame->build = xc.reduced ? &reduced_build : &full_build;
+        if (xc.four_layer)
+            four_layer_code(&frame->code, 4, 2);
+        else
+            small_code(&frame->code, 4, 1);
+        rng = xc.seed;
+        random_codeword(&frame->code, &rng, word);
+        strong_taps(&frame->isi, frame->build->isi_mem + 1);
+        transmit(&frame->code, &frame->isi, frame->build->isi_mem + 1, word, &rng, xc.noise,
+                 frame->y);
+        frame->sigma = noise_scale(xc.noise);
+        frame->outer = xc.outer;
+        frame->inner = xc.inner;
+        return;
+    }
+
+    /* Taps 60+10j, -24+16j, 12-8j, 6+4j and extra taps 20+8j, -14+6j, 10-4j, 6+2j */
+    f -= XC_CODED_FRAMES;
+    frame->build = &full_build;
+    small_code(&frame->code, 4, 1);
+    strong_taps(&frame->isi, 4);
+    srg_isi_extra_from_words(&frame->isi, 0x06f20814u, 0x0206fc0au);
+    rng = loop_extra[f].seed;
+    random_codeword(&frame->code, &rng, word);
+    transmit_extra(&frame->code, &frame->isi, word, &rng, loop_extra[f].noise, frame->y);
+    frame->sigma = noise_scale(loop_extra[f].noise);
+    frame->outer = loop_extra[f].outer;
+    frame->inner = loop_extra[f].inner;
+    frame->extra = 1;
+}
+
+static int same_outcome(const srg_outcome_t *a, const uint8_t *a_bits, const srg_outcome_t *b,
+                        const uint8_t *b_bits, int n)
+{
+    return a->converged == b->converged && a->outer == b->outer && a->inner == b->inner &&
+           a->unsat == b->unsat && memcmp(a_bits, b_bits, (size_t)n) == 0;
+}
+
+/* Decode every frame with the model and with the reference outer loop; the count of
+   frames that differ */
+static int loop_differences(const loop_frame_t *frames, const int *table_e, const int *table_d,
+                            int verbose)
+{
+    uint8_t got[LOOP_N_MAX];
+    uint8_t want[LOOP_N_MAX];
+    uint32_t bits[LOOP_N_MAX / 32];
+    srg_outcome_t model;
+    srg_outcome_t reference;
+    int differ = 0;
+    int f;
+
+    for (f = 0; f < LOOP_FRAMES; f++) {
+        const loop_frame_t *frame = &frames[f];
+        int n = srg_code_n(&frame->code);
+
+        srg_frame_decode_full(frame->build, &frame->code, &frame->isi, frame->sigma, frame->outer,
+                              frame->inner, frame->y, bits, got, &model);
+        reference_frame(frame->build, &frame->code, &frame->isi, frame->sigma, frame->outer,
+                        frame->inner, frame->y, table_e, table_d, want, &reference);
+        if (!same_outcome(&model, got, &reference, want, n)) {
+            differ++;
+            if (verbose)
+                printf("    frame %d: model converged %d outer %d inner %d unsat %d, reference "
+                       "converged %d outer %d inner %d unsat %d\n",
+                       f, model.converged, model.outer, model.inner, model.unsat,
+                       reference.converged, reference.outer, reference.inner, reference.unsat);
+        }
+    }
+    return differ;
+}
+
+/* Frames decode as the outer loop of the specification with its stores, for the tables
+   of the specification, 6-bit storage and other tables in both places */
+static void test_xcode_outer_loop(tally_t *tally)
+{
+    static loop_frame_t frames[LOOP_FRAMES];
+    const int *spec_e = srg_xc_spec_table(SRG_XC_FROM_EQ);
+    const int *spec_d = srg_xc_spec_table(SRG_XC_FROM_DEC);
+    const int *table_e = spec_e;
+    const int *table_d = spec_d;
+    int table_a[SRG_XCODE_LEVELS];
+    int table_b[SRG_XCODE_LEVELS];
+    uint8_t decisions[2][LOOP_N_MAX];
+    uint32_t bits[LOOP_N_MAX / 32];
+    srg_outcome_t outcome[2];
+    char what[128];
+    int cancelled = 0;
+    int several = 0;
+    int differ;
+    int f;
+
+#if SRG_XCODE_IDX_W == 4
+    table_e = hand_lambda[0];
+    table_d = hand_lambda[1];
+#else
+    printf("    the reference takes the model's own tables of the specification with %d bits\n",
+           SRG_XCODE_IDX_W);
+#endif
+
+    /* Build the frames, and show that the extra-tap frames need cancellation */
+    for (f = 0; f < LOOP_FRAMES; f++) {
+        loop_frame(f, &frames[f]);
+        if (!frames[f].extra)
+            continue;
+        reference_frame(frames[f].build, &frames[f].code, &frames[f].isi, frames[f].sigma,
+                        frames[f].outer, frames[f].inner, frames[f].y, table_e, table_d,
+                        decisions[0], &outcome[0]);
+        {
+            srg_isi_t plain = frames[f].isi;
+            int n = srg_code_n(&frames[f].code);
+
+            memset(plain.xi, 0, sizeof plain.xi);
+            memset(plain.xq, 0, sizeof plain.xq);
+            reference_frame(frames[f].build, &frames[f].code, &plain, frames[f].sigma,
+                            frames[f].outer, frames[f].inner, frames[f].y, table_e, table_d,
+                            decisions[1], &outcome[1]);
+            cancelled += !same_outcome(&outcome[0], decisions[0], &outcome[1], decisions[1], n);
+        }
+        several += outcome[0].outer > 2;
+        printf("    frame %d (extra taps): converged %d outer %d inner %d unsat %d, without "
+               "cancellation converged %d outer %d unsat %d\n",
+               f, outcome[0].converged, outcome[0].outer, outcome[0].inner, outcome[0].unsat,
+               outcome[1].converged, outcome[1].outer, outcome[1].unsat);
+    }
+    expect(tally, several == LOOP_EXTRA_FRAMES, "extra-tap frames past two passes", several,
+           LOOP_EXTRA_FRAMES);
+    expect(tally, cancelled > 0, "extra-tap frames changed by cancellation", cancelled, 1);
+
+    /* Tables of the specification */
+    EXPECT_EQ(tally, srg_xc_set_tables(spec_e, spec_d), 0, "specification tables set");
+    differ = loop_differences(frames, table_e, table_d, 1);
+    printf("    specification tables: %d of %d frames differ from the reference\n", differ,
+           LOOP_FRAMES);
+    EXPECT_EQ(tally, differ, 0, "frames unlike the reference with the specification tables");
+
+    /* The comparison sees a store left out or made with the other table */
+    {
+        static const char *const name[4] = {"channel LLRs not stored", "a-priori LLRs not stored",
+                                            "tables swapped", "no stores"};
+        const int *wrong[4][2] = {
+            {NULL, table_d}, {table_e, NULL}, {table_d, table_e}, {NULL, NULL}};
+        int v;
+
+        for (v = 0; v < 4; v++) {
+            differ = loop_differences(frames, wrong[v][0], wrong[v][1], 0);
+            printf("    reference with %s: %d frames differ\n", name[v], differ);
+            sprintf(what, "frames that see a reference with %s", name[v]);
+            expect(tally, differ > 0, what, differ, 1);
+        }
+    }
+
+    /* 6-bit storage decodes with no stores */
+    srg_xc_set_full(1);
+    differ = loop_differences(frames, NULL, NULL, 1);
+    srg_xc_set_full(0);
+    printf("    6-bit storage: %d frames differ from the reference\n", differ);
+    EXPECT_EQ(tally, differ, 0, "frames unlike the reference with 6-bit storage");
+
+    /* Other tables in both places, in both orders */
+    unit_table(table_a);
+    mirror_table(table_b, spec_e);
+    EXPECT_EQ(tally, srg_xc_set_tables(table_a, table_b), 0, "tables a and b accepted");
+    differ = loop_differences(frames, table_a, table_b, 1);
+    printf("    tables a and b: %d frames differ from the reference\n", differ);
+    EXPECT_EQ(tally, differ, 0, "frames unlike the reference with tables a and b");
+    EXPECT_EQ(tally, srg_xc_set_tables(table_b, table_a), 0, "tables b and a accepted");
+    differ = loop_differences(frames, table_b, table_a, 1);
+    printf("    tables b and a: %d frames differ from the reference\n", differ);
+    EXPECT_EQ(tally, differ, 0, "frames unlike the reference with tables b and a");
+    differ = loop_differences(frames, table_a, table_b, 0);
+    expect(tally, differ > 0, "frames that tell tables b and a from a and b", differ, 1);
+    EXPECT_EQ(tally, srg_xc_set_tables(spec_e, spec_d), 0, "specification tables restored");
+
+    /* The model with the specification tables again decodes as before */
+    for (f = 0; f < LOOP_FRAMES; f++) {
+        srg_frame_decode_full(frames[f].build, &frames[f].code, &frames[f].isi, frames[f].sigma,
+                              frames[f].outer, frames[f].inner, frames[f].y, bits, decisions[0],
+                              &outcome[0]);
+        reference_frame(frames[f].build, &frames[f].code, &frames[f].isi, frames[f].sigma,
+                        frames[f].outer, frames[f].inner, frames[f].y, table_e, table_d,
+                        decisions[1], &outcome[1]);
+        sprintf(what, "frame %d with the specification tables restored", f);
+        EXPECT_EQ(tally,
+                  same_outcome(&outcome[0], decisions[0], &outcome[1], decisions[1],
+                               srg_code_n(&frames[f].code)),
+                  1, what);
+    }
+}
+
+/* Soft level of every a-priori code, T(LAMBDA_D[q]) negated by the sign bit */
+static void test_xcode_soft_levels(tally_t *tally)
+{
+#if SRG_XCODE_IDX_W == 4
+    static const int soft_level[SRG_XCODE_LEVELS] = {0,  7,  12, 14, 15, 16, 16, 16,
+                                                     16, 16, 16, 16, 16, 16, 16, 16};
+    char what[96];
+    int matched = 0;
+    int code;
+
+    for (code = 0; code < 2 * SRG_XCODE_LEVELS; code++) {
+        int level = soft_level[code & (SRG_XCODE_LEVELS - 1)];
+        int want = (code & SRG_XCODE_SIGN) ? -level : level;
+        int got = srg_soft_value(srg_xc_expand(SRG_XC_FROM_DEC, code));
+
+        sprintf(what, "soft level of a-priori code %d", code);
+        EXPECT_EQ(tally, got, want, what);
+        matched += got == want;
+    }
+    printf("    %d of 32 a-priori codes give the soft level of the specification\n", matched);
+#else
+    (void)tally;
+    printf("    soft levels of the specification are for the 4-bit index and not checked with "
+           "%d bits\n",
+           SRG_XCODE_IDX_W);
+#endif
 }
 
 /* DPI layer against direct calls */
@@ -3628,6 +3948,8 @@ int main(int argc, char **argv)
     run_test(&tally, "xcode_stats", test_xcode_stats);
     run_test(&tally, "xcode_frames_full", test_xcode_frames_full);
     run_test(&tally, "xcode_frames_coded", test_xcode_frames_coded);
+    run_test(&tally, "xcode_outer_loop", test_xcode_outer_loop);
+    run_test(&tally, "xcode_soft_levels", test_xcode_soft_levels);
     run_test(&tally, "dpi", test_dpi);
     run_test(&tally, "pilot_sequence", test_pilot_sequence);
     run_test(&tally, "pilot_exact", test_pilot_exact);
