@@ -14,11 +14,20 @@ $(MODEL_TEST): dv/model/test_model.c $(MODEL_SRCS) dv/model/srg_model.h
 	@mkdir -p $(MODEL_DIR)
 	gcc $(MODEL_CFLAGS) -Idv/model -o $@ dv/model/test_model.c $(MODEL_SRCS)
 
+# Coder, expander and soft levels as a library for the check against the guide
+MODEL_XCODE_LIB := $(MODEL_DIR)/libsrg_xcode.so
+
+$(MODEL_XCODE_LIB): dv/model/srg_model_xcode.c dv/model/srg_model_eq.c dv/model/srg_model.h
+	@mkdir -p $(MODEL_DIR)
+	gcc $(MODEL_CFLAGS) -shared -fPIC -Idv/model -o $@ dv/model/srg_model_xcode.c dv/model/srg_model_eq.c
+
 # Verilator compiles DPI sources as C++, so the model must also build as C++
-test-model: $(MODEL_TEST)
+test-model: $(MODEL_TEST) $(MODEL_XCODE_LIB)
 	@echo "model: checking that the DPI sources also compile as C++"
 	g++ -x c++ -std=c++11 -Wall -Wextra -Werror -fsyntax-only -Idv/model $(MODEL_SRCS)
 	$(MODEL_TEST) $(MODEL_DIR) $(MODEL_CASES)
+	@echo "model: exchange codes against the tables and rule of the algorithm guide"
+	python3 dv/model/test_xcode_spec.py $(MODEL_XCODE_LIB)
 
 # Frames from the test frame builder, decoded by the model
 #
