@@ -209,6 +209,21 @@ Verilator, both builds) runs every value through the RTL coder and every
 code through the RTL expander of both tables against the model, and checks
 that the tables of ``srg_defs.vh`` are the model's.
 
+Ten frames, the six of the storage tests and four through the extra taps
+that take three passes or more, must decode exactly as a second outer loop
+in the test. That loop stores the channel and a-priori LLRs with its own
+coder and with the tables of :doc:`algorithm` written out by hand, and it
+is compared with the specification tables, with 6-bit storage, and with
+two other tables in both places and both orders. The same frames decode
+differently from that loop when it leaves out the store of either
+direction or swaps the two tables, so such a fault in the model shows.
+Every a-priori code must give the soft level ``T(LAMBDA_D[q])`` of the
+table in Exchange codes. ``test_xcode_spec.py`` then reads that table from
+:doc:`algorithm` and the tables of ``srg_defs.vh``, checks the magnitude
+span listed for each index against the rule, and compares the model's
+codes, expansions, stored values, soft levels and counts with its own
+reading of the rule on every value and code of both tables.
+
 ``test-model_frames`` builds clean frames with a preamble through the even
 taps ``48-6j``, ``10+4j``, ``-6+2j`` and ``4-2j`` and the extra taps above,
 and checks that the command line gives exactly those taps at both sizes.
