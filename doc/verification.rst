@@ -230,7 +230,13 @@ and checks that the command line gives exactly those taps at both sizes.
 It decodes frames with a preamble of two periods at 10 dB in modes 1 to 3,
 checks that ``--profile-taps`` gives mode 1, and checks that a preamble of
 1 to 8 periods changes neither the information bits nor, on a channel
-without ISI, the data samples.
+without ISI, the data samples. On four frames of ``c576_z96`` at 1.5 dB that
+take several passes, ``--tables`` with the specification tables must give
+the default results and counts, the first table given must reach the
+equalizer side and the second the decoder side alone (a table from 0 to 14
+and 31 has no ties, so the side that takes it counts none), and
+``--store-6bit`` must count no coded write. Each option must change at
+least one of the frames.
 
 ``test-model_float`` checks the floating-point estimate: exact taps from
 noise-free preambles at both sizes, the sum of the taps from a constant

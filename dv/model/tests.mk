@@ -199,6 +199,53 @@ define model_pilot_data
 
 endef
 
+# Exchange options of the command line on frames of several passes. LAMBDA_E
+# given first must reach the equalizer side: the table 0 to 14 and 31 has no
+# ties, so the direction that takes it counts none.
+MODEL_TABLE_E     := 0,1,2,3,4,5,6,7,9,11,13,15,18,21,25,31
+MODEL_TABLE_D     := 0,2,4,6,8,10,12,14,16,18,20,22,24,26,28,31
+MODEL_TABLE_NOTIE := 0,1,2,3,4,5,6,7,8,9,10,11,12,13,14,31
+
+define model_xc_options
+	@$(MODEL_BUILDER) --code $(MODEL_CASE_DIR)/c576_z96.code --gen $(MODEL_CASE_DIR)/c576_z96.gen \
+	    --isi $(MODEL_CASE_DIR)/ftn080_m3.isi --ebn0 1.5 --seed 5 --frames 4 --mem 3 \
+	    --out $(MODEL_DIR)/frames/xc > /dev/null
+	@sigma=$$(grep -v '^//' $(MODEL_DIR)/frames/xc.sigma | head -1); \
+	 ties() { awk -v side=$$2 '$$1 == side { s = 0; for (i = 5; i <= 19; i++) s += $$i; print s }' $$1.xc; }; \
+	 counted() { awk '{ for (i = 3; i <= NF; i++) if ($$i ~ /^[0-9]+$$/) s += $$i } END { print s + 0 }' $$1.xc; }; \
+	 same() { cmp -s $$1.stat $$2.stat && cmp -s $$1.bits $$2.bits; }; \
+	 changed_e=0; changed_d=0; changed_full=0; \
+	 for fr in 0 1 2 3; do \
+	     prefix=$(MODEL_DIR)/frames/xc_$$fr; \
+	     run() { out=$$1; shift; $(MODEL_CLI) --code $(MODEL_CASE_DIR)/c576_z96.code \
+	         --isi $(MODEL_CASE_DIR)/ftn080_m3.isi --sym $$prefix.sym --desc 00000037$${sigma}000000 \
+	         --mem 3 --counts --out $$prefix.$$out "$$@" || exit 1; }; \
+	     run plain; \
+	     run spec --tables $(MODEL_TABLE_E)/$(MODEL_TABLE_D); \
+	     run notie_e --tables $(MODEL_TABLE_NOTIE)/$(MODEL_TABLE_D); \
+	     run notie_d --tables $(MODEL_TABLE_E)/$(MODEL_TABLE_NOTIE); \
+	     run full --store-6bit; \
+	     if ! same $$prefix.plain $$prefix.spec || ! cmp -s $$prefix.plain.xc $$prefix.spec.xc; then \
+	         echo "FAIL frame $$fr: --tables with the specification tables differs from the default"; exit 1; fi; \
+	     if [ $$(ties $$prefix.plain E) -eq 0 ] || [ $$(ties $$prefix.plain D) -eq 0 ]; then \
+	         echo "FAIL frame $$fr: no ties on one side, the frame shows nothing"; exit 1; fi; \
+	     if [ $$(ties $$prefix.notie_e E) -ne 0 ] || [ $$(ties $$prefix.notie_e D) -eq 0 ]; then \
+	         echo "FAIL frame $$fr: the first table of --tables did not reach the equalizer side alone"; exit 1; fi; \
+	     if [ $$(ties $$prefix.notie_d D) -ne 0 ] || [ $$(ties $$prefix.notie_d E) -eq 0 ]; then \
+	         echo "FAIL frame $$fr: the second table of --tables did not reach the decoder side alone"; exit 1; fi; \
+	     if [ $$(counted $$prefix.full) -ne 0 ]; then \
+	         echo "FAIL frame $$fr: --store-6bit counted coded writes"; exit 1; fi; \
+	     same $$prefix.plain $$prefix.notie_e || changed_e=$$((changed_e + 1)); \
+	     same $$prefix.plain $$prefix.notie_d || changed_d=$$((changed_d + 1)); \
+	     same $$prefix.plain $$prefix.full || changed_full=$$((changed_full + 1)); \
+	     echo "  ok frame $$fr: status $$(cat $$prefix.plain.stat), other LAMBDA_E $$(cat $$prefix.notie_e.stat), other LAMBDA_D $$(cat $$prefix.notie_d.stat), 6-bit $$(cat $$prefix.full.stat)"; \
+	 done; \
+	 echo "  frames changed by the other LAMBDA_E $$changed_e, by the other LAMBDA_D $$changed_d, by 6-bit storage $$changed_full"; \
+	 if [ $$changed_e -eq 0 ] || [ $$changed_d -eq 0 ] || [ $$changed_full -eq 0 ]; then \
+	     echo "FAIL an exchange option changed no frame"; exit 1; fi
+
+endef
+
 test-model_frames: $(MODEL_CLI) $(MODEL_BUILDER)
 	@rm -rf $(MODEL_DIR)/frames
 	@mkdir -p $(MODEL_DIR)/frames
@@ -229,6 +276,8 @@ test-model_frames: $(MODEL_CLI) $(MODEL_BUILDER)
 	$(call model_pilot_one,r05_2048,$(MODEL_DIR)/frames/ftn080_m2_extra.isi,2)
 	$(call model_pilot_one,r05_2048,$(MODEL_CASE_DIR)/ftn080_m3.isi,3)
 	$(call model_pilot_data)
+	@echo "model_frames: exchange options of the command line at 1.5 dB"
+	$(call model_xc_options)
 	@echo "model_frames: passed"
 
 # Floating-point model: tap estimation, frame taps and the estimate of the
