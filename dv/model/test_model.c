@@ -2853,6 +2853,10 @@ static void test_xcode_outer_loop(tally_t *tally)
         int v;
 
         for (v = 0; v < 4; v++) {
+            if (v == 2 && memcmp(table_e, table_d, sizeof table_a) == 0) {
+                printf("    the two tables are equal, so swapping them is not checked\n");
+                continue;
+            }
             differ = loop_differences(frames, wrong[v][0], wrong[v][1], 0);
             printf("    reference with %s: %d frames differ\n", name[v], differ);
             sprintf(what, "frames that see a reference with %s", name[v]);
