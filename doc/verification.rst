@@ -211,13 +211,34 @@ Verilator, both builds) runs every value through the RTL coder and every
 code through the RTL expander of both tables against the model, and checks
 that the tables of ``srg_defs.vh`` are the model's.
 
+Ten frames, the six of the storage tests and four through the extra taps
+that take three passes or more, must decode exactly as a second outer loop
+in the test. That loop stores the channel and a-priori LLRs with its own
+coder and with the tables of :doc:`algorithm` written out by hand, and it
+is compared with the specification tables, with 6-bit storage, and with
+two other tables in both places and both orders. The same frames decode
+differently from that loop when it leaves out the store of either
+direction or swaps the two tables, so such a fault in the model shows.
+Every a-priori code must give the soft level ``T(LAMBDA_D[q])`` of the
+table in Exchange codes. ``test_xcode_spec.py`` then reads that table from
+:doc:`algorithm` and the tables of ``srg_defs.vh``, checks the magnitude
+span listed for each index against the rule, and compares the model's
+codes, expansions, stored values, soft levels and counts with its own
+reading of the rule on every value and code of both tables.
+
 ``test-model_frames`` builds clean frames with a preamble through the even
 taps ``48-6j``, ``10+4j``, ``-6+2j`` and ``4-2j`` and the extra taps above,
 and checks that the command line gives exactly those taps at both sizes.
 It decodes frames with a preamble of two periods at 10 dB in modes 1 to 3,
 checks that ``--profile-taps`` gives mode 1, and checks that a preamble of
 1 to 8 periods changes neither the information bits nor, on a channel
-without ISI, the data samples.
+without ISI, the data samples. On four frames of ``c576_z96`` at 1.5 dB that
+take several passes, ``--tables`` with the specification tables must give
+the default results and counts, the first table given must reach the
+equalizer side and the second the decoder side alone (a table from 0 to 14
+and 31 has no ties, so the side that takes it counts none), and
+``--store-6bit`` must count no coded write. Each option must change at
+least one of the frames.
 
 ``test-model_float`` checks the floating-point estimate: exact taps from
 noise-free preambles at both sizes, the sum of the taps from a constant
