@@ -1267,8 +1267,8 @@ Loss with cancellation, ``ftn050_m3``      -0.043 dB (-0.059 to -0.031 dB),     
 Bit-exact gain of cancellation             0.093 dB (0.071 to 0.106 dB)         0.110 dB (-0.211 to 0.500 dB)        ``make accuracy-cancel``
 Loss with tap estimation, mode 3, M = 8    -0.017 dB (-0.042 to -0.004 dB),     0.056 dB (0.025 to 0.103 dB), pass   ``make accuracy-estimate``
                                            pass
-Loss against the profile's taps, reported  0.330 dB (0.315 to 0.345 dB)         not measured                         ``make accuracy-estimate``
-Loss at M = 2, reported                    1.024 dB (0.994 to 1.092 dB)         not measured                         ``make accuracy-estimate``
+Loss against the profile's taps, reported  0.330 dB (0.315 to 0.345 dB)         0.314 dB (0.289 to 0.346 dB)         ``make accuracy-estimate``
+Loss at M = 2, reported                    1.024 dB (0.994 to 1.092 dB)         1.179 dB (1.083 to 1.227 dB)         ``make accuracy-estimate``
 =========================================  ===================================  ===================================  =======
 
 
@@ -1292,12 +1292,16 @@ builder's noise scale, the floating-point model the unquantized taps and the
 exact variance, and Eb/N0 counts at each model's own taps.
 
 The models with the profile's taps and with M = 2 on ``r05_8192`` were
-started and stopped for time before any point held 100 frame errors, and the
-results leave them out. The runs took about 45 minutes for the checked
-models of ``make accuracy``, 80 for ``make accuracy-cancel`` and 45 for
-``make accuracy-estimate``, with 5 jobs on a machine shared with other
-builds, and the reported models ran afterwards with 7 jobs. Near FER 1e-2 a
-batch of 30 frames took 5 to 9 s.
+placed by a short run of 20 errors a point and then run to 100 errors, with
+the other models of the section taken from the kept batches. At M = 2 the
+curve flattens below 1e-2 (6.90e-3 at 5.40 dB, and 7.17e-3 from 20 errors at
+5.50 dB), which points to an error floor near that rate on this code. No
+point above 5.40 dB was run to 100 errors, so the floor is not measured.
+The runs took about 45 minutes for the checked models of ``make accuracy``,
+80 for ``make accuracy-cancel`` and 45 for ``make accuracy-estimate``, with 5
+jobs on a machine shared with other builds, and the reported models ran
+afterwards with 7 jobs, those of ``r05_8192`` 42 minutes with 8 jobs. Near
+FER 1e-2 a batch of 30 frames took 5 to 9 s.
 
 
 It does not run in CI. ``ACCURACY_CODES`` picks the codes and

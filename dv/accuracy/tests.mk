@@ -51,7 +51,7 @@ ESTIMATE_PERIODS         ?= 8
 ESTIMATE_POINTS_t10240   ?= float=5.10,5.13,5.16,5.20 fixed=5.10,5.13,5.16,5.20 \
                             fixed-profile=4.77,4.80,4.84,4.88 fixed-m2=6.05,6.10,6.15,6.20,6.25
 ESTIMATE_POINTS_r05_8192 ?= float=4.00,4.10,4.20,4.30,4.40,4.50 fixed=4.10,4.20,4.30,4.40 \
-                            fixed-profile=3.80,3.90,4.00,4.10 fixed-m2=4.90,5.00,5.10,5.20,5.30,5.40
+                            fixed-profile=3.75,3.80,3.85,3.90 fixed-m2=5.20,5.30,5.40,5.50,5.60
 
 accuracy_vars = ACCURACY_CODES='$(ACCURACY_CODES)' \
     $(foreach code,$(ACCURACY_CODES),ACCURACY_POINTS_$(code)='$(ACCURACY_POINTS_$(code))') \

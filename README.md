@@ -133,7 +133,8 @@ target in the last column.
 | Loss of tap estimation against the profile's taps, bit-exact, `t10240`, `ftn050_m3`, same frames | | 0.330 dB (95% interval 0.315 to 0.345), 100 frame errors at every bracketing point | `make accuracy-estimate` |
 | Loss of the bit-exact model with a preamble of M = 2, against the floating-point model at M = 8, `t10240`, `ftn050_m3` | | 1.024 dB (95% interval 0.994 to 1.092), 100 frame errors at every bracketing point | `make accuracy-estimate` |
 | Loss of the bit-exact model with tap estimation (mode 3, M = 8) at FER 1e-2, `r05_8192`, `ftn050_m3` | at most 0.2 dB | 0.056 dB (95% interval 0.025 to 0.103), 100 frame errors at every bracketing point (bit-exact 4,800 and 10,770 frames at 4.10 and 4.20 dB, floating-point 8,220 and 14,460 frames at the same points) | `make accuracy-estimate` |
-| Loss of tap estimation against the profile's taps and loss at M = 2, `r05_8192`, `ftn050_m3` | | not measured; both models were started with the exchange codes and stopped before any point was complete (Known issues) | `make accuracy-estimate` |
+| Loss of tap estimation against the profile's taps, bit-exact, `r05_8192`, `ftn050_m3`, same frames | | 0.314 dB (95% interval 0.289 to 0.346), 100 frame errors at every bracketing point | `make accuracy-estimate` |
+| Loss of the bit-exact model with a preamble of M = 2, against the floating-point model at M = 8, `r05_8192`, `ftn050_m3` | | 1.179 dB (95% interval 1.083 to 1.227), 100 frame errors at every bracketing point | `make accuracy-estimate` |
 | SRAM at N = 16,384 | at most 1.5 Mbit | 1,439,424 bits (release 1.2: 1,472,192) | counted from the RAM organizations of the Memory table |
 | Line and branch coverage | at least 90% | 100% of 2,007 lines, 100% of 844 branches | `make coverage` |
 | Cover points | every point of the test plan | 106 of 107, every one of the 66 exchange code points included; `cov_est_hold_fill` cannot be reached and is listed in `dv/known_issues.txt` | `make coverage` |
@@ -251,8 +252,8 @@ and gate-level runs of Measured results pass.
   the bit-exact model 0.093 dB on `t10240` and 0.110 dB on `r05_8192`,
   whose interval still reaches below zero. Estimated taps cost 0.330 dB on
   `t10240` against the profile's own taps, and a preamble of M = 2 costs
-  1.024 dB there against the floating-point model at M = 8. These two were
-  not measured on `r05_8192` (Known issues).
+  1.024 dB there against the floating-point model at M = 8. On `r05_8192`
+  the two cost 0.314 and 1.179 dB (`make accuracy-estimate`).
 - A 3-bit index, which would have halved the exchange macros, cost about
   0.06 to 0.07 dB on `r05_8192` in short runs of two pairs of tables, which
   left no room under the specification's 0.2 dB limit. The accuracy
@@ -388,7 +389,6 @@ Other open items:
 | Energy table | Ready 66 cycles after a pass starts, not within its budget of 64 (`make test-eq-full-sim`). The pass still meets 0.4 N. |
 | Timing margin | Full-size synthesis meets the layout estimate by 19.2 ps, on two ends of the decoder's read address into the interleaver (+69.4 ps on the energy table paths in release 1.2). Before repair, 60 mask pins of the two profile RAM macros miss by up to 124.4 ps (TNS -7,466.7 ps), because one address register drives them through two unbuffered gates. No RTL on either path changed in this release, and the release 1.2 RTL synthesized again by the same command still gives +69.4 and -27.1 ps, so the margin moves with how synthesis maps the design. A register after the divide in the interleaver's address would remove the read address path but changes the read latency of the exchange contexts, and was not done (`make synth`). The layout of the reduced build meets setup with more than 680 ps. |
 | Accuracy of cancellation on `r05_8192` | The loss passes, but the bit-exact gain of cancellation, 0.110 dB, has a 95% interval of -0.211 to 0.500 dB. The bit-exact model without extra taps has 1.19e-2 at 3.90 dB and 9.80e-3 at 4.00 dB, so its crossing lies between two points whose intervals both hold 1e-2, and its bootstrap interval is wide (3.670 to 4.385 dB). The floating-point gain, 0.089 dB (0.051 to 0.131), is above zero. A point between 3.90 and 4.00 dB, or more errors at both, would narrow the bit-exact gain (`make accuracy-cancel`, `dv/accuracy/results.rst`). The run covers `ftn050_m3` only, not the `_m2` or tau 0.55 sets. |
-| Reported losses of tap estimation on `r05_8192` | The loss against the profile's taps and the loss at M = 2 are measured on `t10240` only (0.330 and 1.024 dB with the exchange codes). On `r05_8192` the two models were started in the run of release 1.3 and stopped for time before any of their points held 100 frame errors, so the results leave them out. `make accuracy-estimate` runs them with the points of `dv/accuracy/tests.mk`, which are a first guess: the model at M = 2 had FER 6e-2 at 4.90 dB, the lowest of its points. |
 | Cancellation with strong extra taps | In the model, hand-made extra taps as large as the main tap (for example -30+24j after `ftn080_m3`, 10 dB) left more unsatisfied checks with cancellation than without, in every frame tried. The gain is measured only on `ftn050_m3`, whose extra taps hold 1.9 % of the response energy. |
 | Cancellation cover points | The three context points count only steps at which the front end changed the sample, but `cov_cancel_backward_boundary` takes offsets up to L+3 of a window's lowest word. Above offset L some context pairs come from the word itself, so a hit there need not involve the hand-off. The point also counts the backward streams of both engines together (`doc/verification.rst`, section Coverage). |
 | Estimate hold at the top level | In `tb-pilot_slots` the descriptor that waits for the slot of a frame rejected at its first data sample is accepted 7 to 8 cycles after that frame's last pilot, after the estimate write, which comes 2 cycles after the last pilot. The test shows that the waiting frame decodes with its own taps, but not that the hold is what keeps the write away from it. The hold is shown by `test-flow-preamble`, which fails unless rejections leave in the cycle after their own estimate, by the checker `srg_est_chk` in every simulation, and by the `ingress` task of `make formal`, which finds a counterexample when the hold is removed. |
