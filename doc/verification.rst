@@ -1104,9 +1104,20 @@ kind and gave the one control row and 11 data rows. Five rows lie in
 fill its table of soft levels at elaboration, caught by
 ``cancel-full-sim``.
 
-Of the 64 rows, 58 are killed, 5 are proved equivalent and 1 is waived with
+Most lines of the codes still had no row, because their whole expression
+is a lane or field select. The draw then gained a second list of operators
+for such lines (a neighbouring lane, a moved field, a swapped
+concatenation) and took one-line port connections as candidates, which
+reach the coder and expander instances. A fifth draw (``--add 18 --since
+67e02b8``) added 10 rows, m065 to m074, in ``srg_ileave``,
+``srg_ldpc_dp``, ``srg_bcjr_ctl``, ``srg_llr``, ``srg_cancel`` and the
+coder and expander connections. Only one control line of the release had an
+operator left, so one row is control. m067 lies in a branch that only the
+reduced build elaborates, so its catching test is ``ileave-reduced-sim``.
+
+Of the 74 rows, 67 are killed, 6 are proved equivalent and 1 is waived with
 its reason in the table. Two of the equivalent rows are ties in a minimum
-select (m020 and m027). The other three change what ``srg_cancel`` does with
+select (m020 and m027). The other four change what ``srg_cancel`` does with
 a magnitude that no entry of ``SRG_LAMBDA_D`` holds, or the clear of the
 level table that its fill then overwrites:
 
@@ -1116,14 +1127,16 @@ Row    Fault that cannot reach the ports
 m038   Digits of soft level 1 (T = 4), which only a magnitude of 1 gives
 m057   Soft level of magnitude 3
 m061   Clear of ``index_levels`` before every field is written
+m069   Soft level of magnitude 1
 =====  ===============================================================
 
 m038 was killed before the exchange codes, when every LLR value reached the
-level table. The proofs of these three rows read ``srg_defs.vh`` of the tree
+level table. The proofs of these four rows read ``srg_defs.vh`` of the tree
 under test, so they run again on the tables that the accuracy run fixes. A
 row whose entry a new table reaches then survives and needs a test. Every
-row of the three later draws other than m038, m057 and m061 is killed by the
-catching tests that ``dv/mutants/catching.txt`` names.
+other row of the later draws is killed by the test in its row of the
+table, which is the one ``dv/mutants/catching.txt`` names for its unit
+except where the row names another.
 
 The runner takes as many jobs as the machine has cores. You can set
 ``MUTANT_JOBS`` to run fewer, and ``MUTANT_WALL`` to change the limit of one

@@ -138,7 +138,7 @@ target in the last column.
 | SRAM at N = 16,384 | at most 1.5 Mbit | 1,439,424 bits (release 1.2: 1,472,192) | counted from the RAM organizations of the Memory table |
 | Line and branch coverage | at least 90% | 100% of 2,007 lines, 100% of 844 branches | `make coverage` |
 | Cover points | every point of the test plan | 106 of 107, every one of the 66 exchange code points included; `cov_est_hold_fill` cannot be reached and is listed in `dv/known_issues.txt` | `make coverage` |
-| Deliberate test bugs (mutants) | 30 drawn, at most 2 waived, later draws only add | 64 rows: 58 killed, 5 proved equivalent, 1 waived | `make mutants` |
+| Deliberate test bugs (mutants) | 30 drawn, at most 2 waived, later draws only add | 74 rows: 67 killed, 6 proved equivalent, 1 waived | `make mutants` |
 | Proofs | decided, depth stated | all tasks pass (methods in the verification guide) | `make formal` |
 | Synthesis, full size, slow corner | 320 MHz | +19.2 ps by the layout estimate (decoder read address), -124.4 ps worst slack before repair (mask pins of the profile RAM, see Known issues) | `make synth` |
 | Cells, full size | least area | 340,898 cells (39,061 registers), 99,417 um2 with macros (release 1.2: 344,947 cells, 99,913 um2) | `make synth` |
@@ -400,7 +400,7 @@ Other open items:
 | Area | Arrays of 4,096 bits or less stay in flip-flops by the wrapper rule, about 25,000 registers of them in the interleaver of the reduced build. The four branch-metric pipelines are about 40% of the cells. |
 | Exchange macros | A sub-bank word of 8 codes of 5 bits (40 bits) takes four `fakeregfile_128x64` macros a sub-bank, as the 48-bit word of release 1.2 did, so the codes save 32,768 SRAM bits but no macro area. Words of 32 bits or less would pack two to a macro word and save 16 of the 32 exchange macros (about 4,400 um2), but a 3-bit index cost about 0.06 to 0.07 dB on `r05_8192` in short runs, which leaves no room under the specification's 0.2 dB limit (`dv/accuracy/results.rst`, Choice of the exchange tables). |
 | Hold margin of the reduced layout | Hold is met at BC by 4.3 ps (7.0 ps in release 1.2), at the write data of an alpha window macro, which asks for 50 ps of hold (`make pnr-layout`). |
-| Deliberate test bugs of the exchange codes | The draw skips bit selects, so most lines changed for the codes (the lane coders and expanders of `srg_ldpc_dp`, the gather and scatter of `srg_ileave`, the word registers of `srg_bcjr_ctl`) got no row. Of the 12 rows drawn, 7 are in the level functions of `srg_cancel`, which run at elaboration, and 2 of them are proved equivalent, m057 because no magnitude of `LAMBDA_D` reaches its level and m061 because the table fill overwrites its clear. An older row in the same function, m038, is now proved equivalent for the first reason. The top-level and unit tests compare every written code with the model. |
+| Deliberate test bugs of the exchange codes | The draw now also faults lane and field selects and one-line port connections, and a fifth draw added 10 rows on the lines of the codes (m065 to m074), all killed except m069, which is proved equivalent because no magnitude of `LAMBDA_D` reaches its level. Only one of the changed lines is control, so 1 of those 10 rows is control. The table choice of each coder and expander (`.LEVELS`), connections of plain names and the sign bit of `srg_xc_coder` still have no operator. Of the 12 rows of the fourth draw, 7 are in the level functions of `srg_cancel`, and m038, m057 and m061 are proved equivalent there. The proofs of m057 and m069 are written on a copy of the two level functions, which can drift from the RTL (`make mutants`). |
 | Exchange code tests in coverage | Five of the six top-level exchange code tests (`xcode_ties`, `xcode_windows`, `xcode_cancel`, `xcode_pilot`, `xcode_abort`) run only in the simulator, to keep the Verilator build of the testbench small, so `make coverage` does not count them. Every exchange code cover point is hit without them. |
 
 ## Repository
