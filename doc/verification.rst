@@ -1141,9 +1141,9 @@ except where the row names another.
 The runner takes as many jobs as the machine has cores. You can set
 ``MUTANT_JOBS`` to run fewer, and ``MUTANT_WALL`` to change the limit of one
 build or test (300 s). With ``MUTANT_JOBS=2`` on a shared 8-core machine with
-a load average of about 20, ``make mutants`` took 1,071 s, including the
-build and test of the unchanged tree, which runs one step at a time before
-the rows. The figures above come from that run. No row ended in a time-out
+a load average of about 18, ``make mutants`` took 945 s for the 74 rows,
+including the build and test of the unchanged tree, which runs one step at
+a time before the rows. The figures above come from that run. No row ended in a time-out
 or a build error.
 
 Coverage
