@@ -224,7 +224,7 @@ the RTL was written.
        ignores the old tap 3 field.
      - ``test-tb-cancel_tap3-reduced``
 
-The budgets were recomputed and none fails. A pass gains the two cycles of
+The budgets that the feature touches were recomputed, and none fails. A pass gains the two cycles of
 the front end's pipeline, no array over 4,096 bits is added, and the
 cancellation path is feed-forward.
 
@@ -291,7 +291,7 @@ total.
      - ``make synth``, cells and area before and after the feature in the
        README
 
-The budgets were recomputed and none fails. The preamble adds ``3.2 P``
+The budgets that the feature touches were recomputed, and none fails. The preamble adds ``3.2 P``
 cycles of input time to a frame and no decoding work, and the estimator,
 its output stage and the published registers are flip-flops, so the SRAM
 total is unchanged.
@@ -402,7 +402,7 @@ windows.
        that stop with one iteration a pass, in pass 2 and in the last pass),
        run with the exchange codes and bit-exact with the model
 
-The budgets were recomputed and none fails. The passes of the throughput
+The budgets that the feature touches were recomputed, and none fails. The passes of the throughput
 case stay within ``0.4 N`` and the status within ``4.8 N``, because no
 coder or expander adds a stage. With 5-bit codes the exchange contexts take
 163,840 bits, and the SRAM total falls from 1,472,192 to 1,439,424 bits. The
