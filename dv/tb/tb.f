@@ -7,6 +7,7 @@ dv/checkers/srg_regs_chk.sv
 dv/checkers/srg_pilot_chk.sv
 dv/checkers/srg_ileave_chk.sv
 dv/checkers/srg_xcode_chk.sv
+dv/checkers/srg_xcode_ref_chk.sv
 dv/checkers/srg_ldpc_chk.sv
 dv/checkers/srg_eq_chk.sv
 dv/checkers/srg_cancel_chk.sv
