@@ -234,13 +234,15 @@
         frame = file_frame({"xcode_win_", codes[p]}, i, p, 0, 6, 2);
         seen |= xc_shape(frame);
         send_xcode(frame, 3, counts);
-        if (p == 0 && frame.exp_stat[`SRG_STAT_CONVERGED]) stops++;
+        if (p == 0 && frame.exp_stat[`SRG_STAT_CONVERGED]
+            && int'(frame.exp_stat[`SRG_STAT_OUTER]) <= int'(frame.desc[`SRG_DESC_OUTER]))
+          stops++;
       end
     end
     wait_done();
     if (seen != '1)
       sb.fail($sformatf("window shapes missing (bits: one, two full, two partial, three an engine): %04b", seen));
-    if (stops == 0) sb.fail("no r05_2048 frame converges in the model");
+    if (stops == 0) sb.fail("no r05_2048 frame converges before its last pass in the model");
     wait_cycles(4);
     check_counters();
     report_xcode();
