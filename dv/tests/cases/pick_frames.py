@@ -219,6 +219,39 @@ def all_picks():
                         Decode(i, 2, 2, "ftn070_m3", estimate_of=("perr_rot_p1", a, rot, est_ctrl(mode, 1))))],
              DIFFERS_EACH),
     ]
+    return picks + xcode_picks()
+
+
+# Outer passes and stops that the exchange code tests need of their sets
+#
+# The counts of ties and saturated values are checked by the tests alone,
+# since the command line prints them only with --counts.
+def xcode_picks():
+    x = "xtaps_m3"
+    pilot = {"r05_2048": est_ctrl(3, 8), "c512_z128": est_ctrl(3, 2)}
+    picks = [
+        Pick("xcode_ties", "xcode_ties", [Decode(i, 4, 1, "ftn070_m3") for i in range(2)], at_least(2)),
+        Pick("xcode_saturated", "xcode_rails_r05_2048",
+             [Decode(i, 4, 2, "ftn080_m3", scale=255) for i in range(2)], at_least(2)),
+        Pick("xcode_saturated", "xcode_rails_c640_z160",
+             [Decode(i, 4, 2, "ftn060_m3", scale=255) for i in range(2)], at_least(2)),
+        Pick("xcode_windows", "xcode_win_r05_2048", [Decode(i, 6, 2, "ftn080_m3") for i in range(2)], MID_RUN),
+        Pick("xcode_abort", "xcode_abort_r05_2048", [Decode(i, 8, 4, "ftn070_m3") for i in range(2)],
+             at_least(8)),
+        Pick("xcode_abort", "xcode_abort_r05_2048", [Decode(i, 4, 2, "ftn070_m3") for i in range(2, 5)],
+             at_least(4)),
+        Pick("xcode_abort", "xcode_abort_c512_z128", [Decode(i, 8, 4, x) for i in range(2)], at_least(8)),
+        Pick("xcode_abort", "xcode_abort_c512_z128", [Decode(3, 4, 2, x)], at_least(4)),
+    ]
+    for code in ("r05_2048", "c256_z64", "c512_z128", "c480_z160"):
+        picks.append(Pick("xcode_windows", "xcode_win_" + code, [Decode(i, 6, 2, "ftn080_m3") for i in range(2)],
+                          at_least(3)))
+    for code in ("c256_z64", "c512_z128", "r05_2048", "c1536_z256"):
+        picks.append(Pick("xcode_cancel", "xcode_cancel_" + code, [Decode(i, 6, 2, x) for i in range(2)],
+                          at_least(4)))
+    for code, est in pilot.items():
+        picks.append(Pick("xcode_pilot", "xcode_pilot_" + code,
+                          [Decode(i, 6, 2, "ftn050_m3", EXTRA_ZERO, est=est) for i in range(2)], at_least(4)))
     return picks
 
 
