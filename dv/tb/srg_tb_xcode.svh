@@ -19,11 +19,17 @@
     return direction == 0 ? "equalizer" : "decoder";
   endfunction
 
-  // Magnitude of level q in the build's table of a direction
+  import "DPI-C" function int srg_xc_expand(
+    input int direction,
+    input int code
+  );
+
+  // Magnitude of level q in the model's table of a direction
+  //
+  // Take the levels from the model, because the tables of srg_defs.vh are
+  // the design's.
   function automatic int xc_level(int direction, int q);
-    bit [`SRG_XCODE_TABLE_W-1:0] levels;
-    levels = direction == 0 ? `SRG_LAMBDA_E : `SRG_LAMBDA_D;
-    return int'(levels[q*`SRG_XCODE_MAG_W+:`SRG_XCODE_MAG_W]);
+    return srg_xc_expand(direction, q);
   endfunction
 
   // Tell whether a value can lie exactly between levels q - 1 and q
