@@ -19,11 +19,17 @@
     return direction == 0 ? "equalizer" : "decoder";
   endfunction
 
-  // Magnitude of level q in the build's table of a direction
+  import "DPI-C" function int srg_xc_expand(
+    input int direction,
+    input int code
+  );
+
+  // Magnitude of level q in the model's table of a direction
+  //
+  // Take the levels from the model, because the tables of srg_defs.vh are
+  // the design's.
   function automatic int xc_level(int direction, int q);
-    bit [`SRG_XCODE_TABLE_W-1:0] levels;
-    levels = direction == 0 ? `SRG_LAMBDA_E : `SRG_LAMBDA_D;
-    return int'(levels[q*`SRG_XCODE_MAG_W+:`SRG_XCODE_MAG_W]);
+    return srg_xc_expand(direction, q);
   endfunction
 
   // Tell whether a value can lie exactly between levels q - 1 and q
@@ -234,13 +240,15 @@
         frame = file_frame({"xcode_win_", codes[p]}, i, p, 0, 6, 2);
         seen |= xc_shape(frame);
         send_xcode(frame, 3, counts);
-        if (p == 0 && frame.exp_stat[`SRG_STAT_CONVERGED]) stops++;
+        if (p == 0 && frame.exp_stat[`SRG_STAT_CONVERGED]
+            && int'(frame.exp_stat[`SRG_STAT_OUTER]) <= int'(frame.desc[`SRG_DESC_OUTER]))
+          stops++;
       end
     end
     wait_done();
     if (seen != '1)
       sb.fail($sformatf("window shapes missing (bits: one, two full, two partial, three an engine): %04b", seen));
-    if (stops == 0) sb.fail("no r05_2048 frame converges in the model");
+    if (stops == 0) sb.fail("no r05_2048 frame converges before its last pass in the model");
     wait_cycles(4);
     check_counters();
     report_xcode();
