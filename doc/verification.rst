@@ -441,7 +441,8 @@ Test                 Case
                      by the equalizer and by the decoder
 ``xcode_windows``    Frames of one window, two full windows, two windows with a
                      partial last one and four windows an engine, three or more
-                     outer passes each, contexts alternating between the sizes
+                     outer passes each, contexts alternating between the sizes,
+                     and an ``r05_2048`` frame that converges before its last pass
 ``xcode_cancel``     Strong extra taps over one window, two full windows and three
                      and four windows an engine, four or more outer passes each
 ``xcode_pilot``      Mode 3 on the tau 0.5 sets with no extra taps in the profiles,
@@ -457,15 +458,16 @@ at +/-31, the values on each tie and the codes written, for the equalizer's
 writes (table E) and the decoder's (table D). The log gives these for every
 frame. The two-window sets use ``c512_z128``, whose 256 symbols give each
 engine one full window. A test fails when its frames do not show what their
-sets were picked for: a tie that the build's tables (``SRG_LAMBDA_E`` and
-``SRG_LAMBDA_D``) allow but that no write reached, a tie counted between two
+sets were picked for: a tie that the model's tables allow but that no write
+reached, a tie counted between two
 levels whose sum is odd, no value at +/-31 or the top level written with one
 sign only, too few outer passes, a missing window shape, or a negative zero
 code in the model. ``xcode_pilot`` also fails unless every frame has nonzero
 estimated extra taps and some frame decodes otherwise in mode 2. The sets
 were picked with ``dv/tests/cases/find_xcode.py``, whose searches the README
 of that folder gives. ``tb-xcode-vl`` runs ``xcode_saturated`` in Verilator
-in the build folder of ``tb-smoke-vl``.
+in the build folder of ``tb-smoke-vl``. ``make test-picks`` also checks the
+outer passes and stops of these sets.
 
 The frames of ``stops`` were chosen with ``dv/tests/cases/find_stops.py``,
 which decodes the frame builder's frames with the model's command line. Each
@@ -837,6 +839,15 @@ with one assertion for each side (``a_eq_no_negative_zero``,
 ``a_dec_no_negative_zero``). It runs in the interleaver, decoder and
 top-level tests. A copy of the interleaver testbench that writes negative
 zeros, a deliberate test bug, fails on both assertions.
+
+``srg_xcode_ref_chk`` (``dv/checkers/srg_xcode_ref_chk.sv``) is bound into
+``srg_llr``, ``srg_bmu_pipe`` and ``srg_ldpc_dp`` in the top-level tests. In
+every cycle it compares each coder's code with ``srg_xc_code`` and each
+expander's value with ``srg_xc_expand`` of the model, for the table that the
+instance must use, and it fails a written coder input below -31. Without it,
+a coder that rounded one tie up, or an expander with one wrong level, passed
+the top-level tests, because they see the codes only through the decoded
+bits and status words.
 
 The cover points of the exchange codes are declared for each side. ``SIDE``
 is ``dec`` for the 32 lane coders of ``srg_ldpc_dp`` (8 in the reduced
