@@ -263,6 +263,15 @@ and gate-level runs of Measured results pass.
   The stimuli that tests picked for a behaviour were picked again where the
   codes changed it, and each test now fails if its frames lose that
   behaviour (`make test-picks`).
+- The bound checker `srg_xcode_ref_chk` compares every coder and expander
+  of the top level with the model in every cycle. Before it, a coder that
+  rounded one tie the wrong way, or an expander with one wrong level, passed
+  the top-level tests.
+- Known issues of this release: the full-size layout estimate falls from
+  +69.4 to +19.2 ps, with -124.4 ps before repair on the profile RAM mask
+  pins and no RTL change on either path; hold of the reduced layout at BC
+  is met by 4.3 ps; the table choice and sign bit of the coders still have
+  no deliberate test bug (Known issues).
 
 ### 1.2
 
@@ -399,6 +408,7 @@ Other open items:
 | Mutant waiver | The one waived row (m019) is argued equivalent at the ports in its reason, without a proof. |
 | Area | Arrays of 4,096 bits or less stay in flip-flops by the wrapper rule, about 25,000 registers of them in the interleaver of the reduced build. The four branch-metric pipelines are about 40% of the cells. |
 | Exchange macros | A sub-bank word of 8 codes of 5 bits (40 bits) takes four `fakeregfile_128x64` macros a sub-bank, as the 48-bit word of release 1.2 did, so the codes save 32,768 SRAM bits but no macro area. Words of 32 bits or less would pack two to a macro word and save 16 of the 32 exchange macros (about 4,400 um2), but a 3-bit index cost about 0.06 to 0.07 dB on `r05_8192` in short runs, which leaves no room under the specification's 0.2 dB limit (`dv/accuracy/results.rst`, Choice of the exchange tables). |
+| Verdict line of the top-level testbench | The testbench prints `TEST name PASS` when its scoreboard has no errors, also when a bound assertion failed in the run. The test still fails, because the simulator ends with a nonzero status, so the result files and the summary are right, but the last line of such a log can mislead. |
 | Hold margin of the reduced layout | Hold is met at BC by 4.3 ps (7.0 ps in release 1.2), at the write data of an alpha window macro, which asks for 50 ps of hold (`make pnr-layout`). |
 | Deliberate test bugs of the exchange codes | The draw now also faults lane and field selects and one-line port connections, and a fifth draw added 10 rows on the lines of the codes (m065 to m074), all killed except m069, which is proved equivalent because no magnitude of `LAMBDA_D` reaches its level. Only one of the changed lines is control, so 1 of those 10 rows is control. The table choice of each coder and expander (`.LEVELS`), connections of plain names and the sign bit of `srg_xc_coder` still have no operator. Of the 12 rows of the fourth draw, 7 are in the level functions of `srg_cancel`, and m038, m057 and m061 are proved equivalent there. The proofs of m057 and m069 are written on a copy of the two level functions, which can drift from the RTL (`make mutants`). |
 | Exchange code tests in coverage | Five of the six top-level exchange code tests (`xcode_ties`, `xcode_windows`, `xcode_cancel`, `xcode_pilot`, `xcode_abort`) run only in the simulator, to keep the Verilator build of the testbench small, so `make coverage` does not count them. Every exchange code cover point is hit without them. |
