@@ -267,11 +267,11 @@ and gate-level runs of Measured results pass.
   of the top level with the model in every cycle. Before it, a coder that
   rounded one tie the wrong way, or an expander with one wrong level, passed
   the top-level tests.
-- Known issues of this release: the full-size layout estimate falls from
-  +69.4 to +19.2 ps, with -124.4 ps before repair on the profile RAM mask
-  pins and no RTL change on either path; hold of the reduced layout at BC
-  is met by 4.3 ps; the table choice and sign bit of the coders still have
-  no deliberate test bug (Known issues).
+- Known issues new in this release (Known issues): the full-size layout
+  estimate falls from +69.4 to +19.2 ps, and to -124.4 ps before repair on
+  the profile RAM mask pins, with no RTL change on either path. Hold of the
+  reduced layout at BC is met by 4.3 ps. The table choice and sign bit of
+  the coders still have no deliberate test bug.
 
 ### 1.2
 
