@@ -507,26 +507,67 @@ bind srg_top srg_cover_est u_cover_est (
 //
 // A code counts in a cycle when any coder of the side writes it. A tie is a
 // coder input that lies halfway between two magnitudes of the side's table,
-// which the coder must settle on the lower one.
-module srg_cover_xcode_side #(
-    parameter [`SRG_XCODE_TABLE_W-1:0] LEVELS = `SRG_LAMBDA_E,
-    parameter                          CODERS = 2
+// which the coder must settle on the lower one. DECODER picks the table and
+// the names of the points, 1 for the decoder's lane coders and 0 for the
+// equalizer's.
+
+// Points of one code index, declared only where the index exists
+`define SRG_COVER_XCODE_INDEX(SIDE, Q) \
+    if (Q < `SRG_XCODE_LEVELS) begin : g_index_``Q \
+        cov_xcode_``SIDE``_code_p``Q: cover property (@(posedge clk) disable iff (!rst_n) \
+            written[Q]); \
+        cov_xcode_``SIDE``_code_n``Q: cover property (@(posedge clk) disable iff (!rst_n) \
+            written[`SRG_XCODE_LEVELS+Q]); \
+    end
+
+// Points of one side
+`define SRG_COVER_XCODE_POINTS(SIDE) \
+    cov_xcode_``SIDE``_code_zero: cover property (@(posedge clk) disable iff (!rst_n) \
+        written[0]); \
+    `SRG_COVER_XCODE_INDEX(SIDE, 1) \
+    `SRG_COVER_XCODE_INDEX(SIDE, 2) \
+    `SRG_COVER_XCODE_INDEX(SIDE, 3) \
+    `SRG_COVER_XCODE_INDEX(SIDE, 4) \
+    `SRG_COVER_XCODE_INDEX(SIDE, 5) \
+    `SRG_COVER_XCODE_INDEX(SIDE, 6) \
+    `SRG_COVER_XCODE_INDEX(SIDE, 7) \
+    `SRG_COVER_XCODE_INDEX(SIDE, 8) \
+    `SRG_COVER_XCODE_INDEX(SIDE, 9) \
+    `SRG_COVER_XCODE_INDEX(SIDE, 10) \
+    `SRG_COVER_XCODE_INDEX(SIDE, 11) \
+    `SRG_COVER_XCODE_INDEX(SIDE, 12) \
+    `SRG_COVER_XCODE_INDEX(SIDE, 13) \
+    `SRG_COVER_XCODE_INDEX(SIDE, 14) \
+    `SRG_COVER_XCODE_INDEX(SIDE, 15) \
+    cov_xcode_``SIDE``_tie: cover property (@(posedge clk) disable iff (!rst_n) \
+        tie); \
+    cov_xcode_``SIDE``_saturated: cover property (@(posedge clk) disable iff (!rst_n) \
+        saturated);
+
+module srg_cover_xcode #(
+    parameter DECODER = 0,
+    parameter CODERS  = 2
 ) (
-    input  wire                             valid,
-    input  wire [   CODERS*`SRG_LLR_W-1:0]  values,
-    input  wire [CODERS*`SRG_XCODE_W-1:0]   codes,
-    output reg  [2*`SRG_XCODE_LEVELS-1:0]   written,
-    output reg                              tie,
-    output reg                              saturated
+    input wire                            clk,
+    input wire                            rst_n,
+    input wire                            valid,
+    input wire [   CODERS*`SRG_LLR_W-1:0] values,
+    input wire [CODERS*`SRG_XCODE_W-1:0]  codes
 );
 
-    localparam LLR_W = `SRG_LLR_W;
+    localparam LLR_W  = `SRG_LLR_W;
     localparam CODE_W = `SRG_XCODE_W;
-    localparam MAG_W = `SRG_XCODE_MAG_W;
-    localparam STEPS = `SRG_XCODE_LEVELS;
+    localparam MAG_W  = `SRG_XCODE_MAG_W;
+    localparam STEPS  = `SRG_XCODE_LEVELS;
 
-    integer coder;
-    integer step;
+    localparam [`SRG_XCODE_TABLE_W-1:0] LEVELS = DECODER ? `SRG_LAMBDA_D : `SRG_LAMBDA_E;
+
+    // Collect the codes, ties and saturated inputs of every coder
+    reg [2*STEPS-1:0] written;
+    reg               tie;
+    reg               saturated;
+    integer           coder;
+    integer           step;
 
     always @(*) begin
         written   = {(2 * STEPS) {1'b0}};
@@ -552,122 +593,23 @@ module srg_cover_xcode_side #(
         end
     end
 
-endmodule
-
-// Points of one code index, declared only where the index exists
-`define SRG_COVER_XCODE_INDEX(SIDE, Q) \
-    if (Q < `SRG_XCODE_LEVELS) begin : g_index_``Q \
-        cov_xcode_``SIDE``_code_p``Q: cover property (@(posedge clk) disable iff (!rst_n) \
-            written[Q]); \
-        cov_xcode_``SIDE``_code_n``Q: cover property (@(posedge clk) disable iff (!rst_n) \
-            written[`SRG_XCODE_LEVELS+Q]); \
-    end
-
-// Exchange codes of the decoder's extrinsic values
-module srg_cover_xcode_dec #(
-    parameter CODERS = `SRG_LANES
-) (
-    input wire                           clk,
-    input wire                           rst_n,
-    input wire                           valid,
-    input wire [   CODERS*`SRG_LLR_W-1:0] values,
-    input wire [CODERS*`SRG_XCODE_W-1:0] codes
-);
-
-    wire [2*`SRG_XCODE_LEVELS-1:0] written;
-    wire                           tie;
-    wire                           saturated;
-
-    srg_cover_xcode_side #(
-        .LEVELS(`SRG_LAMBDA_D),
-        .CODERS(CODERS)
-    ) u_side (
-        .valid    (valid),
-        .values   (values),
-        .codes    (codes),
-        .written  (written),
-        .tie      (tie),
-        .saturated(saturated)
-    );
-
-    cov_xcode_dec_code_zero: cover property (@(posedge clk) disable iff (!rst_n)
-        written[0]);
-    `SRG_COVER_XCODE_INDEX(dec, 1)
-    `SRG_COVER_XCODE_INDEX(dec, 2)
-    `SRG_COVER_XCODE_INDEX(dec, 3)
-    `SRG_COVER_XCODE_INDEX(dec, 4)
-    `SRG_COVER_XCODE_INDEX(dec, 5)
-    `SRG_COVER_XCODE_INDEX(dec, 6)
-    `SRG_COVER_XCODE_INDEX(dec, 7)
-    `SRG_COVER_XCODE_INDEX(dec, 8)
-    `SRG_COVER_XCODE_INDEX(dec, 9)
-    `SRG_COVER_XCODE_INDEX(dec, 10)
-    `SRG_COVER_XCODE_INDEX(dec, 11)
-    `SRG_COVER_XCODE_INDEX(dec, 12)
-    `SRG_COVER_XCODE_INDEX(dec, 13)
-    `SRG_COVER_XCODE_INDEX(dec, 14)
-    `SRG_COVER_XCODE_INDEX(dec, 15)
-    cov_xcode_dec_tie: cover property (@(posedge clk) disable iff (!rst_n)
-        tie);
-    cov_xcode_dec_saturated: cover property (@(posedge clk) disable iff (!rst_n)
-        saturated);
+    generate
+        if (DECODER) begin : g_dec
+            `SRG_COVER_XCODE_POINTS(dec)
+        end else begin : g_eq
+            `SRG_COVER_XCODE_POINTS(eq)
+        end
+    endgenerate
 
 endmodule
 
-// Exchange codes of the equalizer's extrinsic values, two coders an engine
-module srg_cover_xcode_eq (
-    input wire                        clk,
-    input wire                        rst_n,
-    input wire                        valid,
-    input wire [   2*`SRG_LLR_W-1:0]  values,
-    input wire [2*`SRG_XCODE_W-1:0]   codes
-);
-
-    wire [2*`SRG_XCODE_LEVELS-1:0] written;
-    wire                           tie;
-    wire                           saturated;
-
-    srg_cover_xcode_side #(
-        .LEVELS(`SRG_LAMBDA_E),
-        .CODERS(2)
-    ) u_side (
-        .valid    (valid),
-        .values   (values),
-        .codes    (codes),
-        .written  (written),
-        .tie      (tie),
-        .saturated(saturated)
-    );
-
-    cov_xcode_eq_code_zero: cover property (@(posedge clk) disable iff (!rst_n)
-        written[0]);
-    `SRG_COVER_XCODE_INDEX(eq, 1)
-    `SRG_COVER_XCODE_INDEX(eq, 2)
-    `SRG_COVER_XCODE_INDEX(eq, 3)
-    `SRG_COVER_XCODE_INDEX(eq, 4)
-    `SRG_COVER_XCODE_INDEX(eq, 5)
-    `SRG_COVER_XCODE_INDEX(eq, 6)
-    `SRG_COVER_XCODE_INDEX(eq, 7)
-    `SRG_COVER_XCODE_INDEX(eq, 8)
-    `SRG_COVER_XCODE_INDEX(eq, 9)
-    `SRG_COVER_XCODE_INDEX(eq, 10)
-    `SRG_COVER_XCODE_INDEX(eq, 11)
-    `SRG_COVER_XCODE_INDEX(eq, 12)
-    `SRG_COVER_XCODE_INDEX(eq, 13)
-    `SRG_COVER_XCODE_INDEX(eq, 14)
-    `SRG_COVER_XCODE_INDEX(eq, 15)
-    cov_xcode_eq_tie: cover property (@(posedge clk) disable iff (!rst_n)
-        tie);
-    cov_xcode_eq_saturated: cover property (@(posedge clk) disable iff (!rst_n)
-        saturated);
-
-endmodule
-
+`undef SRG_COVER_XCODE_POINTS
 `undef SRG_COVER_XCODE_INDEX
 
 // Decoder side: the lane coders, on the cycle of the exchange write
-bind srg_ldpc_dp srg_cover_xcode_dec #(
-    .CODERS(LANES)
+bind srg_ldpc_dp srg_cover_xcode #(
+    .DECODER(1),
+    .CODERS (LANES)
 ) u_cover_xcode (
     .clk   (clk),
     .rst_n (rst_n),
@@ -681,7 +623,10 @@ bind srg_ldpc_dp srg_cover_xcode_dec #(
 // The coders work one cycle ahead of m_valid, since their codes are
 // registered into ext_reg. Their inputs are therefore qualified by the valid
 // bit of the stage before the output, not by m_valid.
-bind srg_llr srg_cover_xcode_eq u_cover_xcode (
+bind srg_llr srg_cover_xcode #(
+    .DECODER(0),
+    .CODERS (2)
+) u_cover_xcode (
     .clk   (clk),
     .rst_n (rst_n),
     .valid (step_reg[(DELAY-2)*STEP_W]),
