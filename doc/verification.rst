@@ -849,7 +849,8 @@ a coder that rounded one tie up, or an expander with one wrong level, passed
 the top-level tests, because they see the codes only through the decoded
 bits and status words.
 
-The cover points of the exchange codes are declared for each side. ``SIDE``
+The cover points of the exchange codes are declared once, in
+``srg_cover_xcode``, whose ``DECODER`` parameter picks the side. ``SIDE``
 is ``dec`` for the 32 lane coders of ``srg_ldpc_dp`` (8 in the reduced
 build), counted in the cycle of the exchange write, and ``eq`` for the
 coders ``u_code_i`` and ``u_code_q`` of each ``srg_llr``, counted in the
