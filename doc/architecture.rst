@@ -353,8 +353,13 @@ On the decoder side each lane of ``srg_ldpc_dp`` has one expander on the
 exchange read data, which serves the load sweep, the rebuild sweep and the
 channel LLR that the extrinsic output needs at a column's last use. Each
 lane also has one coder on the saturated extrinsic LLR, so the write stage
-of ``srg_ileave`` registers codes. Neither adds a stage, so the exchange
-read latency and the write timing are unchanged.
+of ``srg_ileave`` registers codes. Neither adds a register stage, so the
+exchange read latency and the cycle of every exchange write are unchanged.
+The write path itself grows: exchange read, expansion, extrinsic
+subtraction, saturation and coding now sit between the RAM output and the
+write data register of ``srg_ileave``. In full-size synthesis these ends
+meet the clock before repair, since all 60 ends that miss there are mask
+pins of the profile RAM (``make synth``).
 
 ``srg_ileave`` keeps each context in 4 sub-banks of 512 words at the full
 size, and a sub-bank word holds 8 codes (40 bits with 5-bit codes). A

@@ -75,6 +75,8 @@
 //
 // A code stands for plus or minus one of the magnitudes of its table. Entry q
 // of a table sits at bits [5q+4:5q], entry 0 is zero and the entries rise.
+// Both tables hold 16 entries, so SRG_XCODE_IDX_W must stay 4 unless they are
+// written again for the new width.
 `define SRG_XCODE_IDX_W      4
 `define SRG_XCODE_W          (`SRG_XCODE_IDX_W + 1)
 `define SRG_XCODE_SIGN       (`SRG_XCODE_IDX_W)

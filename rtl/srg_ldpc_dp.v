@@ -404,8 +404,9 @@ module srg_ldpc_dp #(
 
     // Expand channel codes and code extrinsic values
     //
-    // Both sit on paths without a register of their own, so the exchange
-    // timing is unchanged and the interleaver's write stage holds codes.
+    // Neither has a register of its own, so the exchange latency is
+    // unchanged. The coder lengthens the write path into the interleaver's
+    // write data register, which now holds codes.
     wire [ LLR_DW-1:0] channel;
     wire [ LLR_DW-1:0] w4_ext_data;
     wire [CODE_DW-1:0] w4_ext_code;

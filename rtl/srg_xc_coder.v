@@ -21,7 +21,10 @@ module srg_xc_coder #(
 
     integer step;
 
-    // Take the magnitude; -32 never reaches the coder
+    // Take the magnitude
+    //
+    // The value must lie in -31 to 31. Both producers saturate there, and a
+    // bound checker asserts it, because -32 would lose its carry and code as 0.
     assign negative  = value[LLR_W-1];
     assign magnitude = negative ? (~value[MAG_W-1:0] + 1'b1) : value[MAG_W-1:0];
 
@@ -34,7 +37,9 @@ module srg_xc_coder #(
         end
     endgenerate
 
-    // Count the thresholds passed; the table rises, so above[] is a thermometer
+    // Count the thresholds passed
+    //
+    // The table rises, which makes above[] a thermometer code.
     always @(*) begin
         index = {IDX_W{1'b0}};
         for (step = 0; step < STEPS; step = step + 1) begin
