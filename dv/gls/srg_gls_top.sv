@@ -69,7 +69,9 @@ module srg_top (
   //
   // A netlist that keeps srg_loop as a module has them at its ports. In a
   // flat netlist they have no name, so they are held low and the pass
-  // timers of the testbench count nothing; no reduced test checks them.
+  // timers of the testbench count nothing. xcode_abort waits for equalizer
+  // passes before it aborts, so on a flat netlist it would stop at its
+  // watchdog.
 `ifdef SRG_GLS_UNITS
   wire eq_start = u_gates.u_loop.eq_start;
   wire eq_done = u_gates.u_loop.eq_done;

@@ -5,21 +5,26 @@
 # Every register and memory starts unknown. gls-known runs the reset test
 # with srg_gls_known_chk, which fails the run if a control output is unknown
 # in any cycle with rst_n high.
+#
+# The exchange code tests lose srg_xcode_chk and srg_xcode_ref_chk here, since
+# both bind to signals inside the units. A wrong code on gates therefore
+# fails only where it changes a decoded bit or a status word.
 
 GLS_DIR      := build/gls
 GLS_NETLIST  ?= $(PNR_DIR)/synth/$(TOP).v
 GLS_SEED     ?= 1
 
 # 1 where the netlist keeps srg_loop as a module, so the testbench can time
-# the passes at its ports
+# the passes at its ports. gls-xcode_abort needs it.
 GLS_UNITS    ?= 1
 
 GLS_FILES     = dv/gls/gls.f $(RAM_MODEL_LIST)
 GLS_DEFINES   = $(if $(filter 1,$(GLS_UNITS)),+define+SRG_GLS_UNITS)
-GLS_TESTS    := smoke reset short pilot_modes
+GLS_XCODE_TESTS := xcode_saturated xcode_ties xcode_windows xcode_cancel xcode_pilot xcode_abort
+GLS_TESTS    := smoke reset short pilot_modes $(GLS_XCODE_TESTS)
 GLS_KNOWN_FILES := dv/gls/srg_gls_known_chk.sv dv/gls/srg_gls_known_bind.sv
 
-.PHONY: $(addprefix gls-,$(GLS_TESTS)) gls-known gls-random
+.PHONY: $(addprefix gls-,$(GLS_TESTS)) gls-known gls-random gls-xcode
 
 # Stage the netlist with its top renamed, for the shell of srg_top
 #
@@ -52,3 +57,6 @@ gls-random: tb-frames
 	@echo "gls-random: seed 11 on $(GLS_NETLIST)"
 	@$(call gls_stage,$(GLS_NETLIST),$(GLS_DIR)/random)
 	$(call gls_run,$(GLS_FILES) $(GLS_DEFINES) $(GLS_DIR)/random/netlist.v,$(TB_CFILES),tb,11,$(GLS_DIR)/random,$(tb_random_args))
+
+# Every exchange code test
+gls-xcode: $(addprefix gls-,$(GLS_XCODE_TESTS))
