@@ -430,6 +430,9 @@ writes into the exchange. They run in the simulator on both builds. Only
 ``xcode_saturated`` is built into the Verilator image, because every test adds
 to the one coroutine that Verilator compiles for the testbench, so the other
 five are not part of ``make coverage``.
+``make gls-xcode`` runs all six on the synthesized netlist of the reduced
+build. The checkers bound inside the units are left out there, so on gates
+the tests see the codes only through the decoded bits and status words.
 
 ===================  ==================================================================
 Test                 Case

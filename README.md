@@ -101,6 +101,7 @@ results and each leaves cores free while its longest job runs alone.
 | `make synth` | Full-size synthesis at the slow corner |
 | `make pnr` | Reduced build through synthesis, place and route, and the equivalence check (`make pnr-synth`, `make pnr-layout`, `make pnr-eq`) |
 | `make gls-smoke`, `gls-reset`, `gls-short`, `gls-pilot_modes`, `gls-random` | Top-level tests on the synthesized netlist of the reduced build |
+| `make gls-xcode_saturated`, `gls-xcode_ties`, `gls-xcode_windows`, `gls-xcode_cancel`, `gls-xcode_pilot`, `gls-xcode_abort` | The exchange code tests on the same netlist, and `make gls-xcode` runs all six |
 | `make gls-known` | The reset test on that netlist from unknown values, failing on any control output that is unknown after reset |
 
 [doc/verification.rst](doc/verification.rst) describes the reference model,
@@ -144,7 +145,7 @@ target in the last column.
 | Cells, full size | least area | 340,898 cells (39,061 registers), 99,417 um2 with macros (release 1.2: 344,947 cells, 99,913 um2) | `make synth` |
 | Layout of the reduced build, WC and BC | no negative setup or hold slack, no router fault | setup +680.8 and +962.3 ps, hold +15.0 and +4.3 ps, 0 faults, every net routed, 536 hold cells | `make pnr-layout` |
 | Equivalence of the routed reduced build | proved equal to the RTL | equivalent: the synthesized netlist against the RTL, the routed netlist against the synthesized one | `make pnr-eq` |
-| Gate-level runs of the reduced build | one top-level test, known control outputs from x | `gls-smoke` passes, and every control output is known in all 4,195 cycles after reset. `gls-pilot_modes` (18 frames, 14 with a preamble, 62 estimate checks), `gls-reset`, `gls-short` and `gls-random` (64 frames) pass | `make gls-smoke`, `make gls-known`, `make gls-pilot_modes`, `make gls-reset`, `make gls-short`, `make gls-random` |
+| Gate-level runs of the reduced build | one top-level test, known control outputs from x | `gls-smoke` passes, and every control output is known in all 4,195 cycles after reset. `gls-pilot_modes` (18 frames, 14 with a preamble, 62 estimate checks), `gls-reset`, `gls-short` and `gls-random` (64 frames) pass. The six exchange code tests (39 frames) pass, with the same frame results in the same cycles as on the reduced RTL | `make gls-smoke`, `make gls-known`, `make gls-pilot_modes`, `make gls-reset`, `make gls-short`, `make gls-random`, `make gls-xcode` |
 
 The throughput case is the code `t10240` (N = 10,240, rate 0.8) at 4 outer
 by 2 inner iterations with no early stop. `doc/verification.rst` describes
