@@ -185,8 +185,13 @@ pnr-eq-layout:
 	$(call eq_netlists,$(PNR_EQ_GOLDEN),$(PNR_EQ_NETLIST),$(TOP),$(RAM_MACROS),$(PNR_EQ_DIR)/layout)
 
 # Mutants
+#
+# MUTANT_ROWS names rows to run alone (m075 m076), in place of every row of
+# the enabled units.
+MUTANT_ROWS ?=
+
 mutants:
-	dv/mutants/run
+	dv/mutants/run $(MUTANT_ROWS)
 
 # Build check of one unit for the mutant runner, errors only
 UNIT       ?=
