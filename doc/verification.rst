@@ -1127,7 +1127,69 @@ coder and expander connections. Only one control line of the release had an
 operator left, so one row is control. m067 lies in a branch that only the
 reduced build elaborates, so its catching test is ``ileave-reduced-sim``.
 
-Of the 74 rows, 67 are killed, 6 are proved equivalent and 1 is waived with
+The draw then gained a third list of operators, reached only on lines that
+the first two do not fit:
+
+* a table macro (``SRG_LAMBDA_E``, ``SRG_LAMBDA_D``) becomes the other table
+  of the same field widths, also in a localparam that names a table, as in
+  ``srg_cancel``
+* a plain name on an input port becomes its sibling, a name of the same type
+  and range that differs in one part (``ext_i`` and ``ext_q``)
+* a bit select with a constant index takes the bit below
+  (``value[LLR_W-1]`` becomes ``value[LLR_W-2]``)
+
+Output connections are left out, because an output moved to another net
+drives that net twice, which ``make elab`` refuses. A sixth draw, restricted
+as the fifth (``--add 18 --since 67e02b8``), added 9 rows, m075 to m083.
+Both control lines of the release already had a row, so all 9 are data.
+m076, m079 and m083 put a coder or expander on the other table, m078 and
+m082 feed a coder of ``srg_llr`` from the other stream, and the other four
+move a lane or entry select in ``srg_cancel`` and ``srg_ldpc_dp``. The draw
+did not reach the line of ``srg_xc_coder`` that takes the sign
+(``negative``), which the third list fits. The line that forms the code
+already holds m054, so m054 is still the only row on the sign of the coder.
+
+Copies of the tree with every instance of one kind on the other table, and
+with three faults of the coder's sign, were also run against the exchange
+code tests. Each fault was caught as the table below gives, where "all six"
+stands for the six ``tb-xcode_*`` tests and "scoreboard" for a bit or status
+word that differs from the model. ``xcode-full-sim`` passes every table swap,
+because its own instances set their tables.
+
+=============================================  ==========================================================
+Fault                                          Failing tests and checks
+=============================================  ==========================================================
+Coders of ``srg_llr`` on ``SRG_LAMBDA_D``      ``eq-full-sim``, and ``a_code_model`` and the scoreboard
+                                               in all six
+Expanders of ``srg_llr`` on ``SRG_LAMBDA_E``   ``eq-full-sim``, and ``a_expand_model`` and the
+                                               scoreboard in all six
+Expanders of ``srg_bmu_pipe`` on               ``eq-full-sim``, and ``a_expand_model`` and the
+``SRG_LAMBDA_E``                               scoreboard in all six
+Lane expanders of ``srg_ldpc_dp`` on           ``dec-smoke-sim``, and ``a_expand_model`` and the
+``SRG_LAMBDA_D``                               scoreboard in all six
+Lane coders of ``srg_ldpc_dp`` on              ``dec-smoke-sim``, and ``a_code_model`` and the
+``SRG_LAMBDA_E``                               scoreboard in all six
+Levels of ``srg_cancel`` from                  ``cancel-full-sim``, ``eq-full-sim``, and the scoreboard
+``SRG_LAMBDA_E``                               in ``xcode_cancel``, ``xcode_pilot`` and ``xcode_abort``
+Sign always 0                                  ``xcode-full-sim``, ``eq-full-sim``, ``dec-smoke-sim``,
+                                               and ``a_code_model`` and the scoreboard in all six
+Sign also on index 0 (negative zero)           ``xcode-full-sim``, ``dec-smoke-sim``, and
+                                               ``a_code_model`` and ``a_dec_no_negative_zero`` in
+                                               all six, with no scoreboard error
+Sign from bit 4, in ``negative`` or in the     ``xcode-full-sim``, ``eq-full-sim``, and
+code alone                                     ``a_code_model`` and the scoreboard in all six
+=============================================  ==========================================================
+
+A negative zero expands to 0 and gives soft level 0, so it changes no
+output of the block, and in the top-level tests only the two checkers find
+it. With ``SRG_LAMBDA_E`` it cannot
+occur, because a magnitude of 1 already codes to index 1, so
+``eq-full-sim`` passes that fault. The sign from bit 4 changes only values
+above 15 and below -16, and ``dec-smoke-sim`` passes it. The sets of
+``xcode_saturated``, ``xcode_ties`` and ``xcode_windows`` have no extra
+taps, so the levels of ``srg_cancel`` do not change their samples.
+
+Of the 83 rows, 76 are killed, 6 are proved equivalent and 1 is waived with
 its reason in the table. Two of the equivalent rows are ties in a minimum
 select (m020 and m027). The other four change what ``srg_cancel`` does with
 a magnitude that no entry of ``SRG_LAMBDA_D`` holds, or the clear of the
@@ -1151,12 +1213,13 @@ table, which is the one ``dv/mutants/catching.txt`` names for its unit
 except where the row names another.
 
 The runner takes as many jobs as the machine has cores. You can set
-``MUTANT_JOBS`` to run fewer, and ``MUTANT_WALL`` to change the limit of one
-build or test (300 s). With ``MUTANT_JOBS=2`` on a shared 8-core machine with
-a load average of about 18, ``make mutants`` took 945 s for the 74 rows,
-including the build and test of the unchanged tree, which runs one step at
-a time before the rows. The figures above come from that run. No row ended in a time-out
-or a build error.
+``MUTANT_JOBS`` to run fewer, ``MUTANT_ROWS`` to run only the rows it names
+(``MUTANT_ROWS="m075 m076"``), and ``MUTANT_WALL`` to change the limit of one
+build or test (300 s). With ``MUTANT_JOBS=2`` on a shared 8-core machine
+with a one-minute load average of 22 to 39 (31 on average), ``make mutants``
+took 486 s for the 83 rows, including the build and test of the unchanged
+tree, which runs one step at a time before the rows. The figures above come
+from that run. No row ended in a time-out or a build error.
 
 Coverage
 --------

@@ -138,7 +138,7 @@ target in the last column.
 | SRAM at N = 16,384 | at most 1.5 Mbit | 1,439,424 bits (release 1.2: 1,472,192) | counted from the RAM organizations of the Memory table |
 | Line and branch coverage | at least 90% | 100% of 2,007 lines, 100% of 844 branches | `make coverage` |
 | Cover points | every point of the test plan | 106 of 107, every one of the 66 exchange code points included; `cov_est_hold_fill` cannot be reached and is listed in `dv/known_issues.txt` | `make coverage` |
-| Deliberate test bugs (mutants) | 30 drawn, at most 2 waived, later draws only add | 74 rows: 67 killed, 6 proved equivalent, 1 waived | `make mutants` |
+| Deliberate test bugs (mutants) | 30 drawn, at most 2 waived, later draws only add | 83 rows: 76 killed, 6 proved equivalent, 1 waived | `make mutants` |
 | Proofs | decided, depth stated | all tasks pass (methods in the verification guide) | `make formal` |
 | Synthesis, full size, slow corner | 320 MHz | +19.2 ps by the layout estimate (decoder read address), -124.4 ps worst slack before repair (mask pins of the profile RAM, see Known issues) | `make synth` |
 | Cells, full size | least area | 340,898 cells (39,061 registers), 99,417 um2 with macros (release 1.2: 344,947 cells, 99,913 um2) | `make synth` |
@@ -270,8 +270,8 @@ and gate-level runs of Measured results pass.
 - Known issues new in this release (Known issues): the full-size layout
   estimate falls from +69.4 to +19.2 ps, and to -124.4 ps before repair on
   the profile RAM mask pins, with no RTL change on either path. Hold of the
-  reduced layout at BC is met by 4.3 ps. The table choice and sign bit of
-  the coders still have no deliberate test bug.
+  reduced layout at BC is met by 4.3 ps. The sign of the coders has only
+  one deliberate test bug (m054).
 
 ### 1.2
 
@@ -410,7 +410,7 @@ Other open items:
 | Exchange macros | A sub-bank word of 8 codes of 5 bits (40 bits) takes four `fakeregfile_128x64` macros a sub-bank, as the 48-bit word of release 1.2 did, so the codes save 32,768 SRAM bits but no macro area. Words of 32 bits or less would pack two to a macro word and save 16 of the 32 exchange macros (about 4,400 um2), but a 3-bit index cost about 0.06 to 0.07 dB on `r05_8192` in short runs, which leaves no room under the specification's 0.2 dB limit (`dv/accuracy/results.rst`, Choice of the exchange tables). |
 | Verdict line of the top-level testbench | The testbench prints `TEST name PASS` when its scoreboard has no errors, also when a bound assertion failed in the run. The test still fails, because the simulator ends with a nonzero status, so the result files and the summary are right, but the last line of such a log can mislead. |
 | Hold margin of the reduced layout | Hold is met at BC by 4.3 ps (7.0 ps in release 1.2), at the write data of an alpha window macro, which asks for 50 ps of hold (`make pnr-layout`). |
-| Deliberate test bugs of the exchange codes | The draw now also faults lane and field selects and one-line port connections, and a fifth draw added 10 rows on the lines of the codes (m065 to m074), all killed except m069, which is proved equivalent because no magnitude of `LAMBDA_D` reaches its level. Only one of the changed lines is control, so 1 of those 10 rows is control. The table choice of each coder and expander (`.LEVELS`), connections of plain names and the sign bit of `srg_xc_coder` still have no operator. Of the 12 rows of the fourth draw, 7 are in the level functions of `srg_cancel`, and m038, m057 and m061 are proved equivalent there. The proofs of m057 and m069 are written on a copy of the two level functions, which can drift from the RTL (`make mutants`). |
+| Deliberate test bugs of the exchange codes | The draw faults lane and field selects and one-line port connections, and a fifth draw added 10 rows on the lines of the codes (m065 to m074), all killed except m069, which is proved equivalent because no magnitude of `LAMBDA_D` reaches its level. The draw then gained operators for table macros, plain-name inputs and constant bit selects, and a sixth draw on the same lines added 9 data rows (m075 to m083), all killed. Three of them put a coder or expander on the other table. Both control lines of the release already hold rows, so no control row was drawn. The sign of `srg_xc_coder` has only m054, because the draw did not reach its `negative` line. Output connections of plain names (`prior_i`, `code_i`) have no operator. Copies of the tree with every instance of one kind on the other table, or with the sign forced to 0, set on index 0 or taken from bit 4, each fail a unit test and all six `tb-xcode_*` tests, except the level table of `srg_cancel`, which fails only the three whose frames have extra taps. A negative zero changes no output of the block, so in the top-level tests only the checkers `srg_xcode_chk` and `srg_xcode_ref_chk` catch it, and `dec-smoke-sim` passes the sign taken from bit 4 (`doc/verification.rst`, section Mutants). Of the 12 rows of the fourth draw, 7 are in the level functions of `srg_cancel`, and m038, m057 and m061 are proved equivalent there. The proofs of m057 and m069 are written on a copy of the two level functions, which can drift from the RTL (`make mutants`). |
 | Exchange code tests in coverage | Five of the six top-level exchange code tests (`xcode_ties`, `xcode_windows`, `xcode_cancel`, `xcode_pilot`, `xcode_abort`) run only in the simulator, to keep the Verilator build of the testbench small, so `make coverage` does not count them. Every exchange code cover point is hit without them. |
 
 ## Repository
