@@ -194,20 +194,26 @@ run. The model also counts, for each direction, the values on each tie, the
 values at +/-31 and each code written, which the top-level tests read
 through DPI and the command line prints with ``--counts``.
 
-``test-model`` checks the coding rule on every value from -31 to 31 against
-a second reading of the rule and against codes worked by hand for both
-tables of the specification (every tie, both limits, and -1, which keeps its
-sign with ``LAMBDA_E`` and is the all-zero code with ``LAMBDA_D``), the
-expansion of all 32 codes, other legal tables generated from the rule, and
-the refusal of illegal ones. No value gives a negative zero. Five noisy
-multi-pass frames decoded with 6-bit storage must give fixed checksums of
-their decisions and status, which the model sources of release 1.2 gave as
-well when the checksums were taken, and with codes three of them decode
-differently. The coded frames reach every
-tie that the tables allow and saturate on both sides. The regression
-checksums of single equalizer passes above do not pass through the codes, so
-none of them changed with the codes. The unit test ``xcode`` (simulator and
-Verilator, both builds) runs every value through the RTL coder and every
+``test-model`` checks the coding rule on every value from -31 to 31 in two
+ways: against a second reading of the rule, and against codes worked by hand
+for both tables of the specification. The hand-worked codes include every
+tie, both limits and -1, which keeps its sign with ``LAMBDA_E`` and is the
+all-zero code with ``LAMBDA_D``. The test also expands all 32 codes, accepts
+other legal tables generated from the rule and refuses illegal ones. No
+value gives a negative zero.
+
+Five noisy frames of several passes pin the whole exchange path. With 6-bit
+storage each must give a fixed checksum of its decisions and status, the
+value that the model sources of release 1.2 also gave when the checksums
+were taken. With codes each must give a second fixed checksum, taken from
+this model with the tables of release 1.3, and three of the five decode
+differently from 6-bit storage. A sixth coded frame at lower noise reaches
+the top levels of ``LAMBDA_E``. Together the coded frames reach every tie
+that the tables allow and saturate on both sides. The regression checksums
+of single equalizer passes above do not pass through the codes, so none of
+them changed with the codes.
+
+The unit test ``xcode`` (simulator and Verilator, both builds) runs every value through the RTL coder and every
 code through the RTL expander of both tables against the model, and checks
 that the tables of ``srg_defs.vh`` are the model's.
 

@@ -2295,6 +2295,7 @@ typedef struct {
     int inner;
     uint32_t seed;
     uint32_t sum_full;
+    uint32_t sum_coded;
 } xc_frame_t;
 
 /* FNV-1a of the final decisions of a frame, then of its converged flag, outer and
@@ -2341,18 +2342,20 @@ static uint32_t frame_checksum(const xc_frame_t *frame, uint8_t *decisions, int 
     return hash;
 }
 
-/* Noisy frames of several passes (build, code, noise, outer, inner, seed, checksum).
-   The checksum is frame_checksum with 6-bit storage. Release 1.2 stored the exchanged
+/* Noisy frames of several passes (build, code, noise, outer, inner, seed, checksums).
+   The first checksum is frame_checksum with 6-bit storage, the second with codes. Release 1.2 stored the exchanged
    LLRs as 6-bit values, so with 6-bit storage every frame must still decode exactly
    as the release 1.2 model did. These values were taken from this model and are
    also what the release 1.2 model sources give when built with this test. Frames 0,
-   2 and 3 decode differently with codes, so a code reaching 6-bit storage shows. */
+   2 and 3 decode differently with codes, so a code reaching 6-bit storage shows.
+   The second checksums were taken from this model with the tables of release 1.3,
+   and a change of either table or of the coding rule changes them. */
 static const xc_frame_t xc_frames[] = {
-    {0, 0, 20, 8, 2, 1u, 0x77e93681u},
-    {0, 0, 20, 8, 2, 2u, 0x6c0aafbfu},
-    {0, 0, 30, 8, 4, 61u, 0x80c9bf57u},
-    {0, 0, 60, 3, 1, 63u, 0x672077a4u},
-    {1, 1, 18, 8, 2, 3u, 0x74237a7bu},
+    {0, 0, 20, 8, 2, 1u, 0x77e93681u, 0xd54a95a2u},
+    {0, 0, 20, 8, 2, 2u, 0x6c0aafbfu, 0x6c0aafbfu},
+    {0, 0, 30, 8, 4, 61u, 0x80c9bf57u, 0xae42884fu},
+    {0, 0, 60, 3, 1, 63u, 0x672077a4u, 0xb54337f2u},
+    {1, 1, 18, 8, 2, 3u, 0x74237a7bu, 0x74237a7bu},
 };
 
 #define XC_FRAMES ((int)(sizeof xc_frames / sizeof xc_frames[0]))
@@ -2388,8 +2391,10 @@ static xc_frame_t coded_frame(int f)
 {
     xc_frame_t frame = xc_frames[f < XC_FRAMES ? f : 0];
 
-    if (f >= XC_FRAMES)
+    if (f >= XC_FRAMES) {
         frame.noise = 14;
+        frame.sum_coded = 0xdee4a934u;
+    }
     return frame;
 }
 
@@ -2412,6 +2417,7 @@ static void test_xcode_frames_coded(tally_t *tally)
         xc_frame_t frame = coded_frame(f);
         const srg_xc_stats_t *stats[2];
         long ties[2] = {0, 0};
+        uint32_t sum;
         int differ;
         int i;
 
@@ -2419,7 +2425,7 @@ static void test_xcode_frames_coded(tally_t *tally)
         frame_checksum(&frame, decisions[0], &n, &outcome[0]);
         srg_xc_set_full(0);
         srg_xc_stats_clear();
-        frame_checksum(&frame, decisions[1], &n, &outcome[1]);
+        sum = frame_checksum(&frame, decisions[1], &n, &outcome[1]);
         stats[0] = srg_xc_stats(SRG_XC_FROM_EQ);
         stats[1] = srg_xc_stats(SRG_XC_FROM_DEC);
 
@@ -2437,6 +2443,8 @@ static void test_xcode_frames_coded(tally_t *tally)
                "and %ld, %s 6-bit storage\n",
                f, frame.noise, outcome[1].converged, outcome[1].outer, outcome[1].inner,
                outcome[1].unsat, ties[0], ties[1], differ ? "differs from" : "as with");
+        sprintf(what, "frame %d checksum with codes", f);
+        EXPECT_EQ(tally, sum, frame.sum_coded, what);
         sprintf(what, "frame %d: equalizer values on a tie", f);
         expect(tally, ties[0] > 0, what, ties[0], 1);
         if (outcome[1].outer > 1) {
