@@ -329,7 +329,25 @@ saturation of the extrinsic values and the output register, so the exchange
 writes and the pass length are as they were with 6-bit LLRs. The word
 registers of ``srg_bcjr_ctl``, the boundary-word copy, the lower contexts, the
 forward streams' context shift registers and the hand-off entries of
-Interference cancellation hold codes.
+Interference cancellation hold codes. Their widths follow from the 10-bit
+code pair of a symbol, against 12 bits for a pair of 6-bit LLRs.
+
+==============================  ==================  ===========  ===========
+Register of ``srg_bcjr_ctl``    Contents            Full size    Reduced
+==============================  ==================  ===========  ===========
+``prior_reg`` (each stream)     32 codes            160 (192)    160 (192)
+``copy_reg``, ``gather_reg``    32 codes            160 (192)    160 (192)
+``handoff_reg``                 4 entries of L+4    4 x 70       4 x 60
+                                symbols             (4 x 84)     (4 x 72)
+``history_reg`` (forward)       L+4 symbols         70 (84)      60 (72)
+``lower_reg`` (backward)        L+4 symbols         70 (84)      60 (72)
+``context_reg`` (backward)      4 symbols           40 (48)      40 (48)
+==============================  ==================  ===========  ===========
+
+The widths are in bits for each instance, with the width of release 1.2 in
+parentheses. There is one ``prior_reg`` in each of the four streams, one
+``history_reg`` in each forward stream, and one ``lower_reg`` and
+``context_reg`` in each backward stream.
 
 The a-priori pair of a step travels as two codes all the way to its points
 of use, in the stream tags and in the pipelines of ``srg_cancel``,
