@@ -26,11 +26,13 @@ LINT_DIR    := build/lint
 VL_WAIVERS  := rtl/lint/verilator.vlt
 SLANG_WAIVERS := rtl/lint/slang.f
 
-.PHONY: help check-tools lint lint-full lint-reduced test elab synth pnr mutants mutant-build
+.PHONY: help check-tools lint lint-full lint-reduced sram test elab synth pnr mutants mutant-build
 
 help:
 	@echo "Targets:"
 	@echo "  lint      Verilator -Wall and slang on the full and reduced builds"
+	@echo "  sram      SRAM bits of the full size against the specification's limit,"
+	@echo "            or of the reduced build with SRAM_BUILD=reduced"
 	@echo "  test      run every test in TESTS, results in $(RESULTS_DIR)"
 	@echo "  test-NAME run one test"
 	@echo "  elab      synthesis lint of $(TOP) with chip rules, no latches"
@@ -74,6 +76,22 @@ lint-full lint-reduced: lint-%:
 	    echo "lint $*: FAILED (Verilator $$verilator_status, slang $$slang_status)"; exit 1; \
 	fi; \
 	echo "lint $*: clean"
+
+# SRAM count
+#
+# Adds up depth times width of every RAM wrapper in the elaborated design.
+# The specification's limit of 1.5 Mbit, read as 1,500,000 bits as in the
+# README, holds at the full size only, so SRAM_BUILD=reduced prints the count
+# without a check.
+SRAM_BUILD    ?= full
+SRAM_WRAPPERS := srg_ram_1p srg_ram_1r1w
+SRAM_LIMIT    := 1500000
+
+sram:
+	@echo "sram: $(SRAM_BUILD) build"
+	@dv/sram_bits --wrappers $(SRAM_WRAPPERS) --macros $(RAM_MACROS) \
+	    $(if $(filter full,$(SRAM_BUILD)),--limit $(SRAM_LIMIT)) -- \
+	    $(SLANG) --top $(TOP) -f rtl/srg_$(SRAM_BUILD).f -f $(RAM_MODEL_LIST)
 
 # Tests
 #
