@@ -30,7 +30,7 @@ SLANG_WAIVERS := rtl/lint/slang.f
 
 help:
 	@echo "Targets:"
-	@echo "  lint      Verilator -Wall and slang on the full and reduced builds"
+	@echo "  lint      Verilator -Wall and slang on the full and reduced builds, and sram"
 	@echo "  sram      SRAM bits of the full size against the specification's limit,"
 	@echo "            or of the reduced build with SRAM_BUILD=reduced"
 	@echo "  test      run every test in TESTS, results in $(RESULTS_DIR)"
@@ -60,7 +60,7 @@ check-tools:
 	done
 
 # Lint
-lint: lint-full lint-reduced
+lint: lint-full lint-reduced sram
 
 lint-full lint-reduced: lint-%:
 	@mkdir -p $(LINT_DIR)
