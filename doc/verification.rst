@@ -947,6 +947,18 @@ number of cycles in every run, and every frame must leave with the same
 result, which each run also checks against the model. The 58 passes of the
 two tests give identical lengths in all four runs.
 
+``make sram`` elaborates the full size with slang and adds up ``DEPTH``
+times ``WIDTH`` of every ``srg_ram_1p`` and ``srg_ram_1r1w`` instance. A
+one-port wrapper counts once, without the two-port wrapper inside it, and
+arrays that a wrapper keeps in flip-flops count as well. The target prints
+the instance path, organization, bits and macros of each memory, then the
+total, which must not exceed the specification's limit. It fails if the
+elaboration reports an error, if its dump cannot be read, if it finds no
+wrapper or cannot read the size of one, or if a macro sits outside every
+wrapper. An array written outside the wrappers is not counted. ``make lint``
+runs it, which adds about 5 seconds. You can count the reduced build with
+``make sram SRAM_BUILD=reduced``, which prints the total without a limit.
+
 Formal proofs
 -------------
 
