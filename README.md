@@ -187,41 +187,10 @@ published registers, all in flip-flops, and takes it to 344,947 cells and
 synth`. The exchange macros are the same, so the saving is in flip-flops
 (-241 um2) and other logic (-255 um2).
 
-The split by unit comes from a second synthesis of both releases, with the
-units kept as modules so that no logic is optimized across their ports:
-
-```
-make synth SYN_THREADS=3 SYN_KEEP="srg_regs srg_ingress srg_pilot srg_loop srg_egress srg_eq srg_bcjr_ctl srg_cancel srg_bmu_pipe srg_acs_fwd srg_acs_bwd srg_llr srg_dec srg_ileave srg_ldpc_sched srg_ldpc_dp"
-```
-
-The table lists the units that the exchange codes touch. A unit with
-several places is counted in all of them, and `srg_eq` and `srg_dec`
-include the units inside them. The changes are taken from the unrounded
-figures of `build/synth/cells.txt`.
-
-| Unit | Places | Cells, 1.2 | Cells, 1.3 | Change | Area 1.2 (um2) | Area 1.3 (um2) | Change (um2) |
-|---|---|---|---|---|---|---|---|
-| `srg_llr` | 2 | 55,159 | 55,411 | +252 | 7,091.0 | 7,104.3 | +13.3 |
-| `srg_bmu_pipe` | 4 | 139,188 | 138,832 | -356 | 19,477.2 | 19,429.1 | -48.2 |
-| `srg_bcjr_ctl` | 1 | 12,189 | 11,047 | -1,142 | 1,798.7 | 1,611.4 | -187.4 |
-| `srg_cancel` | 4 | 7,518 | 7,084 | -434 | 1,109.2 | 1,068.0 | -41.2 |
-| `srg_eq` | 1 | 286,330 | 284,589 | -1,741 | 51,448.1 | 51,181.0 | -267.1 |
-| `srg_ileave` | 1 | 10,414 | 9,707 | -707 | 10,126.5 | 10,020.1 | -106.4 |
-| `srg_ldpc_dp` | 1 | 22,921 | 24,216 | +1,295 | 19,819.1 | 19,948.4 | +129.3 |
-| `srg_dec` | 1 | 43,193 | 43,941 | +748 | 31,250.3 | 31,278.0 | +27.7 |
-| Whole design | | 353,339 | 352,334 | -1,005 | 100,274.7 | 100,034.3 | -240.4 |
-
-Of the units inside `srg_eq` and `srg_dec`, `srg_bcjr_ctl` gives the most,
-and `srg_ldpc_dp`, with its 32 lane coders and expanders, grows. Every other
-kept unit changes by less than 7 um2.
-Keeping the units costs area, and the totals of this run lie above those of
-the flattened `make synth` by 8,392 cells and 362 um2 in release 1.2 and by
-11,436 cells and 618 um2 in release 1.3. The saving of the exchange codes is
-240 um2 here against 496 um2 flattened, so the table shows where the change
-falls rather than how the flattened saving divides. With only the 14 units
-of `PNR_UNITS` in the Makefile given to `SYN_KEEP`, so that `srg_eq` and
-`srg_dec` are flattened, `make synth` gives -190.8 um2 for `srg_bcjr_ctl`
-and +117.2 um2 for `srg_ldpc_dp`.
+A second synthesis with the units kept as modules (`syn/README.rst`,
+section Area by unit) puts the largest saving in `srg_bcjr_ctl`
+(-187.4 um2), while `srg_ldpc_dp`, with its 32 lane coders and expanders,
+grows by 129.3 um2.
 
 ## Memory
 
