@@ -91,18 +91,26 @@ module srg_cancel_chk (
 
   a_read_unwritten :
   assert property (@(posedge clk) disable iff (!rst_n) xe_rd_en |-> !written_reg[xe_rd_addr])
-  else $error("exchange word %0d read after the pass wrote it", $sampled(xe_rd_addr));
+  else begin
+    srg_chk_pkg::failures++;
+    $error("exchange word %0d read after the pass wrote it", $sampled(xe_rd_addr));
+  end
 
   a_read_not_writing :
   assert property (@(posedge clk) disable iff (!rst_n)
       xe_rd_en && xe_wr_en |-> xe_rd_addr != xe_wr_addr)
-  else $error("exchange word %0d read and written in one cycle", $sampled(xe_rd_addr));
+  else begin
+    srg_chk_pkg::failures++;
+    $error("exchange word %0d read and written in one cycle", $sampled(xe_rd_addr));
+  end
 
   a_reread_same :
   assert property (@(posedge clk) disable iff (!rst_n)
       arrive && shadow_valid_reg[arrive_addr] |-> xe_rd_data == shadow_reg[arrive_addr])
-  else
+  else begin
+    srg_chk_pkg::failures++;
     $error("exchange word %0d read twice in the pass with different data", $sampled(arrive_addr));
+  end
 
   // Check the context of every stream
   for (genvar k = 0; k < Streams; k++) begin : g_stream
@@ -147,12 +155,17 @@ module srg_cancel_chk (
 
     a_context_read :
     assert property (@(posedge clk) disable iff (!rst_n) valid |-> known)
-    else $error("stream %0d: symbol %0d of the context was never read", k, $sampled(missing));
+    else begin
+      srg_chk_pkg::failures++;
+      $error("stream %0d: symbol %0d of the context was never read", k, $sampled(missing));
+    end
 
     a_context_value :
     assert property (@(posedge clk) disable iff (!rst_n) valid && known |-> used == expected)
-    else
+    else begin
+      srg_chk_pkg::failures++;
       $error("stream %0d, n = %0d: %h, not %h", k, $sampled(n), $sampled(used), $sampled(expected));
+    end
   end
 
 endmodule

@@ -37,59 +37,101 @@ module srg_eq_chk (
 
   start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) eq_start |-> !eq_busy)
-  else $error("eq_start while the equalizer is busy");
+  else begin
+    srg_chk_pkg::failures++;
+    $error("eq_start while the equalizer is busy");
+  end
 
   busy_after_start :
   assert property (@(posedge clk) disable iff (!rst_n) eq_start && !eq_abort |=> eq_busy)
-  else $error("eq_busy low after eq_start");
+  else begin
+    srg_chk_pkg::failures++;
+    $error("eq_busy low after eq_start");
+  end
 
   busy_rise :
   assert property (@(posedge clk) disable iff (!rst_n) !eq_busy ##1 eq_busy |-> $past(eq_start))
-  else $error("eq_busy rose without eq_start");
+  else begin
+    srg_chk_pkg::failures++;
+    $error("eq_busy rose without eq_start");
+  end
 
   done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) eq_done |=> !eq_done)
-  else $error("eq_done longer than one cycle");
+  else begin
+    srg_chk_pkg::failures++;
+    $error("eq_done longer than one cycle");
+  end
 
   done_busy :
   assert property (@(posedge clk) disable iff (!rst_n) eq_done |-> eq_busy)
-  else $error("eq_done while idle");
+  else begin
+    srg_chk_pkg::failures++;
+    $error("eq_done while idle");
+  end
 
   idle_after_done :
   assert property (@(posedge clk) disable iff (!rst_n) eq_done |=> !eq_busy)
-  else $error("eq_busy high after eq_done");
+  else begin
+    srg_chk_pkg::failures++;
+    $error("eq_busy high after eq_done");
+  end
 
   abort_no_done :
   assert property (@(posedge clk) disable iff (!rst_n) eq_abort |-> !eq_done)
-  else $error("eq_done in the cycle of eq_abort");
+  else begin
+    srg_chk_pkg::failures++;
+    $error("eq_done in the cycle of eq_abort");
+  end
 
   idle_after_abort :
   assert property (@(posedge clk) disable iff (!rst_n) eq_abort |=> !eq_busy)
-  else $error("eq_busy high after eq_abort");
+  else begin
+    srg_chk_pkg::failures++;
+    $error("eq_busy high after eq_abort");
+  end
 
   table_for_start :
   assert property (@(posedge clk) disable iff (!rst_n) table_start |-> eq_start && !eq_busy)
-  else $error("energy table started without an accepted eq_start");
+  else begin
+    srg_chk_pkg::failures++;
+    $error("energy table started without an accepted eq_start");
+  end
 
   slot_read_busy :
   assert property (@(posedge clk) disable iff (!rst_n) eq_sym_rd_en |-> eq_busy)
-  else $error("slot RAM read while idle");
+  else begin
+    srg_chk_pkg::failures++;
+    $error("slot RAM read while idle");
+  end
 
   xe_read_busy :
   assert property (@(posedge clk) disable iff (!rst_n) xe_rd_en |-> eq_busy)
-  else $error("exchange context read while idle");
+  else begin
+    srg_chk_pkg::failures++;
+    $error("exchange context read while idle");
+  end
 
   xe_write_busy :
   assert property (@(posedge clk) disable iff (!rst_n) xe_wr_en |-> eq_busy)
-  else $error("exchange context write while idle");
+  else begin
+    srg_chk_pkg::failures++;
+    $error("exchange context write while idle");
+  end
 
   no_negative_zero :
   assert property (@(posedge clk) disable iff (!rst_n) xe_wr_en |-> !negative_zero)
-  else $error("extrinsic word %h written with a negative zero code", $sampled(xe_wr_data));
+  else begin
+    srg_chk_pkg::failures++;
+    $error("extrinsic word %h written with a negative zero code", $sampled(xe_wr_data));
+  end
 
   one_writer :
   assert property (@(posedge clk) disable iff (!rst_n) !(pending[0] && pending[1]))
-  else $error("both engines write an extrinsic word in one cycle");
+  else begin
+    srg_chk_pkg::failures++;
+    $error("both engines write an extrinsic word in one cycle");
+  end
 
 endmodule
 
@@ -121,7 +163,10 @@ module srg_eq_table_chk (
 
   table_run :
   assert property (@(posedge clk) disable iff (!rst_n) run == (left != 0))
-  else $error("energy table engine run %0d with %0d classes left", run, left);
+  else begin
+    srg_chk_pkg::failures++;
+    $error("energy table engine run %0d with %0d classes left", run, left);
+  end
 
 endmodule
 
@@ -154,22 +199,34 @@ module srg_eq_alpha_chk (
 
   bank_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n) !(store && rd_en && store_bank == rd_bank))
-  else $error("alpha bank %0d written and read in one cycle", store_bank);
+  else begin
+    srg_chk_pkg::failures++;
+    $error("alpha bank %0d written and read in one cycle", store_bank);
+  end
 
   bank_swap :
   assert property (@(posedge clk) disable iff (!rst_n)
       store && seen_reg && store_addr == '0 |-> store_bank != last_bank_reg)
-  else $error("alpha window started in the bank of the previous window");
+  else begin
+    srg_chk_pkg::failures++;
+    $error("alpha window started in the bank of the previous window");
+  end
 
   bank_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       store && seen_reg && store_addr != '0 |-> store_bank == last_bank_reg)
-  else $error("alpha bank changed inside a window");
+  else begin
+    srg_chk_pkg::failures++;
+    $error("alpha bank changed inside a window");
+  end
 
   store_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       store && seen_reg && store_addr != '0 |-> store_addr == $past(store_addr, 1) + 1'b1 || !$past(store, 1))
-  else $error("alpha stores out of order");
+  else begin
+    srg_chk_pkg::failures++;
+    $error("alpha stores out of order");
+  end
 
 endmodule
 
@@ -244,11 +301,17 @@ module srg_eq_spread_chk #(
 
   spread_bound :
   assert property (@(posedge clk) disable iff (!rst_n) check |-> spread <= SpreadMax)
-  else $error("state metric spread %0d above %0d", spread, SpreadMax);
+  else begin
+    srg_chk_pkg::failures++;
+    $error("state metric spread %0d above %0d", spread, SpreadMax);
+  end
 
   gap_bound :
   assert property (@(posedge clk) disable iff (!rst_n) check |-> gap <= GapMax && gap < Half)
-  else $error("candidate gap %0d above %0d", gap, GapMax);
+  else begin
+    srg_chk_pkg::failures++;
+    $error("candidate gap %0d above %0d", gap, GapMax);
+  end
 
 endmodule
 
@@ -272,13 +335,19 @@ module srg_eq_llr_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       m_valid |-> $past($signed(code_value[0+:LlrW]) >= -`SRG_LLR_MAX)
                   && $past($signed(code_value[LlrW+:LlrW]) >= -`SRG_LLR_MAX))
-  else $error("extrinsic LLR below -%0d at a coder", `SRG_LLR_MAX);
+  else begin
+    srg_chk_pkg::failures++;
+    $error("extrinsic LLR below -%0d at a coder", `SRG_LLR_MAX);
+  end
 
   ext_no_negative_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_valid |-> !(m_ext[`SRG_XCODE_SIGN] && m_ext[0+:IdxW] == '0)
                   && !(m_ext[CodeW+`SRG_XCODE_SIGN] && m_ext[CodeW+:IdxW] == '0))
-  else $error("extrinsic code pair %h holds a negative zero", $sampled(m_ext));
+  else begin
+    srg_chk_pkg::failures++;
+    $error("extrinsic code pair %h holds a negative zero", $sampled(m_ext));
+  end
 
 endmodule
 

@@ -134,51 +134,81 @@ module srg_est_chk (
     // Check pilot samples are transfers of a frame with estimation on
     a_pilot_transfer :
     assert property (@(posedge clk) disable iff (!rst_n) pilot_valid |-> sym_fire && pilot_mode != `SRG_EST_OFF)
-    else $error("est: pilot sample without a transfer, or of a frame with estimation off");
+    else begin
+        srg_chk_pkg::failures++;
+        $error("est: pilot sample without a transfer, or of a frame with estimation off");
+    end
 
     a_pilot_flags :
     assert property (@(posedge clk) disable iff (!rst_n) !pilot_valid |-> !pilot_first && !pilot_last)
-    else $error("est: pilot_first or pilot_last without a pilot sample");
+    else begin
+        srg_chk_pkg::failures++;
+        $error("est: pilot_first or pilot_last without a pilot sample");
+    end
 
     // Check the preamble starts with pilot_first and ends after P samples
     a_pilot_first :
     assert property (@(posedge clk) disable iff (!rst_n) pilot_valid |-> pilot_first == (pilot_count == 0))
-    else $error("est: pilot_first on sample %0d of a preamble", pilot_count);
+    else begin
+        srg_chk_pkg::failures++;
+        $error("est: pilot_first on sample %0d of a preamble", pilot_count);
+    end
 
     a_pilot_last :
     assert property (@(posedge clk) disable iff (!rst_n)
         pilot_valid |-> pilot_last == (pilot_count == pilot_length(pilot_periods) - 1))
-    else $error("est: pilot_last on sample %0d of a preamble of %0d", pilot_count, pilot_length(pilot_periods));
+    else begin
+        srg_chk_pkg::failures++;
+        $error("est: pilot_last on sample %0d of a preamble of %0d", pilot_count, pilot_length(pilot_periods));
+    end
 
     a_pilot_snapshot :
     assert property (@(posedge clk) disable iff (!rst_n)
         pilot_valid && !pilot_first |-> pilot_seq == first_seq && pilot_periods == first_periods
                                         && pilot_mode == first_mode && pilot_slot == first_slot && pilot_tag == first_tag)
-    else $error("est: head frame snapshot changed during its preamble");
+    else begin
+        srg_chk_pkg::failures++;
+        $error("est: head frame snapshot changed during its preamble");
+    end
 
     // Check the estimate follows pilot_last by two cycles
     a_est_after_last :
     assert property (@(posedge clk) disable iff (!rst_n)
         est_valid |-> !ctrl_abort && last_valid[1] && est_slot == last_slot[1] && est_mode == last_mode[1])
-    else $error("est: estimate of slot %0d without a pilot_last two cycles before", est_slot);
+    else begin
+        srg_chk_pkg::failures++;
+        $error("est: estimate of slot %0d without a pilot_last two cycles before", est_slot);
+    end
 
     a_est_published :
     assert property (@(posedge clk) disable iff (!rst_n) last_valid[1] && !ctrl_abort |-> est_valid)
-    else $error("est: estimate of slot %0d not published two cycles after pilot_last", last_slot[1]);
+    else begin
+        srg_chk_pkg::failures++;
+        $error("est: estimate of slot %0d not published two cycles after pilot_last", last_slot[1]);
+    end
 
     // Check an estimate that replaces taps reaches a frame still in ingress
     a_est_in_ingress :
     assert property (@(posedge clk) disable iff (!rst_n) est_taps_wr |-> pend && est_slot == pend_slot && in_ingress[est_slot])
-    else $error("est: estimate for slot %0d, whose frame has left ingress", est_slot);
+    else begin
+        srg_chk_pkg::failures++;
+        $error("est: estimate for slot %0d, whose frame has left ingress", est_slot);
+    end
 
     // Check no frame leaves ingress while its estimate is pending
     a_fill_held :
     assert property (@(posedge clk) disable iff (!rst_n) in_fill_valid |-> !(pend && in_fill_slot == pend_slot))
-    else $error("est: fill of slot %0d with its estimate pending", in_fill_slot);
+    else begin
+        srg_chk_pkg::failures++;
+        $error("est: fill of slot %0d with its estimate pending", in_fill_slot);
+    end
 
     a_rej_held :
     assert property (@(posedge clk) disable iff (!rst_n) in_rej_valid |-> !(pend && in_rej_slot == pend_slot))
-    else $error("est: rejection of slot %0d with its estimate pending", in_rej_slot);
+    else begin
+        srg_chk_pkg::failures++;
+        $error("est: rejection of slot %0d with its estimate pending", in_rej_slot);
+    end
 
     // Check the snapshot takes the estimate and changes at no other time
     //
@@ -217,19 +247,31 @@ module srg_est_chk (
 
             a_taps_written :
             assert property (@(posedge clk) disable iff (!rst_n) taps_wr_prev |-> taps === est_taps_prev)
-            else $error("est: estimated taps not in the snapshot of slot %0d", s);
+            else begin
+                srg_chk_pkg::failures++;
+                $error("est: estimated taps not in the snapshot of slot %0d", s);
+            end
 
             a_extra_written :
             assert property (@(posedge clk) disable iff (!rst_n) extra_wr_prev |-> extra === est_extra_prev)
-            else $error("est: estimated extra taps not in the snapshot of slot %0d", s);
+            else begin
+                srg_chk_pkg::failures++;
+                $error("est: estimated extra taps not in the snapshot of slot %0d", s);
+            end
 
             a_taps_owned :
             assert property (@(posedge clk) disable iff (!rst_n) taps_kept_prev |-> taps === taps_prev)
-            else $error("est: taps of slot %0d changed with no admission or estimate", s);
+            else begin
+                srg_chk_pkg::failures++;
+                $error("est: taps of slot %0d changed with no admission or estimate", s);
+            end
 
             a_extra_owned :
             assert property (@(posedge clk) disable iff (!rst_n) extra_kept_prev |-> extra === extra_prev)
-            else $error("est: extra taps of slot %0d changed with no admission or estimate", s);
+            else begin
+                srg_chk_pkg::failures++;
+                $error("est: extra taps of slot %0d changed with no admission or estimate", s);
+            end
         end
     endgenerate
 

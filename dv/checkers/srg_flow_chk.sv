@@ -163,116 +163,188 @@ module srg_flow_chk (
     a_bits_held :
     assert property (@(posedge clk) disable iff (!rst_n)
         m_axis_bits_tvalid && !m_axis_bits_tready |=> m_axis_bits_tvalid && $stable(m_axis_bits_tdata) && $stable(m_axis_bits_tlast))
-    else $error("flow: bits word changed before tready");
+    else begin
+        srg_chk_pkg::failures++;
+        $error("flow: bits word changed before tready");
+    end
 
     a_stat_held :
     assert property (@(posedge clk) disable iff (!rst_n)
         m_axis_stat_tvalid && !m_axis_stat_tready |=> m_axis_stat_tvalid && $stable(m_axis_stat_tdata))
-    else $error("flow: status word changed before tready");
+    else begin
+        srg_chk_pkg::failures++;
+        $error("flow: status word changed before tready");
+    end
 
     // Check one output stream at a time, bits before status
     a_one_stream :
     assert property (@(posedge clk) disable iff (!rst_n) !(m_axis_bits_tvalid && m_axis_stat_tvalid))
-    else $error("flow: bits and status presented together");
+    else begin
+        srg_chk_pkg::failures++;
+        $error("flow: bits and status presented together");
+    end
 
     // Check nothing is taken in an abort cycle
     a_abort_quiet :
     assert property (@(posedge clk) disable iff (!rst_n) ctrl_abort |-> !s_axis_desc_tready && !s_axis_sym_tready)
-    else $error("flow: input ready during an abort");
+    else begin
+        srg_chk_pkg::failures++;
+        $error("flow: input ready during an abort");
+    end
 
     // Check slots are taken and freed round robin
     a_admit_order :
     assert property (@(posedge clk) disable iff (!rst_n) in_admit_valid |-> in_admit_slot == admit_ptr && slot_owner[in_admit_slot] == OWN_NONE)
-    else $error("flow: admission out of order or into a slot in use");
+    else begin
+        srg_chk_pkg::failures++;
+        $error("flow: admission out of order or into a slot in use");
+    end
 
     a_release_order :
     assert property (@(posedge clk) disable iff (!rst_n) eg_release_valid |-> eg_release_slot == release_ptr && slot_owner[eg_release_slot] == OWN_EGRESS)
-    else $error("flow: release out of admission order or of a slot egress does not own");
+    else begin
+        srg_chk_pkg::failures++;
+        $error("flow: release out of admission order or of a slot egress does not own");
+    end
 
     // Check each hand-off comes from the owner
     a_fill_owner :
     assert property (@(posedge clk) disable iff (!rst_n) in_fill_valid && !ctrl_abort |-> slot_owner[in_fill_slot] == OWN_INGRESS)
-    else $error("flow: fill of a slot ingress does not own");
+    else begin
+        srg_chk_pkg::failures++;
+        $error("flow: fill of a slot ingress does not own");
+    end
 
     a_rej_owner :
     assert property (@(posedge clk) disable iff (!rst_n)
         in_rej_valid && !ctrl_abort |-> slot_owner[in_rej_slot] == OWN_INGRESS && in_rej_result >= 1 && in_rej_result <= 4)
-    else $error("flow: rejection of a slot ingress does not own, or a bad result");
+    else begin
+        srg_chk_pkg::failures++;
+        $error("flow: rejection of a slot ingress does not own, or a bad result");
+    end
 
     a_done_owner :
     assert property (@(posedge clk) disable iff (!rst_n)
         lp_done_valid && !ctrl_abort |-> slot_owner[lp_done_slot] == OWN_LOOP && ctx_owner[lp_done_ctx] != OWN_EGRESS)
-    else $error("flow: frame end of a slot or context the loop does not own");
+    else begin
+        srg_chk_pkg::failures++;
+        $error("flow: frame end of a slot or context the loop does not own");
+    end
 
     a_done_fields :
     assert property (@(posedge clk) disable iff (!rst_n)
         lp_done_valid |-> lp_done_outer >= 1 && lp_done_outer <= 8 && lp_done_inner >= 1 && lp_done_inner <= 4)
-    else $error("flow: frame end fields out of range");
+    else begin
+        srg_chk_pkg::failures++;
+        $error("flow: frame end fields out of range");
+    end
 
     a_ctx_release_owner :
     assert property (@(posedge clk) disable iff (!rst_n) eg_ctx_release_valid && !ctrl_abort |-> ctx_owner[eg_ctx_release_ctx] == OWN_EGRESS)
-    else $error("flow: release of a context egress does not own");
+    else begin
+        srg_chk_pkg::failures++;
+        $error("flow: release of a context egress does not own");
+    end
 
     // Check the busy slots match the owners
     a_busy_owned :
     assert property (@(posedge clk) disable iff (!rst_n)
         slots_busy == {slot_owner[2] != OWN_NONE, slot_owner[1] != OWN_NONE, slot_owner[0] != OWN_NONE})
-    else $error("flow: busy slots differ from the owned slots");
+    else begin
+        srg_chk_pkg::failures++;
+        $error("flow: busy slots differ from the owned slots");
+    end
 
     // Check the memory ports are used by the owner only
     a_eq_owner :
     assert property (@(posedge clk) disable iff (!rst_n)
         (eq_start || (eq_sym_rd_en && eq_running)) && !ctrl_abort |-> slot_owner[eq_slot] == OWN_LOOP && ctx_owner[eq_ctx] != OWN_EGRESS)
-    else $error("flow: equalizer on a slot or context the loop does not own");
+    else begin
+        srg_chk_pkg::failures++;
+        $error("flow: equalizer on a slot or context the loop does not own");
+    end
 
     a_dec_owner :
     assert property (@(posedge clk) disable iff (!rst_n)
         dec_start && !ctrl_abort |-> slot_owner[dec_slot] == OWN_LOOP && ctx_owner[dec_ctx] != OWN_EGRESS)
-    else $error("flow: decoder on a slot or context the loop does not own");
+    else begin
+        srg_chk_pkg::failures++;
+        $error("flow: decoder on a slot or context the loop does not own");
+    end
 
     a_eg_wr_owner :
     assert property (@(posedge clk) disable iff (!rst_n) eg_slot_wr_en && !ctrl_abort |-> slot_owner[eg_wr_slot] == OWN_EGRESS)
-    else $error("flow: egress writes a slot it does not own");
+    else begin
+        srg_chk_pkg::failures++;
+        $error("flow: egress writes a slot it does not own");
+    end
 
     a_eg_rd_owner :
     assert property (@(posedge clk) disable iff (!rst_n) eg_slot_rd_en |-> slot_owner[eg_rd_slot] == OWN_EGRESS)
-    else $error("flow: egress reads a slot it does not own");
+    else begin
+        srg_chk_pkg::failures++;
+        $error("flow: egress reads a slot it does not own");
+    end
 
     a_eg_ports_apart :
     assert property (@(posedge clk) disable iff (!rst_n) eg_slot_wr_en && eg_slot_rd_en |-> eg_wr_slot != eg_rd_slot)
-    else $error("flow: egress reads and writes one slot");
+    else begin
+        srg_chk_pkg::failures++;
+        $error("flow: egress reads and writes one slot");
+    end
 
     a_dm_owner :
     assert property (@(posedge clk) disable iff (!rst_n) eg_dm_rd_en && !ctrl_abort |-> ctx_owner[eg_dm_rd_ctx] == OWN_EGRESS)
-    else $error("flow: decision read of a context egress does not own");
+    else begin
+        srg_chk_pkg::failures++;
+        $error("flow: decision read of a context egress does not own");
+    end
 
     // Check a pass starts on an idle unit and its inputs hold
     a_eq_start_idle :
     assert property (@(posedge clk) disable iff (!rst_n) eq_start |-> !eq_running && !eq_busy)
-    else $error("flow: equalizer started while busy");
+    else begin
+        srg_chk_pkg::failures++;
+        $error("flow: equalizer started while busy");
+    end
 
     a_eq_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
         eq_running && !ctrl_abort |-> eq_slot == eq_hold_slot && eq_ctx == eq_hold_ctx && eq_first_pass == eq_hold_first)
-    else $error("flow: equalizer inputs changed during a pass");
+    else begin
+        srg_chk_pkg::failures++;
+        $error("flow: equalizer inputs changed during a pass");
+    end
 
     a_dec_start_idle :
     assert property (@(posedge clk) disable iff (!rst_n) dec_start |-> !dec_running && !dec_busy)
-    else $error("flow: decoder started while busy");
+    else begin
+        srg_chk_pkg::failures++;
+        $error("flow: decoder started while busy");
+    end
 
     a_dec_hold :
     assert property (@(posedge clk) disable iff (!rst_n) dec_running && !ctrl_abort |-> dec_slot == dec_hold_slot && dec_ctx == dec_hold_ctx)
-    else $error("flow: decoder inputs changed during a pass");
+    else begin
+        srg_chk_pkg::failures++;
+        $error("flow: decoder inputs changed during a pass");
+    end
 
     // Check each tag leaves once, from the oldest slot
     a_stat_once :
     assert property (@(posedge clk) disable iff (!rst_n)
         m_axis_stat_tvalid |-> slot_owner[release_ptr] == OWN_EGRESS && !slot_sent[release_ptr] && m_axis_stat_tdata[`SRG_STAT_TAG] == head_tag)
-    else $error("flow: status word not of the oldest slot, or sent twice");
+    else begin
+        srg_chk_pkg::failures++;
+        $error("flow: status word not of the oldest slot, or sent twice");
+    end
 
     a_bits_owner :
     assert property (@(posedge clk) disable iff (!rst_n) m_axis_bits_tvalid |-> slot_owner[release_ptr] == OWN_EGRESS)
-    else $error("flow: bits word of a slot egress does not own");
+    else begin
+        srg_chk_pkg::failures++;
+        $error("flow: bits word of a slot egress does not own");
+    end
 
 endmodule
 
@@ -293,19 +365,31 @@ module srg_ingress_chk (
 
     a_queue_bound :
     assert property (@(posedge clk) disable iff (!rst_n) queue_count_reg <= 3)
-    else $error("ingress: owed frame queue above three");
+    else begin
+        srg_chk_pkg::failures++;
+        $error("ingress: owed frame queue above three");
+    end
 
     a_drop_no_wrap :
     assert property (@(posedge clk) disable iff (!rst_n) ctrl_abort |-> drop_count_next >= drop_count_reg)
-    else $error("ingress: drop count wrapped");
+    else begin
+        srg_chk_pkg::failures++;
+        $error("ingress: drop count wrapped");
+    end
 
     a_rej_busy :
     assert property (@(posedge clk) disable iff (!rst_n) (rej_pend_reg & ~busy_reg) == 3'b000)
-    else $error("ingress: rejection pending for a free slot");
+    else begin
+        srg_chk_pkg::failures++;
+        $error("ingress: rejection pending for a free slot");
+    end
 
     a_accept_no_copy :
     assert property (@(posedge clk) disable iff (!rst_n) desc_fire |-> !copy_active)
-    else $error("ingress: descriptor taken during a profile copy");
+    else begin
+        srg_chk_pkg::failures++;
+        $error("ingress: descriptor taken during a profile copy");
+    end
 
 endmodule
 
@@ -319,7 +403,10 @@ module srg_loop_chk (
 
     a_queue_bound :
     assert property (@(posedge clk) disable iff (!rst_n) in_fill_valid |-> queue_count_reg < 3)
-    else $error("loop: filled frame with a full queue");
+    else begin
+        srg_chk_pkg::failures++;
+        $error("loop: filled frame with a full queue");
+    end
 
 endmodule
 
@@ -335,7 +422,10 @@ module srg_egress_chk (
 
     a_copy_bound :
     assert property (@(posedge clk) disable iff (!rst_n) lp_done_valid && !ctrl_abort |-> !(copy_pend_reg && copy_phase_reg != 3'd0))
-    else $error("egress: decoded frame with the copy queue full");
+    else begin
+        srg_chk_pkg::failures++;
+        $error("egress: decoded frame with the copy queue full");
+    end
 
 endmodule
 
@@ -368,12 +458,18 @@ module srg_egress_copy_chk (
     a_copy_read_info :
     assert property (@(posedge clk) disable iff (!rst_n)
         dm_rd_en |-> int'(dm_rd_addr) < info_chunks * WordsPerZdiv)
-    else $error("egress: decision read %0d past the information words", dm_rd_addr);
+    else begin
+        srg_chk_pkg::failures++;
+        $error("egress: decision read %0d past the information words", dm_rd_addr);
+    end
 
     a_copy_write_info :
     assert property (@(posedge clk) disable iff (!rst_n)
         slot_wr_en |-> int'(slot_wr_addr) < (info_chunks + 7) / 8)
-    else $error("egress: slot write %0d past the information bits", slot_wr_addr);
+    else begin
+        srg_chk_pkg::failures++;
+        $error("egress: slot write %0d past the information bits", slot_wr_addr);
+    end
 
 endmodule
 
@@ -494,30 +590,48 @@ module srg_flow_order_chk (
     // Check each tag leaves once, in admission order
     a_admit_pulse :
     assert property (@(posedge clk) disable iff (!rst_n) in_admit_valid == desc_fire)
-    else $error("flow: admission pulse differs from the descriptor handshake");
+    else begin
+        srg_chk_pkg::failures++;
+        $error("flow: admission pulse differs from the descriptor handshake");
+    end
 
     a_in_flight :
     assert property (@(posedge clk) disable iff (!rst_n) tag_queue.size() <= SLOTS)
-    else $error("flow: more frames in flight than slots");
+    else begin
+        srg_chk_pkg::failures++;
+        $error("flow: more frames in flight than slots");
+    end
 
     a_stat_order :
     assert property (@(posedge clk) disable iff (!rst_n)
         m_axis_stat_tvalid |-> tag_queue.size() != 0 && m_axis_stat_tdata[`SRG_STAT_TAG] == tag_queue[0])
-    else $error("flow: status word tag %h is not the oldest admitted tag", $sampled(m_axis_stat_tdata[`SRG_STAT_TAG]));
+    else begin
+        srg_chk_pkg::failures++;
+        $error("flow: status word tag %h is not the oldest admitted tag", $sampled(m_axis_stat_tdata[`SRG_STAT_TAG]));
+    end
 
     a_bits_in_flight :
     assert property (@(posedge clk) disable iff (!rst_n) m_axis_bits_tvalid |-> tag_queue.size() != 0)
-    else $error("flow: bits word with no frame in flight");
+    else begin
+        srg_chk_pkg::failures++;
+        $error("flow: bits word with no frame in flight");
+    end
 
     // Check the hand-offs and snapshot reads keep slots apart
     a_fill_rej_apart :
     assert property (@(posedge clk) disable iff (!rst_n) !(in_fill_valid && in_rej_valid && in_fill_slot == in_rej_slot))
-    else $error("flow: fill and rejection of one slot together");
+    else begin
+        srg_chk_pkg::failures++;
+        $error("flow: fill and rejection of one slot together");
+    end
 
     a_snap_owner :
     assert property (@(posedge clk) disable iff (!rst_n)
         snap_rd_en && !ctrl_abort && !dec_abort && !$past(ctrl_abort) |-> slot_owner[dec_slot] == OWN_LOOP)
-    else $error("flow: decoder reads the snapshot of a slot the loop does not own");
+    else begin
+        srg_chk_pkg::failures++;
+        $error("flow: decoder reads the snapshot of a slot the loop does not own");
+    end
 
     // Measure the longest pass so far, start to done
     longint cycle;
@@ -596,6 +710,9 @@ module srg_flow_order_chk (
     a_wait_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
         stat_fire && running && wait_clean && !ctrl_abort && m_axis_bits_tready |-> wait_age < wait_bound)
-    else $error("flow: oldest frame waited %0d cycles, bound %0d", $sampled(wait_age), $sampled(wait_bound));
+    else begin
+        srg_chk_pkg::failures++;
+        $error("flow: oldest frame waited %0d cycles, bound %0d", $sampled(wait_age), $sampled(wait_bound));
+    end
 
 endmodule

@@ -41,12 +41,20 @@ module srg_ileave_chk (
     a_enables_known :
     assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
         {xe_rd_en, xe_wr_en, xd_rd_en, xd_wr_en}
-    ));
+    ))
+    else begin
+        srg_chk_pkg::failures++;
+        $error("assertion failed");
+    end
 
     // Check the two sides use different contexts
     a_ctx_exclusive :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (eq_active && dec_active) |-> (eq_ctx != dec_ctx));
+        (eq_active && dec_active) |-> (eq_ctx != dec_ctx))
+    else begin
+        srg_chk_pkg::failures++;
+        $error("assertion failed");
+    end
 
     // Check a staged decoder access stays outside the equalizer's context
     //
@@ -54,25 +62,45 @@ module srg_ileave_chk (
     // context must not pass to the equalizer in between.
     a_staged_ctx_exclusive :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (eq_active && dec_staged) |-> (eq_ctx != dec_stage_ctx));
+        (eq_active && dec_staged) |-> (eq_ctx != dec_stage_ctx))
+    else begin
+        srg_chk_pkg::failures++;
+        $error("assertion failed");
+    end
 
     // Check each sub-bank port serves one side at a time
     for (genvar ram = 0; ram < 8; ram++) begin : g_ram
         a_rd_one_side :
-        assert property (@(posedge clk) disable iff (!rst_n) !(ram_eq_rd[ram] && ram_dec_rd[ram]));
+        assert property (@(posedge clk) disable iff (!rst_n) !(ram_eq_rd[ram] && ram_dec_rd[ram]))
+        else begin
+            srg_chk_pkg::failures++;
+            $error("assertion failed");
+        end
 
         a_wr_one_side :
-        assert property (@(posedge clk) disable iff (!rst_n) !(ram_eq_wr[ram] && ram_dec_wr[ram]));
+        assert property (@(posedge clk) disable iff (!rst_n) !(ram_eq_wr[ram] && ram_dec_wr[ram]))
+        else begin
+            srg_chk_pkg::failures++;
+            $error("assertion failed");
+        end
     end
 
     // Check the header of an active side is a legal interleaver
     a_eq_ilv :
     assert property (@(posedge clk) disable iff (!rst_n)
-        eq_active |-> (eq_hdr[`SRG_HDR_ILV] != 2'd3));
+        eq_active |-> (eq_hdr[`SRG_HDR_ILV] != 2'd3))
+    else begin
+        srg_chk_pkg::failures++;
+        $error("assertion failed");
+    end
 
     a_dec_ilv :
     assert property (@(posedge clk) disable iff (!rst_n)
-        dec_active |-> (dec_hdr[`SRG_HDR_ILV] != 2'd3));
+        dec_active |-> (dec_hdr[`SRG_HDR_ILV] != 2'd3))
+    else begin
+        srg_chk_pkg::failures++;
+        $error("assertion failed");
+    end
 
     // Check the decoder header has settled a cycle before an access
     //
@@ -81,7 +109,11 @@ module srg_ileave_chk (
     // use the old frame.
     a_dec_hdr_settled :
     assert property (@(posedge clk) disable iff (!rst_n)
-        dec_active |-> $stable(dec_hdr));
+        dec_active |-> $stable(dec_hdr))
+    else begin
+        srg_chk_pkg::failures++;
+        $error("assertion failed");
+    end
 
     // Check the equalizer header has settled before an access past word 0
     //
@@ -92,25 +124,45 @@ module srg_ileave_chk (
         a_eq_hdr_settled :
         assert property (@(posedge clk) disable iff (!rst_n)
             (eq_active && !$stable(eq_hdr)) |->
-                ((!xe_rd_en || xe_rd_addr == '0) && (!xe_wr_en || xe_wr_addr == '0)));
+                ((!xe_rd_en || xe_rd_addr == '0) && (!xe_wr_en || xe_wr_addr == '0)))
+        else begin
+            srg_chk_pkg::failures++;
+            $error("assertion failed");
+        end
     end
 
     // Check addresses stay inside the frame
     a_xe_rd_range :
     assert property (@(posedge clk) disable iff (!rst_n)
-        xe_rd_en |-> (int'(xe_rd_addr) < eq_words));
+        xe_rd_en |-> (int'(xe_rd_addr) < eq_words))
+    else begin
+        srg_chk_pkg::failures++;
+        $error("assertion failed");
+    end
 
     a_xe_wr_range :
     assert property (@(posedge clk) disable iff (!rst_n)
-        xe_wr_en |-> (int'(xe_wr_addr) < eq_words));
+        xe_wr_en |-> (int'(xe_wr_addr) < eq_words))
+    else begin
+        srg_chk_pkg::failures++;
+        $error("assertion failed");
+    end
 
     a_xd_rd_range :
     assert property (@(posedge clk) disable iff (!rst_n)
-        xd_rd_en |-> (int'(xd_rd_addr) < dec_words));
+        xd_rd_en |-> (int'(xd_rd_addr) < dec_words))
+    else begin
+        srg_chk_pkg::failures++;
+        $error("assertion failed");
+    end
 
     a_xd_wr_range :
     assert property (@(posedge clk) disable iff (!rst_n)
-        xd_wr_en |-> (int'(xd_wr_addr) < dec_words));
+        xd_wr_en |-> (int'(xd_wr_addr) < dec_words))
+    else begin
+        srg_chk_pkg::failures++;
+        $error("assertion failed");
+    end
 
 endmodule
 

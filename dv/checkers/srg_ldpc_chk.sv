@@ -47,39 +47,79 @@ module srg_ldpc_chk #(
 
     // Check the Q buffer is never overwritten before its write phase, nor read empty
     a_qbuf_no_overwrite :
-    assert property (@(posedge clk) disable iff (!rst_n) (is_valid && is_writes) |-> !qbuf_full[is_qptr]);
+    assert property (@(posedge clk) disable iff (!rst_n) (is_valid && is_writes) |-> !qbuf_full[is_qptr])
+    else begin
+        srg_chk_pkg::failures++;
+        $error("assertion failed");
+    end
 
     a_qbuf_read_full :
-    assert property (@(posedge clk) disable iff (!rst_n) (wr_valid && wr_post_en) |-> qbuf_full[wr_qptr]);
+    assert property (@(posedge clk) disable iff (!rst_n) (wr_valid && wr_post_en) |-> qbuf_full[wr_qptr])
+    else begin
+        srg_chk_pkg::failures++;
+        $error("assertion failed");
+    end
 
     // Check write phases never overlap
     a_write_phase_serial :
-    assert property (@(posedge clk) disable iff (!rst_n) wr_start |-> !wr_busy);
+    assert property (@(posedge clk) disable iff (!rst_n) wr_start |-> !wr_busy)
+    else begin
+        srg_chk_pkg::failures++;
+        $error("assertion failed");
+    end
 
     // Check the datapath closes each group when the scheduler expects it
     a_group_aligned :
-    assert property (@(posedge clk) disable iff (!rst_n) grp_expected == grp_valid);
+    assert property (@(posedge clk) disable iff (!rst_n) grp_expected == grp_valid)
+    else begin
+        srg_chk_pkg::failures++;
+        $error("assertion failed");
+    end
 
     // Check the pass handshake
     a_start_idle :
-    assert property (@(posedge clk) disable iff (!rst_n) dec_start |-> !dec_busy);
+    assert property (@(posedge clk) disable iff (!rst_n) dec_start |-> !dec_busy)
+    else begin
+        srg_chk_pkg::failures++;
+        $error("assertion failed");
+    end
 
     a_start_busy :
-    assert property (@(posedge clk) disable iff (!rst_n) (dec_start && !dec_abort) |=> dec_busy);
+    assert property (@(posedge clk) disable iff (!rst_n) (dec_start && !dec_abort) |=> dec_busy)
+    else begin
+        srg_chk_pkg::failures++;
+        $error("assertion failed");
+    end
 
     a_done_busy :
-    assert property (@(posedge clk) disable iff (!rst_n) dec_done |-> dec_busy);
+    assert property (@(posedge clk) disable iff (!rst_n) dec_done |-> dec_busy)
+    else begin
+        srg_chk_pkg::failures++;
+        $error("assertion failed");
+    end
 
     a_done_pulse :
-    assert property (@(posedge clk) disable iff (!rst_n) dec_done |=> (!dec_done && !dec_busy));
+    assert property (@(posedge clk) disable iff (!rst_n) dec_done |=> (!dec_done && !dec_busy))
+    else begin
+        srg_chk_pkg::failures++;
+        $error("assertion failed");
+    end
 
     a_abort_idle :
-    assert property (@(posedge clk) disable iff (!rst_n) dec_abort |=> (!dec_busy && !dec_done));
+    assert property (@(posedge clk) disable iff (!rst_n) dec_abort |=> (!dec_busy && !dec_done))
+    else begin
+        srg_chk_pkg::failures++;
+        $error("assertion failed");
+    end
 
     a_known :
     assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
         {dec_done, dec_busy, is_valid, wr_valid, rt_valid}
-    ));
+    ))
+    else begin
+        srg_chk_pkg::failures++;
+        $error("assertion failed");
+    end
 
 endmodule
 
@@ -143,11 +183,19 @@ module srg_ldpc_post_chk #(
     // Check no posterior word is read while a write to it is owed
     a_no_read_owed :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !(is_valid && owed[is_addr]) && !(cp_valid && owed[cp_addr]));
+        !(is_valid && owed[is_addr]) && !(cp_valid && owed[cp_addr]))
+    else begin
+        srg_chk_pkg::failures++;
+        $error("assertion failed");
+    end
 
     // Check every write-back pays an owed write
     a_write_owed :
-    assert property (@(posedge clk) disable iff (!rst_n) rt_valid |-> owed[rt_addr]);
+    assert property (@(posedge clk) disable iff (!rst_n) rt_valid |-> owed[rt_addr])
+    else begin
+        srg_chk_pkg::failures++;
+        $error("assertion failed");
+    end
 
 endmodule
 
@@ -186,12 +234,20 @@ module srg_ldpc_dp_chk (
     // Check every posterior write comes from a write-phase beat or a load beat
     a_post_write_issued :
     assert property (@(posedge clk) disable iff (!rst_n)
-        post_wr_en |-> $past(wr_valid && wr_post_en, 3) || $past(ld_valid, 2));
+        post_wr_en |-> $past(wr_valid && wr_post_en, 3) || $past(ld_valid, 2))
+    else begin
+        srg_chk_pkg::failures++;
+        $error("assertion failed");
+    end
 
     // Check every decision write comes from an extrinsic write beat or a copy beat
     a_decision_write_issued :
     assert property (@(posedge clk) disable iff (!rst_n)
-        dm_wr_en |-> $past(wr_valid && wr_ext_en, 4) || $past(cp_valid));
+        dm_wr_en |-> $past(wr_valid && wr_ext_en, 4) || $past(cp_valid))
+    else begin
+        srg_chk_pkg::failures++;
+        $error("assertion failed");
+    end
 
 endmodule
 

@@ -38,29 +38,61 @@ module srg_pilot_chk (
     // any of the three cycles or a reset in the first two drops it. With
     // reset only in the third cycle either outcome is allowed.
     a_publish :
-    assert property (@(posedge clk) (rst_n && !abort && pilot_valid && pilot_last) ##1 (rst_n && !abort) ##1 (rst_n && !abort) |-> est_valid);
+    assert property (@(posedge clk) (rst_n && !abort && pilot_valid && pilot_last) ##1 (rst_n && !abort) ##1 (rst_n && !abort) |-> est_valid)
+    else begin
+        srg_chk_pkg::failures++;
+        $error("assertion failed");
+    end
 
     a_publish_due :
-    assert property (@(posedge clk) (history == 2 && est_valid) |-> (!abort && $past(rst_n && !abort) && $past(rst_n && !abort && pilot_valid && pilot_last, 2)));
+    assert property (@(posedge clk) (history == 2 && est_valid) |-> (!abort && $past(rst_n && !abort) && $past(rst_n && !abort && pilot_valid && pilot_last, 2)))
+    else begin
+        srg_chk_pkg::failures++;
+        $error("assertion failed");
+    end
 
     a_publish_known :
-    assert property (@(posedge clk) rst_n |-> !$isunknown(est_valid));
+    assert property (@(posedge clk) rst_n |-> !$isunknown(est_valid))
+    else begin
+        srg_chk_pkg::failures++;
+        $error("assertion failed");
+    end
 
     // Sample qualifiers
     a_first_with_valid :
-    assert property (@(posedge clk) rst_n |-> (!pilot_first || pilot_valid));
+    assert property (@(posedge clk) rst_n |-> (!pilot_first || pilot_valid))
+    else begin
+        srg_chk_pkg::failures++;
+        $error("assertion failed");
+    end
 
     a_last_with_valid :
-    assert property (@(posedge clk) rst_n |-> (!pilot_last || pilot_valid));
+    assert property (@(posedge clk) rst_n |-> (!pilot_last || pilot_valid))
+    else begin
+        srg_chk_pkg::failures++;
+        $error("assertion failed");
+    end
 
     a_no_sample_in_abort :
-    assert property (@(posedge clk) (rst_n && abort) |-> !pilot_valid);
+    assert property (@(posedge clk) (rst_n && abort) |-> !pilot_valid)
+    else begin
+        srg_chk_pkg::failures++;
+        $error("assertion failed");
+    end
 
     a_inputs_known :
-    assert property (@(posedge clk) rst_n |-> !$isunknown({pilot_valid, abort}));
+    assert property (@(posedge clk) rst_n |-> !$isunknown({pilot_valid, abort}))
+    else begin
+        srg_chk_pkg::failures++;
+        $error("assertion failed");
+    end
 
     a_sample_known :
-    assert property (@(posedge clk) (rst_n && pilot_valid) |-> !$isunknown({pilot_first, pilot_last, snapshot}));
+    assert property (@(posedge clk) (rst_n && pilot_valid) |-> !$isunknown({pilot_first, pilot_last, snapshot}))
+    else begin
+        srg_chk_pkg::failures++;
+        $error("assertion failed");
+    end
 
     // Follow each preamble from pilot_first
     //
@@ -98,12 +130,24 @@ module srg_pilot_chk (
     end
 
     a_snapshot_stable :
-    assert property (@(posedge clk) (rst_n && open_reg && pilot_valid && !pilot_first) |-> !(changed_reg || changed));
+    assert property (@(posedge clk) (rst_n && open_reg && pilot_valid && !pilot_first) |-> !(changed_reg || changed))
+    else begin
+        srg_chk_pkg::failures++;
+        $error("assertion failed");
+    end
 
     a_last_in_preamble :
-    assert property (@(posedge clk) (rst_n && pilot_valid && pilot_last && !pilot_first) |-> open_reg);
+    assert property (@(posedge clk) (rst_n && pilot_valid && pilot_last && !pilot_first) |-> open_reg)
+    else begin
+        srg_chk_pkg::failures++;
+        $error("assertion failed");
+    end
 
     a_last_at_length :
-    assert property (@(posedge clk) (rst_n && open_reg && pilot_valid && !pilot_first) |-> (pilot_last == (index_reg == length_reg - 1)));
+    assert property (@(posedge clk) (rst_n && open_reg && pilot_valid && !pilot_first) |-> (pilot_last == (index_reg == length_reg - 1)))
+    else begin
+        srg_chk_pkg::failures++;
+        $error("assertion failed");
+    end
 
 endmodule

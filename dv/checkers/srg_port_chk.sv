@@ -39,7 +39,6 @@ module srg_port_chk (
   wire apb_done;
   wire quiet;
   reg reset_seen = 1'b0;
-  integer failures = 0;
 
   // Start checking at the first reset edge, before which the flops are unknown
   always @(posedge clk) begin
@@ -55,7 +54,7 @@ module srg_port_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axis_bits_tvalid && !m_axis_bits_tready |=> m_axis_bits_tvalid)
   else begin
-    failures++;
+    srg_chk_pkg::failures++;
     $error("m_axis_bits tvalid dropped before tready");
   end
 
@@ -63,7 +62,7 @@ module srg_port_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axis_bits_tvalid && !m_axis_bits_tready |=> $stable(m_axis_bits_tdata) && $stable(m_axis_bits_tlast))
   else begin
-    failures++;
+    srg_chk_pkg::failures++;
     $error("m_axis_bits tdata or tlast changed before tready");
   end
 
@@ -71,7 +70,7 @@ module srg_port_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axis_stat_tvalid && !m_axis_stat_tready |=> m_axis_stat_tvalid)
   else begin
-    failures++;
+    srg_chk_pkg::failures++;
     $error("m_axis_stat tvalid dropped before tready");
   end
 
@@ -79,7 +78,7 @@ module srg_port_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axis_stat_tvalid && !m_axis_stat_tready |=> $stable(m_axis_stat_tdata))
   else begin
-    failures++;
+    srg_chk_pkg::failures++;
     $error("m_axis_stat tdata changed before tready");
   end
 
@@ -87,7 +86,7 @@ module srg_port_chk (
   reset_quiet :
   assert property (@(posedge clk) reset_seen && !rst_n |-> quiet)
   else begin
-    failures++;
+    srg_chk_pkg::failures++;
     $error("ready, tvalid or irq high while rst_n is low: sym_tready %0d desc_tready %0d bits_tvalid %0d stat_tvalid %0d pready %0d irq %0d",
            $sampled(s_axis_sym_tready), $sampled(s_axis_desc_tready), $sampled(m_axis_bits_tvalid),
            $sampled(m_axis_stat_tvalid), $sampled(s_apb_pready), $sampled(irq));
@@ -96,7 +95,7 @@ module srg_port_chk (
   reset_exit_quiet :
   assert property (@(posedge clk) reset_seen && !rst_n |=> quiet)
   else begin
-    failures++;
+    srg_chk_pkg::failures++;
     $error("ready, tvalid or irq high in the first cycle after reset: sym_tready %0d desc_tready %0d bits_tvalid %0d stat_tvalid %0d pready %0d irq %0d",
            $sampled(s_axis_sym_tready), $sampled(s_axis_desc_tready), $sampled(m_axis_bits_tvalid),
            $sampled(m_axis_stat_tvalid), $sampled(s_apb_pready), $sampled(irq));
@@ -107,7 +106,7 @@ module srg_port_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       !$isunknown({s_axis_sym_tready, s_axis_desc_tready, m_axis_bits_tvalid, m_axis_stat_tvalid, s_apb_pready, irq}))
   else begin
-    failures++;
+    srg_chk_pkg::failures++;
     $error("handshake output unknown");
   end
 
@@ -115,7 +114,7 @@ module srg_port_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axis_bits_tvalid |-> !$isunknown({m_axis_bits_tdata, m_axis_bits_tlast}))
   else begin
-    failures++;
+    srg_chk_pkg::failures++;
     $error("m_axis_bits word unknown while tvalid");
   end
 
@@ -123,7 +122,7 @@ module srg_port_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axis_stat_tvalid |-> !$isunknown(m_axis_stat_tdata))
   else begin
-    failures++;
+    srg_chk_pkg::failures++;
     $error("m_axis_stat word unknown while tvalid");
   end
 
@@ -132,7 +131,7 @@ module srg_port_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       apb_done |-> !$isunknown(s_apb_pslverr) && (s_apb_pwrite || !$isunknown(s_apb_prdata)))
   else begin
-    failures++;
+    srg_chk_pkg::failures++;
     $error("APB read data or PSLVERR unknown at PREADY");
   end
 
@@ -142,7 +141,7 @@ module srg_port_chk (
       s_axis_sym_tvalid && !s_axis_sym_tready |=> s_axis_sym_tvalid && $stable(s_axis_sym_tdata)
       && $stable(s_axis_sym_tlast))
   else begin
-    failures++;
+    srg_chk_pkg::failures++;
     $error("s_axis_sym changed before tready");
   end
 
@@ -150,7 +149,7 @@ module srg_port_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       s_axis_desc_tvalid && !s_axis_desc_tready |=> s_axis_desc_tvalid && $stable(s_axis_desc_tdata))
   else begin
-    failures++;
+    srg_chk_pkg::failures++;
     $error("s_axis_desc changed before tready");
   end
 
@@ -159,7 +158,7 @@ module srg_port_chk (
       s_apb_psel && !apb_done |=> s_apb_psel && $stable(s_apb_paddr) && $stable(s_apb_pwrite)
       && $stable(s_apb_pwdata))
   else begin
-    failures++;
+    srg_chk_pkg::failures++;
     $error("APB request changed before PREADY");
   end
 

@@ -35,16 +35,28 @@ module srg_xcode_chk #(
     // Check no side writes a negative zero into a sub-bank
     a_eq_no_negative_zero :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !(|(ram_wr_en & ram_eq_wr & negative_zero)));
+        !(|(ram_wr_en & ram_eq_wr & negative_zero)))
+    else begin
+        srg_chk_pkg::failures++;
+        $error("assertion failed");
+    end
 
     a_dec_no_negative_zero :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !(|(ram_wr_en & ~ram_eq_wr & negative_zero)));
+        !(|(ram_wr_en & ~ram_eq_wr & negative_zero)))
+    else begin
+        srg_chk_pkg::failures++;
+        $error("assertion failed");
+    end
 
     // Check written words are known
     a_write_known :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !$isunknown(ram_wr_en) && !$isunknown(negative_zero & ram_wr_en));
+        !$isunknown(ram_wr_en) && !$isunknown(negative_zero & ram_wr_en))
+    else begin
+        srg_chk_pkg::failures++;
+        $error("assertion failed");
+    end
 
 endmodule
 

@@ -60,13 +60,19 @@ module srg_xcode_coder_chk #(
     // Check every code against the model and every written value in range
     a_code_model :
     assert property (@(posedge clk) disable iff (!rst_n) wrong == '0)
-    else $error("%s coder: values %h give codes %h, which differ from the model's at coders %b",
-                DIRECTION == 0 ? "LAMBDA_E" : "LAMBDA_D", $sampled(values), $sampled(codes), $sampled(wrong));
+    else begin
+        srg_chk_pkg::failures++;
+        $error("%s coder: values %h give codes %h, which differ from the model's at coders %b",
+               DIRECTION == 0 ? "LAMBDA_E" : "LAMBDA_D", $sampled(values), $sampled(codes), $sampled(wrong));
+    end
 
     a_code_range :
     assert property (@(posedge clk) disable iff (!rst_n) valid |-> outside == '0)
-    else $error("%s coder: written values %h lie below -%0d", DIRECTION == 0 ? "LAMBDA_E" : "LAMBDA_D",
-                $sampled(values), LLR_MAX);
+    else begin
+        srg_chk_pkg::failures++;
+        $error("%s coder: written values %h lie below -%0d", DIRECTION == 0 ? "LAMBDA_E" : "LAMBDA_D",
+               $sampled(values), LLR_MAX);
+    end
 
 endmodule
 
@@ -115,8 +121,11 @@ module srg_xcode_expander_chk #(
     // Check every expansion against the model
     a_expand_model :
     assert property (@(posedge clk) disable iff (!rst_n) wrong == '0)
-    else $error("%s expander: codes %h give values %h, which differ from the model's at expanders %b",
-                DIRECTION == 0 ? "LAMBDA_E" : "LAMBDA_D", $sampled(codes), $sampled(values), $sampled(wrong));
+    else begin
+        srg_chk_pkg::failures++;
+        $error("%s expander: codes %h give values %h, which differ from the model's at expanders %b",
+               DIRECTION == 0 ? "LAMBDA_E" : "LAMBDA_D", $sampled(codes), $sampled(values), $sampled(wrong));
+    end
 
 endmodule
 

@@ -74,9 +74,9 @@ endef
 COV_TB_FILES := $(TB_FILES) dv/coverage/srg_cover.sv
 
 $(eval $(call cov_config,tb,$(COV_TB_FILES),$(TB_CFILES),tb,,$(COV_TB_JOBS)))
-$(foreach test,$(filter-out $(TB_SIM_ONLY_TESTS),$(TB_TESTS)),$(eval $(call cov_test,tb-$(test)-vl,tb,tb,+test=$(test) \
+$(foreach test,$(filter-out $(TB_SIM_ONLY_TESTS),$(TB_TESTS)),$(eval $(call cov_test,tb-$(test)-vl,tb,tb,$(TB_VL_ARGS) +test=$(test) \
     +frames=$(COV_TB_FRAMES) +cases=$(TB_CASES) +max_cycles=$(TB_CYCLES_$(test)),TEST $(test) PASS,coverage-tb-frames)))
-$(eval $(call cov_test,tb-random-vl,tb,tb,+test=random +frames=$(COV_TB_FRAMES) +cases=$(TB_CASES) \
+$(eval $(call cov_test,tb-random-vl,tb,tb,$(TB_VL_ARGS) +test=random +frames=$(COV_TB_FRAMES) +cases=$(TB_CASES) \
     +max_cycles=$(TB_CYCLES_random) +random_frames=$(TB_RANDOM_FRAMES),TEST random PASS,coverage-tb-frames))
 
 # Decoder, with the cover points, whose exchange code points are bound into

@@ -2,6 +2,7 @@
 +incdir+dv/model
 +incdir+dv/tb
 +define+SRG_REDUCED
+dv/checkers/srg_chk_pkg.sv
 dv/checkers/srg_port_chk.sv
 dv/gls/srg_gls_top.sv
 dv/tb/srg_tb_pkg.sv

@@ -532,12 +532,17 @@
   task automatic finish_test();
     if (finishing) return;
     finishing = 1;
-    if (u_dut.u_port_chk.failures != 0)
-      sb.fail($sformatf("%0d port assertion failures", u_dut.u_port_chk.failures));
     if (sb.pending.size() != 0 && sb.errors == 0)
       sb.fail($sformatf("%0d frames still pending at the end", sb.pending.size()));
-    $display("tb: %s: %0d frames checked, %0d errors, %0d cycles", test_name, sb.checked, sb.errors, cycle);
-    if (sb.errors == 0) $display("TEST %s PASS", test_name);
-    else $display("TEST %s FAIL", test_name);
-    $finish;
+    $display("tb: %s: %0d frames checked, %0d errors, %0d input errors, %0d assertion failures, %0d cycles", test_name,
+             sb.checked, sb.errors, input_errors, srg_chk_pkg::failures, cycle);
+    if (sb.errors == 0 && input_errors == 0 && srg_chk_pkg::failures == 0) begin
+      $display("TEST %s PASS", test_name);
+      $finish;
+    end else begin
+      // End a failed test with $fatal. Verilator runs these tests past their errors and would exit 0 at $finish.
+      $display("TEST %s FAIL, %0d errors, %0d input errors, %0d assertion failures", test_name, sb.errors,
+               input_errors, srg_chk_pkg::failures);
+      $fatal(1, "%s failed", test_name);
+    end
   endtask

@@ -19,6 +19,14 @@ package srg_tb_pkg;
   // Cycles after the last pilot sample in which the estimate is published
   localparam int EST_LAG = 4;
 
+  // Count the errors of the test files and of the model's own checks
+  int unsigned input_errors = 0;
+
+  function automatic void input_error(string msg);
+    input_errors++;
+    $error("%s", msg);
+  endfunction
+
   // Read hex words from a file with // comments
   function automatic bit read_hex_words(input string path, ref bit [31:0] words[$]);
     int fd;
@@ -28,7 +36,7 @@ package srg_tb_pkg;
     words.delete();
     fd = $fopen(path, "r");
     if (fd == 0) begin
-      $error("cannot open %s", path);
+      input_error($sformatf("cannot open %s", path));
       return 0;
     end
     while (!$feof(fd)) begin
@@ -99,14 +107,14 @@ package srg_tb_pkg;
       bit [31:0] words[$];
       if (!read_hex_words(path, words)) return 0;
       if (words.size() < 1) begin
-        $error("%s holds no header", path);
+        input_error($sformatf("%s holds no header", path));
         return 0;
       end
       hdr = words[0];
       ent.delete();
       for (int e = 1; e < words.size(); e++) ent.push_back(words[e][14:0]);
       if (ent.size() != nent()) begin
-        $error("%s: header gives %0d entries, file holds %0d", path, nent(), ent.size());
+        input_error($sformatf("%s: header gives %0d entries, file holds %0d", path, nent(), ent.size()));
         return 0;
       end
       return 1;
@@ -181,7 +189,7 @@ package srg_tb_pkg;
       bit [31:0] words[$];
       if (!read_hex_words(path, words)) return 0;
       if (words.size() != 2 && words.size() != 4) begin
-        $error("%s: expected two or four tap words, found %0d", path, words.size());
+        input_error($sformatf("%s: expected two or four tap words, found %0d", path, words.size()));
         return 0;
       end
       lo = words[0];
@@ -327,36 +335,39 @@ package srg_tb_pkg;
       given = exp_result == 0 ? sample.size() : pilot_len;
       for (int i = 0; i < given; i++) srg_dpi_sample(int'(sample[i]));
       if (srg_dpi_estimate() != int'(est_published))
-        $error("frame %0d: the model %s an estimate from %0d pilot samples", id,
-               est_published ? "gives no" : "gives", pilot_len);
+        input_error($sformatf("frame %0d: the model %s an estimate from %0d pilot samples", id,
+                              est_published ? "gives no" : "gives", pilot_len));
       if (est_published) foreach (exp_est[w]) exp_est[w] = 32'(srg_dpi_est_word(w));
       if (exp_result != 0) return;
       k32 = srg_dpi_frame_run();
       if (k32 < 0) begin
-        $error("frame %0d: the model refused the frame", id);
+        input_error($sformatf("frame %0d: the model refused the frame", id));
         k32 = 0;
       end
       for (int w = 0; w < k32; w++) exp_bits.push_back(32'(srg_dpi_bits_word(w)));
       exp_stat = 64'(srg_dpi_status());
-      if (k32 != code.k() / 32) $error("frame %0d: model gives %0d words, code has K/32 = %0d", id, k32,
-                                       code.k() / 32);
+      if (k32 != code.k() / 32)
+        input_error($sformatf("frame %0d: model gives %0d words, code has K/32 = %0d", id, k32, code.k() / 32));
 
       // Check the model's decisions with an own parity check
       decision = new[code.n()];
       foreach (decision[i]) decision[i] = srg_dpi_decision(i) != 0;
       ref_unsat = code.unsat(decision);
       if (exp_stat[`SRG_STAT_CONVERGED] && ref_unsat != 0)
-        $error("frame %0d: model reports convergence, parity check finds %0d unsatisfied", id, ref_unsat);
+        input_error($sformatf("frame %0d: model reports convergence, parity check finds %0d unsatisfied", id,
+                              ref_unsat));
       if (int'(exp_stat[`SRG_STAT_UNSAT]) != ref_unsat)
-        $error("frame %0d: model UNSAT %0d, parity check %0d", id, exp_stat[`SRG_STAT_UNSAT], ref_unsat);
+        input_error($sformatf("frame %0d: model UNSAT %0d, parity check %0d", id, exp_stat[`SRG_STAT_UNSAT],
+                              ref_unsat));
       for (int i = 0; i < code.k(); i++) begin
         if (exp_bits[i / 32][i % 32] != decision[i]) begin
-          $error("frame %0d: model bit %0d differs from its decision", id, i);
+          input_error($sformatf("frame %0d: model bit %0d differs from its decision", id, i));
           break;
         end
       end
       if (exp_stat[`SRG_STAT_TAG] != tag() || exp_stat[`SRG_STAT_RESULT] != 0)
-        $error("frame %0d: model status %016h does not carry tag %04h and result 0", id, exp_stat, tag());
+        input_error($sformatf("frame %0d: model status %016h does not carry tag %04h and result 0", id, exp_stat,
+                              tag()));
     endfunction
 
     // Replace the expectation by a rejection

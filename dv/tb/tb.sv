@@ -145,7 +145,8 @@ module tb;
     if (cycle > max_cycles) begin
       $display("tb: %s: %0d frames checked, %0d errors, %0d frames pending, %0d samples queued", test_name,
                sb.checked, sb.errors, sb.pending.size(), sym_q.size());
-      $display("TEST %s FAIL", test_name);
+      $display("TEST %s FAIL, %0d errors, %0d input errors, %0d assertion failures", test_name, sb.errors,
+               input_errors, srg_chk_pkg::failures);
       $fatal(1, "watchdog: %s passed %0d cycles", test_name, max_cycles);
     end
   end

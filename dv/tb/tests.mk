@@ -7,6 +7,12 @@ TB_BUILDER  := $(TB_DIR)/srg_frames
 TB_FILES    := rtl/srg_full_sim.f dv/tb/tb.f
 TB_CFILES   := $(filter-out %_cli.c,$(wildcard dv/model/srg_model_*.c)) dv/model/srg_dpi.c
 TB_SEED     ?= 1
+
+# Verilator stops at the first error by default, before the testbench prints
+# its verdict. The top-level runs go on to the verdict, which counts the
+# errors and failed assertions and ends a failed test with $fatal.
+TB_VL_ARGS  := +verilator+error+limit+1000000
+
 TB_CANCEL_TESTS := cancel_windows cancel_profiles cancel_abort cancel_early cancel_rails cancel_legacy
 TB_PILOT_TESTS  := pilot_modes pilot_periods pilot_back_to_back pilot_mixed pilot_short pilot_cancel
 TB_PILOT_ERR_TESTS := pilot_slots pilot_reject pilot_abort pilot_reset pilot_regs pilot_sat
@@ -345,7 +351,7 @@ $(addprefix test-,$(TB_RANDOM_TESTS)): SIM_RANDOM_INIT = $(TB_SIM_INIT)
 
 test-tb-random-reduced-vl: tb-frames
 	@echo "tb-random-reduced-vl: running"
-	$(call vl_run,$(TB_RED_FILES),$(TB_CFILES),tb,11,$(TB_DIR)/vl_random_reduced,$(tb_random_args))
+	$(call vl_run,$(TB_RED_FILES),$(TB_CFILES),tb,11,$(TB_DIR)/vl_random_reduced,$(tb_random_args) $(TB_VL_ARGS))
 
 # Four Verilator runs of the full build share one build folder
 #
@@ -355,23 +361,23 @@ TB_VL_LOCK = mkdir -p $(TB_DIR) && exec 9> $(TB_DIR)/vl.lock && flock 9
 
 test-tb-smoke-vl: tb-frames
 	@echo "tb-smoke-vl: running"
-	$(TB_VL_LOCK) && $(call vl_run,$(TB_FILES),$(TB_CFILES),tb,$(TB_SEED),$(TB_DIR)/vl,+test=smoke \
+	$(TB_VL_LOCK) && $(call vl_run,$(TB_FILES),$(TB_CFILES),tb,$(TB_SEED),$(TB_DIR)/vl,$(TB_VL_ARGS) +test=smoke \
 	    +frames=$(TB_FRAMES) +cases=$(TB_CASES) +max_cycles=$(TB_CYCLES_smoke))
 
 test-tb-cancel-vl: tb-frames
 	@echo "tb-cancel-vl: running"
-	$(TB_VL_LOCK) && $(call vl_run,$(TB_FILES),$(TB_CFILES),tb,$(TB_SEED),$(TB_DIR)/vl,+test=cancel_windows \
+	$(TB_VL_LOCK) && $(call vl_run,$(TB_FILES),$(TB_CFILES),tb,$(TB_SEED),$(TB_DIR)/vl,$(TB_VL_ARGS) +test=cancel_windows \
 	    +frames=$(TB_FRAMES) +cases=$(TB_CASES) +max_cycles=$(TB_CYCLES_cancel_windows))
 
 test-tb-pilot-vl: tb-frames
 	@echo "tb-pilot-vl: running"
-	$(TB_VL_LOCK) && $(call vl_run,$(TB_FILES),$(TB_CFILES),tb,$(TB_SEED),$(TB_DIR)/vl,+test=pilot_mixed \
+	$(TB_VL_LOCK) && $(call vl_run,$(TB_FILES),$(TB_CFILES),tb,$(TB_SEED),$(TB_DIR)/vl,$(TB_VL_ARGS) +test=pilot_mixed \
 	    +frames=$(TB_FRAMES) +cases=$(TB_CASES) +max_cycles=$(TB_CYCLES_pilot_mixed))
 
 # The saturated exchange values reach the top levels of the coders
 test-tb-xcode-vl: tb-frames
 	@echo "tb-xcode-vl: running"
-	$(TB_VL_LOCK) && $(call vl_run,$(TB_FILES),$(TB_CFILES),tb,$(TB_SEED),$(TB_DIR)/vl,+test=xcode_saturated \
+	$(TB_VL_LOCK) && $(call vl_run,$(TB_FILES),$(TB_CFILES),tb,$(TB_SEED),$(TB_DIR)/vl,$(TB_VL_ARGS) +test=xcode_saturated \
 	    +frames=$(TB_FRAMES) +cases=$(TB_CASES) +max_cycles=$(TB_CYCLES_xcode_saturated))
 
 .PHONY: tb-frames

@@ -8,6 +8,7 @@ rtl/srg_ldpc_rot.v
 rtl/srg_ldpc_dp.v
 rtl/srg_ldpc_sched.v
 rtl/srg_dec.v
+dv/checkers/srg_chk_pkg.sv
 dv/checkers/srg_ldpc_chk.sv
 dv/checkers/srg_ileave_chk.sv
 dv/checkers/srg_xcode_chk.sv
