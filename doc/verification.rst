@@ -530,6 +530,19 @@ parity check over the profile. The top-level testbench binds every unit
 checker (``dv/checkers``), so their assertions run in the top-level tests as
 well.
 
+The top-level testbench prints the verdict line ``TEST name PASS`` only when
+the scoreboard found no error, the test files and the model's own checks
+reported none, and no assertion of a bound checker failed. Otherwise the line
+reads ``TEST name FAIL`` with the three counts, and the test stops with
+``$fatal``, so the run exits with a nonzero status in both simulators. Every
+checker adds its failed assertions to one count in ``srg_chk_pkg``
+(``dv/checkers/srg_chk_pkg.sv``), which every file list that reads a checker
+compiles ahead of it. Verilator stops at the first error by default, before
+the verdict. The top-level Verilator runs, those of ``make coverage``
+included, therefore raise its error limit to 1,000,000 (``TB_VL_ARGS`` in
+``dv/tb/tests.mk``). A run with more errors than that stops without the
+verdict line and still fails.
+
 Interference cancellation
 -------------------------
 
