@@ -836,15 +836,23 @@ then reads every code back and compares it with
 ``srg_ileave``. At the write port of each of the eight sub-banks it asserts
 that no code of a written word is a negative zero (sign set, index zero),
 with one assertion for each side (``a_eq_no_negative_zero``,
-``a_dec_no_negative_zero``). It runs in the interleaver, decoder and
-top-level tests. A copy of the interleaver testbench that writes negative
-zeros, a deliberate test bug, fails on both assertions.
+``a_dec_no_negative_zero``). That search reads an unknown bit as 0, so
+``a_write_data_known`` asserts that every bit of a word written to a
+sub-bank is known, and ``a_write_known`` that the write enables are known.
+It runs in the interleaver, decoder and top-level tests. A copy of the
+interleaver testbench that writes negative zeros, a deliberate test bug,
+fails on both assertions.
 
 ``srg_xcode_ref_chk`` (``dv/checkers/srg_xcode_ref_chk.sv``) is bound into
 ``srg_llr``, ``srg_bmu_pipe`` and ``srg_ldpc_dp`` in the top-level tests. In
 every cycle it compares each coder's code with ``srg_xc_code`` and each
 expander's value with ``srg_xc_expand`` of the model, for the table that the
-instance must use, and it fails a written coder input below -31. Without it,
+instance must use, and it fails a written coder input below -31. An
+unknown coder input fails in a cycle in which the side writes
+(``a_code_known``). An unknown code fails in a cycle in which the unit uses
+the expanded value (``a_expand_known``): a window step in ``srg_llr``, a
+valid step in ``srg_bmu_pipe``, and in ``srg_ldpc_dp`` the first read of a
+rebuilt column, the extrinsic write and the load sweep. Without the checker,
 a coder that rounded one tie up, or an expander with one wrong level, passed
 the top-level tests, because they see the codes only through the decoded
 bits and status words.

@@ -41,10 +41,27 @@ module srg_xcode_chk #(
     assert property (@(posedge clk) disable iff (!rst_n)
         !(|(ram_wr_en & ~ram_eq_wr & negative_zero)));
 
-    // Check written words are known
+    // Check write enables are known
     a_write_known :
     assert property (@(posedge clk) disable iff (!rst_n)
         !$isunknown(ram_wr_en) && !$isunknown(negative_zero & ram_wr_en));
+
+    // Find the writing sub-banks with unknown data bits
+    logic [RAMS-1:0] unknown_data;
+
+    always_comb begin
+        for (int ram = 0; ram < RAMS; ram++) begin
+            unknown_data[ram] = ram_wr_en[ram] === 1'b1 &&
+                $isunknown(ram_wr_data[ram*BANK_W+:BANK_W]);
+        end
+    end
+
+    // Check written words are known
+    //
+    // The negative zero search reads an unknown bit as 0, so it cannot see
+    // an unknown word, which is checked here.
+    a_write_data_known :
+    assert property (@(posedge clk) disable iff (!rst_n) unknown_data == '0);
 
 endmodule
 

@@ -1,15 +1,18 @@
 // Exchange coder and expander checker
 
 `include "srg_defs.vh"
+`include "srg_eq_tags.vh"
+`include "srg_xc_dir.svh"
 
 // Codes of the coders of one side against the model
 //
-// DIRECTION 0 names table LAMBDA_E and 1 table LAMBDA_D, as in the model.
-// A coder is combinational, so its code is checked against the model's code
-// of its input in every cycle with a known input. -32 lies outside the coding
-// rule, so it is skipped while the side writes nothing and fails on a write.
+// DIRECTION `SRG_XC_FROM_EQ names table LAMBDA_E and `SRG_XC_FROM_DEC table
+// LAMBDA_D, as in the model. A coder is combinational, so its code is checked
+// against the model's code of its input in every cycle with a known input.
+// -32 lies outside the coding rule, and an unknown input has no code, so
+// both are skipped while the side writes nothing and fail on a write.
 module srg_xcode_coder_chk #(
-    parameter DIRECTION = 0,
+    parameter DIRECTION = `SRG_XC_FROM_EQ,
     parameter CODERS    = 2
 ) (
     input wire                            clk,
@@ -40,6 +43,7 @@ module srg_xcode_coder_chk #(
     // Find the coders whose code differs from the model's
     logic [CODERS-1:0] wrong;
     logic [CODERS-1:0] outside;
+    logic [CODERS-1:0] unknown;
 
     always_comb begin
         for (int coder = 0; coder < CODERS; coder++) begin
@@ -47,7 +51,8 @@ module srg_xcode_coder_chk #(
             value = values[coder*LLR_W+:LLR_W];
             wrong[coder] = 1'b0;
             outside[coder] = 1'b0;
-            if (!$isunknown(value)) begin
+            unknown[coder] = $isunknown(value);
+            if (!unknown[coder]) begin
                 if (value < -LLR_MAX) begin
                     outside[coder] = 1'b1;
                 end else if (codes[coder*CODE_W+:CODE_W] !== model_code[value+LLR_MAX]) begin
@@ -68,18 +73,25 @@ module srg_xcode_coder_chk #(
     else $error("%s coder: written values %h lie below -%0d", DIRECTION == 0 ? "LAMBDA_E" : "LAMBDA_D",
                 $sampled(values), LLR_MAX);
 
+    a_code_known :
+    assert property (@(posedge clk) disable iff (!rst_n) valid |-> unknown == '0)
+    else $error("%s coder: written values %h hold unknown bits at coders %b",
+                DIRECTION == `SRG_XC_FROM_EQ ? "LAMBDA_E" : "LAMBDA_D", $sampled(values), $sampled(unknown));
+
 endmodule
 
 // Values of the expanders of one side against the model
 //
 // Every code, the negative zero included, has an expansion in the model, so
-// each known code is checked in every cycle.
+// each known code is checked in every cycle. An unknown code fails only in a
+// cycle in which the unit uses the expanded value.
 module srg_xcode_expander_chk #(
-    parameter DIRECTION = 0,
+    parameter DIRECTION = `SRG_XC_FROM_EQ,
     parameter EXPANDERS = 2
 ) (
     input wire                               clk,
     input wire                               rst_n,
+    input wire                               valid,
     input wire [EXPANDERS*`SRG_XCODE_W-1:0] codes,
     input wire [   EXPANDERS*`SRG_LLR_W-1:0] values
 );
@@ -103,12 +115,14 @@ module srg_xcode_expander_chk #(
 
     // Find the expanders whose value differs from the model's
     logic [EXPANDERS-1:0] wrong;
+    logic [EXPANDERS-1:0] unknown;
 
     always_comb begin
         for (int expander = 0; expander < EXPANDERS; expander++) begin
             logic [CODE_W-1:0] code;
             code = codes[expander*CODE_W+:CODE_W];
-            wrong[expander] = !$isunknown(code) && values[expander*LLR_W+:LLR_W] !== model_value[code];
+            unknown[expander] = $isunknown(code);
+            wrong[expander] = !unknown[expander] && values[expander*LLR_W+:LLR_W] !== model_value[code];
         end
     end
 
@@ -118,11 +132,16 @@ module srg_xcode_expander_chk #(
     else $error("%s expander: codes %h give values %h, which differ from the model's at expanders %b",
                 DIRECTION == 0 ? "LAMBDA_E" : "LAMBDA_D", $sampled(codes), $sampled(values), $sampled(wrong));
 
+    a_expand_known :
+    assert property (@(posedge clk) disable iff (!rst_n) valid |-> unknown == '0)
+    else $error("%s expander: used codes %h hold unknown bits at expanders %b",
+                DIRECTION == `SRG_XC_FROM_EQ ? "LAMBDA_E" : "LAMBDA_D", $sampled(codes), $sampled(unknown));
+
 endmodule
 
 // Equalizer side: the coders and the a-priori expanders of each srg_llr
 bind srg_llr srg_xcode_coder_chk #(
-    .DIRECTION(0),
+    .DIRECTION(`SRG_XC_FROM_EQ),
     .CODERS   (2)
 ) u_xcode_coder_chk (
     .clk   (clk),
@@ -133,29 +152,31 @@ bind srg_llr srg_xcode_coder_chk #(
 );
 
 bind srg_llr srg_xcode_expander_chk #(
-    .DIRECTION(1),
+    .DIRECTION(`SRG_XC_FROM_DEC),
     .EXPANDERS(2)
 ) u_xcode_expander_chk (
     .clk   (clk),
     .rst_n (rst_n),
+    .valid (step_reg[(DELAY-2)*STEP_W]),
     .codes ({u_expand_q.code, u_expand_i.code}),
     .values({u_expand_q.value, u_expand_i.value})
 );
 
 // Equalizer side: the a-priori expanders of the branch metrics
 bind srg_bmu_pipe srg_xcode_expander_chk #(
-    .DIRECTION(1),
+    .DIRECTION(`SRG_XC_FROM_DEC),
     .EXPANDERS(2)
 ) u_xcode_expander_chk (
     .clk   (clk),
     .rst_n (rst_n),
+    .valid (tag1_reg[`SRG_EQ_TAG_VALID]),
     .codes ({u_expand_q.code, u_expand_i.code}),
     .values({u_expand_q.value, u_expand_i.value})
 );
 
 // Decoder side: the lane coders, on the cycle of the exchange write
 bind srg_ldpc_dp srg_xcode_coder_chk #(
-    .DIRECTION(1),
+    .DIRECTION(`SRG_XC_FROM_DEC),
     .CODERS   (LANES)
 ) u_xcode_coder_chk (
     .clk   (clk),
@@ -165,13 +186,15 @@ bind srg_ldpc_dp srg_xcode_coder_chk #(
     .codes (w4_ext_code)
 );
 
-// Decoder side: the channel expanders of the lanes
+// Decoder side: the channel expanders of the lanes, used by the first read
+// of a rebuilt column, the extrinsic write and the load sweep
 bind srg_ldpc_dp srg_xcode_expander_chk #(
-    .DIRECTION(0),
+    .DIRECTION(`SRG_XC_FROM_EQ),
     .EXPANDERS(LANES)
 ) u_xcode_expander_chk (
     .clk   (clk),
     .rst_n (rst_n),
+    .valid ((i2_valid_reg && i2_use_lambda) || xd_wr_en || ld2_valid_reg),
 `ifdef SRG_REDUCED
     .codes ({
         g_lane[7].u_expand.code,
