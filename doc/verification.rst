@@ -830,7 +830,8 @@ codes of each pass through the equalizer port. The model's
 ``srg_xc_code(SRG_XC_FROM_EQ, v)`` makes them from the channel values, and
 ``srg_dec_pass`` runs on their expansions, as the lanes read them. The test
 then reads every code back and compares it with
-``srg_xc_code(SRG_XC_FROM_DEC, e)`` of the model's extrinsic value ``e``.
+``srg_xc_code(SRG_XC_FROM_DEC, e)`` of the model's extrinsic value ``e``,
+bit for bit, so an unknown bit fails as well.
 
 ``srg_xcode_chk`` (``dv/checkers/srg_xcode_chk.sv``) is bound into
 ``srg_ileave``. At the write port of each of the eight sub-banks it asserts

@@ -207,12 +207,12 @@ module tb_dec;
             if (a >= 2) begin
                 data = xe_rd_data;
                 for (int r = 0; r < XC_LLRS; r++) begin
-                    int got;
-                    int want;
+                    logic [CODE_W-1:0] got;
+                    int                want;
 
-                    got  = int'(data[r*CODE_W+:CODE_W]);
+                    got  = data[r*CODE_W+:CODE_W];
                     want = dec_dpi_ext_code(ctx, (a - 2) * XC_LLRS + r);
-                    if (got != want) begin
+                    if (got !== CODE_W'(want)) begin
                         if (bad < 5) begin
                             $display("  extrinsic code mismatch ctx %0d position %0d: got %0d want %0d",
                                      ctx, (a - 2) * XC_LLRS + r, got, want);
