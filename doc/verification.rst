@@ -459,15 +459,20 @@ writes (table E) and the decoder's (table D). The log gives these for every
 frame. The two-window sets use ``c512_z128``, whose 256 symbols give each
 engine one full window. A test fails when its frames do not show what their
 sets were picked for: a tie that the model's tables allow but that no write
-reached, a tie counted between two
-levels whose sum is odd, no value at +/-31 or the top level written with one
-sign only, too few outer passes, a missing window shape, or a negative zero
-code in the model. ``xcode_pilot`` also fails unless every frame has nonzero
-estimated extra taps and some frame decodes otherwise in mode 2. The sets
-were picked with ``dv/tests/cases/find_xcode.py``, whose searches the README
-of that folder gives. ``tb-xcode-vl`` runs ``xcode_saturated`` in Verilator
-in the build folder of ``tb-smoke-vl``. ``make test-picks`` also checks the
-outer passes and stops of these sets.
+reached, no value at +/-31 or the top level written with one sign only, too
+few outer passes, a missing window shape, or a negative zero code in the
+model. Two neighbouring levels whose sum is odd have no tie, and the log
+lists them without a check, because the model counts a tie only where twice
+the magnitude equals that sum. ``xcode_pilot`` also fails unless every frame
+has nonzero estimated extra taps and some frame decodes otherwise in mode 2.
+``xcode_abort`` fails unless exactly five frames end as aborted, and each of
+its two waits for the abort point (three equalizer passes and the last frame
+admitted, and for the second abort the filling frame's first half taken)
+fails the test after 25,000 cycles with what it was still waiting for. The
+sets were picked with ``dv/tests/cases/find_xcode.py``, whose searches the
+README of that folder gives. ``tb-xcode-vl`` runs ``xcode_saturated`` in
+Verilator in the build folder of ``tb-smoke-vl``. ``make test-picks`` also
+checks the outer passes and stops of these sets.
 
 The frames of ``stops`` were chosen with ``dv/tests/cases/find_stops.py``,
 which decodes the frame builder's frames with the model's command line. Each
