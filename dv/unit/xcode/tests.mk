@@ -2,7 +2,7 @@
 
 XCODE_SEED    ?= 1
 XCODE_BUILD   := build/unit/xcode
-XCODE_FILES   := +incdir+rtl rtl/srg_xc_coder.v rtl/srg_xc_expander.v dv/unit/xcode/tb_xcode.sv
+XCODE_FILES   := +incdir+rtl +incdir+dv/model rtl/srg_xc_coder.v rtl/srg_xc_expander.v dv/unit/xcode/tb_xcode.sv
 XCODE_REDUCED := +define+SRG_REDUCED
 XCODE_CFILES  := dv/unit/xcode/xcode_dpi.c dv/model/srg_model_xcode.c
 XCODE_TESTS   := xcode-full-sim xcode-full-vl xcode-reduced-sim xcode-reduced-vl
