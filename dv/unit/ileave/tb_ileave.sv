@@ -28,10 +28,10 @@ module tb_ileave;
     logic                      dec_abort = 1'b0;
     logic                      xd_rd_en = 1'b0;
     logic [`SRG_DM_ADDR_W-1:0] xd_rd_addr = '0;
-    wire  [   LANES*CODE_W-1:0] xd_rd_data;
+    wire  [  LANES*CODE_W-1:0] xd_rd_data;
     logic                      xd_wr_en = 1'b0;
     logic [`SRG_DM_ADDR_W-1:0] xd_wr_addr = '0;
-    logic [   LANES*CODE_W-1:0] xd_wr_data = '0;
+    logic [  LANES*CODE_W-1:0] xd_wr_data = '0;
 
     always #5 clk = ~clk;
 
@@ -111,35 +111,35 @@ module tb_ileave;
     endfunction
 
     // Context of each side as the tasks see it, ahead of the driven ports
-    int                           side_eq_ctx = 0;
-    int                           side_dec_ctx = 1;
+    int                            side_eq_ctx = 0;
+    int                            side_dec_ctx = 1;
 
     // Expected contents of each context in transmitted order, -1 unknown
-    int                           model            [2] [NMAX];
+    int                            model               [2] [NMAX];
 
     // Reads in flight, checked two cycles after the request
-    logic                         eq_pipe_valid    [2];
-    logic   [WORD_LLRS*CODE_W-1:0] eq_pipe_data     [2];
-    logic   [      WORD_LLRS-1:0] eq_pipe_known    [2];
-    logic                         dec_pipe_valid;
+    logic                          eq_pipe_valid       [2];
+    logic   [WORD_LLRS*CODE_W-1:0] eq_pipe_data        [2];
+    logic   [       WORD_LLRS-1:0] eq_pipe_known       [2];
+    logic                          dec_pipe_valid;
     logic   [    LANES*CODE_W-1:0] dec_pipe_data;
-    logic   [          LANES-1:0] dec_pipe_known;
+    logic   [           LANES-1:0] dec_pipe_known;
 
     // Decoder accesses in the interleaver's stage, reaching the RAMs at the next edge
-    logic                         dec_stage_rd = 1'b0;
-    int                           dec_stage_rd_ctx;
-    logic   [      DM_ADDR_W-1:0] dec_stage_rd_addr;
-    logic                         dec_stage_wr = 1'b0;
-    int                           dec_stage_wr_ctx;
-    logic   [      DM_ADDR_W-1:0] dec_stage_wr_addr;
+    logic                          dec_stage_rd = 1'b0;
+    int                            dec_stage_rd_ctx;
+    logic   [       DM_ADDR_W-1:0] dec_stage_rd_addr;
+    logic                          dec_stage_wr = 1'b0;
+    int                            dec_stage_wr_ctx;
+    logic   [       DM_ADDR_W-1:0] dec_stage_wr_addr;
     logic   [    LANES*CODE_W-1:0] dec_stage_wr_data;
-    string                        phase = "reset";
-    int                           checks = 0;
-    int                           collisions = 0;
-    int                           dec_after_write = 0;
-    int                           dropped = 0;
-    int                           errors = 0;
-    longint                       cycle = 0;
+    string                         phase = "reset";
+    int                            checks = 0;
+    int                            collisions = 0;
+    int                            dec_after_write = 0;
+    int                            dropped = 0;
+    int                            errors = 0;
+    longint                        cycle = 0;
 
     // Model the RAMs at each clock edge
     //
@@ -148,11 +148,11 @@ module tb_ileave;
     // the writes of its own edge.
     always @(posedge clk) begin
         logic [WORD_LLRS*CODE_W-1:0] eq_expect;
-        logic [      WORD_LLRS-1:0] eq_known;
+        logic [       WORD_LLRS-1:0] eq_known;
         logic [    LANES*CODE_W-1:0] dec_expect;
-        logic [          LANES-1:0] dec_known;
-        int                         position;
-        int                         value;
+        logic [           LANES-1:0] dec_known;
+        int                          position;
+        int                          value;
 
         cycle <= cycle + 1;
         if (cycle > WATCHDOG) begin
@@ -191,14 +191,14 @@ module tb_ileave;
             end
         end
         eq_pipe_valid[1] = eq_pipe_valid[0];
-        eq_pipe_data[1]  = eq_pipe_data[0];
+        eq_pipe_data[1] = eq_pipe_data[0];
         eq_pipe_known[1] = eq_pipe_known[0];
 
         // Expect the contents before this edge's writes
-        eq_expect  = '0;
-        eq_known   = '0;
+        eq_expect = '0;
+        eq_known = '0;
         dec_expect = '0;
-        dec_known  = '0;
+        dec_known = '0;
         if (rst_n && xe_rd_en) begin
             for (int r = 0; r < WORD_LLRS; r++) begin
                 value = model[eq_ctx][int'(xe_rd_addr)*WORD_LLRS+r];
@@ -208,7 +208,8 @@ module tb_ileave;
         end
         if (rst_n && dec_stage_rd) begin
             for (int p = 0; p < LANES; p++) begin
-                position = pi_pos(dec_stage_rd_ctx, dec_bit(dec_stage_rd_ctx, int'(dec_stage_rd_addr), p));
+                position =
+                    pi_pos(dec_stage_rd_ctx, dec_bit(dec_stage_rd_ctx, int'(dec_stage_rd_addr), p));
                 value = model[dec_stage_rd_ctx][position];
                 dec_known[p] = (value >= 0);
                 dec_expect[p*CODE_W+:CODE_W] = value[CODE_W-1:0];
@@ -242,7 +243,8 @@ module tb_ileave;
         end
         if (rst_n && dec_stage_wr) begin
             for (int p = 0; p < LANES; p++) begin
-                position = pi_pos(dec_stage_wr_ctx, dec_bit(dec_stage_wr_ctx, int'(dec_stage_wr_addr), p));
+                position =
+                    pi_pos(dec_stage_wr_ctx, dec_bit(dec_stage_wr_ctx, int'(dec_stage_wr_addr), p));
                 model[dec_stage_wr_ctx][position] = int'(dec_stage_wr_data[p*CODE_W+:CODE_W]);
             end
         end
@@ -515,8 +517,9 @@ module tb_ileave;
         if (dropped == 0) begin
             $error("tb_ileave: no abort dropped a decoder write");
         end
-        $display("tb_ileave: %0d reads met a write of the same word, %0d decoder reads followed one",
-                 collisions, dec_after_write);
+        $display(
+            "tb_ileave: %0d reads met a write of the same word, %0d decoder reads followed one",
+            collisions, dec_after_write);
         $display("tb_ileave: %0d decoder writes dropped by an abort", dropped);
         if (errors != 0) begin
             $error("tb_ileave: FAIL, %0d errors in %0d checks", errors, checks);
