@@ -468,15 +468,20 @@ writes (table E) and the decoder's (table D). The log gives these for every
 frame. The two-window sets use ``c512_z128``, whose 256 symbols give each
 engine one full window. A test fails when its frames do not show what their
 sets were picked for: a tie that the model's tables allow but that no write
-reached, a tie counted between two
-levels whose sum is odd, no value at +/-31 or the top level written with one
-sign only, too few outer passes, a missing window shape, or a negative zero
-code in the model. ``xcode_pilot`` also fails unless every frame has nonzero
-estimated extra taps and some frame decodes otherwise in mode 2. The sets
-were picked with ``dv/tests/cases/find_xcode.py``, whose searches the README
-of that folder gives. ``tb-xcode-vl`` runs ``xcode_saturated`` in Verilator
-in the build folder of ``tb-smoke-vl``. ``make test-picks`` also checks the
-outer passes and stops of these sets.
+reached, no value at +/-31 or the top level written with one sign only, too
+few outer passes, a missing window shape, or a negative zero code in the
+model. Two neighbouring levels whose sum is odd have no tie, and the log
+lists them without a check, because the model counts a tie only where twice
+the magnitude equals that sum. ``xcode_pilot`` also fails unless every frame
+has nonzero estimated extra taps and some frame decodes otherwise in mode 2.
+``xcode_abort`` fails unless exactly five frames end as aborted, and each of
+its two waits for the abort point (three equalizer passes and the last frame
+admitted, and for the second abort the filling frame's first half taken)
+fails the test after 25,000 cycles with what it was still waiting for. The
+sets were picked with ``dv/tests/cases/find_xcode.py``, whose searches the
+README of that folder gives. ``tb-xcode-vl`` runs ``xcode_saturated`` in
+Verilator in the build folder of ``tb-smoke-vl``. ``make test-picks`` also
+checks the outer passes and stops of these sets.
 
 The frames of ``stops`` were chosen with ``dv/tests/cases/find_stops.py``,
 which decodes the frame builder's frames with the model's command line. Each
@@ -852,21 +857,30 @@ codes of each pass through the equalizer port. The model's
 ``srg_xc_code(SRG_XC_FROM_EQ, v)`` makes them from the channel values, and
 ``srg_dec_pass`` runs on their expansions, as the lanes read them. The test
 then reads every code back and compares it with
-``srg_xc_code(SRG_XC_FROM_DEC, e)`` of the model's extrinsic value ``e``.
+``srg_xc_code(SRG_XC_FROM_DEC, e)`` of the model's extrinsic value ``e``,
+bit for bit, so an unknown bit fails as well.
 
 ``srg_xcode_chk`` (``dv/checkers/srg_xcode_chk.sv``) is bound into
 ``srg_ileave``. At the write port of each of the eight sub-banks it asserts
 that no code of a written word is a negative zero (sign set, index zero),
 with one assertion for each side (``a_eq_no_negative_zero``,
-``a_dec_no_negative_zero``). It runs in the interleaver, decoder and
-top-level tests. A copy of the interleaver testbench that writes negative
-zeros, a deliberate test bug, fails on both assertions.
+``a_dec_no_negative_zero``). That search reads an unknown bit as 0, so
+``a_write_data_known`` asserts that every bit of a word written to a
+sub-bank is known, and ``a_write_known`` that the write enables are known.
+It runs in the interleaver, decoder and top-level tests. A copy of the
+interleaver testbench that writes negative zeros, a deliberate test bug,
+fails on both assertions.
 
 ``srg_xcode_ref_chk`` (``dv/checkers/srg_xcode_ref_chk.sv``) is bound into
 ``srg_llr``, ``srg_bmu_pipe`` and ``srg_ldpc_dp`` in the top-level tests. In
 every cycle it compares each coder's code with ``srg_xc_code`` and each
 expander's value with ``srg_xc_expand`` of the model, for the table that the
-instance must use, and it fails a written coder input below -31. Without it,
+instance must use, and it fails a written coder input below -31. An
+unknown coder input fails in a cycle in which the side writes
+(``a_code_known``). An unknown code fails in a cycle in which the unit uses
+the expanded value (``a_expand_known``): a window step in ``srg_llr``, a
+valid step in ``srg_bmu_pipe``, and in ``srg_ldpc_dp`` the first read of a
+rebuilt column, the extrinsic write and the load sweep. Without the checker,
 a coder that rounded one tie up, or an expander with one wrong level, passed
 the top-level tests, because they see the codes only through the decoded
 bits and status words.
