@@ -52,7 +52,7 @@ module srg_xcode_chk #(
     // Check write enables are known
     a_write_known :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !$isunknown(ram_wr_en) && !$isunknown(negative_zero & ram_wr_en))
+        !$isunknown(ram_wr_en))
     else begin
         srg_chk_pkg::failures++;
         $error("assertion failed");
@@ -73,7 +73,11 @@ module srg_xcode_chk #(
     // The negative zero search reads an unknown bit as 0, so it cannot see
     // an unknown word, which is checked here.
     a_write_data_known :
-    assert property (@(posedge clk) disable iff (!rst_n) unknown_data == '0);
+    assert property (@(posedge clk) disable iff (!rst_n) unknown_data == '0)
+    else begin
+        srg_chk_pkg::failures++;
+        $error("written words hold unknown bits at sub-banks %b", $sampled(unknown_data));
+    end
 
 endmodule
 

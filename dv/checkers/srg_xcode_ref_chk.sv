@@ -68,21 +68,24 @@ module srg_xcode_coder_chk #(
     else begin
         srg_chk_pkg::failures++;
         $error("%s coder: values %h give codes %h, which differ from the model's at coders %b",
-               DIRECTION == 0 ? "LAMBDA_E" : "LAMBDA_D", $sampled(values), $sampled(codes), $sampled(wrong));
+               DIRECTION == `SRG_XC_FROM_EQ ? "LAMBDA_E" : "LAMBDA_D", $sampled(values), $sampled(codes), $sampled(wrong));
     end
 
     a_code_range :
     assert property (@(posedge clk) disable iff (!rst_n) valid |-> outside == '0)
     else begin
         srg_chk_pkg::failures++;
-        $error("%s coder: written values %h lie below -%0d", DIRECTION == 0 ? "LAMBDA_E" : "LAMBDA_D",
+        $error("%s coder: written values %h lie below -%0d", DIRECTION == `SRG_XC_FROM_EQ ? "LAMBDA_E" : "LAMBDA_D",
                $sampled(values), LLR_MAX);
     end
 
     a_code_known :
     assert property (@(posedge clk) disable iff (!rst_n) valid |-> unknown == '0)
-    else $error("%s coder: written values %h hold unknown bits at coders %b",
-                DIRECTION == `SRG_XC_FROM_EQ ? "LAMBDA_E" : "LAMBDA_D", $sampled(values), $sampled(unknown));
+    else begin
+        srg_chk_pkg::failures++;
+        $error("%s coder: written values %h hold unknown bits at coders %b",
+               DIRECTION == `SRG_XC_FROM_EQ ? "LAMBDA_E" : "LAMBDA_D", $sampled(values), $sampled(unknown));
+    end
 
 endmodule
 
@@ -138,13 +141,16 @@ module srg_xcode_expander_chk #(
     else begin
         srg_chk_pkg::failures++;
         $error("%s expander: codes %h give values %h, which differ from the model's at expanders %b",
-               DIRECTION == 0 ? "LAMBDA_E" : "LAMBDA_D", $sampled(codes), $sampled(values), $sampled(wrong));
+               DIRECTION == `SRG_XC_FROM_EQ ? "LAMBDA_E" : "LAMBDA_D", $sampled(codes), $sampled(values), $sampled(wrong));
     end
 
     a_expand_known :
     assert property (@(posedge clk) disable iff (!rst_n) valid |-> unknown == '0)
-    else $error("%s expander: used codes %h hold unknown bits at expanders %b",
-                DIRECTION == `SRG_XC_FROM_EQ ? "LAMBDA_E" : "LAMBDA_D", $sampled(codes), $sampled(unknown));
+    else begin
+        srg_chk_pkg::failures++;
+        $error("%s expander: used codes %h hold unknown bits at expanders %b",
+               DIRECTION == `SRG_XC_FROM_EQ ? "LAMBDA_E" : "LAMBDA_D", $sampled(codes), $sampled(unknown));
+    end
 
 endmodule
 

@@ -11,6 +11,8 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.join(HERE, "..", "..")
 ALGORITHM = os.path.join(ROOT, "doc", "algorithm.rst")
 DEFS = os.path.join(ROOT, "rtl", "srg_defs.vh")
+MODEL_HEADER = os.path.join(HERE, "srg_model.h")
+TB_DIRECTIONS = os.path.join(HERE, "srg_xc_dir.svh")
 LLR_MAX = 31
 FROM_EQ = 0
 FROM_DEC = 1
@@ -55,6 +57,17 @@ def read_defs_table(name):
     if not match:
         return None
     return [int(v.split("'d")[1]) for v in match.group(1).split(",")][::-1]
+
+
+def read_directions(path, mark):
+    """Values of SRG_XC_FROM_EQ and SRG_XC_FROM_DEC defined in a header."""
+    found = {}
+    with open(path) as handle:
+        for line in handle:
+            match = re.match(r"^\s*%s(SRG_XC_FROM_(?:EQ|DEC))\s+(\d+)\s*$" % mark, line)
+            if match:
+                found[match.group(1)] = int(match.group(2))
+    return found
 
 
 def rule_code(levels, value):
@@ -122,6 +135,14 @@ def main():
         model_table = [model.srg_xc_table(direction)[q] for q in range(levels)]
         tally.check(model_table == table, "model %s in force is the guide's (%s)"
                     % (NAMES[direction], model_table))
+
+    # Check the testbench's direction names against the model's
+    want = {"SRG_XC_FROM_EQ": FROM_EQ, "SRG_XC_FROM_DEC": FROM_DEC}
+    model_dirs = read_directions(MODEL_HEADER, "#define\\s+")
+    tb_dirs = read_directions(TB_DIRECTIONS, "`define\\s+")
+    tally.check(model_dirs == want, "srg_model.h directions %s, want %s" % (model_dirs, want))
+    tally.check(tb_dirs == want, "srg_xc_dir.svh directions %s, want %s" % (tb_dirs, want))
+    print("  directions of srg_model.h and srg_xc_dir.svh checked")
 
     # Check the guide's magnitude spans against the rule
     for direction, key in ((FROM_EQ, "e_span"), (FROM_DEC, "d_span")):
