@@ -546,7 +546,9 @@ compiles ahead of it. Verilator stops at the first error by default, before
 the verdict. The top-level Verilator runs, those of ``make coverage``
 included, therefore raise its error limit to 1,000,000 (``TB_VL_ARGS`` in
 ``dv/tb/tests.mk``). A run with more errors than that stops without the
-verdict line and still fails.
+verdict line and still fails. The unit testbenches that bind checkers
+(``tb_dec``, ``tb_srg_eq``, ``tb_ileave``, ``tb_regs`` and ``tb_flow``) read
+the same count and print their pass line only when it is zero.
 
 Interference cancellation
 -------------------------

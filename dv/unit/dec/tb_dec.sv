@@ -746,8 +746,9 @@ module tb_dec;
                 end
             end
         end
-        if (errors != 0) begin
-            $error("dec test %s: %0d frames, %0d passes, %0d errors", test_name, frames, passes, errors);
+        if (errors != 0 || srg_chk_pkg::failures != 0) begin
+            $error("dec test %s: %0d frames, %0d passes, %0d errors, %0d assertion failures", test_name,
+                   frames, passes, errors, srg_chk_pkg::failures);
         end else begin
             $display("dec test %s: %0d frames, %0d passes, all match the model", test_name, frames, passes);
         end

@@ -532,8 +532,11 @@ module tb_srg_eq;
       $error("no pass ran for test %s", test);
       errors++;
     end
-    if (errors == 0) $display("tb_srg_eq: PASS, %0d passes compared", passes);
-    else $error("tb_srg_eq: FAIL, %0d errors", errors);
+    if (errors == 0 && srg_chk_pkg::failures == 0)
+      $display("tb_srg_eq: PASS, %0d passes compared", passes);
+    else
+      $error("tb_srg_eq: FAIL, %0d errors, %0d assertion failures", errors,
+             srg_chk_pkg::failures);
     $finish;
   end
 

@@ -1677,8 +1677,8 @@ module tb_flow;
         endcase
         $display("tb_flow: %0d frames, %0d decoded, %0d rejected, %0d aborted, %0d bits words, %0d checks, %0d errors",
                  n_frames, n_decoded, n_rejected, n_aborted, n_bits_words, checks, errors);
-        if (errors != 0 || checks == 0) begin
-            $error("tb_flow: FAIL");
+        if (errors != 0 || checks == 0 || srg_chk_pkg::failures != 0) begin
+            $error("tb_flow: FAIL, %0d assertion failures", srg_chk_pkg::failures);
         end else begin
             $display("tb_flow: PASS");
         end

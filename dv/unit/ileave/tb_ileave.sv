@@ -521,8 +521,9 @@ module tb_ileave;
             "tb_ileave: %0d reads met a write of the same word, %0d decoder reads followed one",
             collisions, dec_after_write);
         $display("tb_ileave: %0d decoder writes dropped by an abort", dropped);
-        if (errors != 0) begin
-            $error("tb_ileave: FAIL, %0d errors in %0d checks", errors, checks);
+        if (errors != 0 || srg_chk_pkg::failures != 0) begin
+            $error("tb_ileave: FAIL, %0d errors in %0d checks, %0d assertion failures", errors,
+                   checks, srg_chk_pkg::failures);
         end else begin
             $display("tb_ileave: PASS, %0d checks", checks);
         end

@@ -1575,8 +1575,9 @@ module tb_regs;
         if (checks == 0) begin
             $error("tb_regs: nothing was checked");
         end
-        if (errors != 0) begin
-            $error("tb_regs: FAIL, %0d errors in %0d checks", errors, checks);
+        if (errors != 0 || srg_chk_pkg::failures != 0) begin
+            $error("tb_regs: FAIL, %0d errors in %0d checks, %0d assertion failures", errors,
+                   checks, srg_chk_pkg::failures);
         end else begin
             $display("tb_regs: PASS, %0d checks", checks);
         end
