@@ -1172,8 +1172,8 @@ for such lines (a neighbouring lane, a moved field, a swapped
 concatenation) and took one-line port connections as candidates, which
 reach the coder and expander instances. A fifth draw (``--add 18 --since
 67e02b8``) added 10 rows, m065 to m074, in ``srg_ileave``,
-``srg_ldpc_dp``, ``srg_bcjr_ctl``, ``srg_llr``, ``srg_cancel`` and the
-coder and expander connections. Only one control line of the release had an
+``srg_bmu_pipe``, ``srg_ldpc_dp``, ``srg_llr`` and ``srg_cancel``, some of
+them on connections of coder and expander instances. Only one control line of the release had an
 operator left, so one row is control. m067 lies in a branch that only the
 reduced build elaborates, so its catching test is ``ileave-reduced-sim``.
 
@@ -1441,8 +1441,7 @@ jobs on a machine shared with other builds, and the reported models ran
 afterwards with 7 jobs, those of ``r05_8192`` 42 minutes with 8 jobs. Near
 FER 1e-2 a batch of 30 frames took 5 to 9 s.
 
-
-It does not run in CI. ``ACCURACY_CODES`` picks the codes and
+The accuracy runs do not run in CI. ``ACCURACY_CODES`` picks the codes and
 ``ACCURACY_POINTS_CODE`` their points. Batch results are kept in
 ``build/accuracy/batches`` under a hash of the model sources, so a stopped
 run resumes where it stopped. ``ACCURACY_MINUTES`` stops a run after that
