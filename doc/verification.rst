@@ -13,7 +13,9 @@ You run the suite with ``make test``. Each test writes
 ``N passed, N failed``. Tests listed in ``dv/known_issues.txt`` are reported
 but do not fail the run. ``make test-NAME`` runs one test. Every testbench
 runs in the simulator, and the same testbenches also build in Verilator,
-which gives line and branch coverage.
+which gives line and branch coverage. Five top-level tests of the exchange
+codes are left out of the Verilator build to keep its compile short (see
+Coverage).
 
 Reference model
 ---------------
@@ -1291,7 +1293,12 @@ any instance of its module reached it in any run, so the four streams of
 ``srg_cancel`` share one figure. The frame flow scenario ``loop`` runs in the
 Verilator coverage build as ``flow-vl-loop``, although its own test runs only
 in the simulator. It is the only stimulus in which both contexts wait for the
-same unit, which the loop's oldest-first pick needs.
+same unit, which the loop's oldest-first pick needs. Five exchange code
+tests (``xcode_ties``, ``xcode_windows``, ``xcode_cancel``, ``xcode_pilot``
+and ``xcode_abort``) run only in the simulator, because every test adds to
+the one coroutine of the Verilator build and its compile time. Every
+exchange code cover point is hit without them, by ``xcode_saturated`` and
+the other top-level tests.
 
 The last run of ``make coverage`` on this tree gave the figures below.
 
