@@ -1,25 +1,18 @@
-# Equivalence of mutant m038
+# Mutant m038
 #
-# The faulted line is the arm of level_digits in srg_cancel for soft level 1
-# (T = 4). Stage 2 takes the digits of level_reg, which is loaded with
-# level_next in every cycle, without an enable or a reset, and level_next is
-# always an entry of the constant table INDEX_LEVELS. Level 1 stands for a
-# magnitude of 1, which no entry of lambda_D holds, so the table never
-# holds it. The cone below is that path with the register cut: the level of
-# every code index, then its digits. If both versions give the same digits
-# for every index, the faulted design equals the original after the first
-# clock edge, and the output before it is not valid. The tables come from
-# srg_defs.vh of the tree under test (the runner places this folder inside
-# it), so a change of lambda_D is proved again.
+# The fault changes the digits of soft level 1. The digits are taken from
+# level_reg, which is loaded in every cycle from level_next, an entry of
+# INDEX_LEVELS, and no entry of SRG_LAMBDA_D gives level 1. level_reg is
+# therefore left out of the match points, so that the proof follows it back
+# to s_context, and the digits are matched, so that the sums of the products
+# stay in partitions of their own. level_reg has no reset, so the proof
+# holds from the first clock edge on. The runner places these lines ahead
+# of srg_cancel.eqy, which proves the whole unit on srg_defs.vh of the tree
+# under test.
 
-[gold]
-read_verilog -sv -I../rtl m038_gold.v
-prep -top m038_digits
+[match *]
+gold-nomatch level_reg
+gold-match *digits
 
-[gate]
-read_verilog -sv -I../rtl m038_gate.v
-prep -top m038_digits
-
-[strategy sat]
-use sat
-depth 1
+[collect *]
+group *digits

@@ -1,21 +1,8 @@
-# Equivalence of mutant m057
+# Mutant m057
 #
-# The faulted line is in a function of srg_cancel that runs only at
-# elaboration, where it fills the constant table INDEX_LEVELS from
-# lambda_D. The fault changes soft_level of magnitude 3, which no entry of lambda_D holds.
-# srg_cancel reads the two functions only through that table, so if both
-# versions give the same table, the faulted design equals the original. The
-# tables come from srg_defs.vh of the tree under test (the runner places this
-# folder inside it), so a change of lambda_D is proved again.
-
-[gold]
-read_verilog -sv -I../rtl m057_gold.v
-prep -top m057_levels
-
-[gate]
-read_verilog -sv -I../rtl m057_gate.v
-prep -top m057_levels
-
-[strategy sat]
-use sat
-depth 1
+# The fault changes the soft level of magnitude 3, which no entry of
+# SRG_LAMBDA_D holds. soft_level and index_levels run only at elaboration,
+# where they fill the constant INDEX_LEVELS, so the faulted unit elaborates
+# to the same table. The runner places these lines ahead of srg_cancel.eqy,
+# which proves the whole unit on srg_defs.vh of the tree under test, so a
+# new table is proved again.

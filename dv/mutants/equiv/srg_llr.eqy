@@ -1,0 +1,32 @@
+# Whole-unit proof of srg_llr
+
+# Original unit and faulted copy
+[gold]
+read_verilog -sv -Igold/rtl gold/rtl/srg_llr.v gold/rtl/srg_llr_ext.v gold/rtl/srg_xc_coder.v gold/rtl/srg_xc_expander.v
+prep -flatten -top srg_llr
+
+[gate]
+read_verilog -sv -Igate/rtl gate/rtl/srg_llr.v gate/rtl/srg_llr_ext.v gate/rtl/srg_xc_coder.v gate/rtl/srg_xc_expander.v
+prep -flatten -top srg_llr
+
+# Cut at every register, each registered node of the minimum trees
+# included. A whole level of the trees in one partition took over a minute
+# with PDR and 11 minutes with SAT.
+[match *]
+nodefault
+gold-match *_reg
+gold-match m_*
+
+# One partition a register or port
+[collect *]
+join *
+
+# SAT first, PDR where SAT has no answer
+[strategy sat]
+use sat
+depth 1
+timeout 10
+
+[strategy pdr]
+use sby
+engine abc pdr
