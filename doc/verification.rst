@@ -1149,8 +1149,8 @@ The first draw gave 30 rows. A later draw (``--add 10 --since a9f27b0``) added
 10 rows on the lines that are new or changed since release 1.0, so the
 interference cancellation and the margin fixes have faults of their own. A
 build error or a wall-clock time-out is not a kill. A row whose test passes
-counts as equivalent only if ``dv/mutants/equiv`` holds an equivalence proof
-of its faulted line.
+counts as equivalent only if its whole unit, with the fault, is then proved
+equal to the original unit (see Equivalence proofs below).
 
 A third draw (``--add 12 --since c929255``) added 12 rows on the lines that
 are new or changed since release 1.1, in ``srg_pilot``, ``srg_preamble`` and
@@ -1264,10 +1264,43 @@ other row of the later draws is killed by the test in its row of the
 table, which is the one ``dv/mutants/catching.txt`` names for its unit
 except where the row names another.
 
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
+
+A row claims equivalence with a file ``dv/mutants/equiv/ID.eqy``, which
+holds its argument and any match rules of its own. When the row's test
+passes, the runner copies ``rtl/`` of the original tree as the gold design
+and ``rtl/`` of the faulted copy as the gate design, and runs eqy with the
+row's file placed ahead of the set-up of its unit, ``srg_llr.eqy`` or
+``srg_cancel.eqy`` in the same folder. Each set-up reads the unit with
+``srg_defs.vh`` and every module it instantiates (``srg_llr_ext``,
+``srg_xc_coder`` and ``srg_xc_expander`` for ``srg_llr``), flattens it and
+compares all of its outputs, on the full build. The runner refuses to run a
+proof unless the row's line in the gold and gate copies holds its old and
+new text, and both scripts read the row's file with the row's unit as top.
+A proof that fails, gives no answer or runs past ``MUTANT_WALL`` leaves the
+row survived.
+
+The registers and output ports are the match points, so every register
+stage is proved on its own. SAT proves most stages within its limit of 10 s,
+and PDR takes the rest, among them the sums of products of ``srg_cancel``.
+The registers of the original start unknown, so a proof covers every cycle
+in which the original's outputs are known. For m038, ``level_reg`` is left
+out of the match points and the digits of each product are matched instead,
+so the proof follows ``level_reg`` back to the context codes. It holds from
+the first clock edge, once ``level_reg`` has been loaded from
+``level_next``. Without those rules ``level_reg`` is a free input of the
+next stage, which can then see level 1, and the proof fails.
+
+The proof set-up was checked against faults that the tests kill. With a
+claim file added in a scratch copy of the folder, eqy reported m039 and m056
+(``srg_cancel``) and m070 (``srg_llr``) as not equivalent, and m038 as well
+when its own rules were taken out.
+
 The runner takes as many jobs as the machine has cores. You can set
 ``MUTANT_JOBS`` to run fewer, ``MUTANT_ROWS`` to run only the rows it names
 (``MUTANT_ROWS="m075 m076"``), and ``MUTANT_WALL`` to change the limit of one
-build or test (300 s). With ``MUTANT_JOBS=2`` on a shared 8-core machine
+build, test or proof (300 s). With ``MUTANT_JOBS=2`` on a shared 8-core machine
 with a one-minute load average of 22 to 39 (31 on average), ``make mutants``
 took 486 s for the 83 rows, including the build and test of the unchanged
 tree, which runs one step at a time before the rows. The figures above come
