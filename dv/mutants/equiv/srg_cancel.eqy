@@ -21,7 +21,7 @@ gold-match m_*
 join *
 
 # SAT takes most partitions. The sum of the products times out there and
-# goes to PDR, which merges the logic that gold and gate share.
+# goes to PDR, whose AIG merges the logic that gold and gate share.
 [strategy sat]
 use sat
 depth 1
