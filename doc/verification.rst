@@ -1304,7 +1304,14 @@ build, test or proof (300 s). With ``MUTANT_JOBS=2`` on a shared 8-core machine
 with a one-minute load average of 22 to 39 (31 on average), ``make mutants``
 took 486 s for the 83 rows, including the build and test of the unchanged
 tree, which runs one step at a time before the rows. The figures above come
-from that run. No row ended in a time-out or a build error.
+from that run. No row ended in a time-out or a build error. That run still
+proved the equivalent rows on hand copies of their lines. The six rows were
+proved again on their whole units with ``make mutants MUTANT_ROWS="m020 m027
+m038 m057 m061 m069" MUTANT_JOBS=2`` on a shared 8-core machine at a load
+average of about 3. Each proof of ``srg_llr`` took 110 s and each proof of
+``srg_cancel`` 24 to 29 s, about 330 s in all, and the six rows took 205 s,
+the build and test of the unchanged tree included. A full run of
+``make mutants`` has not been timed with these proofs.
 
 Coverage
 --------
