@@ -417,7 +417,7 @@ Other open items:
 | Exchange macros | A sub-bank word of 8 codes of 5 bits (40 bits) takes four `fakeregfile_128x64` macros a sub-bank, as the 48-bit word of release 1.2 did, so the codes save 32,768 SRAM bits but no macro area. Words of 32 bits or less would pack two to a macro word and save 16 of the 32 exchange macros (about 4,400 um2), but a 3-bit index cost about 0.06 to 0.07 dB on `r05_8192` in short runs, which leaves no room under the specification's 0.2 dB limit (`dv/accuracy/results.rst`, Choice of the exchange tables). |
 | SRAM count | `make sram` checks the bits of the arrays, 1,439,424, against the specification's limit read as 1,500,000 bits. The macros that hold them have 1,560,576 bits, because a tiling leaves words and columns unused (24 bits of every macro word of an exchange sub-bank), above that reading and below 1,572,864 (1.5 x 2^20), so the block would not meet the decimal reading if macro bits were counted. The array count includes the 512 last-use flags, which stay in flip-flops. |
 | Hold margin of the reduced layout | Hold is met at BC by 4.3 ps (7.0 ps in release 1.2), at the write data of an alpha window macro, which asks for 50 ps of hold (`make pnr-layout`). |
-| Deliberate test bugs of the exchange codes | The draw faults lane and field selects and one-line port connections, and a fifth draw added 10 rows on the lines of the codes (m065 to m074), all killed except m069, which is proved equivalent because no magnitude of `LAMBDA_D` reaches its level. The draw then gained operators for table macros, plain-name inputs and constant bit selects, and a sixth draw on the same lines added 9 data rows (m075 to m083), all killed. Three of them put a coder or expander on the other table. Both control lines of the release already hold rows, so no control row was drawn. The sign of `srg_xc_coder` has only m054, because the draw did not reach its `negative` line. Output connections of plain names (`prior_i`, `code_i`) have no operator. Copies of the tree with every instance of one kind on the other table, or with the sign forced to 0, set on index 0 or taken from bit 4, each fail a unit test and all six `tb-xcode_*` tests, except the level table of `srg_cancel`, which fails only the three whose frames have extra taps. A negative zero changes no output of the block, so in the top-level tests only the checkers `srg_xcode_chk` and `srg_xcode_ref_chk` catch it, and `dec-smoke-sim` passes the sign taken from bit 4 (`doc/verification.rst`, section Mutants). Of the 12 rows of the fourth draw, 7 are in the level functions of `srg_cancel`, and m038, m057 and m061 are proved equivalent there (`make mutants`). |
+| Deliberate test bugs of the exchange codes | Of the 19 rows drawn on the lines of the codes (m065 to m083), only m065 is control, because the release changed two control lines and both already held rows. The sign of `srg_xc_coder` has only m054, since the draw did not reach its `negative` line, and output connections of plain names (`prior_i`, `code_i`) have no operator. Faults applied by hand to copies of the tree (every instance of one kind on the other table, the sign forced to 0, set on index 0 or taken from bit 4) each fail a unit test and the top-level exchange code tests (`doc/verification.rst`, section Mutants). A negative zero changes no output of the block, so at the top level only the checkers `srg_xcode_chk` and `srg_xcode_ref_chk` catch it. |
 | Exchange code tests in coverage | Five of the six top-level exchange code tests (`xcode_ties`, `xcode_windows`, `xcode_cancel`, `xcode_pilot`, `xcode_abort`) run only in the simulator, to keep the Verilator build of the testbench small, so `make coverage` does not count them. Every exchange code cover point is hit without them. |
 
 ## Repository
