@@ -5,6 +5,69 @@
     repeat (count) @(posedge clk);
   endtask
 
+  // Wait until a condition holds, and fail the test when it has not after LIMIT cycles
+  //
+  // SEEN is evaluated only at the time-out, so it can describe the state
+  // then. The watchdog names the wait in progress. With +wait_trace every
+  // wait prints its length, which is how the limits were measured.
+`define TB_WAIT_UNTIL(COND, LIMIT, WHAT, SEEN) \
+  begin \
+    longint wait_start; \
+    wait_start = cycle; \
+    waiting_for = WHAT; \
+    while (!(COND)) begin \
+      if (cycle - wait_start >= longint'(LIMIT)) wait_expired(waiting_for, LIMIT, SEEN); \
+      @(posedge clk); \
+    end \
+    wait_ended(wait_start, LIMIT); \
+  end
+
+  bit wait_trace = 0;
+
+  // Wait limits, about four times the longest wait seen on either build
+  //
+  // WAIT_ADMIT_CYCLES is for descriptors of the random test, which can wait
+  // behind frames whose outputs are held or stalled, and was taken over
+  // seeds 1 to 30.
+  localparam longint WAIT_SHORT_CYCLES = 12000;
+  localparam longint WAIT_PASS_CYCLES = 55000;
+  localparam longint WAIT_ADMIT_CYCLES = 165000;
+  localparam longint WAIT_DRAIN_CYCLES = 280000;
+  localparam longint WAIT_THROUGHPUT_CYCLES = 1470000;
+
+  function automatic void wait_ended(longint start, longint limit);
+    if (wait_trace) $display("[%0d] wait for %s: %0d of %0d cycles", cycle, waiting_for, cycle - start, limit);
+    waiting_for = "";
+  endfunction
+
+  task automatic wait_expired(string what, longint limit, string seen);
+    sb.fail($sformatf("wait for %s: not reached in %0d cycles, %s", what, limit, seen));
+    finish_test();
+  endtask
+
+  // Describe a frame's progress and the traffic in flight, for time-out messages
+  function automatic string frame_state(srg_frame frame);
+    if (frame.admit_cycle < 0) return $sformatf("frame %0d tag %04h not admitted", frame.id, frame.tag());
+    return $sformatf("frame %0d tag %04h admitted in cycle %0d, %0d of %0d samples queued, %0d of %0d words out%s",
+                     frame.id, frame.tag(), frame.admit_cycle, queued_samples(frame), frame.sample.size(),
+                     frame.bits_seen, frame.exp_bits.size(), frame.stat_cycle >= 0 ? ", status out" : "");
+  endfunction
+
+  function automatic int queued_samples(srg_frame frame);
+    int count;
+    count = 0;
+    foreach (sym_q[i]) if (sym_q[i].frame == frame) count++;
+    return count;
+  endfunction
+
+  function automatic string traffic_state();
+    string text;
+    text = $sformatf("%0d descriptors and %0d samples queued, %0d frames pending, %0d equalizer and %0d decoder passes",
+                     desc_q.size(), sym_q.size(), sb.pending.size(), eq_passes, dec_passes);
+    if (sb.pending.size() != 0) text = {text, ", oldest ", frame_state(sb.pending[0])};
+    return text;
+  endfunction
+
   // Clear the counts that reset and counter writes clear
   task automatic clear_counts();
     desc_taken = 0;
@@ -389,15 +452,18 @@
   endfunction
 
   // Wait for the sources to drain and every status word to arrive
-  task automatic wait_done(string what = "traffic");
-    while (desc_q.size() != 0 || sym_q.size() != 0 || sym_tvalid || desc_tvalid || sb.pending.size() != 0)
-      @(posedge clk);
+  task automatic wait_done(string what = "traffic", longint limit = WAIT_DRAIN_CYCLES);
+    longint start;
+    start = cycle;
+    `TB_WAIT_UNTIL(desc_q.size() == 0 && sym_q.size() == 0 && !sym_tvalid && !desc_tvalid && sb.pending.size() == 0,
+                   limit, ({what, " done"}), traffic_state())
     @(posedge clk);
-    $display("[%0d] %s done, %0d frames checked", cycle, what, sb.checked);
+    $display("[%0d] %s done after %0d cycles, %0d frames checked", cycle, what, cycle - start, sb.checked);
   endtask
 
-  task automatic wait_admitted(srg_frame frame);
-    while (frame.admit_cycle < 0) @(posedge clk);
+  task automatic wait_admitted(srg_frame frame, longint limit = WAIT_SHORT_CYCLES);
+    `TB_WAIT_UNTIL(frame.admit_cycle >= 0, limit, $sformatf("admission of frame %0d tag %04h", frame.id, frame.tag()),
+                   traffic_state())
   endtask
 
   // Load the profiles a test uses and enable the block

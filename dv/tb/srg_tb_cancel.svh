@@ -201,7 +201,8 @@
     passes = eq_passes;
     send_cancel(file_frame("xabort_r05_2048", 0, 0, 0, 8, 4), 8);
     send_cancel(file_frame("xabort_c1536_z256", 0, 1, 1, 8, 4), 8);
-    while (eq_passes < passes + 3) @(posedge clk);
+    `TB_WAIT_UNTIL(eq_passes >= passes + 3, WAIT_PASS_CYCLES, "three equalizer passes before the first abort",
+                   $sformatf("%0d passes, %s", eq_passes - passes, traffic_state()))
     wait_cycles(200);
     abort_frames();
     send_cancel(file_frame("xabort_r05_2048", 1, 0, 1, 4, 2), 4);
@@ -216,7 +217,9 @@
     send_desc(frame);
     half = frame.sample.size() / 2;
     send_samples(frame, 0, half);
-    while (eq_passes < passes + 5 || frame.admit_cycle < 0 || sym_q.size() != 0) @(posedge clk);
+    `TB_WAIT_UNTIL(eq_passes >= passes + 5 && frame.admit_cycle >= 0 && sym_q.size() == 0, WAIT_PASS_CYCLES,
+                   "five equalizer passes and half of the filling frame before the second abort",
+                   $sformatf("%0d passes, filling %s, %s", eq_passes - passes, frame_state(frame), traffic_state()))
     wait_cycles(100);
     abort_frames();
     send_samples(frame, half);

@@ -40,11 +40,16 @@
 
   // Wait for the traffic, reading the estimate now and then while it runs
   task automatic drain_with_estimates(string what, int gap_min = 200, int gap_max = 2000);
+    longint start;
+    start = cycle;
+    waiting_for = {what, " done, reading estimates"};
     while (desc_q.size() != 0 || sym_q.size() != 0 || sb.pending.size() != 0) begin
+      if (cycle - start >= WAIT_DRAIN_CYCLES) wait_expired(waiting_for, WAIT_DRAIN_CYCLES, traffic_state());
       wait_cycles($urandom_range(gap_min, gap_max));
       check_estimate($sformatf("%s, under traffic", what));
     end
-    wait_done(what);
+    wait_ended(start, WAIT_DRAIN_CYCLES);
+    wait_done(what, WAIT_DRAIN_CYCLES - (cycle - start));
     wait_cycles(2 * EST_LAG);
     check_estimate(what);
   endtask

@@ -24,12 +24,15 @@
 
   // Wait until a frame's last pilot sample has been taken
   task automatic wait_pilot_done(srg_frame frame);
-    while (frame.pilot_done_cycle < 0) @(posedge clk);
+    `TB_WAIT_UNTIL(frame.pilot_done_cycle >= 0, WAIT_SHORT_CYCLES,
+                   $sformatf("the last pilot sample of frame %0d tag %04h", frame.id, frame.tag()),
+                   $sformatf("%s, %s", frame_state(frame), traffic_state()))
   endtask
 
   // Wait until every queued sample has been taken
   task automatic wait_samples_taken();
-    while (sym_q.size() != 0 || sym_tvalid) @(posedge clk);
+    `TB_WAIT_UNTIL(sym_q.size() == 0 && !sym_tvalid, WAIT_SHORT_CYCLES, "every queued sample taken",
+                   $sformatf("sym_tvalid %0d, %s", sym_tvalid, traffic_state()))
   endtask
 
   // Whether the model decodes a frame the same with the taps of another frame's estimate
@@ -73,7 +76,7 @@
       sb.fail($sformatf("%s: frame %0d decodes the same with the estimate of frame %0d", what, d.id, a.id));
 
     // Hold D while the slots are full
-    while (c.admit_cycle < 0) @(posedge clk);
+    wait_admitted(c);
     wait_cycles(20);
     if (d.admit_cycle >= 0) sb.fail($sformatf("%s: descriptor of frame %0d taken with three frames in the slots", what, d.id));
     apb_read(`SRG_REG_STATUS, status);
@@ -410,7 +413,7 @@
     race_desc <= race_frame.desc;
     race_requests <= race_requests + 1;
     write_pilot_seq(value);
-    while (race_frame.admit_cycle < 0) @(posedge clk);
+    wait_admitted(race_frame);
     $display("[%0d] frame %0d admitted %0d cycles after the PILOT_SEQ write completed, with sequence %08h", cycle,
              race_frame.id, race_frame.admit_cycle - pilot_seq_cycle, race_frame.seq);
     if (race_frame.admit_cycle != pilot_seq_cycle)

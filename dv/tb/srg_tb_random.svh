@@ -147,18 +147,24 @@
 
   // Wait until every queued descriptor has been accepted
   task automatic rnd_drain_descriptors();
-    while (desc_q.size() != 0 || desc_tvalid) @(posedge clk);
+    `TB_WAIT_UNTIL(desc_q.size() == 0 && !desc_tvalid, WAIT_ADMIT_CYCLES, "every queued descriptor taken",
+                   $sformatf("desc_tvalid %0d, %s", desc_tvalid, traffic_state()))
   endtask
 
   // Wait until the block reports IDLE
   task automatic rnd_wait_idle();
     bit [31:0] data;
+    longint start;
     wait_done("random traffic");
+    start = cycle;
+    waiting_for = "STATUS.IDLE with no slot in use";
     forever begin
       apb_read(`SRG_REG_STATUS, data);
       if (data[0] && data[6:4] == 0) break;
+      if (cycle - start >= WAIT_SHORT_CYCLES) wait_expired(waiting_for, WAIT_SHORT_CYCLES, $sformatf("STATUS %08h", data));
       wait_cycles(16);
     end
+    wait_ended(start, WAIT_SHORT_CYCLES);
   endtask
 
   // Send a frame of each rejection kind
@@ -243,7 +249,7 @@
       for (int s = 0; s < 4; s++) if (code_valid[s] && code_prof[s].n() > code_prof[p].n()) p = s;
       frame = rnd_frame(p, rnd_slot(isi_valid, 1), "fail", 8, 4);
       rnd_send(frame);
-      wait_admitted(frame);
+      wait_admitted(frame, WAIT_ADMIT_CYCLES);
     end
     rnd_drain_descriptors();
     if (!force_in_flight) p = rnd_busy_slot(0);
@@ -254,7 +260,7 @@
     if ($urandom_range(1) != 0) begin
       frame = rnd_junk_frame("bad code in rewrite", p, rnd_slot(isi_valid, 1));
       rnd_send(frame);
-      wait_admitted(frame);
+      wait_admitted(frame, WAIT_ADMIT_CYCLES);
     end
 
     name = rnd_codes[$urandom_range(rnd_codes.size() - 1)];
@@ -284,7 +290,7 @@
     if ($urandom_range(1) != 0) begin
       frame = rnd_junk_frame("bad ISI in rewrite", rnd_slot(code_valid, 1), q);
       rnd_send(frame);
-      wait_admitted(frame);
+      wait_admitted(frame, WAIT_ADMIT_CYCLES);
     end
     name = isi_name[$urandom_range(3)];
     isi = new(name);
@@ -336,11 +342,17 @@
       abort_frames();
     end
     if ($urandom_range(99) < 70) begin
+      longint start;
+      start = cycle;
+      waiting_for = "STATUS.IDLE under FLUSH";
       forever begin
         apb_read(`SRG_REG_STATUS, data);
         if (data[0]) break;
+        if (cycle - start >= WAIT_DRAIN_CYCLES)
+          wait_expired(waiting_for, WAIT_DRAIN_CYCLES, $sformatf("STATUS %08h, %s", data, traffic_state()));
         wait_cycles(32);
       end
+      wait_ended(start, WAIT_DRAIN_CYCLES);
       emptied = 1;
       apb_check(`SRG_REG_IRQ_STATUS, 32'h4, 32'h4, "EMPTY while flushed and idle");
     end else begin
@@ -466,7 +478,7 @@
       kind = step < plan.size() ? plan[step] : EV_FRAME;
       step++;
       rnd_event_count[kind]++;
-      while (desc_q.size() >= 2) @(posedge clk);
+      `TB_WAIT_UNTIL(desc_q.size() < 2, WAIT_ADMIT_CYCLES, "room for a descriptor in the queue", traffic_state())
       $display("[%0d] step %0d: %s", cycle, step, rnd_event_name[kind]);
       case (kind)
         EV_FRAME: begin

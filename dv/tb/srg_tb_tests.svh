@@ -239,7 +239,9 @@
     send_desc(frame[2]);
     half = frame[2].sample.size() / 2;
     send_samples(frame[2], 0, half);
-    while (frame[2].admit_cycle < 0 || sym_q.size() != 0) @(posedge clk);
+    `TB_WAIT_UNTIL(frame[2].admit_cycle >= 0 && sym_q.size() == 0, WAIT_SHORT_CYCLES,
+                   "half of the filling frame taken before the first abort",
+                   $sformatf("filling %s, %s", frame_state(frame[2]), traffic_state()))
     wait_cycles(20);
     desc_hold = 1;
     abort_frames();
@@ -248,7 +250,7 @@
     send_desc(frame[3]);
     send_desc(frame[4]);
     desc_hold = 0;
-    while (frame[4].admit_cycle < 0) @(posedge clk);
+    wait_admitted(frame[4]);
     $display("[%0d] frames %0d and %0d admitted ahead of their samples", cycle, frame[3].id, frame[4].id);
     send_samples(frame[2], half);
     send_samples(frame[3]);
@@ -263,7 +265,9 @@
     expect_no_stop(frame[6], "to be in the loop at the second abort");
     send_desc(frame[7]);
     send_samples(frame[7], 0, 100);
-    while (!bits_tvalid || frame[7].admit_cycle < 0 || sym_q.size() != 0) @(posedge clk);
+    `TB_WAIT_UNTIL(bits_tvalid && frame[7].admit_cycle >= 0 && sym_q.size() == 0, WAIT_DRAIN_CYCLES,
+                   "a held bits word and 100 samples of the filling frame before the second abort",
+                   $sformatf("bits_tvalid %0d, filling %s, %s", bits_tvalid, frame_state(frame[7]), traffic_state()))
     wait_cycles(10);
     desc_hold = 1;
     abort_frames();
@@ -279,7 +283,9 @@
     send_frame(frame[10]);
     expect_no_stop(frame[10], "to be in the loop at the abort under FLUSH");
     send_desc(frame[11]);
-    while (frame[11].admit_cycle < 0 || sym_q.size() != 0) @(posedge clk);
+    `TB_WAIT_UNTIL(frame[11].admit_cycle >= 0 && sym_q.size() == 0, WAIT_SHORT_CYCLES,
+                   "admission of the frame without samples before the abort under FLUSH",
+                   $sformatf("%s, %s", frame_state(frame[11]), traffic_state()))
     wait_cycles(20);
     set_ctrl(1, 1);
     send_desc(frame[12]);
@@ -304,7 +310,9 @@
     setup_block('{"c256_z64"}, '{isi_name[0]});
     set_traffic(20, 20, 20, 20);
     send_set("reset", 3, 0, 0, 4, 2);
-    while (sb.checked < 1 || samples_taken <= code_prof[0].samples() + 20) @(posedge clk);
+    `TB_WAIT_UNTIL(sb.checked >= 1 && samples_taken > code_prof[0].samples() + 20, WAIT_SHORT_CYCLES,
+                   "one frame out and the second filling before the reset",
+                   $sformatf("%0d frames checked, %0d samples taken, %s", sb.checked, samples_taken, traffic_state()))
     $display("[%0d] reset in mid-traffic, %0d frames pending", cycle, sb.pending.size());
 
     // Reset, with an APB setup phase in its last cycle
@@ -342,7 +350,7 @@
     apb_busy = 0;
     ctrl_shadow = 32'h1;
     $display("[%0d] APB write offered at release completed %0d cycles later", cycle, cycle - release_cycle);
-    while (frame.admit_cycle < 0) @(posedge clk);
+    wait_admitted(frame);
     if (frame.admit_cycle <= release_cycle) sb.fail("descriptor accepted in the first cycle after reset");
     $display("[%0d] descriptor offered at release admitted %0d cycles later", cycle,
              frame.admit_cycle - release_cycle);
@@ -451,7 +459,8 @@
     bits_hold = 1;
     stat_hold = 1;
     send_set("flush", 2, 0, 0, 2, 2);
-    while (desc_taken != 2) @(posedge clk);
+    `TB_WAIT_UNTIL(desc_taken == 2, WAIT_SHORT_CYCLES, "admission of the two frames to hold",
+                   $sformatf("%0d descriptors taken, %s", desc_taken, traffic_state()))
     set_ctrl(1, 1);
     held_taken = desc_taken;
     send_set("flush", 2, 0, 0, 2, 2, 2);
@@ -468,7 +477,7 @@
     // Let the two frames out
     bits_hold = 0;
     stat_hold = 0;
-    while (sb.pending.size() != 0) @(posedge clk);
+    `TB_WAIT_UNTIL(sb.pending.size() == 0, WAIT_SHORT_CYCLES, "the held frames out under FLUSH", traffic_state())
     wait_cycles(20);
     if (desc_taken != held_taken) sb.fail("descriptor accepted while FLUSH was set");
     apb_check(`SRG_REG_STATUS, 32'h1, 32'h71, "STATUS after flush");
@@ -506,7 +515,7 @@
     stat_hold = 1;
     frame = file_frame("flush", 4, 0, 0, 1, 1);
     send_frame(frame);
-    while (!stat_tvalid) @(posedge clk);
+    `TB_WAIT_UNTIL(stat_tvalid, WAIT_SHORT_CYCLES, "a held status word", traffic_state())
     stat_with_apb <= 1'b1;
     apb_write(`SRG_REG_IRQ_STATUS, 32'h1);
     stat_with_apb <= 1'b0;
@@ -560,7 +569,7 @@
       if (frame[i].exp_stat[`SRG_STAT_CONVERGED] || frame[i].exp_stat[`SRG_STAT_OUTER] != 4)
         sb.fail($sformatf("throughput frame %0d stops early in the model", i));
     end
-    wait_done();
+    wait_done("throughput frames", WAIT_THROUGHPUT_CYCLES);
 
     // Check the accepted sample rate over the whole run
     span = last_sample_cycle - first_sample_cycle + 1;

@@ -140,14 +140,17 @@ module tb;
   longint desc_since_reset = 0;
   longint frames_filled = 0;
 
-  // Stop a test that runs past its cycle limit
+  // Stop a test that runs past its cycle limit, naming the wait in progress
+  string waiting_for = "";
+
   always @(posedge clk) begin
     if (cycle > max_cycles) begin
       $display("tb: %s: %0d frames checked, %0d errors, %0d frames pending, %0d samples queued", test_name,
                sb.checked, sb.errors, sb.pending.size(), sym_q.size());
       $display("TEST %s FAIL, %0d errors, %0d input errors, %0d assertion failures", test_name, sb.errors,
                input_errors, srg_chk_pkg::failures);
-      $fatal(1, "watchdog: %s passed %0d cycles", test_name, max_cycles);
+      $fatal(1, "watchdog: %s passed %0d cycles%s", test_name, max_cycles,
+             waiting_for == "" ? "" : {" waiting for ", waiting_for});
     end
   end
 
@@ -362,6 +365,7 @@ module tb;
     void'($value$plusargs("frames=%s", frames_dir));
     void'($value$plusargs("cases=%s", cases_dir));
     void'($value$plusargs("max_cycles=%d", max_cycles));
+    wait_trace = $test$plusargs("wait_trace");
     void'($urandom(seed));
     $display("tb: test %s, seed %0d, watchdog %0d cycles", test_name, seed, max_cycles);
     srg_dpi_build(BUILD_ISI_MEM, BUILD_NMAX);
