@@ -192,6 +192,7 @@
     srg_frame frame;
     int half;
     int passes;
+    int expected_aborts;
 
     setup_block('{"r05_2048", "c1536_z256"}, '{xtaps_name, xtaps_name});
     rewrite_extra(1, EXTRA_EDGE_LO, EXTRA_EDGE_HI);
@@ -205,6 +206,7 @@
                    $sformatf("%0d passes, %s", eq_passes - passes, traffic_state()))
     wait_cycles(200);
     abort_frames();
+    expected_aborts = 2;
     send_cancel(file_frame("xabort_r05_2048", 1, 0, 1, 4, 2), 4);
     send_cancel(file_frame("xabort_c1536_z256", 1, 1, 0, 4, 2), 4);
     wait_done("abort in cancelling passes");
@@ -222,12 +224,14 @@
                    $sformatf("%0d passes, filling %s, %s", eq_passes - passes, frame_state(frame), traffic_state()))
     wait_cycles(100);
     abort_frames();
+    expected_aborts += 3;
     send_samples(frame, half);
     send_cancel(file_frame("xabort_r05_2048", 5, 0, 0, 4, 2), 4);
     wait_done("abort with a frame filling");
     wait_cycles(4);
     check_counters();
-    if (sb.cnt_aborted < 5) sb.fail($sformatf("only %0d frames aborted, expected 5", sb.cnt_aborted));
+    if (sb.cnt_aborted != expected_aborts)
+      sb.fail($sformatf("%0d frames aborted, expected %0d", sb.cnt_aborted, expected_aborts));
     report_cancel();
   endtask
 

@@ -226,6 +226,7 @@
   task automatic test_abort();
     srg_frame frame[13];
     int half;
+    int expected_aborts;
 
     setup_block('{"r05_2048"}, '{isi_name[1]});
     set_traffic(10, 0, 0, 0);
@@ -245,6 +246,7 @@
     wait_cycles(20);
     desc_hold = 1;
     abort_frames();
+    expected_aborts = 3;
 
     // Send new descriptors ahead of the samples still owed to the aborted frame
     send_desc(frame[3]);
@@ -271,6 +273,9 @@
     wait_cycles(10);
     desc_hold = 1;
     abort_frames();
+
+    // Expect frames 6 and 7 to abort, as the held word commits frame 5
+    expected_aborts += 2;
     wait_cycles(30);
     bits_hold = 0;
     desc_hold = 0;
@@ -290,6 +295,9 @@
     set_ctrl(1, 1);
     send_desc(frame[12]);
     abort_frames();
+
+    // Expect frames 10 and 11 to abort, while frame 12 waits under FLUSH
+    expected_aborts += 2;
     wait_cycles(50);
     if (frame[12].admit_cycle >= 0) sb.fail("descriptor admitted while FLUSH was set");
     send_samples(frame[11]);
@@ -298,7 +306,8 @@
     wait_done("abort under flush");
     wait_cycles(4);
     check_counters();
-    if (sb.cnt_aborted < 6) sb.fail($sformatf("only %0d frames aborted", sb.cnt_aborted));
+    if (sb.cnt_aborted != expected_aborts)
+      sb.fail($sformatf("%0d frames aborted, expected %0d", sb.cnt_aborted, expected_aborts));
   endtask
 
   // Reset in mid-traffic and offer transfers right after it
