@@ -532,6 +532,50 @@ A descriptor accepted in the cycle in which an ``ABORT`` write completes may
 be aborted or not, because :doc:`interface` does not say which. Every other
 frame must follow the abort rule exactly.
 
+``abort`` and ``cancel_abort`` also count the frames that their aborts end.
+The count follows from the frames that each abort finds admitted and not
+yet committed, 7 in ``abort`` and 5 in ``cancel_abort``, and the test fails
+unless exactly that many status words carry result 5.
+
+Every wait of a top-level test for a point in the traffic, such as an
+admission, a number of passes or the end of the traffic, has a cycle limit
+of its own. A wait that passes its limit fails the test with a line that
+names what it waited for and what it saw: the queues, the frames pending
+and the progress of the oldest one. The limits are about four times the
+longest wait of their kind in the simulator runs of every top-level test on
+both builds, with ``random`` on seeds 1 to 30. You can print the length of
+every wait with ``+wait_trace``, for example
+``make test-tb-abort SIM_EXTRA_FLAGS=+wait_trace``. The two abort waits of
+``xcode_abort`` keep the limit given with that test.
+
+==========================  ============================================  =========  ====================
+Limit                       Waits                                         Cycles     Longest wait
+==========================  ============================================  =========  ====================
+``WAIT_SHORT_CYCLES``       Queued samples taken, a last pilot sample,    12,000     2,953, ``make test-tb-reset``
+                            admission outside ``random``, a held frame
+                            or status word, ``STATUS.IDLE`` after the
+                            last status word
+``WAIT_PASS_CYCLES``        Equalizer passes before the aborts of         55,000     13,052, ``make test-tb-cancel_abort-reduced``
+                            ``cancel_abort``
+``WAIT_ADMIT_CYCLES``       Descriptors of ``random``, which can wait     165,000    40,484, ``make test-tb-random-reduced-15 TB_RANDOM_RED_SEEDS=15``
+                            behind held or stalled outputs
+``WAIT_DRAIN_CYCLES``       Every frame out, a frame out at 8 by 4        280,000    69,604, ``make test-tb-main``
+                            iterations, ``STATUS.IDLE`` under ``FLUSH``
+``WAIT_THROUGHPUT_CYCLES``  Every frame of a throughput test out          1,470,000  365,600, ``make test-tb-throughput-n16384``
+==========================  ============================================  =========  ====================
+
+Verilator draws other gaps and stalls from the same seed. Its runs of the
+same tests in the image of ``make test-tb-smoke-vl``, and of ``random`` in
+that of ``make test-tb-random-reduced-vl``, stay within every limit by about
+four times or more. The closest were 2,947 cycles under
+``WAIT_SHORT_CYCLES`` in ``reset`` and 69,680 under ``WAIT_DRAIN_CYCLES``
+in ``main``.
+
+Where a limit is above the cycle limit of the test itself (``TB_CYCLES_*``
+in ``dv/tb/tests.mk``), as ``WAIT_DRAIN_CYCLES`` is for most tests, the
+watchdog ends a stuck wait first, and its message then names the wait in
+progress.
+
 A converged frame is also checked for a zero syndrome by the testbench's own
 parity check over the profile. The top-level testbench binds every unit
 checker (``dv/checkers``), so their assertions run in the top-level tests as
