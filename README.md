@@ -272,12 +272,24 @@ and gate-level runs of Measured results pass.
 - The bound checker `srg_xcode_ref_chk` compares every coder and expander
   of the top level with the model in every cycle. Before it, a coder that
   rounded one tie the wrong way, or an expander with one wrong level, passed
-  the top-level tests.
-- Known issues new in this release (Known issues): the full-size layout
-  estimate falls from +69.4 to +19.2 ps, and to -124.4 ps before repair on
-  the profile RAM mask pins, with no RTL change on either path. Hold of the
-  reduced layout at BC is met by 4.3 ps. The sign of the coders has only
-  one deliberate test bug (m054).
+  the top-level tests. The exchange checkers also fail on an unknown word
+  written to an exchange sub-bank and on an unknown coder or expander input
+  in a cycle that uses it.
+- The six exchange code tests also run on the synthesized netlist of the
+  reduced build (`make gls-xcode`).
+- The verdict line of the top-level testbench, and the pass line of every
+  unit testbench with bound checkers, now reads FAIL when any checker
+  assertion failed. Every wait of the top-level tests has a cycle limit of
+  its own and names what it waited for, and the abort tests check the exact
+  number of frames aborted.
+- `make sram` counts the SRAM bits of the elaborated design and runs with
+  `make lint`. The mutant table has 83 rows after a sixth draw on the lines
+  of the codes, and the equivalent rows are proved on their whole unit.
+- The full-size layout estimate falls from +69.4 to +19.2 ps, and to
+  -124.4 ps before repair on the profile RAM mask pins, with no RTL change
+  on either path. Hold of the reduced layout at BC is met by 4.3 ps. The
+  sign of the coders has only one deliberate test bug (m054). These are
+  listed under Known issues.
 
 ### 1.2
 
