@@ -78,26 +78,26 @@ module srg_ileave (
     // least a cycle later (a_dec_hdr_settled in the checker), so these take
     // the header in every cycle and need no reset. This keeps the slot select
     // out of the address arithmetic.
-    wire [               3:0] dec_zdiv;
-    wire [               6:0] dec_nb;
-    wire [               1:0] dec_ilv;
-    reg  [         REM_W-1:0] dec_zdiv_low_reg;
-    wire [         REM_W-1:0] dec_zdiv_low_next;
-    reg  [       RECIP_W-1:0] dec_recip_reg;
-    wire [       RECIP_W-1:0] dec_recip_next;
-    reg  [               1:0] dec_ilv_reg;
-    wire [               1:0] dec_ilv_next;
-    reg  [               1:0] dec_phase_mask_reg;
-    wire [               1:0] dec_phase_mask_next;
-    wire [        SIZE_W-1:0] dec_col_words;
+    wire [                3:0] dec_zdiv;
+    wire [                6:0] dec_nb;
+    wire [                1:0] dec_ilv;
+    reg  [          REM_W-1:0] dec_zdiv_low_reg;
+    wire [          REM_W-1:0] dec_zdiv_low_next;
+    reg  [        RECIP_W-1:0] dec_recip_reg;
+    wire [        RECIP_W-1:0] dec_recip_next;
+    reg  [                1:0] dec_ilv_reg;
+    wire [                1:0] dec_ilv_next;
+    reg  [                1:0] dec_phase_mask_reg;
+    wire [                1:0] dec_phase_mask_next;
+    wire [         SIZE_W-1:0] dec_col_words;
     reg  [ZDIV_MAX*SIZE_W-1:0] dec_rem_words_reg;
     reg  [ZDIV_MAX*SIZE_W-1:0] dec_rem_words_next;
-    reg  [        SIZE_W-1:0] dec_group_words_reg;
-    wire [        SIZE_W-1:0] dec_group_words_next;
-    reg  [        SIZE_W-1:0] dec_group_words2_reg;
-    wire [        SIZE_W-1:0] dec_group_words2_next;
-    reg  [        SIZE_W-1:0] dec_group_words3_reg;
-    wire [        SIZE_W-1:0] dec_group_words3_next;
+    reg  [         SIZE_W-1:0] dec_group_words_reg;
+    wire [         SIZE_W-1:0] dec_group_words_next;
+    reg  [         SIZE_W-1:0] dec_group_words2_reg;
+    wire [         SIZE_W-1:0] dec_group_words2_next;
+    reg  [         SIZE_W-1:0] dec_group_words3_reg;
+    wire [         SIZE_W-1:0] dec_group_words3_next;
 
     assign dec_zdiv              = dec_hdr[`SRG_HDR_ZDIV];
     assign dec_nb                = dec_hdr[`SRG_HDR_NB];
@@ -144,12 +144,12 @@ module srg_ileave (
     wire [   SIZE_W-1:0] rd_rem_words;
     wire [   SIZE_W-1:0] wr_rem_words;
 
-    assign rd_product = xd_rd_addr * dec_recip_reg;
-    assign wr_product = xd_wr_addr * dec_recip_reg;
-    assign rd_quot    = rd_product[PROD_W-1:RECIP_SHIFT];
-    assign wr_quot    = wr_product[PROD_W-1:RECIP_SHIFT];
-    assign rd_rem     = xd_rd_addr[REM_W-1:0] - rd_quot[REM_W-1:0] * dec_zdiv_low_reg;
-    assign wr_rem     = xd_wr_addr[REM_W-1:0] - wr_quot[REM_W-1:0] * dec_zdiv_low_reg;
+    assign rd_product   = xd_rd_addr * dec_recip_reg;
+    assign wr_product   = xd_wr_addr * dec_recip_reg;
+    assign rd_quot      = rd_product[PROD_W-1:RECIP_SHIFT];
+    assign wr_quot      = wr_product[PROD_W-1:RECIP_SHIFT];
+    assign rd_rem       = xd_rd_addr[REM_W-1:0] - rd_quot[REM_W-1:0] * dec_zdiv_low_reg;
+    assign wr_rem       = xd_wr_addr[REM_W-1:0] - wr_quot[REM_W-1:0] * dec_zdiv_low_reg;
     assign rd_rem_words = dec_rem_words_reg[rd_rem*SIZE_W+:SIZE_W];
     assign wr_rem_words = dec_rem_words_reg[wr_rem*SIZE_W+:SIZE_W];
 
@@ -292,22 +292,22 @@ module srg_ileave (
             // j = (t / (4/m) - h) mod m.
             for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_dec_bank
                 localparam [1:0] BANK_ID = bank;
-                wire    [       1:0] rd_piece;
-                wire    [       1:0] wr_piece;
-                reg     [SIZE_W-1:0] rd_offset;
-                reg     [SIZE_W-1:0] wr_offset;
-                wire    [SIZE_W-1:0] rd_group_addr;
-                wire    [SIZE_W-1:0] wr_group_addr;
-                wire    [SIZE_W-1:0] rd_addr;
-                wire    [SIZE_W-1:0] wr_addr;
-                wire    [BANK_W-1:0] wr_data;
+                wire    [         1:0] rd_piece;
+                wire    [         1:0] wr_piece;
+                reg     [  SIZE_W-1:0] rd_offset;
+                reg     [  SIZE_W-1:0] wr_offset;
+                wire    [  SIZE_W-1:0] rd_group_addr;
+                wire    [  SIZE_W-1:0] wr_group_addr;
+                wire    [  SIZE_W-1:0] rd_addr;
+                wire    [  SIZE_W-1:0] wr_addr;
+                wire    [  BANK_W-1:0] wr_data;
                 reg     [4*BANK_W-1:0] wr_data_of_phase;
-                reg     [       1:0] phase_piece;
-                integer              phase;
-                integer              slot;
-                integer              block;
-                integer              llr;
-                integer              lane;
+                reg     [         1:0] phase_piece;
+                integer                phase;
+                integer                slot;
+                integer                block;
+                integer                llr;
+                integer                lane;
 
                 assign rd_piece = ((BANK_ID >> (2'd2 - dec_ilv_reg)) - rd_phase) & dec_phase_mask_reg;
                 assign wr_piece = ((BANK_ID >> (2'd2 - dec_ilv_reg)) - wr_phase) & dec_phase_mask_reg;
@@ -376,7 +376,9 @@ module srg_ileave (
                     source_piece = source_lane[1:0] & ~(2'b11 << dec_rd_ilv_reg);
                     source_llr = (source_lane[4:0] >> dec_rd_ilv_reg) + ({3'd0, dec_rd_phase_reg} << (3'd5 - {1'b0, dec_rd_ilv_reg}));
                     source_bank = source_llr[4:3] + (source_piece << (2'd2 - dec_rd_ilv_reg));
-                    dec_data_source_next[source_lane*SOURCE_W+:SOURCE_W] = {source_bank, source_llr[2:0]};
+                    dec_data_source_next[source_lane*SOURCE_W+:SOURCE_W] = {
+                        source_bank, source_llr[2:0]
+                    };
                 end
             end
 

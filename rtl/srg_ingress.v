@@ -220,7 +220,7 @@ module srg_ingress (
     wire                   desc_fire;
     wire                   copy_start;
 
-    assign alloc_busy  = busy_reg[slot_entry(alloc_reg)];
+    assign alloc_busy = busy_reg[slot_entry(alloc_reg)];
     assign copy_active = copy_run_reg | (|copy_pipe_valid_reg);
     assign queue_full = (queue_count_reg == QUEUE_DEPTH);
     assign drop_room = (drop_count_reg <= DROP_LIMIT);
@@ -249,18 +249,18 @@ module srg_ingress (
 
     // The frame length comes from the header snapshot of the head slot, so
     // the multiply sits behind registers and off the descriptor port.
-    assign head_valid        = (queue_count_reg != 0);
-    assign head_slot         = queue_slot_reg[slot_entry(queue_rd_reg)];
-    assign head_nb           = snap_hdr_reg[slot_entry(head_slot)][`SRG_HDR_NB];
-    assign head_zdiv         = snap_hdr_reg[slot_entry(head_slot)][`SRG_HDR_ZDIV];
-    assign head_words        = head_nb * head_zdiv;
-    assign head_drop         = queue_drop_reg[slot_entry(queue_rd_reg)] | head_long_reg;
+    assign head_valid = (queue_count_reg != 0);
+    assign head_slot = queue_slot_reg[slot_entry(queue_rd_reg)];
+    assign head_nb = snap_hdr_reg[slot_entry(head_slot)][`SRG_HDR_NB];
+    assign head_zdiv = snap_hdr_reg[slot_entry(head_slot)][`SRG_HDR_ZDIV];
+    assign head_words = head_nb * head_zdiv;
+    assign head_drop = queue_drop_reg[slot_entry(queue_rd_reg)] | head_long_reg;
     assign s_axis_sym_tready = ((drop_count_reg != 0) | head_valid) & ~ctrl_abort;
-    assign sym_fire          = s_axis_sym_tvalid & s_axis_sym_tready;
-    assign sym_head          = sym_fire & (drop_count_reg == 0) & ~head_drop;
-    assign sym_pilot         = sym_head & head_pilot;
-    assign sym_store         = sym_head & ~head_pilot;
-    assign frame_end         = sym_fire & (drop_count_reg == 0) & s_axis_sym_tlast;
+    assign sym_fire = s_axis_sym_tvalid & s_axis_sym_tready;
+    assign sym_head = sym_fire & (drop_count_reg == 0) & ~head_drop;
+    assign sym_pilot = sym_head & head_pilot;
+    assign sym_store = sym_head & ~head_pilot;
+    assign frame_end = sym_fire & (drop_count_reg == 0) & s_axis_sym_tlast;
     assign head_end          = ({{(11 - ADDR_W) {1'b0}}, head_word_reg} == head_words - 1'b1) & (&head_lane_reg);
 
     // Queue, slots and sample flow
@@ -318,9 +318,9 @@ module srg_ingress (
         // End a frame whose tlast comes in its preamble
         if (sym_pilot & s_axis_sym_tlast) begin
             queue_rd_next            = (queue_rd_reg == QUEUE_DEPTH - 1) ? {QPTR_W{1'b0}} : queue_rd_reg + 1'b1;
-            queue_count_next         = queue_count_reg - 1'b1;
+            queue_count_next = queue_count_reg - 1'b1;
             rej_pend_next[head_slot] = 1'b1;
-            rej_res_next[head_slot]  = `SRG_RES_SHORT;
+            rej_res_next[head_slot] = `SRG_RES_SHORT;
         end
 
         // Store a data sample of the head frame

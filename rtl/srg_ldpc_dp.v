@@ -786,7 +786,9 @@ module srg_ldpc_dp #(
             wire [LLR_W-1:0] lambda;
 
             assign lambda = channel[lane*LLR_W+:LLR_W];
-            assign ld2_post[lane*ENTRY_W+:ENTRY_W] = {1'b0, {(POST_W - LLR_W) {lambda[LLR_W-1]}}, lambda};
+            assign ld2_post[lane*ENTRY_W+:ENTRY_W] = {
+                1'b0, {(POST_W - LLR_W) {lambda[LLR_W-1]}}, lambda
+            };
         end
     endgenerate
 
@@ -822,19 +824,19 @@ module srg_ldpc_dp #(
     wire       dec_dm_rd;
     wire [1:0] eg_sel;
 
-    assign dec_dm_rd                  = is_valid & is_rebuild;
-    assign eg_sel[0]                  = eg_dm_rd_en & ~eg_dm_rd_ctx;
-    assign eg_sel[1]                  = eg_dm_rd_en & eg_dm_rd_ctx;
-    assign dm_rd_en[0]                = eg_sel[0] | (dec_dm_rd & ~ctx);
-    assign dm_rd_en[1]                = eg_sel[1] | (dec_dm_rd & ctx);
-    assign dm_rd_addr[0+:WORD_W]      = eg_sel[0] ? eg_dm_rd_addr : is_addr;
+    assign dec_dm_rd = is_valid & is_rebuild;
+    assign eg_sel[0] = eg_dm_rd_en & ~eg_dm_rd_ctx;
+    assign eg_sel[1] = eg_dm_rd_en & eg_dm_rd_ctx;
+    assign dm_rd_en[0] = eg_sel[0] | (dec_dm_rd & ~ctx);
+    assign dm_rd_en[1] = eg_sel[1] | (dec_dm_rd & ctx);
+    assign dm_rd_addr[0+:WORD_W] = eg_sel[0] ? eg_dm_rd_addr : is_addr;
     assign dm_rd_addr[WORD_W+:WORD_W] = eg_sel[1] ? eg_dm_rd_addr : is_addr;
-    assign dm_wr_en                   = (w4_valid_reg & w4_ext_reg) | cp1_valid_reg;
-    assign dm_wr_addr                 = cp1_valid_reg ? cp1_addr_reg : w4_addr_reg;
-    assign dm_wr_data                 = cp1_valid_reg ? cp1_prev : w4_decision;
+    assign dm_wr_en = (w4_valid_reg & w4_ext_reg) | cp1_valid_reg;
+    assign dm_wr_addr = cp1_valid_reg ? cp1_addr_reg : w4_addr_reg;
+    assign dm_wr_data = cp1_valid_reg ? cp1_prev : w4_decision;
 
-    assign eg_ctx_next                = eg_dm_rd_ctx;
-    assign eg_data_next               = eg_ctx_reg ? dm_rd_data[LANES+:LANES] : dm_rd_data[0+:LANES];
+    assign eg_ctx_next = eg_dm_rd_ctx;
+    assign eg_data_next = eg_ctx_reg ? dm_rd_data[LANES+:LANES] : dm_rd_data[0+:LANES];
 
     always @(posedge clk) begin
         eg_ctx_reg  <= eg_ctx_next;

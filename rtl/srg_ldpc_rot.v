@@ -27,7 +27,9 @@ module srg_ldpc_rot #(
             wire [DATA_W-1:0] moved;
 
             if (INVERSE != 0) begin : g_left
-                assign moved = {level[stage][DATA_W-SHIFT_W-1:0], level[stage][DATA_W-1:DATA_W-SHIFT_W]};
+                assign moved = {
+                    level[stage][DATA_W-SHIFT_W-1:0], level[stage][DATA_W-1:DATA_W-SHIFT_W]
+                };
             end else begin : g_right
                 assign moved = {level[stage][SHIFT_W-1:0], level[stage][DATA_W-1:SHIFT_W]};
             end

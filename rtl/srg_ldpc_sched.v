@@ -291,13 +291,13 @@ module srg_ldpc_sched #(
     wire                         drained;
 
     // Pass parameters
-    assign k_value         = {{(K_W - 4) {1'b0}}, zdiv_reg} << (5 - LANES_W);
-    assign words_value     = nb_reg * k_value;
+    assign k_value = {{(K_W - 4) {1'b0}}, zdiv_reg} << (5 - LANES_W);
+    assign words_value = nb_reg * k_value;
     assign info_value      = ({{(COUNT_W - 7) {1'b0}}, nb_reg} - {{(COUNT_W - 5) {1'b0}}, mb_reg}) * k_value;
-    assign sweep_first     = first_reg ? 3'd1 : 3'd0;
+    assign sweep_first = first_reg ? 3'd1 : 3'd0;
     assign sweep_last_iter = iters_reg + 3'd1;
-    assign sweep_close     = iters_reg + 3'd2;
-    assign sweep_final     = final_reg ? sweep_close : sweep_last_iter;
+    assign sweep_close = iters_reg + 3'd2;
+    assign sweep_final = final_reg ? sweep_close : sweep_last_iter;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -612,7 +612,7 @@ module srg_ldpc_sched #(
     wire [X_W-1:0] f1_x;
 
     assign f1_first_use = f1_layer0_reg | ~seen_reg[snap_col];
-    assign f1_x         = {{(X_W - K_W) {1'b0}}, f1_group_reg} + {{(X_W - SHIFT_W) {1'b0}}, snap_shift};
+    assign f1_x = {{(X_W - K_W) {1'b0}}, f1_group_reg} + {{(X_W - SHIFT_W) {1'b0}}, snap_shift};
 
     // Columns seen in earlier layers of the sweep; every entry of layer 0 is a
     // first use, so the set restarts there

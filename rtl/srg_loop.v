@@ -140,7 +140,7 @@ module srg_loop (
     genvar c;
     generate
         for (c = 0; c < CTXS; c = c + 1) begin : g_limits
-            wire [ SLOT_W-1:0] slot;
+            wire [SLOT_W-1:0] slot;
             wire [`SRG_DESC_W-1:0] desc;
 
             assign slot = ctx_slot_reg[c];

@@ -5,7 +5,7 @@
 module srg_xc_coder #(
     parameter [`SRG_XCODE_TABLE_W-1:0] LEVELS = `SRG_LAMBDA_E
 ) (
-    input  wire [ `SRG_LLR_W-1:0] value,
+    input  wire [  `SRG_LLR_W-1:0] value,
     output wire [`SRG_XCODE_W-1:0] code
 );
 
@@ -14,12 +14,12 @@ module srg_xc_coder #(
     localparam IDX_W = `SRG_XCODE_IDX_W;
     localparam STEPS = `SRG_XCODE_LEVELS - 1;
 
-    wire             negative;
-    wire [MAG_W-1:0] magnitude;
-    wire [STEPS-1:0] above;
-    reg  [IDX_W-1:0] index;
+    wire                negative;
+    wire    [MAG_W-1:0] magnitude;
+    wire    [STEPS-1:0] above;
+    reg     [IDX_W-1:0] index;
 
-    integer step;
+    integer             step;
 
     // Take the magnitude
     //
