@@ -26,11 +26,11 @@ LINT_DIR    := build/lint
 VL_WAIVERS  := rtl/lint/verilator.vlt
 SLANG_WAIVERS := rtl/lint/slang.f
 
-.PHONY: help check-tools lint lint-full lint-reduced sram test elab synth pnr mutants mutant-build
+.PHONY: help check-tools format lint lint-full lint-reduced sram test elab synth pnr mutants mutant-build
 
 help:
 	@echo "Targets:"
-	@echo "  lint      Verilator -Wall and slang on the full and reduced builds, and sram"
+	@echo "  lint      formatter check of the RTL, Verilator -Wall and slang on the full and reduced builds, and sram"
 	@echo "  sram      SRAM bits of the full size against the specification's limit,"
 	@echo "            or of the reduced build with SRAM_BUILD=reduced"
 	@echo "  test      run every test in TESTS, results in $(RESULTS_DIR)"
@@ -54,13 +54,26 @@ help:
 
 # Tool check for CI
 check-tools:
-	@for tool in $(SIM) $(VERILATOR) $(SLANG) $(SYNTH) verilator_coverage sby eqy yosys gcc python3; do \
+	@for tool in $(SIM) $(VERILATOR) $(SLANG) $(SYNTH) $(VERIBLE_FORMAT) verilator_coverage sby eqy yosys gcc python3; do \
 	    command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	    echo "found $$(command -v $$tool)"; \
 	done
 
 # Lint
-lint: lint-full lint-reduced sram
+lint: format lint-full lint-reduced sram
+
+# Check the RTL modules against the formatter. The include files are tables
+# of defines aligned by hand, which the formatter would unalign, so they are
+# left out.
+VERIBLE_FORMAT ?= verible-verilog-format
+FORMAT_FLAGS   := --indentation_spaces=4 --column_limit=100
+FORMAT_FILES   := $(wildcard rtl/*.v rtl/ram/*.v)
+
+format:
+	@echo "format: $(words $(FORMAT_FILES)) RTL files"
+	@$(VERIBLE_FORMAT) --verify --inplace $(FORMAT_FLAGS) $(FORMAT_FILES) || \
+	    { echo "format: FAILED, run $(VERIBLE_FORMAT) --inplace $(FORMAT_FLAGS) on the files above"; exit 1; }
+	@echo "format: clean"
 
 lint-full lint-reduced: lint-%:
 	@mkdir -p $(LINT_DIR)

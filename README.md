@@ -89,7 +89,7 @@ results and each leaves cores free while its longest job runs alone.
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both builds, waivers in `rtl/lint/` with reasons, then `make sram` |
+| `make lint` | The formatter's check of the RTL modules (`make format`), Verilator `-Wall` and slang on both builds, waivers in `rtl/lint/` with reasons, then `make sram` |
 | `make sram` | SRAM bits of every RAM wrapper in the elaborated full size, one line a memory, against the specification's limit, or of the reduced build with `SRAM_BUILD=reduced` |
 | `make test` | Every unit and top-level test, closing with `N passed, N failed` |
 | `make elab` | Synthesis lint with chip rules: no latch, loop, undriven or multiply driven net |
