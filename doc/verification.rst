@@ -1319,7 +1319,11 @@ row's file placed ahead of the set-up of its unit, ``srg_llr.eqy`` or
 ``srg_cancel.eqy`` in the same folder. Each set-up reads the unit with
 ``srg_defs.vh`` and every module it instantiates (``srg_llr_ext``,
 ``srg_xc_coder`` and ``srg_xc_expander`` for ``srg_llr``), flattens it and
-compares all of its outputs, on the full build. The runner refuses to run a
+compares all of its outputs. ``srg_cancel`` is proved on the full build and
+``srg_llr`` on the reduced build (16 states), because its full-size proof
+took 110 s on an idle machine and 187 to 214 s under the load of CI, close to
+the limit of a step. The faulted lines of m020 and m027 are the same text in
+both builds. The runner refuses to run a
 proof unless the row's line in the gold and gate copies holds its old and
 new text, and both scripts read the row's file with the row's unit as top.
 A proof that fails, gives no answer or runs past ``MUTANT_WALL`` leaves the
@@ -1339,7 +1343,8 @@ next stage, which can then see level 1, and the proof fails.
 The proof set-up was checked against faults that the tests kill. With a
 claim file added in a scratch copy of the folder, eqy reported m039 and m056
 (``srg_cancel``) and m070 (``srg_llr``) as not equivalent, and m038 as well
-when its own rules were taken out.
+when its own rules were taken out. The reduced-size set-up of ``srg_llr``
+also reported m070 as not equivalent, in 25 s.
 
 The runner takes as many jobs as the machine has cores. You can set
 ``MUTANT_JOBS`` to run fewer, ``MUTANT_ROWS`` to run only the rows it names
@@ -1349,13 +1354,12 @@ with a one-minute load average of 22 to 39 (31 on average), ``make mutants``
 took 486 s for the 83 rows, including the build and test of the unchanged
 tree, which runs one step at a time before the rows. The figures above come
 from that run. No row ended in a time-out or a build error. That run still
-proved the equivalent rows on hand copies of their lines. The six rows were
-proved again on their whole units with ``make mutants MUTANT_ROWS="m020 m027
-m038 m057 m061 m069" MUTANT_JOBS=2`` on a shared 8-core machine at a load
-average of about 3. Each proof of ``srg_llr`` took 110 s and each proof of
-``srg_cancel`` 24 to 29 s, about 330 s in all, and the six rows took 205 s,
-the build and test of the unchanged tree included. A full run of
-``make mutants`` has not been timed with these proofs.
+proved the equivalent rows on hand copies of their lines. In the CI check of
+the whole-unit proofs (83 rows on 8 jobs in 316 s, load average about 8),
+each proof of ``srg_cancel`` took 60 to 63 s and each full-size proof of
+``srg_llr`` 187 to 214 s. With the reduced-size set-up,
+``make mutants MUTANT_ROWS="m020 m027" MUTANT_JOBS=2`` proved each row of
+``srg_llr`` in 25 to 26 s.
 
 Coverage
 --------

@@ -424,7 +424,7 @@ Other open items:
 | Estimator in the flow proof | The flow proof replaces `srg_pilot` with a stand-in that keeps its timing (`est_valid` two cycles after `pilot_last`, dropped by an abort), and leaves the taps free. `srg_est_chk` asserts that timing in every simulation. |
 | Equivalence of `srg_cancel` alone | The unit-by-unit check of the layout gave no answer for `srg_cancel` in 2,220 s. The whole synthesized netlist, `srg_cancel` included, is proved equal to the RTL with the synthesis stage files as hints (`syn/README.rst`). |
 | Mutant waiver | The one waived row (m019) is argued equivalent at the ports in its reason, without a proof. |
-| Time of the mutant proofs | The six equivalent rows are proved on their whole unit, the original against the faulted copy. Each proof of `srg_llr` took 110 s, within the runner's limit of 300 s a step, and each proof of `srg_cancel` 24 to 29 s, about 330 s in all (`make mutants` with the six rows in `MUTANT_ROWS` and `MUTANT_JOBS=2`). `make mutants` on all 83 rows has not been timed with these proofs (`doc/verification.rst`, section Equivalence proofs). |
+| Size of the mutant proofs | The equivalent rows of `srg_llr` (m020, m027) are proved on the reduced build, 16 states, because the full-size proof took 187 to 214 s under the load of CI against the runner's limit of 300 s a step. The faulted lines are the same in both builds, but the full-size unit is not proved (`doc/verification.rst`, section Equivalence proofs). |
 | Area | Arrays of 4,096 bits or less stay in flip-flops by the wrapper rule, about 25,000 registers of them in the interleaver of the reduced build. The four branch-metric pipelines are about 40% of the cells. |
 | Exchange macros | A sub-bank word of 8 codes of 5 bits (40 bits) takes four `fakeregfile_128x64` macros a sub-bank, as the 48-bit word of release 1.2 did, so the codes save 32,768 SRAM bits but no macro area. Words of 32 bits or less would pack two to a macro word and save 16 of the 32 exchange macros (about 4,400 um2), but a 3-bit index cost about 0.06 to 0.07 dB on `r05_8192` in short runs, which leaves no room under the specification's 0.2 dB limit (`dv/accuracy/results.rst`, Choice of the exchange tables). |
 | SRAM count | `make sram` checks the bits of the arrays, 1,439,424, against the specification's limit read as 1,500,000 bits. The macros that hold them have 1,560,576 bits, because a tiling leaves words and columns unused (24 bits of every macro word of an exchange sub-bank), above that reading and below 1,572,864 (1.5 x 2^20), so the block would not meet the decimal reading if macro bits were counted. The array count includes the 512 last-use flags, which stay in flip-flops. |
