@@ -431,6 +431,9 @@ Other open items:
 | Hold margin of the reduced layout | Hold is met at BC by 4.3 ps (7.0 ps in release 1.2), at the write data of an alpha window macro, which asks for 50 ps of hold (`make pnr-layout`). |
 | Deliberate test bugs of the exchange codes | Of the 19 rows drawn on the lines of the codes (m065 to m083), only m065 is control, because the release changed two control lines and both already held rows. The sign of `srg_xc_coder` has only m054, since the draw did not reach its `negative` line, and output connections of plain names (`prior_i`, `code_i`) have no operator. Faults applied by hand to copies of the tree (every instance of one kind on the other table, the sign forced to 0, set on index 0 or taken from bit 4) each fail a unit test and the top-level exchange code tests (`doc/verification.rst`, section Mutants). A negative zero changes no output of the block, so at the top level only the checkers `srg_xcode_chk` and `srg_xcode_ref_chk` catch it. |
 | Exchange code tests in coverage | Five of the six top-level exchange code tests (`xcode_ties`, `xcode_windows`, `xcode_cancel`, `xcode_pilot`, `xcode_abort`) run only in the simulator, to keep the Verilator build of the testbench small, so `make coverage` does not count them. Every exchange code cover point is hit without them. |
+| Names of the exchange codes | `srg_xc_coder` and `srg_xc_expander` use the prefix of the exchange contexts (`SRG_XC_*`), and some signals that hold codes keep names that say LLR (`SRG_XC_LLRS`, `BANK_LLRS`, `m_ext`). Renaming the modules changes the names in the netlists after the layout, so it was left out of this release. |
+| Gate-level exchange tests | The exchange checkers are not bound to the netlist, so `make gls-xcode` compares only the output bits and status words with the model. |
+| Waits of the top-level tests | `apb_access` waits on the bus without a limit of its own and relies on the PREADY limit of the access before it. `pilot_abort` does not check an exact abort count. The drain limit (280,000 cycles) lies above the cycle limit of most tests, so their watchdog ends a stuck drain first, naming the wait. |
 
 ## Repository
 
