@@ -54,9 +54,8 @@ sim_elab = $(SIM) sim --lint-only $(call tool_files,$(1)) --top $(2) $(SIM_FLAGS
 # estimation tests and about 340,000 lines now (376,000 with coverage),
 # which took over 20 minutes to compile at the default -Os even at the
 # smaller size, and the runs are short. Tasks cannot be kept out of it,
-# because the simulator
-# refuses a task that is not inlined when it reads the testbench's own
-# variables.
+# because the simulator refuses a task that is not inlined when it reads the
+# testbench's own variables.
 VL_JOBS         ?= 2
 VL_OPT          ?= -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 VL_FLAGS        ?= --x-assign unique --x-initial unique -j $(VL_JOBS) $(VL_OPT)
