@@ -1142,6 +1142,11 @@ in an earlier run of the tree without tap estimation, and 275 s when that
 tree was run again beside this one, so only part of its rise comes from the
 preamble logic.
 
+In the run of ``.ci/run`` on the release 1.3 tree, where ``make formal``
+ran beside ``make coverage`` on a quiet 8-core machine, every task passed
+again. ``joint_cover_late`` took 407 s, ``ingress`` 169 s, the hazard task
+``owed`` 98 s, and every other task 1 to 77 s.
+
 The checker ``srg_flow_order_chk``, bound in the top-level
 testbench, holds the order, ownership and wait properties as concurrent SVA.
 Its wait bound takes the longest pass seen so far for ``P`` and sizes the
@@ -1388,33 +1393,34 @@ the one coroutine of the Verilator build and its compile time. Every
 exchange code cover point is hit without them, by ``xcode_saturated`` and
 the other top-level tests.
 
-The last run of ``make coverage`` on this tree gave the figures below.
+The figures below come from ``make coverage`` in a run of ``.ci/run`` on the
+release 1.3 tree, from a clean clone with the default ``COV_JOBS=5
+COV_TB_JOBS=2``, beside ``make formal`` on a quiet 8-core machine.
 
 ==========================  ===============================================
 Figure                      ``make coverage``
 ==========================  ===============================================
-Lines                       2,007 of 2,007 (100.0 %)
+Lines                       2,008 of 2,008 (100.0 %)
 Branches                    844 of 844 (100.0 %)
 Excluded                    98 lines and 30 branch points, in 9 entries
 Cover points                106 of 107 hit, ``cov_est_hold_fill`` listed as
                             a known issue
 Runs                        61 runs of 17 testbench builds, all passed
-Wall time                   2,652 s with ``COV_JOBS=2 COV_TB_JOBS=1``
+Wall time                   635 s
 ==========================  ===============================================
 
 The specification's threshold is 90 % of lines and of branches. Every one
-of the 66 exchange code points (``cov_xcode_*``) was hit. The wall time was
-measured on a shared 8-core machine with a load average of about 20 to 25,
-and not from an empty ``build/coverage``: eleven unit builds whose files had
-not changed were taken from an earlier run. The default
-``COV_JOBS=5 COV_TB_JOBS=2`` takes up to six cores and was not timed. The
-build of the top-level testbench (1,037 s on one core) is the longest step,
+of the 66 exchange code points (``cov_xcode_*``) was hit. The line count
+rose from 2,007 to 2,008 when the formatter laid out ``srg_ileave.v``
+again, which counts 135 lines where it counted 134. The build of the top-level testbench is the longest step,
 and every top-level run waits for it. Nearly all of it is the compile of the
 testbench's coroutine, which Verilator writes as one function in a file of
-about 376,000 lines, so more jobs do not shorten it. The unit runs are asked
+about 407,000 lines, so more jobs do not shorten it. The unit runs are asked
 for first, so they fill the other jobs while it builds, and the top-level
-runs then start with the highest watchdog limit first. The builds took
-2,041 s and the runs 2,989 s in all. ``build/coverage/cover_tests.txt``
+runs then start with the highest watchdog limit first. An earlier run with
+``COV_JOBS=2 COV_TB_JOBS=1`` on a machine with a load average of about 20 to
+25 took 2,652 s, of which 1,037 s went to the build of the top-level
+testbench on one core. ``build/coverage/cover_tests.txt``
 lists the tests that hit each cover point, with their counts.
 
 The exclusions fall into three kinds: constant functions that run only at

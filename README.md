@@ -138,7 +138,7 @@ target in the last column.
 | Loss of tap estimation against the profile's taps, bit-exact, `r05_8192`, `ftn050_m3`, same frames | | 0.314 dB (95% interval 0.289 to 0.346), 100 frame errors at every bracketing point | `make accuracy-estimate` |
 | Loss of the bit-exact model with a preamble of M = 2, against the floating-point model at M = 8, `r05_8192`, `ftn050_m3` | | 1.179 dB (95% interval 1.083 to 1.227), 100 frame errors at every bracketing point | `make accuracy-estimate` |
 | SRAM at N = 16,384 | at most 1.5 Mbit | 1,439,424 bits (release 1.2: 1,472,192) | `make sram` |
-| Line and branch coverage | at least 90% | 100% of 2,007 lines, 100% of 844 branches | `make coverage` |
+| Line and branch coverage | at least 90% | 100% of 2,008 lines, 100% of 844 branches | `make coverage` |
 | Cover points | every point of the test plan | 106 of 107, every one of the 66 exchange code points included; `cov_est_hold_fill` cannot be reached and is listed in `dv/known_issues.txt` | `make coverage` |
 | Deliberate test bugs (mutants) | 30 drawn, at most 2 waived, later draws only add | 83 rows: 76 killed, 6 proved equivalent, 1 waived | `make mutants` |
 | Proofs | decided, depth stated | all tasks pass (methods in the verification guide) | `make formal` |
