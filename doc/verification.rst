@@ -1364,7 +1364,8 @@ the whole-unit proofs (83 rows on 8 jobs in 316 s, load average about 8),
 each proof of ``srg_cancel`` took 60 to 63 s and each full-size proof of
 ``srg_llr`` 187 to 214 s. With the reduced-size set-up,
 ``make mutants MUTANT_ROWS="m020 m027" MUTANT_JOBS=2`` proved each row of
-``srg_llr`` in 25 to 26 s.
+``srg_llr`` in 25 to 26 s, and the next run of ``.ci/run``, on a quiet
+machine, took 179 s for the 83 rows on 8 jobs.
 
 Coverage
 --------
