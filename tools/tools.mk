@@ -51,7 +51,7 @@ sim_elab = $(SIM) sim --lint-only $(call tool_files,$(1)) --top $(2) $(SIM_FLAGS
 # and branch coverage, written to BUILDDIR/coverage.dat.
 # The C++ is compiled without optimization. The top-level testbench puts
 # every test into one coroutine, of some 150,000 lines before the tap
-# estimation tests and about 340,000 lines now (376,000 with coverage),
+# estimation tests and about 367,000 lines now (407,000 with coverage),
 # which took over 20 minutes to compile at the default -Os even at the
 # smaller size, and the runs are short. Tasks cannot be kept out of it,
 # because the simulator refuses a task that is not inlined when it reads the
