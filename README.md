@@ -85,7 +85,9 @@ make lint test elab mutants && make -j2 coverage formal
 ```
 
 Coverage and the proofs run side by side, because neither needs the other's
-results and each leaves cores free while its longest job runs alone.
+results and each leaves cores free while its longest job runs alone. From a
+clean clone on a quiet 8-core machine, `.ci/run` took 1,598 s with this
+release.
 
 | Target | What it does |
 |---|---|
