@@ -331,20 +331,12 @@
 
   // Wait until three equalizer passes follow a pass count and a frame is admitted
   //
-  // With drained set, the samples sent so far must also be taken. A wait that
-  // passes XC_WAIT_CYCLES ends the test with what it was still waiting for.
+  // With drained set, the samples sent so far must also be taken.
   task automatic xc_wait_passes(string what, int passes, srg_frame frame, bit drained);
-    longint start;
-    start = cycle;
-    while (eq_passes < passes + 3 || frame.admit_cycle < 0 || (drained && sym_q.size() != 0)) begin
-      if (cycle - start >= XC_WAIT_CYCLES) begin
-        sb.fail($sformatf("%s: after %0d cycles, %0d of 3 equalizer passes, %s %s, %0d samples queued", what,
-                          XC_WAIT_CYCLES, eq_passes - passes, frame.name,
-                          frame.admit_cycle < 0 ? "not admitted" : "admitted", sym_q.size()));
-        finish_test();
-      end
-      @(posedge clk);
-    end
+    `TB_WAIT_UNTIL(eq_passes >= passes + 3 && frame.admit_cycle >= 0 && !(drained && sym_q.size() != 0),
+                   XC_WAIT_CYCLES, what,
+                   $sformatf("%0d of 3 equalizer passes, %s %s, %0d samples queued", eq_passes - passes, frame.name,
+                             frame.admit_cycle < 0 ? "not admitted" : "admitted", sym_q.size()))
   endtask
 
   // Abort with frames in both contexts, then decode new frames in them
