@@ -86,8 +86,8 @@ make lint test elab mutants && make -j2 coverage formal
 
 Coverage and the proofs run side by side, because neither needs the other's
 results and each leaves cores free while its longest job runs alone. From a
-clean clone on a quiet 8-core machine, `.ci/run` took 1,598 s with this
-release.
+clean clone on a quiet 8-core machine, three runs of `.ci/run` on this
+release took 1,598, 1,652 and 1,879 s (see Known issues).
 
 | Target | What it does |
 |---|---|
@@ -436,6 +436,7 @@ Other open items:
 | Names of the exchange codes | `srg_xc_coder` and `srg_xc_expander` use the prefix of the exchange contexts (`SRG_XC_*`), and some signals that hold codes keep names that say LLR (`SRG_XC_LLRS`, `BANK_LLRS`, `m_ext`). Renaming the modules changes the names in the netlists after the layout, so it was left out of this release. |
 | Gate-level exchange tests | The exchange checkers are not bound to the netlist, so `make gls-xcode` compares only the output bits and status words with the model. |
 | Waits of the top-level tests | `apb_access` waits on the bus without a limit of its own and relies on the PREADY limit of the access before it. `pilot_abort` does not check an exact abort count. The drain limit (280,000 cycles) lies above the cycle limit of most tests, so their watchdog ends a stuck drain first, naming the wait. |
+| Time of CI | Three runs of `.ci/run` on this release, from clean clones on the same quiet 8-core machine, took 1,598, 1,652 and 1,879 s, so the half hour that CI aims at is not always kept. The longest steps are the two Verilator builds of the top-level testbench, one for the `-vl` tests of `make test` and one for `make coverage`, because every test is compiled into one coroutine (about 367,000 and 407,000 lines). The `-vl` tests of `make test` run five tests, so a build with only those tests compiled in would shorten `make test` the most. It was not done in this release. |
 
 ## Repository
 
