@@ -46,6 +46,18 @@
 `define SRG_SAMPLE_MIN       (-128)
 `define SRG_SAMPLE_MAX       127
 
+// 8PSK: rotated taps, soft symbol constants, modulation codes
+`define SRG_MOD_QPSK         1'b0
+`define SRG_MOD_8PSK         1'b1
+`define SRG_ROT_TAP_W        9
+`define SRG_ROT_FRAC         8
+`define SRG_ROT_COS          237
+`define SRG_ROT_SIN          98
+`define SRG_PSK8_SOFT_FRAC   7
+`define SRG_PSK8_SOFT_C      118
+`define SRG_PSK8_SOFT_D      49
+`define SRG_PSK8_CANCEL_TAPS 5
+
 // Pilot preamble and tap estimation
 `define SRG_PILOT_PREFIX     8
 `define SRG_PILOT_PERIOD     16
@@ -206,6 +218,7 @@
 // ISI_EST register fields (PERIODS at [5:4] on the bus, [3:2] in the packed control)
 `define SRG_ISI_EST_MODE     1:0
 `define SRG_ISI_EST_PERIODS  5:4
+`define SRG_ISI_EST_MOD      8
 
 // EST_INFO register fields
 `define SRG_EST_INFO_TAG     15:0

@@ -35,6 +35,14 @@
 `define SRG_EQ_GAMMA_W (`SRG_BRANCHES * `SRG_BM_W)
 `define SRG_EQ_ADDR_W (`SRG_WIN_LOG2)
 
+// 8PSK steps: three exchange codes a symbol, two cycles a step
+`define SRG_EQ_EXT_W (3 * `SRG_XCODE_W)
+`define SRG_PSK8_MEM (`SRG_ISI_MEM - 1)
+`define SRG_PSK8_STATES (1 << (3 * `SRG_PSK8_MEM))
+`define SRG_PSK8_HALF_TURN ((`SRG_PSK8_MEM == 2) ? 36 : 4)
+`define SRG_PSK8_CLASSES (1 << (3 * `SRG_PSK8_MEM))
+`define SRG_PSK8_PERIOD (2 * (`SRG_WIN + `SRG_WARMUP))
+
 // Cancellation context of a step: a-priori code pairs of symbols n-L-1 to n-L-4
 `define SRG_EQ_CONTEXT_W (`SRG_EXTRA_TAPS * `SRG_EQ_PRIOR_W)
 `define SRG_EQ_LOWER (`SRG_ISI_MEM + `SRG_EXTRA_TAPS)
