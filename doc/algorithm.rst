@@ -12,16 +12,26 @@ so they round toward minus infinity. ``clamp(x, lo, hi)`` limits ``x`` to the
 closed range. The block is built in two sizes, which differ only in the ISI
 memory ``L`` and in limits.
 
-====================  =========  ============
-Build parameter       Full size  Reduced size
-====================  =========  ============
-ISI memory ``L``      3          2
-Taps                  4          3
-Trellis states        64         16
-Branches per step     256        64
-Decoder lanes         32         8
-Maximum ``N`` (bits)  16,384     2,048
-====================  =========  ============
+===============================  =========  ============
+Build parameter                  Full size  Reduced size
+===============================  =========  ============
+ISI memory ``L``                 3          2
+Taps                             4          3
+Trellis states                   64         16
+Branches per step                256        64
+8PSK trellis memory ``L8``       2          1
+8PSK trellis states              64         8
+8PSK branches per step           512        64
+8PSK cancelled taps              3 to 7     2 to 6
+Decoder lanes                    32         8
+Maximum ``N`` (bits)             16,384     2,048
+===============================  =========  ============
+
+Each ISI profile selects QPSK or 8PSK for its frames (``MODULATION``,
+:doc:`interface`). The sections before 8PSK define QPSK frames, and the
+decoder, the interleaver, the exchange codes and the outer loop serve both
+modulations. The last section, 8PSK, defines what differs for an 8PSK
+frame.
 
 Frame and bit order
 -------------------
@@ -198,8 +208,8 @@ Windows and engines
 
 A frame of ``S`` symbols has ``W = ceil(S/128)`` windows. Window ``w`` covers
 symbols ``128w`` up to ``min(128w + 128, S) - 1``. ``N`` is a multiple of
-32, so ``S`` is a multiple of 16 and the last window holds 16 to 128
-symbols in steps of 16.
+32, so in a QPSK frame ``S`` is a multiple of 16 and the last window holds
+16 to 128 symbols in steps of 16.
 
 Engine 0 takes windows ``0 .. W0-1`` with ``W0 = ceil(W/2)``, and engine 1
 takes the rest. A frame of one window uses engine 0 only.
@@ -440,8 +450,8 @@ The descriptor gives the maximum number of outer iterations ``O`` (1 to 8)
 and the LDPC iterations per outer pass ``I`` (1 to 4). For pass
 ``p = 1 .. O``:
 
-1. Equalizer pass with a-priori LLRs ``A`` (zero when ``p = 1``), giving
-   ``E``.
+1. Equalizer pass with a-priori LLRs ``A`` (zero when ``p = 1``, except
+   the pad bits of an 8PSK frame), giving ``E``.
 2. ``lambda_i = store_E(E_pi(i))``.
 3. Decoder pass: initial posterior, then up to ``I`` iterations, each
    followed by the stop check.
@@ -458,3 +468,269 @@ unsatisfied.
 The information bits of a decoded frame are the decisions of bits
 ``0 .. K-1``. They leave 32 to a word, bit ``r`` of word ``w`` being
 information bit ``32w + r``.
+
+8PSK
+----
+
+An 8PSK frame is equalized by a reduced-state trellis. The trellis models
+taps 0 to ``L-1`` with memory ``L8 = L - 1``, and tap ``L`` joins the four
+extra taps in the interference cancellation, so five taps (``L`` to
+``L+4``) are cancelled. The decoder, the interleaver, the exchange codes and
+the outer loop are those of the sections above, with three coded bits a
+symbol in place of two. Where this section does not say otherwise, a
+definition above holds unchanged.
+
+Points and labels
+~~~~~~~~~~~~~~~~~
+
+An 8PSK symbol is the angle index ``u = 0 .. 7``. Its point is::
+
+    x(u) = sqrt(2) * exp(j (pi/8 + u pi/4))
+
+so ``|x|^2 = 2`` as for the QPSK points, and taps, noise scale and sample
+ranges mean the same in both modulations. Every point is
+``(+-alpha8, +-beta8)`` or ``(+-beta8, +-alpha8)`` with
+``alpha8 = sqrt(2) cos(pi/8) = 1.30656`` and
+``beta8 = sqrt(2) sin(pi/8) = 0.541196`` (named so to keep them apart from
+the state metrics). Only the frame builder of the testbench uses ``x(u)``,
+``alpha8`` and ``beta8``, in floating point. The block uses the rotated taps
+and the soft symbol constants defined below.
+
+The three bits of a symbol are ``b0 = 1`` when ``I < 0``, ``b1 = 1`` when
+``Q < 0`` and ``b2 = 1`` when ``|I| < |Q|``. As in QPSK, a bit of value 0
+stands for +1 in the soft values. The label of ``u`` is
+``b0 + 2 b1 + 4 b2``:
+
+=====  ==========  =====================  ==============  =========
+``u``  Angle       Point ``(I, Q)``       ``b0 b1 b2``    Label
+=====  ==========  =====================  ==============  =========
+0      pi/8        (alpha8, beta8)        0 0 0           0
+1      3 pi/8      (beta8, alpha8)        0 0 1           4
+2      5 pi/8      (-beta8, alpha8)       1 0 1           5
+3      7 pi/8      (-alpha8, beta8)       1 0 0           1
+4      9 pi/8      (-alpha8, -beta8)      1 1 0           3
+5      11 pi/8     (-beta8, -alpha8)      1 1 1           7
+6      13 pi/8     (beta8, -alpha8)       0 1 1           6
+7      15 pi/8     (alpha8, -beta8)       0 1 0           2
+=====  ==========  =====================  ==============  =========
+
+The half-turn ``u + 4`` (mod 8) gives ``x(u + 4) = -x(u)``, flips ``b0``
+and ``b1`` and keeps ``b2``.
+
+Each point is a QPSK point turned by ``pi/8``::
+
+    x(u) = exp(-j pi/8) xq(u >> 1)   for even u
+    x(u) = exp(+j pi/8) xq(u >> 1)   for odd u
+    xq(m) = (1 + j) j^m
+
+``xq(m)`` is the QPSK point ``x`` of the QPSK index 0, 1, 3 and 2 for
+``m`` = 0, 1, 2 and 3, and ``xq(m + 2) = -xq(m)``.
+
+Frame and bit order
+~~~~~~~~~~~~~~~~~~~
+
+A frame of ``N`` coded bits carries ``S = ceil(N/3)`` symbols. The block
+computes it as::
+
+    S = ((N + 2) * 43691) >> 17
+
+which equals ``ceil(N/3)`` for every ``N`` that is a multiple of 32 up to
+16,384. Symbol ``n`` carries the transmitted bits ``3n`` as ``b0``,
+``3n+1`` as ``b1`` and ``3n+2`` as ``b2``. When ``N`` is not a multiple of
+3, the last symbol also carries pad bits at positions ``N`` (when
+``N mod 3 = 2``) or ``N`` and ``N+1`` (when ``N mod 3 = 1``), which are
+transmitted as 0.
+
+The extrinsic and a-priori LLRs of bits ``0 .. N-1`` keep their transmitted
+order in the exchange, so symbol ``n`` uses positions ``3n`` to ``3n+2``.
+The pad bits are never written. Their a-priori LLR is +31, the expansion of
+the ``LAMBDA_D`` code of index 15 and sign bit 0, in every equalizer pass,
+the first included. They are the only bits of a first pass whose a-priori
+LLR is not zero.
+
+The channel model of Interference cancellation holds with the 8PSK points,
+taps 0 to ``L`` and the extra taps ``g_j`` (tap ``L+1+j``)::
+
+    2 y_n = sum_{k=0..L+4} h_k x_{n-k} + noise,   h_{L+1+j} = g_j
+
+Rotated taps
+~~~~~~~~~~~~
+
+The correlation terms and the energy table use taps 0 to ``L8`` of the
+frame, each turned by ``-pi/8`` (for even symbols) and by ``+pi/8`` (for
+odd symbols) and rounded to 9-bit signed integers, halves up::
+
+    hEI_k = (hI_k * 237 + hQ_k * 98 + 128) >> 8
+    hEQ_k = (hQ_k * 237 - hI_k * 98 + 128) >> 8
+    hOI_k = (hI_k * 237 - hQ_k * 98 + 128) >> 8
+    hOQ_k = (hQ_k * 237 + hI_k * 98 + 128) >> 8
+
+237 and 98 are ``cos(pi/8)`` and ``sin(pi/8)`` in units of 1/256
+(``SRG_ROT_COS`` and ``SRG_ROT_SIN``). Every component lies in -167 to 167
+(tap 127 + 127j gives 166 + 69j as ``hE``). ``hr_k(u)`` is ``hE_k`` for
+even ``u`` and ``hO_k`` for odd ``u``. The rotated taps are computed each
+time a frame enters the equalizer, with the energy table.
+
+Branch metrics
+~~~~~~~~~~~~~~
+
+A branch at step ``n`` is indexed by ``b = sum_{k=0..L8} 8^k u_{n-k}``,
+with ``u_k(b) = (b >> 3k) & 7``. It leaves state ``b >> 3`` (the ``L8``
+symbols before ``n``) and enters state ``b mod 8^L8`` (the ``L8`` symbols
+up to ``n``). A state holds its newest symbol in the low three bits. At the
+full size a state is ``u_0 + 8 u_1`` and a branch ``u_0 + 8 u_1 + 64 u_2``.
+
+Per sample, the correlation term of tap ``k`` (0 to ``L8``) and symbol ``u``
+(0 to 7), with ``hr = hr_k(u)`` and ``xq = xq(u >> 1)``::
+
+    cI_k(u) = yI * hrI + yQ * hrQ
+    cQ_k(u) = yQ * hrI - yI * hrQ
+    t_k(u)  = (sigma * (cI_k(u) * xqI + cQ_k(u) * xqQ)) >> 10
+
+The sample energy ``v`` is as for QPSK, and ``y`` is the cancelled sample
+``y'`` of 8PSK cancellation below. There are 8 correlation terms a tap, 24
+at the full size and 16 at the reduced size. Because
+``xq((u + 4) >> 1) = -xq(u >> 1)``, ``t_k(u + 4)`` is the shift of the
+negated product. It is not ``-t_k(u)``, which differs from it by one
+whenever the product is not a multiple of 1024.
+
+The energy of a branch is read from a table of ``8^L8`` classes (64 at the
+full size and 8 at the reduced size). The class of branch ``b`` is formed
+from the differences ``d_i = (u_i(b) - u_0(b)) mod 8``, ``i = 1 .. L8``::
+
+    class(b) = d_1 + 8 d_2          (full size)
+    class(b) = d_1                  (reduced size)
+
+The entry of a class is computed from its canonical branch, whose symbols
+are ``0, d_1, .., d_L8``, with ``d_0 = 0``::
+
+    SI = sum_{i=0..L8} ( hrI_i(d_i) * xqI(d_i >> 1) - hrQ_i(d_i) * xqQ(d_i >> 1) )
+    SQ = sum_{i=0..L8} ( hrI_i(d_i) * xqQ(d_i >> 1) + hrQ_i(d_i) * xqI(d_i >> 1) )
+    e(class) = (sigma * (SI^2 + SQ^2)) >> 12
+
+and ``e_b = e(class(b))`` for every branch. A turn of every symbol of a
+branch by an eighth keeps its class, but after rounding not always the sum
+of its own rotated taps, so the table entry and not the branch's own sum
+defines ``e_b``.
+
+The channel metric and the branch metric are::
+
+    m_b        = max(0, v - sum_{i=0..L8} t_i(u_i(b)) + e_b)
+    gamma_n(b) = min(511, m_b + 2 * (pen(b0, A_3n) + pen(b1, A_3n+1) + pen(b2, A_3n+2)))
+
+where ``b0``, ``b1`` and ``b2`` are the bits of ``u_0(b)`` and ``pen`` is
+the penalty of QPSK. ``A`` is the expansion of the code held at the start
+of the pass, +31 for a pad bit.
+
+Recursions
+~~~~~~~~~~
+
+The forward and backward recursions are::
+
+    alpha_n(s)     = min over b with (b mod 8^L8) = s of ( alpha_{n-1}(b >> 3) + gamma_n(b) )
+    beta_{n-1}(s') = min over b with (b >> 3) = s' of ( gamma_n(b) + beta_n(b mod 8^L8) )
+
+The windows, the engine split and the start values are those of QPSK, with
+``W = ceil(S/128)`` and ``W0 = ceil(W/2)``. Engine 1 starts with
+``alpha_{a-17}(s) = 0`` at ``a = 128 W0`` and runs forward over the warm-up
+symbols ``a-16`` to ``a-1``. The backward recursion of window ``[a, e)``
+starts at ``f = min(e + 16, S)`` with ``beta_{f-1}(s) = 0``.
+
+``S`` of an 8PSK frame need not be a multiple of 16, so the last window can
+hold fewer than 16 symbols (11 at ``N = 416`` and at ``N = 4,640``). The
+backward warm-up of the window before it then runs over the symbols that
+remain, ``e`` to ``S-1``, from equal metrics at the frame end, as the last
+window itself does. No sample at or after ``S``, and no exchange position
+at or after ``N`` other than the pads defined above, enters any value of
+the frame.
+
+LLR and extrinsic output
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+For symbol ``n`` and every branch ``b``::
+
+    Lambda_n(b) = alpha_{n-1}(b >> 3) + gamma_n(b) + beta_n(b mod 8^L8)
+
+with ``alpha_{-1} = 0``. For bit ``i`` of the label of ``u_0(b)``
+(``i`` = 0, 1, 2)::
+
+    L_i = min over b with bit i = 1 of Lambda_n(b)
+        - min over b with bit i = 0 of Lambda_n(b)
+    E_{3n+i} = clamp((L_i - 2 A_{3n+i}) >> 1, -31, 31)
+
+``E`` is coded with ``LAMBDA_E`` as for QPSK. Only the positions ``0 .. N-1``
+are written, and the values of pad positions are dropped.
+
+State metric width
+~~~~~~~~~~~~~~~~~~
+
+Every state reaches every other in ``L8`` steps, so the spread of the
+metrics of one step is at most ``L8 x 511`` (``2 x 511`` at the full size)
+and two candidates of one state differ by at most
+``3 x 511 = 1,533``, which is below ``2^11``. The 12-bit modulo metrics and
+the modulo compare of QPSK therefore hold in 8PSK, and the outputs above are
+exact.
+
+Two-cycle step
+~~~~~~~~~~~~~~
+
+The RTL takes an 8PSK step in two cycles. The first cycle takes the branches
+whose folded symbol (the oldest symbol forward, the newest backward) is 0 to
+3, and the second cycle their half-turns, which are all the other branches.
+A half-turned branch has the class of the branch it turns, correlation terms
+that are the shifts of the negated products, and the penalties of ``b0`` and
+``b1`` for the other bit value. Each state keeps the best of its first-cycle
+candidates and selects in the second cycle among those candidates and the
+new ones. The minimum does not depend on the order in which candidates are
+compared, so the metrics equal the one-step definitions above.
+
+In the LLR the backward stream's first cycle holds the symbols ``u_0`` = 0
+to 3 (``Q > 0``) and its second cycle the symbols 4 to 7. The RTL forms the
+minimum of ``Lambda_n`` over the branches of each symbol, four symbols a
+cycle, and each bit then takes the minimum of the four symbols on each side.
+Bit ``b1`` separates the two cycles exactly. These are the minima defined
+above, formed in another order.
+
+8PSK cancellation
+~~~~~~~~~~~~~~~~~
+
+The soft value ``xs`` of a bit is that of QPSK, ``+-T(LAMBDA_D[q])`` in
+sixteenths. The 8PSK soft symbol of symbol ``n``, from the soft values
+``xs0``, ``xs1`` and ``xs2`` of bits ``3n`` to ``3n+2``, is formed from
+magnitudes and then signs::
+
+    mI = (|xs0| * (16 * 118 + 49 * xs2) + 1024) >> 11
+    mQ = (|xs1| * (16 * 118 - 49 * xs2) + 1024) >> 11
+    xsI_n = -mI when the sign bit of the code of bit 3n is 1, else mI
+    xsQ_n = -mQ when the sign bit of the code of bit 3n+1 is 1, else mQ
+
+``xs2`` is signed, and every value inside the shifts is positive. The
+constants are ``c = 118/128`` and ``d = 49/128``, ``cos(pi/8)`` and
+``sin(pi/8)`` rounded to the nearest 1/128 (``SRG_PSK8_SOFT_C`` and
+``SRG_PSK8_SOFT_D``), so ``mI`` is the sixteenths of
+``|T0| (c + d T2)``. ``xsI`` and ``xsQ`` lie in -21 to 21. A symbol before
+the frame has a soft symbol of zero.
+
+Interference is cancelled over the five taps ``k = L .. L+4``, tap ``L``
+being the frame's tap ``h_L`` and taps ``L+1`` to ``L+4`` the extra taps
+``g_0`` to ``g_3``::
+
+    II_n = sum_{k=L..L+4} ( hI_k * xsI_{n-k} - hQ_k * xsQ_{n-k} )
+    IQ_n = sum_{k=L..L+4} ( hI_k * xsQ_{n-k} + hQ_k * xsI_{n-k} )
+    y'I_n = clamp(yI_n - ((II_n + 16) >> 5), -128, 127)
+    y'Q_n = clamp(yQ_n - ((IQ_n + 16) >> 5), -128, 127)
+
+``|II_n|`` and ``|IQ_n|`` are at most 26,880, so they fit the 16 bits of
+QPSK cancellation. No sample of the frame uses the
+soft symbol of the last symbol, so the pad bits never enter the
+cancellation. On a first pass every other ``A`` is zero, so ``y' = y`` and
+tap ``L`` acts as noise on that pass.
+
+Tap estimation in 8PSK
+~~~~~~~~~~~~~~~~~~~~~~
+
+The pilot preamble of an 8PSK frame is a QPSK preamble, defined and
+estimated as in Tap estimation, and the modes keep their meaning on the
+taps. In modes 2 and 3 the estimated taps 0 to ``L`` replace the frame's
+taps 0 to ``L``, so they set both the trellis taps (0 to ``L-1``) and the
+cancelled tap ``L``.
