@@ -1,8 +1,8 @@
 Interface
 =========
 
-Srirangam-FTN (``srg_top``) takes QPSK samples of faster-than-Nyquist frames
-and their descriptors, runs the iterative equalizer and LDPC decoder on each
+Srirangam-FTN (``srg_top``) takes QPSK or 8PSK samples of faster-than-Nyquist
+frames and their descriptors, runs the iterative equalizer and LDPC decoder on each
 frame, and returns the decoded information bits and one status word per
 frame. Software loads code and ISI profiles and controls the block over APB.
 The computation itself is defined in :doc:`algorithm`.
@@ -95,7 +95,9 @@ Samples are accepted only for a frame whose descriptor has been accepted, so
 Frame length and rejection
 --------------------------
 
-The code profile fixes the number of data samples at ``S = N/2``. A frame
+The code profile and the ISI profile fix the number of data samples, at
+``S = N/2`` when the ISI profile selects QPSK and at ``S = ceil(N/3)`` when
+it selects 8PSK (see 8PSK frames). A frame
 whose ISI profile has estimation on (``ISI_EST.ESTIMATE`` not 0 in the
 snapshot) also carries a preamble of ``P`` pilot samples ahead of its data
 (see Tap estimation), and its expected length is ``P + S``. Otherwise
@@ -182,8 +184,8 @@ Offset     Name                  Access  Description
 0x064+8q   ``ISI_TAPS_HI[q]``    RW      Taps 2 and 3 of ISI profile ``q``
 0x080+8q   ``ISI_EXTRA_LO[q]``   RW      Extra taps 0 and 1 of ISI profile ``q``
 0x084+8q   ``ISI_EXTRA_HI[q]``   RW      Extra taps 2 and 3 of ISI profile ``q``
-0x0A0+4q   ``ISI_EST[q]``        RW      [1:0] ``ESTIMATE``, [5:4] ``PERIODS``
-                                         of ISI profile ``q``
+0x0A0+4q   ``ISI_EST[q]``        RW      [1:0] ``ESTIMATE``, [5:4] ``PERIODS``,
+                                         [8] ``MODULATION`` of ISI profile ``q``
 0x0B0      ``PILOT_SEQ``         RW      Pilot sequence, 16 symbols
 0x0C0      ``EST_TAPS_LO``       RO      Estimated taps 0 and 1
 0x0C4      ``EST_TAPS_HI``       RO      Estimated taps 2 and 3
@@ -285,23 +287,27 @@ contents, the extra taps are reset to zero, so software that never writes
 them gets no cancellation. They follow the same valid-bit rule as the taps
 and are copied with them when a descriptor is accepted.
 
-``ISI_EST[q]`` turns tap estimation on for frames of profile ``q``. Its
-other bits are ignored on write and read as zero.
+``ISI_EST[q]`` turns tap estimation on for frames of profile ``q`` and
+selects their modulation. Its other bits are ignored on write and read as
+zero.
 
-=======  ============  ========================================================
-Bits     Field         Meaning
-=======  ============  ========================================================
-[1:0]    ``ESTIMATE``  0 no preamble, 1 preamble with the estimate published
-                       only, 2 taps 0 to ``L`` of the frame replaced by the
-                       estimate, 3 taps 0 to ``L+4`` replaced (taps and extra
-                       taps)
-[5:4]    ``PERIODS``   Pilot periods ``M`` of the preamble: 0 for 1, 1 for 2,
-                       2 for 4, 3 for 8
-=======  ============  ========================================================
+=======  ==============  ======================================================
+Bits     Field           Meaning
+=======  ==============  ======================================================
+[1:0]    ``ESTIMATE``    0 no preamble, 1 preamble with the estimate published
+                         only, 2 taps 0 to ``L`` of the frame replaced by the
+                         estimate, 3 taps 0 to ``L+4`` replaced (taps and
+                         extra taps)
+[5:4]    ``PERIODS``     Pilot periods ``M`` of the preamble: 0 for 1, 1 for
+                         2, 2 for 4, 3 for 8
+[8]      ``MODULATION``  0 QPSK, 1 8PSK (see 8PSK frames)
+=======  ==============  ======================================================
 
 ``ISI_EST`` is reset to zero, so software that never writes it sends no
-preamble. It follows the valid-bit rule of the taps and is copied with them
-when a descriptor is accepted.
+preamble and decodes QPSK. It follows the valid-bit rule of the taps, so a
+write while the profile's valid bit is set returns ``PSLVERR`` and changes
+no field, ``MODULATION`` included. It is copied with the taps when a
+descriptor is accepted, so a frame keeps the modulation of its snapshot.
 
 Profile validity
 ----------------
@@ -442,6 +448,40 @@ A preamble has no effect on the decoding of any other frame. The next
 frame's preamble may start in the cycle after the ``tlast`` of the frame
 before, with no idle cycle.
 
+8PSK frames
+-----------
+
+A frame whose ISI profile snapshot has ``MODULATION`` set is an 8PSK frame.
+Each of its data samples is one 8PSK symbol, in the format of the sample
+port, and carries three coded bits. The block equalizes it with a
+reduced-state trellis over taps 0 to ``L-1`` and cancels taps ``L`` to
+``L+4`` with soft symbols (:doc:`algorithm`, 8PSK). The descriptor, the code
+profiles, the decoder and the two outputs are the same in both modulations,
+so you can keep QPSK and 8PSK profiles resident and pick one for each frame
+with the descriptor's ``ISI`` field. A frame whose profile has
+``MODULATION`` 0 is decoded exactly as in release 1.3, bit for bit and with
+the same pass lengths.
+
+Data sample ``n`` carries the coded bits ``3n``, ``3n+1`` and ``3n+2`` in
+transmitted order, mapped to a point by the label table of
+:doc:`algorithm`. An 8PSK frame has ``S = ceil(N/3)`` data samples, for
+example 3,414 at ``N = 10,240``. When ``N`` is not a multiple of 3, the
+last sample also carries one pad bit (``N mod 3 = 2``) or two
+(``N mod 3 = 1``) after bit ``N-1``. You must send the pad bits as 0,
+because the block decodes them as zeros of the greatest reliability.
+
+The length checks and results 3 and 4 (Frame length and rejection) count
+the ``S`` data samples of 8PSK, plus the ``P`` pilot samples of a preamble.
+The ISI profile decides ``S``, so a frame rejected with result 2 has no
+expected length, as before.
+
+The pilot preamble is QPSK in both modulations. Its samples are the QPSK
+points of the ``PILOT_SEQ`` indices, ``P`` is unchanged, the estimate is
+computed and published as in Tap estimation, and ``ESTIMATE`` keeps its
+meaning on the tap fields. In an 8PSK frame, mode 2 therefore replaces the
+trellis taps 0 to ``L-1`` and the cancelled tap ``L``, and mode 3 replaces
+all of taps 0 to ``L+4``.
+
 Latency and throughput
 ----------------------
 
@@ -451,6 +491,14 @@ every 3.2 cycles on average, each equalizer pass and each decoder pass takes
 at most ``0.4 N`` cycles, and each status word leaves within ``4.8 N`` cycles
 of the frame's last sample.
 
+The 8PSK throughput case is the same code and iterations with an ISI
+profile that selects 8PSK. The block then keeps pace with a source that
+offers one sample every 6.4 cycles, three quarters of the coded bit rate
+of the QPSK case, and its input never falls more than 64 samples behind the
+source's schedule. Each equalizer pass takes at most ``0.45 N`` cycles, each
+decoder pass at most ``0.4 N`` cycles, and each status word leaves within
+``4.25 N`` cycles of the frame's last sample.
+
 In other settings the work of a frame can exceed ``4.8 N`` (at 8 by 4
 iterations, or for frames of a few windows where fixed pipeline delays
 dominate). There a status word leaves after the frame's own passes, the
@@ -459,4 +507,5 @@ loop. A pass that has started is never preempted, so before each of its own
 passes a frame can wait for one pass of the other frame, older or younger.
 These waits add up to at most ``2 (OUTER + 1)`` passes of the other frame.
 Before its first pass a frame can also wait for a context, which the frame
-ahead of it frees when it ends.
+ahead of it frees when it ends. The same holds for 8PSK frames outside their throughput
+case, with the 8PSK passes.

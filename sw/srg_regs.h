@@ -134,6 +134,12 @@
 #define SRG_ISI_EST_MODE_MASK     0x00000003u
 #define SRG_ISI_EST_PERIODS_SHIFT 4u
 #define SRG_ISI_EST_PERIODS_MASK  0x00000030u
+#define SRG_ISI_EST_MOD_SHIFT     8u
+#define SRG_ISI_EST_MOD_MASK      0x00000100u
+
+/* MODULATION codes */
+#define SRG_MOD_QPSK            0u
+#define SRG_MOD_8PSK            1u
 
 /* ESTIMATE modes */
 #define SRG_EST_OFF             0u
