@@ -517,7 +517,7 @@ stands for +1 in the soft values. The label of ``u`` is
 The half-turn ``u + 4`` (mod 8) gives ``x(u + 4) = -x(u)``, flips ``b0``
 and ``b1`` and keeps ``b2``.
 
-Each point is a QPSK point turned by ``pi/8``::
+Each point is a QPSK point turned by ``-pi/8`` or ``+pi/8``::
 
     x(u) = exp(-j pi/8) xq(u >> 1)   for even u
     x(u) = exp(+j pi/8) xq(u >> 1)   for odd u
@@ -609,7 +609,7 @@ are ``0, d_1, .., d_L8``, with ``d_0 = 0``::
     e(class) = (sigma * (SI^2 + SQ^2)) >> 12
 
 and ``e_b = e(class(b))`` for every branch. A turn of every symbol of a
-branch by an eighth keeps its class, but after rounding not always the sum
+branch by an eighth of a turn keeps its class, but after rounding not always the sum
 of its own rotated taps, so the table entry and not the branch's own sum
 defines ``e_b``.
 
@@ -665,9 +665,9 @@ State metric width
 ~~~~~~~~~~~~~~~~~~
 
 Every state reaches every other in ``L8`` steps, so the spread of the
-metrics of one step is at most ``L8 x 511`` (``2 x 511`` at the full size)
-and two candidates of one state differ by at most
-``3 x 511 = 1,533``, which is below ``2^11``. The 12-bit modulo metrics and
+metrics of one step is at most ``L8 x 511`` and two candidates of one state
+differ by at most ``(L8 + 1) x 511``, which is ``3 x 511 = 1,533`` at the
+full size and below ``2^11``. The 12-bit modulo metrics and
 the modulo compare of QPSK therefore hold in 8PSK, and the outputs above are
 exact.
 
@@ -704,11 +704,13 @@ magnitudes and then signs::
     xsI_n = -mI when the sign bit of the code of bit 3n is 1, else mI
     xsQ_n = -mQ when the sign bit of the code of bit 3n+1 is 1, else mQ
 
-``xs2`` is signed, and every value inside the shifts is positive. The
-constants are ``c = 118/128`` and ``d = 49/128``, ``cos(pi/8)`` and
-``sin(pi/8)`` rounded to the nearest 1/128 (``SRG_PSK8_SOFT_C`` and
-``SRG_PSK8_SOFT_D``), so ``mI`` is the sixteenths of
-``|T0| (c + d T2)``. ``xsI`` and ``xsQ`` lie in -21 to 21. A symbol before
+``xs2`` is signed, and every value inside the shifts is positive. A code of
+index 0 gives a magnitude of 0, so the sign rule is the same as taking the
+sign of ``xs0`` and ``xs1``. The constants are ``c = 118/128`` and
+``d = 49/128``, ``cos(pi/8)`` and ``sin(pi/8)`` rounded to the nearest
+1/128 (``SRG_PSK8_SOFT_C`` and ``SRG_PSK8_SOFT_D``), so ``mI`` is
+``16 |T0| (c + d T2)`` rounded, with ``Ti = xsi / 16``, and the soft symbol
+is the mean of the 8PSK point when the three bits are independent. ``xsI`` and ``xsQ`` lie in -21 to 21. A symbol before
 the frame has a soft symbol of zero.
 
 Interference is cancelled over the five taps ``k = L .. L+4``, tap ``L``
@@ -721,8 +723,8 @@ being the frame's tap ``h_L`` and taps ``L+1`` to ``L+4`` the extra taps
     y'Q_n = clamp(yQ_n - ((IQ_n + 16) >> 5), -128, 127)
 
 ``|II_n|`` and ``|IQ_n|`` are at most 26,880, so they fit the 16 bits of
-QPSK cancellation. No sample of the frame uses the
-soft symbol of the last symbol, so the pad bits never enter the
+QPSK cancellation. No sample of the frame uses the soft symbol of the last
+symbol, so the pad bits never enter the
 cancellation. On a first pass every other ``A`` is zero, so ``y' = y`` and
 tap ``L`` acts as noise on that pass.
 
