@@ -710,7 +710,8 @@ sign of ``xs0`` and ``xs1``. The constants are ``c = 118/128`` and
 ``d = 49/128``, ``cos(pi/8)`` and ``sin(pi/8)`` rounded to the nearest
 1/128 (``SRG_PSK8_SOFT_C`` and ``SRG_PSK8_SOFT_D``), so ``mI`` is
 ``16 |T0| (c + d T2)`` rounded, with ``Ti = xsi / 16``, and the soft symbol
-is the mean of the 8PSK point when the three bits are independent. ``xsI`` and ``xsQ`` lie in -21 to 21. A symbol before
+is, up to rounding, the mean of the 8PSK point when the three bits are
+independent. ``xsI`` and ``xsQ`` lie in -21 to 21. A symbol before
 the frame has a soft symbol of zero.
 
 Interference is cancelled over the five taps ``k = L .. L+4``, tap ``L``

@@ -408,3 +408,111 @@ coder or expander adds a stage. With 5-bit codes the exchange contexts take
 163,840 bits, and the SRAM total falls from 1,472,192 to 1,439,424 bits. The
 exchange sub-banks keep their four macros each (:doc:`architecture`,
 Exchange codes), so the saving is in bits and in flip-flops.
+
+Review of the 8PSK reduced-state trellis
+----------------------------------------
+
+The 8PSK mode had a review of the same kind before its RTL was written,
+which saw the requirements and the whole plan and worked cases through the
+new section and the parts of the design that it touches. It found three
+high and two low faults, and each was fixed in the plan and in this
+specification. The review also recomputed and found sound that the
+half-turn fold covers all 512 branches of a step, because ``x(u + 4)`` is
+``-x(u)``, keeps the energy and flips only the two sign bits. It also
+found sound the Gray labels and the separable soft symbol, the 64 energy
+classes with four branch positions a cycle each, the 12-bit modulo metrics
+(candidates differ by at most 1,533), the 288-cycle window and the pass of
+about 4,410 cycles at ``N = 10,240``, the word-aligned windows and engine
+split, the copy of 48 codes and the hand-off of 21, the pad bits outside
+every written word, and the 3,072 bits of partial registers. It read the
+``0.4 N`` pass limit of the requirements as that of the QPSK throughput
+case, because no split of 27 windows brings an 8PSK pass at
+``N = 10,240`` under 4,096 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Checked by
+   * - E1
+     - ``N = 4,640`` (``Z = 160``) gives ``S = 1,547`` and 13 windows, the
+       last of 11 symbols. Engine 1's backward warm-up of window 11 runs
+       over symbols 1,536 to 1,551 and reads stale samples and the previous
+       frame's codes at positions 4,641 to 4,655, so the RTL cannot match
+       the model. ``N = 416`` (``S = 139``) does the same in engine 0's
+       warm-up and in the boundary copy. At ``N = 10,240``,
+       ``S = 3,414 = 213 x 16 + 6``, and an intake that writes a slot word
+       every 16 samples never writes the last 6.
+     - high
+     - The warm-up before a short last window runs over the symbols that
+       remain, from equal metrics at the frame end (:doc:`algorithm`, 8PSK,
+       Recursions), and the model does the same. The boundary copy takes
+       only symbols that exist, and intake writes the partial last slot
+       word at ``tlast``.
+     - ``test-tb-psk8_shapes``: 8PSK frames at ``N = 416`` and
+       ``N = 4,640``, and frames that leave 6 and 11 samples in the last
+       slot word (the only partial counts that occur), bit-exact with the
+       model on both builds
+   * - E2
+     - A frame every ``T = 2 N`` cycles (6 cycles a symbol). Frame C fills
+       while the equalizer is idle and frame B is in its second decoder
+       pass, so C takes the equalizer and B loses a turn. B's status then
+       leaves about ``4.13 N`` after its last sample, past the ``2 T =
+       4.0 N`` at which frame B+3 needs B's slot, and the input stalls
+       about once in 80 frames.
+     - high
+     - The 8PSK throughput case has a source of one sample every 6.4
+       cycles (``T`` about ``2.13 N``) and a status limit of ``4.25 N``
+       (:doc:`interface`, Latency and throughput).
+     - ``test-tb-psk8_throughput``, long enough or with offset arrivals to
+       reach the lost-turn phase, failing when the input falls more than 64
+       samples behind the source's schedule, and measuring every pass and
+       every status latency
+   * - E3
+     - Tap 0 of 110 + 110j turned by ``pi/8`` is 143.7 + 59.5j, outside
+       the 8-bit tap operand of the correlation multipliers, so half of
+       the 8PSK correlation terms wrap or saturate. Negating the sample for
+       the second cycle of a step fails at the rail -128.
+     - high
+     - Rotated taps of 9 bits are computed at the pass start with the
+       rounding of :doc:`algorithm` (8PSK, Rotated taps). The tap inputs of
+       the multipliers widen to 9 bits, with QPSK taps sign-extended, and
+       the half-turn negates the products, never the sample.
+     - ``test-tb-psk8_rails``: 8PSK frames with taps near ``127 sqrt(2)``
+       in magnitude on both axes and samples at both rails at noise scale
+       255, bit-exact with the model. The fold and select unit tests
+       ``test-eq-psk8-full-sim`` and ``test-eq-psk8-reduced-sim``
+   * - E4
+     - The plan's section on compressed exchange storage still described
+       4-bit codes and 1,406,656 bits of SRAM, while release 1.3 built the
+       5-bit codes and 1,439,424 bits.
+     - low
+     - The plan records the built width. The code registers of the 8PSK
+       boundary copy and hand-off hold 5 bits a code.
+     - ``make sram`` (1,439,424 bits, unchanged by 8PSK)
+   * - E5
+     - The backward stream folds over the newest symbol, so the first cycle
+       of a step holds the symbols 0 to 3, all with ``Q > 0``. The plan's
+       eight symbol minima over 32 branch sums a cycle cannot be formed.
+     - low
+     - Four symbol minimum trees of 64 inputs a cycle, the halves of the
+       QPSK trees. The first cycle's minima are held and combined with the
+       second's, and each bit takes the minimum of four symbols on each
+       side (:doc:`algorithm`, 8PSK, Two-cycle step).
+     - The LLR tree checks of ``test-eq-psk8-full-sim`` and
+       ``test-eq-psk8-reduced-sim``, and every 8PSK top-level test
+       ``test-tb-psk8_*``, bit-exact with the model
+
+The budgets that the feature touches were recomputed. The 8PSK pass at
+``N = 10,240`` takes about 4,410 cycles (``0.43 N``), within the
+``0.45 N`` of the 8PSK throughput case, no array over 4,096 bits is added,
+and the SRAM total stays at 1,439,424 bits. The modulo proof
+``make formal-modulo`` is extended to the 8PSK mode and the five-way
+select. ``make accuracy-8psk`` measures the loss of the bit-exact model
+against the floating-point reduced-state model on ``t10240`` and
+``r05_8192``, and the cost of the state reduction against a full-state
+floating-point receiver on ``t10240``.
