@@ -552,3 +552,229 @@ wrapper has a simulation model.
 
 The memories and their sizes at the full size are tabulated in the README.
 
+
+8PSK
+----
+
+An 8PSK frame runs on the QPSK arrays. At the full size the 8PSK trellis has
+the 64 states of the QPSK trellis and 512 branches a step, which the arrays
+take in two cycles of 256 branches. The reduced build carries the 8PSK mode
+with 8 states and 32 branches a cycle on its 16-state arrays. A QPSK frame
+keeps its one-cycle step, its branch layout and its pass length bit for bit.
+The computation is defined in :doc:`algorithm` (8PSK).
+
+Units
+~~~~~
+
+==================  ============================================================
+Unit                Change for 8PSK
+==================  ============================================================
+``srg_regs``        Keeps ``MODULATION`` in bit 8 of each ``ISI_EST`` word,
+                    under the valid-bit rule of the other profile fields.
+``srg_ingress``     Copies ``MODULATION`` into the slot snapshot with the taps.
+                    Computes ``S`` at acceptance with a multiply by the
+                    constant 43,691 and a shift, counts the length checks
+                    against it, and writes the partial last slot word at
+                    ``tlast``.
+``srg_bmu``         Computes the rotated taps and the 8PSK energy table at the
+                    pass start. Each pipeline forms the 8PSK correlation terms
+                    with 9-bit tap inputs and the second cycle of a step with
+                    the products negated and the ``b0`` and ``b1`` penalties
+                    swapped.
+``srg_acs_fwd``,    Two-cycle step with a partial register and a five-way
+``srg_acs_bwd``     select in each state, and the predecessor or successor
+                    routing of the 8PSK layout. The alpha window RAM is
+                    written once a step.
+``srg_llr``         Four symbol minimum trees of 64 inputs a cycle, the minima
+                    of the first cycle held, three bit minima of four symbols
+                    each, and three extrinsic codes a step.
+``srg_bcjr_ctl``    Two cycles a step and a 288-cycle phase, three a-priori
+                    codes a step from two exchange words, the gather of three
+                    extrinsic codes a step, the boundary copy and hand-off
+                    counted in symbols, and the short last window.
+``srg_cancel``      Five cancelled taps (``L`` to ``L+4``), the 8PSK soft
+                    symbol from three codes, and a context of five symbols.
+==================  ============================================================
+
+``srg_loop``, ``srg_egress``, ``srg_ileave``, the decoder units and
+``srg_pilot`` do not change. The pilot preamble stays QPSK, so the estimator
+serves both modulations.
+
+Branch positions
+~~~~~~~~~~~~~~~~
+
+``srg_bmu`` gives each recursion 256 branch metrics a cycle at the full size
+and 64 at the reduced size, at positions ``p``. In QPSK ``p`` is the branch
+index. In 8PSK the first cycle of a step (``h = 0``) takes the branches whose
+folded symbol is 0 to 3 and the second (``h = 1``) their half-turns, in
+which every symbol is increased by 4. ``STATES`` is the QPSK state count
+(64 or 16), ``s`` an 8PSK state, ``j`` 0 to 3, and
+``H = SRG_PSK8_HALF_TURN`` (36 at the full size, 4 at the reduced size) the
+XOR that turns a state by a half-turn.
+
+==========  ===================  ===========================  ==============================
+Stream      Position             Cycle 0 holds                Cycle 1 holds
+==========  ===================  ===========================  ==============================
+Forward     ``s + STATES * j``   The branch into ``s`` whose  Its half-turn: into ``s ^ H``,
+                                 oldest symbol is ``j``       oldest symbol ``j + 4``
+Backward    ``4 s + j``          The branch that leaves       Its half-turn: leaves
+                                 ``s`` with newest symbol     ``s ^ H``, newest symbol
+                                 ``j``                        ``j + 4``
+==========  ===================  ===========================  ==============================
+
+At the reduced size positions with ``s`` of 8 to 15 are unused. A branch
+and its half-turn have the same energy class, so the energy input of a
+position does not change between the two cycles and ``srg_bmu`` needs no
+multiplexer between them. A position whose energy class differs between
+QPSK and 8PSK has a mode multiplexer on its energy input. The recursions do
+the routing. In cycle 1 forward state ``s`` takes its candidates from
+positions ``(s ^ H) + STATES * j``, with predecessors ``u_1 + 8 (j + 4)``
+(``j + 4`` at the reduced size), and backward state ``s`` takes them from
+positions ``4 (s ^ H) + j``. At the full size the cycle-0 forward position is
+the 8PSK branch index, and both recursions see the same set of positions for
+a state in QPSK and in 8PSK cycle 0, so only the predecessor or successor
+wiring depends on the mode.
+
+Two-cycle step
+~~~~~~~~~~~~~~
+
+A step's sample and a-priori codes stay in the branch-metric pipeline for
+both cycles. The second cycle uses the correlation products of the first
+negated before the shift, the penalties of ``b0`` and ``b1`` computed with
+the a-priori LLR negated, and the same energy entries. The sample is never
+negated, because -128 has no 8-bit negation. The sample stays for two
+cycles, so the multipliers of the correlation terms have time for both
+rotations of each tap.
+
+In cycle 0 each state selects the best of its four candidates with the
+six-compare select of QPSK and writes it to a 12-bit partial register. In
+cycle 1 it selects among its four new candidates and the partial, comparing
+every pair by the sign of the 12-bit difference (ten compares, one level),
+with a one-hot pick. On a tie the lowest candidate index wins, and the
+partial counts as the lowest index. The state metric registers change only
+at the end of cycle 1. The five candidates lie within ``3 x 511`` of each
+other, so the modulo compare holds (:doc:`algorithm`, 8PSK, State metric
+width), and ``make formal-modulo`` covers the 8PSK mode and the five-way
+select.
+
+The predecessor wiring gains a mode multiplexer inside the recursion loop.
+If that does not meet 320 MHz at the full size, the wiring is changed, for
+example by rotating the state registers by the half-turn in the second
+cycle, and never the clock.
+
+``srg_llr`` takes the backward stream's branch metrics, whose cycle 0 holds
+the newest symbols 0 to 3 (``Q > 0``) and cycle 1 the symbols 4 to 7. Its
+four symbol trees each take the 64 positions of one ``j`` (``p mod 4``),
+the halves of the QPSK bit trees. The four minima of cycle 0 are held, and
+at the end of cycle 1 each bit takes the minimum of four symbol minima on
+each side. Bit ``b1`` separates the cycles exactly. The old state of
+position ``4 s + j`` is ``s`` in both modes, but its new state is
+``j + 8 (s mod 8)`` in 8PSK at the full size, so the beta input of a
+position has a mode multiplexer. In cycle 1 the alpha and beta inputs of
+each position are those of the half-turned states.
+
+Stream schedule
+~~~~~~~~~~~~~~~
+
+A step takes two cycles, so a phase takes ``SRG_PSK8_PERIOD`` = 288 cycles
+(16 warm-up and 128 window steps) in nine groups of 32 cycles, and a slot
+word of 16 samples lasts a group. In each step a stream takes one sample and
+the three a-priori codes of its symbol.
+
+Codes stay in transmitted order, 32 a word, so a symbol can straddle two
+exchange words. A window of 128 symbols is 384 codes, exactly 12 words, so
+every window, the engine split and the short last window start on a word
+boundary, and no word is shared by two windows. Within a window the forward
+stream holds the word of its symbol's first code and the word above it, and
+the backward stream the word of its symbol's last code and the word below
+it. The two words hold the symbol's codes and, for the backward stream, the
+codes of its cancellation context (symbols ``n-L`` to ``n-L-4``), except at
+the lowest word of a window, where the hand-off entry stands in for the
+word below. The forward stream takes its context from the codes it has
+stepped through, as in QPSK. Each stream reads a
+new word at most once in ten steps.
+
+``srg_llr`` returns three extrinsic codes a step. The gather register of an
+engine writes a word once all its 32 codes are in, and a step that straddles
+two words completes one and starts the next. Only positions below ``N`` are
+written, and the pad positions are never read, because ``srg_bcjr_ctl``
+supplies the pad value of +31 itself. Windows are whole words, so a gather
+never spans two windows.
+
+The boundary copy at the engine split holds the 16 warm-up symbols of
+engine 0's last window, 48 codes over two words, and the cancellation
+hand-off holds ``L+4`` symbols, 21 codes at the full size and 18 at the
+reduced size. Both are counted in symbols and may straddle words, at 5 bits
+a code.
+
+When the last window holds fewer than 16 symbols, the backward warm-up of
+the window before it runs over the symbols from ``e`` to ``S-1`` only,
+starting from equal metrics, and the boundary copy takes only symbols that
+exist. The warm-up starts late, so the window's steps keep their cycles. No
+slot word or exchange word beyond the frame is read. ``S mod 16`` is 0, 6 or
+11 for every ``N`` the block takes, so the last slot word of an 8PSK frame
+holds 16, 6 or 11 samples.
+
+``srg_cancel`` cancels taps ``L`` to ``L+4`` with the frame's tap ``h_L``
+and the extra taps. Its context carries the three codes of each of symbols
+``n-L`` to ``n-L-4`` (75 bits). The codes map to soft levels as in QPSK, and
+the 8PSK soft symbol is formed from the three levels of a symbol. A step
+lasts two cycles, so the multipliers of the four QPSK taps can serve the
+five 8PSK taps. The exchange hazard rule and its checkers stand, counted in
+symbols.
+
+==============================  ==================  ===========  ===========
+Register of ``srg_bcjr_ctl``    Contents in 8PSK    Full size    Reduced
+==============================  ==================  ===========  ===========
+``prior_reg`` (each stream)     Two words           320 (160)    320 (160)
+``copy_reg``                    48 codes            240 (160)    240 (160)
+``gather_reg``                  32 codes            160 (160)    160 (160)
+``handoff_reg``                 4 entries of L+4    4 x 105      4 x 90
+                                symbols             (4 x 70)     (4 x 60)
+``history_reg`` (forward)       L+4 symbols         105 (70)     90 (60)
+``lower_reg`` (backward)        L+4 symbols         105 (70)     90 (60)
+``context_reg`` (backward)      5 symbols           75 (40)      75 (40)
+==============================  ==================  ===========  ===========
+
+The widths are in bits for each instance, with the QPSK width in
+parentheses. A register serves both modulations at the larger width.
+
+Budgets
+~~~~~~~
+
+A window takes 288 cycles. At ``N = 10,240`` an 8PSK frame has
+``S = 3,414`` symbols and 27 windows, 14 of them on engine 0, so a pass
+takes about ``15 x 288 + 90`` = 4,410 cycles, ``0.43 N``, against the
+``0.45 N`` of the 8PSK throughput case (:doc:`interface`). The 8PSK source
+offers one sample every 6.4 cycles, so a frame arrives every ``2.13 N``
+cycles, and with three slots a frame must release its slot within about
+``4.27 N`` of its last sample. When a newly filled frame takes the idle
+equalizer while the older frame is in its decoder pass, the older frame
+loses a turn. Its status then leaves after about eight equalizer passes, a
+middle and a final decoder pass and egress, about
+``8 x 4,410 + 2,900 + 3,651 + 512`` = 42,343 cycles (``4.14 N``), within
+the ``4.25 N`` of the interface. ``test-tb-psk8_throughput`` reaches that
+phase.
+
+Giving engine 1 the extra window when ``W`` is odd and the last window is
+partial would shorten the pass to about 4,330 cycles at ``N = 10,240``.
+That option is not taken, so the split is ``W0 = ceil(W/2)`` in both
+modulations.
+
+Area
+~~~~
+
+No array over 4,096 bits is added, and the SRAM total stays at 1,439,424
+bits (``make sram``). The alpha window RAM keeps 64 states of 12 bits a
+symbol. The main new cost is in the recursions: a 12-bit partial register
+and four comparators in each state of each of the four streams, 3,072
+flip-flops and 1,024 comparators at the full size, and the mode multiplexers
+of the predecessor and successor wiring. ``srg_bmu`` gains the rotated taps,
+the 9-bit tap inputs of its multipliers and the energy multiplexers of the
+positions whose class differs between the modes. ``srg_bcjr_ctl`` gains the
+register bits of the table above. The README gives the full-size area before
+and after the feature, by unit, from ``make synth``.
+
+At the reduced size the 8PSK mode has trellis memory 1, 8 states and 32
+branches a cycle, and cancels taps 2 to 6, so the layout, the equivalence
+check and the gate-level runs cover the new logic.
