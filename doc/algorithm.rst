@@ -492,8 +492,8 @@ ranges mean the same in both modulations. Every point is
 ``(+-alpha8, +-beta8)`` or ``(+-beta8, +-alpha8)`` with
 ``alpha8 = sqrt(2) cos(pi/8) = 1.30656`` and
 ``beta8 = sqrt(2) sin(pi/8) = 0.541196`` (named so to keep them apart from
-the state metrics). Only the frame builder of the testbench uses ``x(u)``,
-``alpha8`` and ``beta8``, in floating point. The block uses the rotated taps
+the state metrics). Only the frame builder of the reference model uses
+``x(u)``, ``alpha8`` and ``beta8``, in floating point. The block uses the rotated taps
 and the soft symbol constants defined below.
 
 The three bits of a symbol are ``b0 = 1`` when ``I < 0``, ``b1 = 1`` when
@@ -640,9 +640,10 @@ starts at ``f = min(e + 16, S)`` with ``beta_{f-1}(s) = 0``.
 hold fewer than 16 symbols (11 at ``N = 416`` and at ``N = 4,640``). The
 backward warm-up of the window before it then runs over the symbols that
 remain, ``e`` to ``S-1``, from equal metrics at the frame end, as the last
-window itself does. No sample at or after ``S``, and no exchange position
-at or after ``N`` other than the pads defined above, enters any value of
-the frame.
+window itself does. When that window is engine 0's last, its warm-up reads
+only the symbols of engine 1's window that exist. No sample at or after
+``S``, and no exchange position at or after ``N`` other than the pads
+defined above, enters any value of the frame.
 
 LLR and extrinsic output
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -667,7 +668,7 @@ State metric width
 Every state reaches every other in ``L8`` steps, so the spread of the
 metrics of one step is at most ``L8 x 511`` and two candidates of one state
 differ by at most ``(L8 + 1) x 511``, which is ``3 x 511 = 1,533`` at the
-full size and below ``2^11``. The 12-bit modulo metrics and
+full size and below ``2^11 = 2,048``. The 12-bit modulo metrics and
 the modulo compare of QPSK therefore hold in 8PSK, and the outputs above are
 exact.
 
@@ -680,8 +681,8 @@ whose folded symbol (the oldest symbol forward, the newest backward) is 0 to
 A half-turned branch has the class of the branch it turns, correlation terms
 that are the shifts of the negated products, and the penalties of ``b0`` and
 ``b1`` for the other bit value. Each state keeps the best of its first-cycle
-candidates and selects in the second cycle among those candidates and the
-new ones. The minimum does not depend on the order in which candidates are
+candidates and selects in the second cycle among that value and its four
+new candidates, a five-way select. The minimum does not depend on the order in which candidates are
 compared, so the metrics equal the one-step definitions above.
 
 In the LLR the backward stream's first cycle holds the symbols ``u_0`` = 0

@@ -560,7 +560,8 @@ An 8PSK frame runs on the QPSK arrays. At the full size the 8PSK trellis has
 the 64 states of the QPSK trellis and 512 branches a step, which the arrays
 take in two cycles of 256 branches. The reduced build carries the 8PSK mode
 with 8 states and 32 branches a cycle on its 16-state arrays. A QPSK frame
-keeps its one-cycle step, its branch layout and its pass length bit for bit.
+keeps its one-cycle step, its branch layout and its pass length, and its
+values are bit-exact with those of release 1.3.
 The computation is defined in :doc:`algorithm` (8PSK).
 
 Units

@@ -375,8 +375,8 @@ decoding work is unchanged.
 Preamble symbol ``i`` (``i = 0 .. P-1``) is symbol ``(i + 8) mod 16`` of the
 frame's pilot sequence, so the first 8 symbols repeat the end of the
 sequence as a cyclic prefix. ``PILOT_SEQ`` holds the 16 symbols, symbol
-``m`` in bits ``[2m+1:2m]`` as the symbol index ``u = b_I + 2 b_Q`` of
-:doc:`algorithm`. Its reset value, 0x78CCB400, is the 16-symbol Frank
+``m`` in bits ``[2m+1:2m]`` as the QPSK symbol index ``u = b_I + 2 b_Q``
+of :doc:`algorithm`, in both modulations. Its reset value, 0x78CCB400, is the 16-symbol Frank
 sequence ``(1 + j) j^(a b)`` for symbol ``4a + b``, whose periodic
 autocorrelation is zero at every nonzero shift. ``PILOT_SEQ`` can be written
 at any time, with no wait. It is copied into the slot when a descriptor is
@@ -491,8 +491,8 @@ every 3.2 cycles on average, each equalizer pass and each decoder pass takes
 at most ``0.4 N`` cycles, and each status word leaves within ``4.8 N`` cycles
 of the frame's last sample.
 
-The 8PSK throughput case is the same code and iterations with an ISI
-profile that selects 8PSK. The block then keeps pace with a source that
+The 8PSK throughput case is the same code, run at 4 outer by 2 inner
+iterations with no early stop, with an ISI profile that selects 8PSK. The block then keeps pace with a source that
 offers one sample every 6.4 cycles, three quarters of the coded bit rate
 of the QPSK case, and its input never falls more than 64 samples behind the
 source's schedule. Each equalizer pass takes at most ``0.45 N`` cycles, each
