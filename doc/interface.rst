@@ -2,8 +2,8 @@ Interface
 =========
 
 Srirangam-FTN (``srg_top``) takes QPSK or 8PSK samples of faster-than-Nyquist
-frames and their descriptors, runs the iterative equalizer and LDPC decoder on each
-frame, and returns the decoded information bits and one status word per
+frames and their descriptors, runs the iterative equalizer and LDPC decoder
+on each frame, and returns the decoded information bits and one status word per
 frame. Software loads code and ISI profiles and controls the block over APB.
 The computation itself is defined in :doc:`algorithm`.
 
@@ -376,8 +376,8 @@ Preamble symbol ``i`` (``i = 0 .. P-1``) is symbol ``(i + 8) mod 16`` of the
 frame's pilot sequence, so the first 8 symbols repeat the end of the
 sequence as a cyclic prefix. ``PILOT_SEQ`` holds the 16 symbols, symbol
 ``m`` in bits ``[2m+1:2m]`` as the QPSK symbol index ``u = b_I + 2 b_Q``
-of :doc:`algorithm`, in both modulations. Its reset value, 0x78CCB400, is the 16-symbol Frank
-sequence ``(1 + j) j^(a b)`` for symbol ``4a + b``, whose periodic
+of :doc:`algorithm`, in both modulations. Its reset value, 0x78CCB400, is
+the 16-symbol Frank sequence ``(1 + j) j^(a b)`` for symbol ``4a + b``, whose periodic
 autocorrelation is zero at every nonzero shift. ``PILOT_SEQ`` can be written
 at any time, with no wait. It is copied into the slot when a descriptor is
 accepted, so a write affects only frames accepted after the cycle in which
@@ -472,8 +472,8 @@ because the block decodes them as zeros of the greatest reliability.
 
 The length checks and results 3 and 4 (Frame length and rejection) count
 the ``S`` data samples of 8PSK, plus the ``P`` pilot samples of a preamble.
-The ISI profile decides ``S``, so a frame rejected with result 2 has no
-expected length, as before.
+Results 1 and 2 are decided at acceptance and drop every sample of the
+frame in both modulations.
 
 The pilot preamble is QPSK in both modulations. Its samples are the QPSK
 points of the ``PILOT_SEQ`` indices, ``P`` is unchanged, the estimate is
@@ -492,10 +492,10 @@ at most ``0.4 N`` cycles, and each status word leaves within ``4.8 N`` cycles
 of the frame's last sample.
 
 The 8PSK throughput case is the same code, run at 4 outer by 2 inner
-iterations with no early stop, with an ISI profile that selects 8PSK. The block then keeps pace with a source that
-offers one sample every 6.4 cycles, three quarters of the coded bit rate
-of the QPSK case, and its input never falls more than 64 samples behind the
-source's schedule. Each equalizer pass takes at most ``0.45 N`` cycles, each
+iterations with no early stop, with an ISI profile that selects 8PSK. The
+block then keeps pace with a source that offers one sample every 6.4
+cycles, three quarters of the coded bit rate of the QPSK case, and its input
+never falls more than 64 samples behind the source's schedule. Each equalizer pass takes at most ``0.45 N`` cycles, each
 decoder pass at most ``0.4 N`` cycles, and each status word leaves within
 ``4.25 N`` cycles of the frame's last sample.
 
