@@ -377,8 +377,8 @@ frame's pilot sequence, so the first 8 symbols repeat the end of the
 sequence as a cyclic prefix. ``PILOT_SEQ`` holds the 16 symbols, symbol
 ``m`` in bits ``[2m+1:2m]`` as the QPSK symbol index ``u = b_I + 2 b_Q``
 of :doc:`algorithm`, in both modulations. Its reset value, 0x78CCB400, is
-the 16-symbol Frank sequence ``(1 + j) j^(a b)`` for symbol ``4a + b``, whose periodic
-autocorrelation is zero at every nonzero shift. ``PILOT_SEQ`` can be written
+the 16-symbol Frank sequence ``(1 + j) j^(a b)`` for symbol ``4a + b``,
+whose periodic autocorrelation is zero at every nonzero shift. ``PILOT_SEQ`` can be written
 at any time, with no wait. It is copied into the slot when a descriptor is
 accepted, so a write affects only frames accepted after the cycle in which
 it completes. Any sequence is accepted. For a sequence whose periodic
