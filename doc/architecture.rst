@@ -655,8 +655,8 @@ with a one-hot pick. On a tie the lowest candidate index wins, and the
 partial counts as the lowest index. The state metric registers change only
 at the end of cycle 1. The five candidates lie within ``3 x 511`` of each
 other, so the modulo compare holds (:doc:`algorithm`, 8PSK, State metric
-width), and ``make formal-modulo`` covers the 8PSK mode and the five-way
-select.
+width), and ``make formal-modulo`` must cover the 8PSK mode and the
+five-way select.
 
 The predecessor wiring gains a mode multiplexer inside the recursion loop.
 If that does not meet 320 MHz at the full size, the wiring is changed, for
@@ -754,8 +754,8 @@ equalizer while the older frame is in its decoder pass, the older frame
 loses a turn. Its status then leaves after about eight equalizer passes, a
 middle and a final decoder pass and egress, about
 ``8 x 4,410 + 2,900 + 3,651 + 512`` = 42,343 cycles (``4.14 N``), within
-the ``4.25 N`` of the interface. ``test-tb-psk8_throughput`` reaches that
-phase.
+the ``4.25 N`` of the interface. ``test-tb-psk8_throughput`` must reach
+that phase.
 
 Giving engine 1 the extra window when ``W`` is odd and the last window is
 partial would shorten the pass to about 4,330 cycles at ``N = 10,240``.

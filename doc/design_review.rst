@@ -427,7 +427,9 @@ split, the copy of 48 codes and the hand-off of 21, the pad bits outside
 every written word, and the 3,072 bits of partial registers. It read the
 ``0.4 N`` pass limit of the requirements as that of the QPSK throughput
 case, because no split of 27 windows brings an 8PSK pass at
-``N = 10,240`` under 4,096 cycles.
+``N = 10,240`` under 4,096 cycles. The tests and runs in the last column
+are written with the 8PSK RTL, and each must pass before the feature is
+released.
 
 .. list-table::
    :header-rows: 1
@@ -511,7 +513,7 @@ The budgets that the feature touches were recomputed. The 8PSK pass at
 ``N = 10,240`` takes about 4,410 cycles (``0.43 N``), within the
 ``0.45 N`` of the 8PSK throughput case, no array over 4,096 bits is added,
 and the SRAM total stays at 1,439,424 bits. The modulo proof
-``make formal-modulo`` is extended to the 8PSK mode and the five-way
+``make formal-modulo`` must be extended to the 8PSK mode and the five-way
 select. ``make accuracy-8psk`` measures the loss of the bit-exact model
 against the floating-point reduced-state model on ``t10240`` and
 ``r05_8192``, and the cost of the state reduction against a full-state
