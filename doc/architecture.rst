@@ -630,7 +630,8 @@ multiplexer between them. A position whose energy class differs between
 QPSK and 8PSK has a mode multiplexer on its energy input. The recursions do
 the routing. In cycle 1 forward state ``s`` takes its candidates from
 positions ``(s ^ H) + STATES * j``, with predecessors ``u_1 + 8 (j + 4)``
-(``j + 4`` at the reduced size), and backward state ``s`` takes them from
+where ``u_1`` is the older symbol of ``s`` (``j + 4`` at the reduced
+size), and backward state ``s`` takes them from
 positions ``4 (s ^ H) + j``. At the full size the cycle-0 forward position is
 the 8PSK branch index, and both recursions see the same set of positions for
 a state in QPSK and in 8PSK cycle 0, so only the predecessor or successor
@@ -665,8 +666,9 @@ cycle, and never the clock.
 
 ``srg_llr`` takes the backward stream's branch metrics, whose cycle 0 holds
 the newest symbols 0 to 3 (``Q > 0``) and cycle 1 the symbols 4 to 7. Its
-four symbol trees each take the 64 positions of one ``j`` (``p mod 4``),
-the halves of the QPSK bit trees. The four minima of cycle 0 are held, and
+four symbol trees each take the positions of one ``j`` (``p mod 4``), 64
+at the full size and 8 at the reduced size, and are the halves of the QPSK
+bit trees. The four minima of cycle 0 are held, and
 at the end of cycle 1 each bit takes the minimum of four symbol minima on
 each side. Bit ``b1`` separates the cycles exactly. The old state of
 position ``4 s + j`` is ``s`` in both modes, but its new state is
