@@ -493,8 +493,8 @@ ranges mean the same in both modulations. Every point is
 ``alpha8 = sqrt(2) cos(pi/8) = 1.30656`` and
 ``beta8 = sqrt(2) sin(pi/8) = 0.541196`` (named so to keep them apart from
 the state metrics). Only the frame builder of the reference model uses
-``x(u)``, ``alpha8`` and ``beta8``, in floating point. The block uses the rotated taps
-and the soft symbol constants defined below.
+``x(u)``, ``alpha8`` and ``beta8``, in floating point. The block uses the
+rotated taps and the soft symbol constants defined below.
 
 The three bits of a symbol are ``b0 = 1`` when ``I < 0``, ``b1 = 1`` when
 ``Q < 0`` and ``b2 = 1`` when ``|I| < |Q|``. As in QPSK, a bit of value 0
