@@ -19,6 +19,10 @@ SPAN = 24
 TAP_SUM = 64
 EXTRA_TAPS = 4
 
+# 8PSK points sqrt(2) e^(j(pi/8 + k pi/4)), the same energy as the QPSK points
+PSK8_POINTS = np.sqrt(2) * np.exp(1j * (np.pi / 8 + np.arange(8) * np.pi / 4))
+PSK8_PEAK = 44
+
 
 # Root-raised-cosine pulse, unit energy, symbol period 1
 def rrc(beta, ov, span):
@@ -101,8 +105,15 @@ def values(v, fmt="%d"):
     return " ".join(fmt % x for x in v)
 
 
+# Largest noise-free sample component of 8PSK symbols through the taps
+def psk8_peak(hi, hq):
+    h = np.asarray(hi) + 1j * np.asarray(hq)
+    products = np.multiply.outer(h, PSK8_POINTS) / 2
+    return max(np.sum(np.abs(products.real).max(axis=1)), np.sum(np.abs(products.imag).max(axis=1)))
+
+
 # Write the two tap words, and the two extra tap words of a set that has them
-def write_isi(name, text, mem, taps, extra):
+def write_isi(name, text, mem, taps, extra, psk8=False):
     fi, qi, fq, qq, fxi, qxi, fxq, qxq = taps
     lo, hi = tap_words(qi, qq)
     path = os.path.join(HERE, name + ".isi")
@@ -125,6 +136,9 @@ def write_isi(name, text, mem, taps, extra):
     # Report the largest noise-free sample, which must stay well inside 8 bits
     peak = (np.sum(np.abs(qi) + np.abs(qq)) + np.sum(np.abs(qxi) + np.abs(qxq))) / 2
     assert peak <= 40, (name, peak)
+    if psk8:
+        peak = psk8_peak(np.concatenate([qi, qxi]), np.concatenate([qq, qxq]))
+        assert peak <= PSK8_PEAK, (name, peak)
     print("%-14s I %-18s Q %-18s extra I %-16s Q %-16s peak %4.1f  %s"
           % (name, qi, qq, qxi, qxq, peak, text))
 
@@ -172,6 +186,21 @@ def main():
         else:
             taps = quantize(hi, hq, extra, np.zeros(EXTRA_TAPS))
         write_isi(name, text, mem, taps, extra is not None)
+
+    # 8PSK sets: the QPSK pulse and packing, taps 0 to L+4 of the same response
+    f, _ = whitened_response(0.8)
+    total = np.sum(f ** 2)
+    for mem in (3, 2):
+        trellis = np.sum(f[:mem] ** 2) / total
+        cancelled = np.sum(f[mem:mem + 1 + EXTRA_TAPS] ** 2) / total
+        text = ("8PSK, RRC roll-off %.1f, tau 0.8, whitened matched filter, taps 0 to %d of the"
+                " 8PSK trellis keep %.1f %% of the response energy and cancelled taps %d to %d"
+                " hold %.2f %%" % (ROLLOFF, mem - 1, 100 * trellis, mem, mem + EXTRA_TAPS,
+                                   100 * cancelled))
+        h = np.zeros(4)
+        h[:mem + 1] = f[:mem + 1]
+        taps = quantize(h, np.zeros(4), f[mem + 1:mem + 1 + EXTRA_TAPS], np.zeros(EXTRA_TAPS))
+        write_isi("ftn080_psk8_m%d" % mem, text, mem, taps, True, psk8=True)
 
 
 if __name__ == "__main__":
