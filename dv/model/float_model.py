@@ -462,6 +462,229 @@ class Receiver:
         return bits, done, used_outer, used_inner
 
 
+# 8PSK symbol k lies at angle pi/8 + k pi/4. Its label bits are b0 (I < 0),
+# b1 (Q < 0) and b2 (|I| < |Q|), and bit value 0 sends +1 as in QPSK.
+PSK8_POINTS = np.sqrt(2) * np.exp(1j * (np.pi / 8 + np.arange(8) * np.pi / 4))
+PSK8_LABELS = np.array([0, 4, 5, 1, 3, 7, 6, 2])
+PSK8_SYMBOL = np.argsort(PSK8_LABELS)
+PSK8_BITS = (PSK8_LABELS[:, None] >> np.arange(3)[None, :]) & 1
+PSK8_COS = np.cos(np.pi / 8)
+PSK8_SIN = np.sin(np.pi / 8)
+
+# A pad bit is a known zero. Its a-priori LLR stands for the strongest zero
+# and stays finite so that no metric turns into inf - inf.
+PSK8_PAD_LLR = 1000.0
+
+
+def psk8_symbol_count(n):
+    return -(-n // 3)
+
+
+# Map coded bits in transmitted order to 8PSK points, pads sent as zeros
+def psk8_map(tx):
+    nf, n = tx.shape
+    s = psk8_symbol_count(n)
+    padded = np.zeros((nf, 3 * s), dtype=np.int64)
+    padded[:, :n] = tx
+    label = padded[:, 0::3] + 2 * padded[:, 1::3] + 4 * padded[:, 2::3]
+    return PSK8_POINTS[PSK8_SYMBOL[label]]
+
+
+# A-priori LLRs of the frame's bits, with the pads of the last symbol added
+def psk8_pad(apriori):
+    nf, n = apriori.shape
+    out = np.full((nf, 3 * psk8_symbol_count(n)), PSK8_PAD_LLR)
+    out[:, :n] = apriori
+    return out
+
+
+# Expected 8PSK symbol from the a-priori LLRs (nats) of its three bits
+def psk8_soft_symbols(apriori):
+    t = np.tanh(psk8_pad(apriori) / 2)
+    t0, t1, t2 = t[:, 0::3], t[:, 1::3], t[:, 2::3]
+    return t0 * (PSK8_COS + PSK8_SIN * t2) + 1j * t1 * (PSK8_COS - PSK8_SIN * t2)
+
+
+# Subtract taps first.. of the channel from the samples with soft symbols,
+# zero before the frame; taps of shape (count,), 2y = sum h_k x_(n-k)
+def psk8_cancel(y, taps, first, apriori):
+    xs = psk8_soft_symbols(apriori)
+    s = y.shape[1]
+    out = y.copy()
+    for j, h in enumerate(taps):
+        delay = first + j
+        if h != 0 and delay < s:
+            out[:, delay:] -= h * xs[:, :s - delay] / 2
+    return out
+
+
+# 8PSK branch outputs of taps 0 to memory. Branch b = u_0 + 8 u_1 + ..,
+# newest symbol in the low bits, and state u_0 + 8 u_1 + .. of the memory
+# newest symbols.
+class Psk8Trellis:
+    def __init__(self, taps, memory):
+        self.memory = memory
+        self.states = 8 ** memory
+        self.branches = 8 ** (memory + 1)
+        b = np.arange(self.branches)
+        u = [(b >> (3 * k)) & 7 for k in range(memory + 1)]
+        self.s_half = sum(PSK8_POINTS[u[k]] * taps[k] for k in range(memory + 1)) / 2
+        self.u0 = u[0]
+
+
+# Full-frame max-log BCJR over an 8PSK trellis, costs in nats, LLRs positive
+# for bit 0. apriori holds the N bits of each frame; pads are added here.
+#
+# Branch b is viewed as (oldest symbol, middle symbols, newest symbol), as in
+# equalize. Branch costs are formed a chunk of symbols at a time and formed
+# again on the way back, so memory grows with the states, not the branches.
+def psk8_equalize(trellis, y, var, apriori):
+    nf, s = y.shape
+    n = apriori.shape[1]
+    nst = trellis.states
+    mid = nst // 8
+    a = psk8_pad(apriori)
+    yr = np.ascontiguousarray(y.real.T)
+    yq = np.ascontiguousarray(y.imag.T)
+
+    # Penalty of each newest symbol, (s, 8, nf)
+    bits = PSK8_BITS[:, :, None, None]
+    ab = np.stack([a[:, 0::3].T, a[:, 1::3].T, a[:, 2::3].T])[None]
+    pen = np.where(bits == 1, np.maximum(0, ab), np.maximum(0, -ab)).sum(axis=1)
+    pen = pen.transpose(1, 0, 2)
+    sr = trellis.s_half.real[None, :, None]
+    sq = trellis.s_half.imag[None, :, None]
+    chunk = max(1, min(32, (1 << 22) // (trellis.branches * nf)))
+
+    def costs(lo, hi):
+        dr = yr[lo:hi, None, :] - sr
+        dq = yq[lo:hi, None, :] - sq
+        g = (dr * dr + dq * dq) / (2 * var)
+        g.reshape(hi - lo, nst, 8, nf)[...] += pen[lo:hi, None, :, :]
+        return g.reshape(hi - lo, 8, mid, 8, nf)
+
+    alpha = np.empty((s + 1, nst, nf))
+    alpha[0] = 0
+    for lo in range(0, s, chunk):
+        hi = min(lo + chunk, s)
+        g = costs(lo, hi)
+        for i in range(hi - lo):
+            t = alpha[lo + i].reshape(8, mid, 1, nf) + g[i]
+            m = t.min(axis=0).reshape(nst, nf)
+            np.subtract(m, m.min(axis=0), out=alpha[lo + i + 1])
+
+    beta = np.zeros((nst, nf))
+    llr = np.zeros((3 * s, nf))
+    for hi in range(s, 0, -chunk):
+        lo = max(0, hi - chunk)
+        g = costs(lo, hi)
+        for i in range(hi - lo - 1, -1, -1):
+            step = lo + i
+            t = g[i] + beta.reshape(1, mid, 8, nf)
+            best = (alpha[step].reshape(8, mid, 1, nf) + t).min(axis=(0, 1))
+            for bit in range(3):
+                one = PSK8_BITS[:, bit] == 1
+                llr[3 * step + bit] = best[one].min(axis=0) - best[~one].min(axis=0)
+            t = t.min(axis=2).reshape(nst, nf)
+            beta = t - t.min(axis=0)
+    return llr.T[:, :n] - apriori
+
+
+# 8PSK receiver of the same code and tap set. The trellis holds taps 0 to
+# memory and cancellation removes the rest of the set's taps 0 to mem+4:
+# memory mem-1 is the reduced-state trellis of the algorithm specification,
+# memory mem the full-state receiver.
+class Psk8Receiver(Receiver):
+    def __init__(self, code_name, isi_name, mem=3, memory=None, float_taps=True, scale=None):
+        super().__init__(code_name, isi_name, mem, float_taps, scale, True)
+        self.memory = mem - 1 if memory is None else memory
+        if not 1 <= self.memory <= mem:
+            raise ValueError("8PSK trellis memory %d with L %d" % (self.memory, mem))
+        taps = np.concatenate([self.taps, self.profile_extra])
+        self.channel_taps = taps
+        self.psk8_trellis = Psk8Trellis(taps[:self.memory + 1], self.memory)
+        self.psk8_cancelled = taps[self.memory + 1:]
+        self.symbols = psk8_symbol_count(self.code.n)
+
+    # Eb is Es / (3 R) with three coded bits a symbol
+    def variance(self, ebn0):
+        rate = self.code.k / self.code.n
+        energy = np.sum(np.abs(self.channel_taps) ** 2)
+        return energy / (12 * rate * 10 ** (ebn0 / 10))
+
+    def frames(self, rng, nf, var, pilots=None):
+        if pilots is not None:
+            raise ValueError("the 8PSK model has no preamble")
+        info = rng.integers(0, 2, size=(nf, self.code.k), dtype=np.uint8)
+        parity = (info.astype(np.float32) @ self.gen.T).astype(np.int64) & 1
+        cw = np.concatenate([info, parity.astype(np.uint8)], axis=1)
+        tx = np.empty_like(cw)
+        tx[:, self.perm] = cw
+        x = psk8_map(tx)
+        taps = self.channel_taps
+        before = PSK8_POINTS[rng.integers(0, 8, (nf, len(taps) - 1))]
+        return info, psk8_channel(taps, x, before) + np.sqrt(var) * (
+            rng.standard_normal(x.shape) + 1j * rng.standard_normal(x.shape))
+
+    # Outer loop as in Receiver.decode, with the 8PSK equalizer. The
+    # cancelled taps are removed from the second pass on, because on the
+    # first every soft symbol is zero.
+    def decode(self, y, var, outer, inner, taps=None):
+        if taps is not None:
+            raise ValueError("the 8PSK model takes the profile's taps")
+        nf = y.shape[0]
+        code = self.code
+        dec = Decoder(code)
+        apriori = np.zeros((nf, code.n))
+        done = np.zeros(nf, dtype=bool)
+        bits = np.zeros((nf, code.k), dtype=np.uint8)
+        used_outer = np.full(nf, outer)
+        used_inner = np.full(nf, inner)
+        active = np.arange(nf)
+        for p in range(1, outer + 1):
+            ya = y[active]
+            if p > 1:
+                ya = psk8_cancel(ya, self.psk8_cancelled, self.memory + 1, apriori[active])
+            ext = np.concatenate([psk8_equalize(self.psk8_trellis, ya[lo:lo + self.group],
+                                                var, apriori[active][lo:lo + self.group])
+                                  for lo in range(0, len(active), self.group)])
+            lam = ext[:, self.perm]
+            posts = dec.run(lam, p == 1, inner)
+            for it, post in enumerate(posts, 1):
+                ok = dec.syndrome_ok(post) & ~done[active]
+                frames = active[ok]
+                bits[frames] = (post[ok, :code.k] < 0)
+                used_outer[frames] = p
+                used_inner[frames] = it
+                done[frames] = True
+            last = posts[-1]
+            running = ~done[active]
+            if p == outer:
+                bits[active[running]] = (last[running, :code.k] < 0)
+            else:
+                apriori[np.ix_(active, self.perm)] = last - lam
+            active = active[running]
+            dec.keep(running)
+            if not active.size:
+                break
+        return bits, done, used_outer, used_inner
+
+    # Frames a call of the equalizer, so that the forward metrics of the
+    # full-state trellis stay near 100 MB
+    @property
+    def group(self):
+        return max(1, (100 << 20) // (8 * (self.symbols + 1) * self.psk8_trellis.states))
+
+
+# Pass 8PSK symbols through the taps, 2y = sum h_k x_(n-k), with before[:, j]
+# the symbol j+1 places ahead of the frame
+def psk8_channel(taps, x, before):
+    mem = len(taps) - 1
+    full = np.concatenate([before[:, mem - 1::-1], x], axis=1)
+    s = x.shape[1]
+    return sum(taps[k] * full[:, mem - k:mem - k + s] for k in range(mem + 1)) / 2
+
+
 def fer_batch(args):
     code, isi, mem, float_taps, scale, use_extra, ebn0, outer, inner, nf, seed, est = args
     rx = Receiver(code, isi, mem, float_taps, scale, use_extra)

@@ -186,6 +186,148 @@ def test_modes(tally):
                 isi, mem, mode))
 
 
+# Label table of the 8PSK mode, angle index k to b0 + 2 b1 + 4 b2
+PSK8_TABLE = [0, 4, 5, 1, 3, 7, 6, 2]
+
+
+def test_psk8_labels(tally):
+    print("test psk8_labels")
+    points = float_model.PSK8_POINTS
+    tally.check(list(float_model.PSK8_LABELS) == PSK8_TABLE, "label table")
+    tally.check(np.allclose(np.abs(points) ** 2, 2), "points of energy 2")
+    for k in range(8):
+        x = points[k]
+        b0, b1, b2 = float_model.PSK8_BITS[k]
+        want = (int(x.real < 0), int(x.imag < 0), int(abs(x.real) < abs(x.imag)))
+        tally.check((b0, b1, b2) == want, "k %d: bits %s, the point gives %s" % (k, (b0, b1, b2), want))
+        gray = bin(PSK8_TABLE[k] ^ PSK8_TABLE[(k + 1) % 8]).count("1")
+        tally.check(gray == 1, "k %d and %d differ in %d bits" % (k, (k + 1) % 8, gray))
+        half = PSK8_TABLE[k] ^ PSK8_TABLE[(k + 4) % 8]
+        tally.check(half == 3, "half-turn of k %d changes bits %d, not b0 and b1" % (k, half))
+        tally.check(np.isclose(points[(k + 4) % 8], -x), "half-turn of k %d is not -x" % k)
+
+    # Bits in transmitted order, pads of the last symbol sent as zeros
+    rng = np.random.default_rng(21)
+    for n in (96, 97, 98):
+        tx = rng.integers(0, 2, (3, n))
+        x = float_model.psk8_map(tx)
+        tally.check(x.shape == (3, -(-n // 3)), "N %d: %d symbols" % (n, x.shape[1]))
+        k = np.argmin(np.abs(x[..., None] - points), axis=2)
+        got = float_model.PSK8_BITS[k].reshape(3, -1)
+        tally.check(np.array_equal(got[:, :n], tx) and not got[:, n:].any(),
+                    "N %d: bits of the symbols" % n)
+    print("    labels %s, Gray and half-turn checked" % " ".join(map(str, PSK8_TABLE)))
+
+
+# E[I] = T0 (c + d T2) and E[Q] = T1 (c - d T2) against the mean over the points
+def test_psk8_soft(tally):
+    print("test psk8_soft_symbols")
+    rng = np.random.default_rng(22)
+    a = rng.normal(0, 3, (200, 3))
+    a[:5] = [[0, 0, 0], [40, -40, 40], [-40, 40, -40], [0, 5, -5], [3, 0, 30]]
+    got = float_model.psk8_soft_symbols(a.reshape(1, -1))[0]
+    p0 = 1 / (1 + np.exp(-a))
+    bits = float_model.PSK8_BITS
+    prob = np.prod(np.where(bits[None, :, :] == 1, 1 - p0[:, None, :], p0[:, None, :]), axis=2)
+    want = prob @ float_model.PSK8_POINTS
+    error = np.max(np.abs(got - want))
+    print("    200 symbols, largest error %.2e" % error)
+    tally.check(error < 1e-12, "soft symbols differ from the mean over the points by %.2e" % error)
+
+    # The pads of N = 4 fix b1 and b2 of the last symbol at zero, so its mean is (0, beta)
+    pad = float_model.psk8_soft_symbols(np.zeros((1, 4)))[0]
+    want = [0, 1j * np.sqrt(2) * np.sin(np.pi / 8)]
+    tally.check(np.allclose(pad, want), "a zero frame of four bits gives %s, not %s" % (pad, want))
+
+
+# Max-log LLRs over every symbol sequence, the symbols before the frame free
+def brute_force(taps, memory, y, var, apriori):
+    s = y.shape[0]
+    n = apriori.shape[0]
+    a = float_model.psk8_pad(apriori[None, :])[0]
+    total = s + memory
+    seq = np.indices((8,) * total).reshape(total, -1)
+    x = float_model.PSK8_POINTS[seq]
+    cost = np.zeros(seq.shape[1])
+    for i in range(s):
+        ref = sum(taps[k] * x[memory + i - k] for k in range(memory + 1)) / 2
+        cost += np.abs(y[i] - ref) ** 2 / (2 * var)
+        for bit in range(3):
+            value = float_model.PSK8_BITS[seq[memory + i], bit]
+            cost += np.where(value == 1, max(0, a[3 * i + bit]), max(0, -a[3 * i + bit]))
+    llr = np.empty(n)
+    for j in range(n):
+        value = float_model.PSK8_BITS[seq[memory + j // 3], j % 3]
+        llr[j] = cost[value == 1].min() - cost[value == 0].min()
+    return llr - apriori
+
+
+def test_psk8_brute(tally):
+    print("test psk8_equalize_brute_force")
+    rng = np.random.default_rng(23)
+    for memory, s, n in ((1, 4, 11), (2, 3, 9), (2, 3, 8), (3, 2, 6)):
+        taps = rng.normal(0, 10, memory + 1) + 1j * rng.normal(0, 10, memory + 1)
+        trellis = float_model.Psk8Trellis(taps, memory)
+        tally.check(trellis.states == 8 ** memory, "memory %d: %d states" % (memory, trellis.states))
+        for trial in range(3):
+            y = rng.normal(0, 12, (2, s)) + 1j * rng.normal(0, 12, (2, s))
+            apriori = rng.normal(0, 2, (2, n)) * (trial > 0)
+            got = float_model.psk8_equalize(trellis, y, 7.0, apriori)
+            for f in range(2):
+                want = brute_force(taps, memory, y[f], 7.0, apriori[f])
+                error = np.max(np.abs(got[f] - want))
+                tally.check(error < 1e-9, "memory %d S %d N %d trial %d frame %d: error %.2e"
+                            % (memory, s, n, trial, f, error))
+        print("    memory %d (%d states), S %d, N %d: six frames" % (memory, 8 ** memory, s, n))
+
+
+# With certain a-priori values, cancellation leaves the response of the trellis taps
+def test_psk8_cancel(tally):
+    print("test psk8_cancel")
+    rng = np.random.default_rng(25)
+    taps = rng.normal(0, 10, 8) + 1j * rng.normal(0, 10, 8)
+    for n in (60, 61, 62):
+        tx = rng.integers(0, 2, (2, n))
+        x = float_model.psk8_map(tx)
+        none = np.zeros((2, 7), dtype=complex)
+        y = float_model.psk8_channel(taps, x, none)
+        for memory in (1, 2, 3):
+            got = float_model.psk8_cancel(y, taps[memory + 1:], memory + 1, 60.0 * (1 - 2 * tx))
+            want = float_model.psk8_channel(taps[:memory + 1], x, none[:, :memory])
+            error = np.max(np.abs(got - want))
+            tally.check(error < 1e-9, "N %d memory %d: residue %.2e" % (n, memory, error))
+    print("    N 60 to 62, trellis memory 1 to 3")
+
+
+# Noise-free frames decode in the first pass, and noisy ones at 9 dB
+def test_psk8_decode(tally):
+    print("test psk8_decode")
+    for isi, mem in (("ftn080_psk8_m3", 3), ("ftn080_psk8_m2", 2)):
+        for memory in (mem - 1, mem):
+            rx = float_model.Psk8Receiver("c576_z96", isi, mem, memory)
+            rng = np.random.default_rng([24, mem, memory])
+            var = rx.variance(9.0)
+            info, y = rx.frames(rng, 6, var)
+            bits, done, outer, _ = rx.decode(y, var, 4, 2)
+            errors = int((bits != info).any(axis=1).sum())
+            print("    %s memory %d at 9 dB: %d of 6 frames in error, outer counts %s"
+                  % (isi, memory, errors, " ".join(map(str, outer))))
+            tally.check(errors == 0 and done.all(), "%s memory %d: frames in error at 9 dB"
+                        % (isi, memory))
+            clean = rx.frames(rng, 2, 0.0)
+            bits, done, outer, _ = rx.decode(clean[1], var, 4, 2)
+            tally.check(np.array_equal(bits, clean[0]) and done.all() and (outer == 1).all(),
+                        "%s memory %d: noise-free frames, outer counts %s" % (isi, memory, outer))
+
+    # The channel of the full-state receiver holds taps 0 to 7, four of them in its trellis
+    rx = float_model.Psk8Receiver("c576_z96", "ftn080_psk8_m3", 3, 3)
+    tally.check(len(rx.channel_taps) == 8 and len(rx.psk8_cancelled) == 4
+                and rx.psk8_trellis.states == 512, "full-state receiver sizes")
+    rx = float_model.Psk8Receiver("c576_z96", "ftn080_psk8_m3", 3)
+    tally.check(len(rx.psk8_cancelled) == 5 and rx.psk8_trellis.states == 64,
+                "reduced-state receiver sizes")
+
+
 def main():
     bin_dir = sys.argv[1] if len(sys.argv) > 1 else "build/model"
     work = sys.argv[2] if len(sys.argv) > 2 else os.path.join(bin_dir, "float")
@@ -197,6 +339,11 @@ def main():
     test_frame_taps(tally)
     test_frames(tally)
     test_modes(tally)
+    test_psk8_labels(tally)
+    test_psk8_soft(tally)
+    test_psk8_brute(tally)
+    test_psk8_cancel(tally)
+    test_psk8_decode(tally)
     print("%d passed, %d failed" % (tally.passed, tally.failed))
     return 1 if tally.failed else 0
 
