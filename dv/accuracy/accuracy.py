@@ -28,10 +28,11 @@ CASES = os.path.join(HERE, "..", "tests", "cases")
 TARGET_FER = 1e-2
 LOSS_LIMIT_DB = 0.2
 MODELS = ("float", "fixed", "float-noextra", "fixed-noextra", "fixed-profile", "fixed-m2",
-          "fixed-6bit")
+          "fixed-6bit", "float-full")
 REQUIRED = ("float", "fixed")
 ESTIMATION_ONLY = ("fixed-profile", "fixed-m2")
-REPORTED_ONLY = ESTIMATION_ONLY + ("fixed-6bit",)
+PSK8_ONLY = ("float-full",)
+REPORTED_ONLY = ESTIMATION_ONLY + ("fixed-6bit",) + PSK8_ONLY
 SHORT_PERIODS = 2
 NUMBERS = {3: "three", 6: "six", 7: "seven"}
 HEADINGS = {"float": "Floating-point model", "fixed": "Bit-exact model",
@@ -39,13 +40,15 @@ HEADINGS = {"float": "Floating-point model", "fixed": "Bit-exact model",
             "fixed-noextra": "Bit-exact model without extra taps",
             "fixed-profile": "Bit-exact model with the profile's taps",
             "fixed-m2": "Bit-exact model with a preamble of M = 2",
-            "fixed-6bit": "Bit-exact model with 6-bit exchange storage"}
+            "fixed-6bit": "Bit-exact model with 6-bit exchange storage",
+            "float-full": "Floating-point full-state model"}
 LABELS = {"float": "Floating-point crossing", "fixed": "Bit-exact crossing",
           "float-noextra": "Floating-point crossing without extra taps",
           "fixed-noextra": "Bit-exact crossing without extra taps",
           "fixed-profile": "Bit-exact crossing with the profile's taps",
           "fixed-m2": "Bit-exact crossing at M = 2",
-          "fixed-6bit": "Bit-exact crossing with 6-bit storage"}
+          "fixed-6bit": "Bit-exact crossing with 6-bit storage",
+          "float-full": "Floating-point full-state crossing"}
 BOOTSTRAP_SEED = 1
 BOOTSTRAP_DRAWS = 20000
 
@@ -122,16 +125,33 @@ def pre_symbols(taps):
     return 3 if len(taps) <= 4 else 7
 
 
+# Bits a symbol, and the symbols that carry the coded bits of a frame
+def symbol_bits(rx):
+    return 3 if isinstance(rx, float_model.Psk8Receiver) else 2
+
+
+def frame_symbols(rx):
+    return -(-rx.code.n // symbol_bits(rx))
+
+
+# Points of bits drawn in symbol order, two or three a symbol
+def points(rx, bits):
+    if symbol_bits(rx) == 3:
+        return float_model.psk8_map(bits.astype(np.int64))
+    return (1 - 2 * bits[:, 0::2]) + 1j * (1 - 2 * bits[:, 1::2])
+
+
 # Draw the information bits, symbols before the frame and noise of a batch.
 # With a preamble of that many samples, its noise goes ahead of the data's.
 def draw_batch(rx, seed, frames, pilots=0):
     stream = Stream(seed, frames)
+    bits = symbol_bits(rx)
     with np.errstate(over="ignore"):
         info = stream.bits(rx.code.k)
-        pre_bits = stream.bits(6).astype(float)
-        noise = stream.gauss(rx.code.n)
+        pre_bits = stream.bits(3 * bits)
+        noise = stream.gauss(2 * frame_symbols(rx))
         if pre_symbols(rx.channel_taps) > 3:
-            older = Stream(seed, frames, OLDER).bits(8).astype(float)
+            older = Stream(seed, frames, OLDER).bits(4 * bits)
             pre_bits = np.concatenate([pre_bits, older], axis=1)
         if pilots:
             noise = np.concatenate([Stream(seed, frames, PILOT).gauss(2 * pilots), noise], axis=1)
@@ -139,8 +159,8 @@ def draw_batch(rx, seed, frames, pilots=0):
     cw = np.concatenate([info, parity.astype(np.uint8)], axis=1)
     tx = np.empty_like(cw)
     tx[:, rx.perm] = cw
-    x = (1 - 2 * tx[:, 0::2].astype(float)) + 1j * (1 - 2 * tx[:, 1::2].astype(float))
-    pre = (1 - 2 * pre_bits[:, 0::2]) + 1j * (1 - 2 * pre_bits[:, 1::2])
+    x = points(rx, tx.astype(float))
+    pre = points(rx, pre_bits.astype(float))
     return info, x, pre, noise[:, 0::2] + 1j * noise[:, 1::2]
 
 
@@ -152,9 +172,10 @@ def channel(taps, x, pre):
     return sum(taps[k] * full[:, mem - k:mem - k + s] for k in range(mem + 1)) / 2
 
 
-def variance(taps, code, ebn0):
+# Eb = Es / (2 R) for QPSK and Es / (3 R) for 8PSK, both with |x|^2 = 2
+def variance(taps, code, ebn0, bits=2):
     rate = code.k / code.n
-    return np.sum(np.abs(taps) ** 2) / (8 * rate * 10 ** (ebn0 / 10))
+    return np.sum(np.abs(taps) ** 2) / (4 * bits * rate * 10 ** (ebn0 / 10))
 
 
 def pilot_count(periods):
@@ -169,7 +190,7 @@ def transmit(rx, seed, frames, ebn0, periods=0):
     if count:
         pilots = float_model.pilot_symbols(float_model.PILOT_SEQ, periods)
         x = np.concatenate([np.broadcast_to(pilots, (frames, count)), x], axis=1)
-    var = variance(rx.channel_taps, rx.code, ebn0)
+    var = variance(rx.channel_taps, rx.code, ebn0, symbol_bits(rx))
     return info, channel(rx.channel_taps, x, pre) + np.sqrt(var) * noise, var
 
 
@@ -189,10 +210,17 @@ def est_word(opts, periods):
 _receivers = {}
 
 
-def receiver(opts, float_taps, use_extra=True):
-    key = (opts.code, opts.isi, float_taps, use_extra)
+# The 8PSK receivers hold taps 0 to L-1 in their trellis, or taps 0 to L in
+# the full-state one, and cancel the rest of taps 0 to L+4
+def receiver(opts, float_taps, use_extra=True, full_state=False):
+    key = (opts.code, opts.isi, float_taps, use_extra, full_state, opts.psk8)
     if key not in _receivers:
-        _receivers[key] = float_model.Receiver(opts.code, opts.isi, 3, float_taps, use_extra=use_extra)
+        if opts.psk8:
+            _receivers[key] = float_model.Psk8Receiver(opts.code, opts.isi, 3, 3 if full_state else 2,
+                                                       float_taps)
+        else:
+            _receivers[key] = float_model.Receiver(opts.code, opts.isi, 3, float_taps,
+                                                   use_extra=use_extra)
     return _receivers[key]
 
 
@@ -203,7 +231,7 @@ def batch_seed(opts, ebn0, batch):
 # Decode a batch in floating point on the unquantized channel. With
 # estimation the taps come from the unquantized preamble samples.
 def run_float(opts, ebn0, batch, model):
-    rx = receiver(opts, True, not model.endswith("-noextra"))
+    rx = receiver(opts, True, not model.endswith("-noextra"), model == "float-full")
     periods = model_periods(opts, model)
     count = pilot_count(periods)
     info, y, var = transmit(rx, batch_seed(opts, ebn0, batch), opts.batch, ebn0, periods)
@@ -222,6 +250,8 @@ def build_frames(opts, ebn0, seed, out, periods=0):
            "--frames", str(opts.batch), "--out", out]
     if periods:
         cmd += ["--preamble", str(periods)]
+    if opts.psk8:
+        cmd.append("--8psk")
     subprocess.run(cmd, check=True, stdout=subprocess.DEVNULL)
     with open(out + ".sigma") as f:
         return int([line for line in f if not line.startswith("//")][0], 16)
@@ -237,6 +267,8 @@ def run_fixed(opts, ebn0, batch, model):
     sigma = build_frames(opts, ebn0, seed, out, periods)
     desc = ((opts.inner - 1) << 36) | ((opts.outer - 1) << 32) | (sigma << 24)
     flags = ["--no-extra"] if model.endswith("-noextra") else []
+    if opts.psk8:
+        flags.append("--8psk")
     if periods:
         flags += ["--est", "%x" % est_word(opts, periods)]
     if model == "fixed-profile":
@@ -388,7 +420,8 @@ def cache_dir(opts):
         if name.startswith("srg_model") or name in ("srg_frames.c", "float_model.py"):
             with open(os.path.join(model_dir, name), "rb") as f:
                 digest.update(f.read())
-    for item in (Stream, pre_symbols, draw_batch, channel, variance, pilot_count, transmit,
+    for item in (Stream, pre_symbols, symbol_bits, frame_symbols, points, draw_batch, channel,
+                 variance, pilot_count, transmit, receiver,
                  model_periods, est_word, batch_seed, run_float, build_frames, run_fixed,
                  run_batch):
         digest.update(inspect.getsource(item).encode())
@@ -398,6 +431,7 @@ def cache_dir(opts):
 def cache_file(p, batch):
     o = p.opts
     model = p.model + ("_e%dm%d" % (o.estimate, o.periods) if o.estimate else "")
+    model += "_psk8" if o.psk8 else ""
     if o.tables and p.model.startswith("fixed") and p.model != "fixed-6bit":
         model += "_t" + o.tables.replace(",", "-").replace("/", "_")
     return os.path.join(o.cache, "%s_%s_%dx%d_%s_%.2f_s%d_b%d_%d.txt"
@@ -559,7 +593,8 @@ def judge(opts, groups_of_code, rng):
               "float_gain": difference(found, "float-noextra", "float"),
               "profile_loss": difference(found, "fixed", "fixed-profile"),
               "short_loss": difference(found, "fixed-m2", "float"),
-              "storage_loss": difference(found, "fixed", "fixed-6bit")}
+              "storage_loss": difference(found, "fixed", "fixed-6bit"),
+              "state_loss": difference(found, "float", "float-full")}
     for model in [m for m in MODELS if m in found]:
         f = found[model]
 
@@ -638,7 +673,26 @@ def write_results(opts, cases, groups, verdicts):
                  "models run at different Eb/N0 points, so their frames differ."
                  % NUMBERS.get(pre_symbols(receiver(cases[0], True).channel_taps), "several"))
     lines.append("")
-    if opts.estimate:
+    if opts.psk8:
+        lines.append("Every frame is sent in 8PSK. Its ``N`` coded bits in transmitted order "
+                     "fill ``S = ceil(N/3)`` symbols, three bits a symbol with the labels of the "
+                     "algorithm specification, and the one or two pad bits of the last symbol are "
+                     "sent as zeros. The symbols before the frame are random 8PSK points. Eb/N0 "
+                     "counts three coded bits a symbol, so ``var = sum_k |h_k|^2 / (12 R Eb/N0)``. "
+                     "The channel holds taps 0 to 7 of the set.")
+        lines.append("")
+        lines.append("The floating-point model runs the reduced-state trellis of the algorithm "
+                     "specification over the whole frame: taps 0 to 2 in a trellis of 64 "
+                     "states, and taps 3 to 7 cancelled from the second outer pass on with soft "
+                     "symbols ``E[I] = T0 (c + d T2)`` and ``E[Q] = T1 (c - d T2)``, where "
+                     "``Ti = tanh(A_i/2)`` of its own a-priori LLRs and ``c`` and ``d`` are the "
+                     "cosine and sine of pi/8. Pad bits enter as known zeros. The bit-exact "
+                     "model decodes with ``--8psk``. The floating-point full-state model is "
+                     "reported and not checked: it holds taps 0 to 3 in a trellis of 512 states "
+                     "and cancels taps 4 to 7 in the same way, on the same frames as the "
+                     "floating-point model.")
+        lines.append("")
+    elif opts.estimate:
         lines.append("Every frame carries a preamble of ``P = 8 + 16 M`` pilot samples of the "
                      "sequence 0x78CCB400 ahead of its data, with M = %d. The preamble and the data "
                      "pass through every tap of the set, the extra taps included, as one symbol "
@@ -746,7 +800,8 @@ def write_results(opts, cases, groups, verdicts):
                                   ("profile_loss", "Loss against the profile's taps",
                                    "fixed-profile"),
                                   ("short_loss", "Loss at M = %d" % SHORT_PERIODS, "fixed-m2"),
-                                  ("storage_loss", "Cost of the exchange codes", "fixed-6bit")):
+                                  ("storage_loss", "Cost of the exchange codes", "fixed-6bit"),
+                                  ("state_loss", "Cost of the state reduction", "float-full")):
             if model not in v["found"]:
                 continue
             if v[key] is None:
@@ -781,6 +836,13 @@ def write_results(opts, cases, groups, verdicts):
         lines.append("The loss against the profile's taps and the loss at M = %d are formed "
                      "in the same way. Their models are reported and not checked, and a "
                      "shortfall of theirs leaves the verdict below as it is." % SHORT_PERIODS)
+    if any("float-full" in v["found"] for v in verdicts.values()):
+        lines.append("")
+        lines.append("The cost of the state reduction is the floating-point crossing minus the "
+                     "full-state crossing, formed in the same way. The two receivers decode the "
+                     "same frames at the same Eb/N0, and the bootstrap draws them independently, "
+                     "so the interval is likely wider than a paired one would be. It is reported "
+                     "and not checked.")
     if any("fixed-6bit" in v["found"] for v in verdicts.values()):
         lines.append("")
         lines.append("The bit-exact model with 6-bit exchange storage (``--store-6bit``) decodes "
@@ -833,7 +895,9 @@ def write_results(opts, cases, groups, verdicts):
                                    "the loss against the profile's taps"),
                                   ("short_loss", "fixed-m2", "the loss at M = %d" % SHORT_PERIODS),
                                   ("storage_loss", "fixed-6bit",
-                                   "the cost of the exchange codes against 6-bit storage")):
+                                   "the cost of the exchange codes against 6-bit storage"),
+                                  ("state_loss", "float-full",
+                                   "the cost of the state reduction in floating point")):
             if model not in v["found"]:
                 continue
             if v[key] is None:
@@ -899,6 +963,8 @@ def parse_case(opts, words):
         if model not in MODELS or not values:
             raise SystemExit("bad point list %r, expected float=E,E or fixed=E,E" % word)
         points[model] = sorted(float(v) for v in values.split(","))
+    if not opts.psk8 and set(PSK8_ONLY) & set(points):
+        raise SystemExit("case %s: float-full needs --psk8" % words[0])
     if not opts.estimate and set(ESTIMATION_ONLY) & set(points):
         raise SystemExit("case %s: %s need --estimate"
                          % (words[0], " and ".join(sorted(set(ESTIMATION_ONLY) & set(points)))))
@@ -946,6 +1012,8 @@ def main():
                         help="estimation mode of every frame, 0 for no preamble")
     parser.add_argument("--periods", type=int, default=8, choices=(1, 2, 4, 8),
                         help="pilot periods M of the preamble")
+    parser.add_argument("--psk8", action="store_true",
+                        help="send 8PSK frames and decode them with the 8PSK receivers")
     parser.add_argument("--tables", help="exchange tables E0,..,E15/D0,..,D15 of the bit-exact models "
                         "in place of the specification's, to compare candidates")
     parser.add_argument("--candidate", action="store_true",
@@ -968,6 +1036,8 @@ def main():
         if model not in MODELS or not model.startswith("float") or not section:
             parser.error("--carry takes FLOAT_MODEL=SECTION, not %r" % item)
         opts.carry[model] = section
+    if opts.psk8 and opts.estimate:
+        parser.error("the 8PSK run has no preamble")
     if opts.max_batches > 1000:
         parser.error("batch seeds of neighbouring points overlap past 1000 batches")
     opts.cache = cache_dir(opts)
@@ -989,8 +1059,8 @@ def main():
         groups.append(code_groups)
 
     for case_opts, code_groups in zip(cases, groups):
-        print("accuracy: %s, %s, %d x %d iterations, %s, %d jobs, batches in %s"
-              % (case_opts.code, opts.isi, opts.outer, opts.inner,
+        print("accuracy: %s, %s%s, %d x %d iterations, %s, %d jobs, batches in %s"
+              % (case_opts.code, opts.isi, ", 8PSK" if opts.psk8 else "", opts.outer, opts.inner,
                  ", ".join("%s %s" % (g[0].model, " ".join("%.2f" % p.ebn0 for p in g))
                            for g in code_groups), opts.jobs, opts.cache))
         sys.stdout.flush()
@@ -1047,7 +1117,8 @@ def main():
                       % (case_opts.code, label, v[key][0], v[key][1][0], v[key][1][1]))
         for key, label in (("profile_loss", "against the profile's taps"),
                            ("short_loss", "at M = %d" % SHORT_PERIODS),
-                           ("storage_loss", "of the exchange codes against 6-bit storage")):
+                           ("storage_loss", "of the exchange codes against 6-bit storage"),
+                           ("state_loss", "of the state reduction in floating point")):
             if v[key] is not None:
                 print("accuracy: %s loss %s %.3f dB (95 %% interval %.3f to %.3f), reported"
                       % (case_opts.code, label, v[key][0], v[key][1][0], v[key][1][1]))

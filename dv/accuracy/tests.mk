@@ -53,6 +53,20 @@ ESTIMATE_POINTS_t10240   ?= float=5.10,5.13,5.16,5.20 fixed=5.10,5.13,5.16,5.20 
 ESTIMATE_POINTS_r05_8192 ?= float=4.00,4.10,4.20,4.30,4.40,4.50 fixed=4.10,4.20,4.30,4.40 \
                             fixed-profile=3.75,3.80,3.85,3.90 fixed-m2=5.20,5.30,5.40,5.50,5.60
 
+# 8PSK run: the bit-exact model against the floating-point reduced-state
+# receiver on the 8PSK tap set, and on the first code the floating-point
+# full-state receiver (float-full=E,E), which is reported and not checked.
+# The points come from a sweep of the floating-point reduced-state receiver
+# of 60 to 90 frames a point (t10240 FER 0.09, 0.02 and 0.01 at 5.7, 5.8 and
+# 5.9 dB, r05_8192 0.12 at 3.5 dB and none in 60 at 4.0 dB). The bit-exact
+# and full-state points are set 0.05 dB above and below those, which no run
+# has checked yet.
+PSK8_CODES           ?= t10240 r05_8192
+PSK8_ISI             ?= ftn080_psk8_m3
+PSK8_POINTS_t10240   ?= float=5.80,5.90,5.95,6.00,6.10 fixed=5.85,5.95,6.00,6.05,6.15 \
+                        float-full=5.75,5.85,5.90,5.95,6.05
+PSK8_POINTS_r05_8192 ?= float=3.50,3.60,3.70,3.80,3.90 fixed=3.60,3.70,3.80,3.90,4.00
+
 accuracy_vars = ACCURACY_CODES='$(ACCURACY_CODES)' \
     $(foreach code,$(ACCURACY_CODES),ACCURACY_POINTS_$(code)='$(ACCURACY_POINTS_$(code))') \
     ACCURACY_ERRORS=$(ACCURACY_ERRORS) ACCURACY_BATCHES=$(ACCURACY_BATCHES) ACCURACY_SEED=$(ACCURACY_SEED)
@@ -65,7 +79,11 @@ estimate_vars = ESTIMATE_CODES='$(ESTIMATE_CODES)' ESTIMATE_ISI=$(ESTIMATE_ISI) 
     $(foreach code,$(ESTIMATE_CODES),ESTIMATE_POINTS_$(code)='$(ESTIMATE_POINTS_$(code))') \
     ACCURACY_ERRORS=$(ACCURACY_ERRORS) ACCURACY_BATCHES=$(ACCURACY_BATCHES) ACCURACY_SEED=$(ACCURACY_SEED)
 
-.PHONY: accuracy accuracy-cancel accuracy-estimate
+psk8_vars = PSK8_CODES='$(PSK8_CODES)' PSK8_ISI=$(PSK8_ISI) \
+    $(foreach code,$(PSK8_CODES),PSK8_POINTS_$(code)='$(PSK8_POINTS_$(code))') \
+    ACCURACY_ERRORS=$(ACCURACY_ERRORS) ACCURACY_BATCHES=$(ACCURACY_BATCHES) ACCURACY_SEED=$(ACCURACY_SEED)
+
+.PHONY: accuracy accuracy-cancel accuracy-estimate accuracy-8psk
 
 $(ACCURACY_BUILDER): dv/model/srg_frames.c
 	@mkdir -p $(ACCURACY_DIR)
@@ -125,3 +143,19 @@ accuracy-estimate: $(ACCURACY_BUILDER) $(ACCURACY_CLI)
 	    --results $(ACCURACY_RESULTS) 2>&1; \
 	    echo $$? > $(ACCURACY_DIR)/estimate_rc; } | tee $(ACCURACY_DIR)/accuracy_estimate.log
 	@exit $$(cat $(ACCURACY_DIR)/estimate_rc)
+
+# Run the 8PSK models and write their own section of ACCURACY_RESULTS. It
+# shares the batch folder too, so run one at a time.
+accuracy-8psk: $(ACCURACY_BUILDER) $(ACCURACY_CLI)
+	@rm -rf $(ACCURACY_DIR)/tmp
+	@{ python3 dv/accuracy/accuracy.py --psk8 \
+	    $(foreach code,$(PSK8_CODES),--case $(code) $(PSK8_POINTS_$(code))) \
+	    --isi $(PSK8_ISI) --outer 4 --inner 2 --max-batches $(ACCURACY_BATCHES) \
+	    --errors $(ACCURACY_ERRORS) --seed $(ACCURACY_SEED) --jobs $(ACCURACY_JOBS) \
+	    $(if $(ACCURACY_MINUTES),--minutes $(ACCURACY_MINUTES)) --make-vars "$(strip $(psk8_vars))" \
+	    --target accuracy-8psk --section 8psk \
+	    --title "Fixed-point accuracy in 8PSK" \
+	    --builder $(ACCURACY_BUILDER) --cli $(ACCURACY_CLI) --work $(ACCURACY_DIR) \
+	    --results $(ACCURACY_RESULTS) 2>&1; \
+	    echo $$? > $(ACCURACY_DIR)/psk8_rc; } | tee $(ACCURACY_DIR)/accuracy_8psk.log
+	@exit $$(cat $(ACCURACY_DIR)/psk8_rc)
