@@ -36,7 +36,7 @@ File                   Contents
 ``srg_model_cli.c``    Command line, used by the accuracy run
 ``srg_frames.c``       Frame builder: encoder, interleaver, QPSK, pilot
                        preamble, ISI with extra taps, AWGN
-``float_model.py``     Floating-point full-frame receiver, NumPy
+``float_model.py``     Floating-point full-frame receivers, QPSK and 8PSK, NumPy
 =====================  =========================================================
 
 ``test-model`` checks the model against hand-worked cases (min-sum arithmetic
@@ -255,6 +255,24 @@ twelve builder frames. Taps given frame by frame that equal the profile's
 must decode exactly as the profile. Estimates at 8 dB must lie within six
 standard deviations (``sqrt(var / 8M)`` for each component) of the channel's
 taps, and frames decoded with them must be correct in every mode.
+
+The same target checks the 8PSK receivers of the floating-point model. The
+labels must follow the specification's table, match the signs and the
+larger component of each point, differ in one bit between neighbouring
+points and in exactly ``b0`` and ``b1`` under a half-turn. The soft symbol
+``E[I] = T0 (c + d T2)``, ``E[Q] = T1 (c - d T2)`` must equal the mean over
+the eight points with independent bit probabilities to 1e-12, and the pads
+of a short frame must count as known zeros. The equalizer must give the
+max-log LLRs of an exhaustive search over every symbol sequence, the
+symbols before the frame left free, at trellis memory 1, 2 and 3 (8, 64 and
+512 states) with random complex taps, with and without a-priori LLRs and
+with one, two or no pad bits. With certain a-priori LLRs, cancellation must
+leave exactly the response of the trellis taps. Both receivers of both
+``psk8`` tap sets must decode noise-free frames of ``c576_z96`` in the first
+pass and noisy ones at 9 dB. Six deliberate bugs in a copy of the model
+(the sign of the LLR, the fold of the backward recursion, the sign of
+``d``, the a-priori penalties, two swapped labels and the delay of the
+cancelled taps) each failed between 9 and 32 of these checks.
 
 Test inputs
 -----------
@@ -1543,6 +1561,39 @@ jobs on a machine shared with other builds, and the reported models ran
 afterwards with 7 jobs, those of ``r05_8192`` 42 minutes with 8 jobs. Near
 FER 1e-2 a batch of 30 frames took 5 to 9 s.
 
+8PSK
+~~~~
+
+``make accuracy-8psk`` compares the bit-exact model in 8PSK with the
+floating-point reduced-state receiver on ``t10240`` and ``r05_8192`` with
+the tap set ``ftn080_psk8_m3`` at 4 outer by 2 inner iterations, by the
+method and the limit above, and writes the section ``8psk`` of
+``dv/accuracy/results.rst``. Both models see the same random stream of
+frames. The builder (``--8psk``) maps each frame's ``N`` coded bits in
+transmitted order to ``ceil(N/3)`` symbols with pads sent as zeros, draws the
+symbols before the frame as 8PSK points from three bits each, and passes
+them through taps 0 to 7. Eb/N0 counts three coded bits a symbol. The NumPy
+stream must reproduce the builder's samples exactly before the sweep starts.
+
+The floating-point model runs the reduced-state trellis of the specification
+over the whole frame: taps 0 to 2 in 64 states and taps 3 to 7 cancelled
+from the second pass on with floating-point soft symbols of its own
+a-priori LLRs. The bit-exact model decodes with the command line's
+``--8psk``. On ``t10240`` the run also decodes the same frames with a
+floating-point full-state receiver (model ``float-full``, 512 states with
+taps 0 to 3 in the trellis and taps 4 to 7 cancelled). The cost of the state
+reduction is the reduced-state crossing minus the full-state one, which is
+reported and not checked.
+
+A batch of 30 frames of ``t10240`` near FER 1e-2 takes about 7 s in the
+reduced-state receiver, 10 s in the bit-exact model and 50 to 80 s in the
+full-state receiver on one core, so the full-state model sets the length of
+the run. No full run of ``make accuracy-8psk`` has been made, so this guide
+gives no 8PSK figure. The points of ``PSK8_POINTS_CODE`` come from a sweep
+of the floating-point model of 60 to 90 frames a point, and those of the
+other models are set beside them, so a full run may have to add points
+before every crossing is bracketed.
+
 The accuracy runs do not run in CI. ``ACCURACY_CODES`` picks the codes and
 ``ACCURACY_POINTS_CODE`` their points. Batch results are kept in
 ``build/accuracy/batches`` under a hash of the model sources, so a stopped
@@ -1555,5 +1606,7 @@ one code after the other and writes each into a section of its own
 ``ACCURACY_MINUTES`` then applies to each code in turn. ``ESTIMATE_CODES``,
 ``ESTIMATE_ISI``, ``ESTIMATE_MODE``, ``ESTIMATE_PERIODS`` and
 ``ESTIMATE_POINTS_CODE`` do the same for ``make accuracy-estimate``, which
-writes one section for all its codes. The three targets share the batch
-folder, so run one at a time.
+writes one section for all its codes. ``PSK8_CODES``, ``PSK8_ISI`` and
+``PSK8_POINTS_CODE`` do the same for ``make accuracy-8psk``, which writes
+one section too. The four targets share the batch folder, so run one at a
+time.
