@@ -968,6 +968,9 @@ def parse_case(opts, words):
         points[model] = sorted(float(v) for v in values.split(","))
     if not opts.psk8 and set(PSK8_ONLY) & set(points):
         raise SystemExit("case %s: float-full needs --psk8" % words[0])
+    if opts.psk8 and any(m.endswith("-noextra") for m in points):
+        raise SystemExit("case %s: the 8PSK receivers always cancel, so they have no "
+                         "models without extra taps" % words[0])
     if not opts.estimate and set(ESTIMATION_ONLY) & set(points):
         raise SystemExit("case %s: %s need --estimate"
                          % (words[0], " and ".join(sorted(set(ESTIMATION_ONLY) & set(points)))))

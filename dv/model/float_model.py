@@ -412,6 +412,18 @@ class Receiver:
             return estimate.copy()
         raise ValueError("estimation mode %r" % mode)
 
+    # Extrinsic LLRs of one equalizer pass, in transmitted order
+    def equalize_pass(self, p, y, var, apriori, taps):
+        if taps is None:
+            trellis = self.trellis
+            if self.extra is not None and p > 1:
+                y = cancel(y, self.extra, self.mem, apriori)
+        else:
+            trellis = Trellis(taps[:, :self.mem + 1].T, self.mem)
+            if self.use_extra and p > 1:
+                y = cancel(y, taps[:, self.mem + 1:], self.mem, apriori)
+        return equalize(trellis, y, var, apriori)
+
     # Outer loop of doc/algorithm.rst, section Outer loop, without windows or limits
     #
     # taps, when given, holds taps 0 to mem+4 of each frame (frames, mem + 5),
@@ -428,16 +440,8 @@ class Receiver:
         used_inner = np.full(nf, inner)
         active = np.arange(nf)
         for p in range(1, outer + 1):
-            ya = y[active]
-            if taps is None:
-                trellis = self.trellis
-                if self.extra is not None and p > 1:
-                    ya = cancel(ya, self.extra, self.mem, apriori[active])
-            else:
-                trellis = Trellis(taps[active, :self.mem + 1].T, self.mem)
-                if self.use_extra and p > 1:
-                    ya = cancel(ya, taps[active, self.mem + 1:], self.mem, apriori[active])
-            ext = equalize(trellis, ya, var, apriori[active])
+            ext = self.equalize_pass(p, y[active], var, apriori[active],
+                                     None if taps is None else taps[active])
             lam = ext[:, self.perm]
             posts = dec.run(lam, p == 1, inner)
             for it, post in enumerate(posts, 1):
@@ -626,48 +630,16 @@ class Psk8Receiver(Receiver):
         return info, psk8_channel(taps, x, before) + np.sqrt(var) * (
             rng.standard_normal(x.shape) + 1j * rng.standard_normal(x.shape))
 
-    # Outer loop as in Receiver.decode, with the 8PSK equalizer. The
-    # cancelled taps are removed from the second pass on, because on the
-    # first every soft symbol is zero.
-    def decode(self, y, var, outer, inner, taps=None):
+    # The cancelled taps are removed from the second pass on, because on the
+    # first every soft symbol is zero
+    def equalize_pass(self, p, y, var, apriori, taps):
         if taps is not None:
             raise ValueError("the 8PSK model takes the profile's taps")
-        nf = y.shape[0]
-        code = self.code
-        dec = Decoder(code)
-        apriori = np.zeros((nf, code.n))
-        done = np.zeros(nf, dtype=bool)
-        bits = np.zeros((nf, code.k), dtype=np.uint8)
-        used_outer = np.full(nf, outer)
-        used_inner = np.full(nf, inner)
-        active = np.arange(nf)
-        for p in range(1, outer + 1):
-            ya = y[active]
-            if p > 1:
-                ya = psk8_cancel(ya, self.psk8_cancelled, self.memory + 1, apriori[active])
-            ext = np.concatenate([psk8_equalize(self.psk8_trellis, ya[lo:lo + self.group],
-                                                var, apriori[active][lo:lo + self.group])
-                                  for lo in range(0, len(active), self.group)])
-            lam = ext[:, self.perm]
-            posts = dec.run(lam, p == 1, inner)
-            for it, post in enumerate(posts, 1):
-                ok = dec.syndrome_ok(post) & ~done[active]
-                frames = active[ok]
-                bits[frames] = (post[ok, :code.k] < 0)
-                used_outer[frames] = p
-                used_inner[frames] = it
-                done[frames] = True
-            last = posts[-1]
-            running = ~done[active]
-            if p == outer:
-                bits[active[running]] = (last[running, :code.k] < 0)
-            else:
-                apriori[np.ix_(active, self.perm)] = last - lam
-            active = active[running]
-            dec.keep(running)
-            if not active.size:
-                break
-        return bits, done, used_outer, used_inner
+        if p > 1:
+            y = psk8_cancel(y, self.psk8_cancelled, self.memory + 1, apriori)
+        return np.concatenate([psk8_equalize(self.psk8_trellis, y[lo:lo + self.group], var,
+                                             apriori[lo:lo + self.group])
+                               for lo in range(0, len(y), self.group)])
 
     # Frames a call of the equalizer, so that the forward metrics of the
     # full-state trellis stay near 100 MB
