@@ -269,10 +269,7 @@ symbols before the frame left free, at trellis memory 1, 2 and 3 (8, 64 and
 with one, two or no pad bits. With certain a-priori LLRs, cancellation must
 leave exactly the response of the trellis taps. Both receivers of both
 ``psk8`` tap sets must decode noise-free frames of ``c576_z96`` in the first
-pass and noisy ones at 9 dB. Six deliberate bugs in a copy of the model
-(the sign of the LLR, the fold of the backward recursion, the sign of
-``d``, the a-priori penalties, two swapped labels and the delay of the
-cancelled taps) each failed between 9 and 32 of these checks.
+pass and noisy ones at 9 dB.
 
 Test inputs
 -----------

@@ -265,7 +265,8 @@ def brute_force(taps, memory, y, var, apriori):
 def test_psk8_brute(tally):
     print("test psk8_equalize_brute_force")
     rng = np.random.default_rng(23)
-    for memory, s, n in ((1, 4, 11), (2, 3, 9), (2, 3, 8), (3, 2, 6)):
+    for memory, s, n in ((1, 4, 11), (1, 4, 10), (2, 3, 9), (2, 3, 8), (2, 3, 7),
+                             (3, 2, 6)):
         taps = rng.normal(0, 10, memory + 1) + 1j * rng.normal(0, 10, memory + 1)
         trellis = float_model.Psk8Trellis(taps, memory)
         tally.check(trellis.states == 8 ** memory, "memory %d: %d states" % (memory, trellis.states))
