@@ -657,9 +657,16 @@ def psk8_channel(taps, x, before):
     return sum(taps[k] * full[:, mem - k:mem - k + s] for k in range(mem + 1)) / 2
 
 
+# QPSK receiver, or 8PSK with trellis memory psk8 (L-1 reduced, L full-state)
+def make_receiver(code, isi, mem, float_taps, scale, use_extra, psk8):
+    if psk8:
+        return Psk8Receiver(code, isi, mem, psk8, float_taps, scale)
+    return Receiver(code, isi, mem, float_taps, scale, use_extra)
+
+
 def fer_batch(args):
-    code, isi, mem, float_taps, scale, use_extra, ebn0, outer, inner, nf, seed, est = args
-    rx = Receiver(code, isi, mem, float_taps, scale, use_extra)
+    code, isi, mem, float_taps, scale, use_extra, ebn0, outer, inner, nf, seed, est, psk8 = args
+    rx = make_receiver(code, isi, mem, float_taps, scale, use_extra, psk8)
     rng = np.random.default_rng(seed)
     var = rx.variance(ebn0)
     mode, periods, seq = est
@@ -676,12 +683,21 @@ def fer_batch(args):
 
 
 def cmd_fer(opts):
-    rx = Receiver(opts.code, opts.isi, opts.mem, not opts.int_taps, opts.scale, not opts.no_extra)
+    psk8 = 0
+    if opts.psk8:
+        if opts.estimate or opts.no_extra:
+            raise SystemExit("--8psk takes neither --estimate nor --no-extra")
+        psk8 = opts.mem if opts.psk8 == "full" else opts.mem - 1
+    rx = make_receiver(opts.code, opts.isi, opts.mem, not opts.int_taps, opts.scale,
+                       not opts.no_extra, psk8)
     print("code %s N %d K %d, scale %d/16, taps %s (%s), memory %d, %s, %d x %d iterations"
           % (opts.code, rx.code.n, rx.code.k, rx.code.scale, opts.isi,
              "integer" if opts.int_taps else "float", opts.mem,
              "extra taps cancelled" if rx.extra is not None else "no cancellation",
              opts.outer, opts.inner))
+    if psk8:
+        print("8PSK, %d states, taps 0 to %d in the trellis and %d to %d cancelled"
+              % (8 ** psk8, psk8, psk8 + 1, opts.mem + EXTRA_TAPS))
     if opts.estimate:
         print("estimation mode %d, preamble of %d periods, sequence %08x"
               % (opts.estimate, opts.periods, opts.seq))
@@ -696,7 +712,7 @@ def cmd_fer(opts):
         while frames < opts.frames and errors < opts.errors:
             work = [(opts.code, opts.isi, opts.mem, not opts.int_taps, opts.scale, not opts.no_extra,
                      ebn0, opts.outer, opts.inner, opts.batch, [opts.seed, point, batch + j],
-                     (opts.estimate, opts.periods, opts.seq))
+                     (opts.estimate, opts.periods, opts.seq), psk8)
                     for j in range(opts.jobs)]
             batch += opts.jobs
             for e, c, it, be in pool.map(fer_batch, work):
@@ -776,6 +792,8 @@ def main():
     p.add_argument("--scale", type=int, help="normalization in sixteenths instead of the profile's")
     p.add_argument("--no-extra", action="store_true",
                    help="leave the extra taps out of the receiver, not the channel")
+    p.add_argument("--8psk", dest="psk8", choices=("reduced", "full"),
+                   help="send 8PSK and decode with the reduced-state or the full-state receiver")
     add_estimate_options(p)
     p.set_defaults(func=cmd_fer)
     p = sub.add_parser("check", help="CHECK_ERR mask of code profiles")
