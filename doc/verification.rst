@@ -1586,7 +1586,9 @@ A batch of 30 frames of ``t10240`` near FER 1e-2 takes about 7 s in the
 reduced-state receiver, 10 s in the bit-exact model and 50 to 80 s in the
 full-state receiver on one core, so the full-state model sets the length of
 the run. No full run of ``make accuracy-8psk`` has been made, so this guide
-gives no 8PSK figure. The points of ``PSK8_POINTS_CODE`` come from a sweep
+gives no 8PSK figure. The harness has run end to end on 300 frames a model
+at one point of ``t10240``, with the 8PSK builder and command line, and its
+stream check found the builder's samples reproduced exactly. The points of ``PSK8_POINTS_CODE`` come from a sweep
 of the floating-point model of 60 to 90 frames a point, and those of the
 other models are set beside them, so a full run may have to add points
 before every crossing is bracketed.
