@@ -126,16 +126,18 @@ module srg_eq (
     );
 
     // Engine 0
-    wire               alpha0_rd_en;
-    wire               alpha0_rd_bank;
-    wire [ ADDR_W-1:0] alpha0_rd_addr;
-    wire [ALPHA_W-1:0] alpha0_rd_data;
-    wire               beta0_valid;
-    wire               beta0_window;
-    wire [ WORD_W-1:0] beta0_word;
-    wire [        3:0] beta0_offset;
-    wire [PRIOR_W-1:0] beta0_prior;
-    wire [ALPHA_W-1:0] beta0;
+    wire                     alpha0_rd_en;
+    wire                     alpha0_rd_bank;
+    wire [       ADDR_W-1:0] alpha0_rd_addr;
+    wire [      ALPHA_W-1:0] alpha0_rd_data;
+    wire                     beta0_valid;
+    wire                     beta0_window;
+    wire [       WORD_W-1:0] beta0_word;
+    wire [              3:0] beta0_offset;
+    wire [      PRIOR_W-1:0] beta0_prior;
+    wire [      ALPHA_W-1:0] beta0;
+    wire [`SRG_EQ_EXT_W-1:0] beta0_prior3;
+    wire [`SRG_EQ_EXT_W-1:0] llr0_ext3;
 
     srg_acs_fwd u_fwd0 (
         .clk     (clk),
@@ -168,34 +170,42 @@ module srg_eq (
         .m_beta  (beta0)
     );
 
+    assign beta0_prior3 = {{`SRG_XCODE_W{1'b0}}, beta0_prior};
+
     srg_llr u_llr0 (
         .clk     (clk),
         .rst_n   (rst_n),
+        .psk8    (1'b0),
         .s_valid (beta0_valid),
         .s_window(beta0_window),
+        .s_half  (1'b0),
         .s_word  (beta0_word),
         .s_offset(beta0_offset),
-        .s_prior (beta0_prior),
+        .s_prior (beta0_prior3),
         .s_alpha (alpha0_rd_data),
         .s_beta  (beta0),
         .s_gamma (metric_gamma[1*GAMMA_W+:GAMMA_W]),
         .m_valid (llr_valid[0]),
         .m_word  (llr_word[0*WORD_W+:WORD_W]),
         .m_offset(llr_offset[0*4+:4]),
-        .m_ext   (llr_ext[0*PRIOR_W+:PRIOR_W])
+        .m_ext   (llr0_ext3)
     );
 
+    assign llr_ext[0*PRIOR_W+:PRIOR_W] = llr0_ext3[0+:PRIOR_W];
+
     // Engine 1
-    wire               alpha1_rd_en;
-    wire               alpha1_rd_bank;
-    wire [ ADDR_W-1:0] alpha1_rd_addr;
-    wire [ALPHA_W-1:0] alpha1_rd_data;
-    wire               beta1_valid;
-    wire               beta1_window;
-    wire [ WORD_W-1:0] beta1_word;
-    wire [        3:0] beta1_offset;
-    wire [PRIOR_W-1:0] beta1_prior;
-    wire [ALPHA_W-1:0] beta1;
+    wire                     alpha1_rd_en;
+    wire                     alpha1_rd_bank;
+    wire [       ADDR_W-1:0] alpha1_rd_addr;
+    wire [      ALPHA_W-1:0] alpha1_rd_data;
+    wire                     beta1_valid;
+    wire                     beta1_window;
+    wire [       WORD_W-1:0] beta1_word;
+    wire [              3:0] beta1_offset;
+    wire [      PRIOR_W-1:0] beta1_prior;
+    wire [      ALPHA_W-1:0] beta1;
+    wire [`SRG_EQ_EXT_W-1:0] beta1_prior3;
+    wire [`SRG_EQ_EXT_W-1:0] llr1_ext3;
 
     srg_acs_fwd u_fwd1 (
         .clk     (clk),
@@ -228,21 +238,27 @@ module srg_eq (
         .m_beta  (beta1)
     );
 
+    assign beta1_prior3 = {{`SRG_XCODE_W{1'b0}}, beta1_prior};
+
     srg_llr u_llr1 (
         .clk     (clk),
         .rst_n   (rst_n),
+        .psk8    (1'b0),
         .s_valid (beta1_valid),
         .s_window(beta1_window),
+        .s_half  (1'b0),
         .s_word  (beta1_word),
         .s_offset(beta1_offset),
-        .s_prior (beta1_prior),
+        .s_prior (beta1_prior3),
         .s_alpha (alpha1_rd_data),
         .s_beta  (beta1),
         .s_gamma (metric_gamma[3*GAMMA_W+:GAMMA_W]),
         .m_valid (llr_valid[1]),
         .m_word  (llr_word[1*WORD_W+:WORD_W]),
         .m_offset(llr_offset[1*4+:4]),
-        .m_ext   (llr_ext[1*PRIOR_W+:PRIOR_W])
+        .m_ext   (llr1_ext3)
     );
+
+    assign llr_ext[1*PRIOR_W+:PRIOR_W] = llr1_ext3[0+:PRIOR_W];
 
 endmodule

@@ -323,8 +323,8 @@ module srg_eq_llr_chk (
     input wire                         clk,
     input wire                         rst_n,
     input wire                         m_valid,
-    input wire [2*`SRG_LLR_W-1:0]      code_value,
-    input wire [`SRG_EQ_PRIOR_W-1:0]   m_ext
+    input wire [3*`SRG_LLR_W-1:0]      code_value,
+    input wire [`SRG_EQ_EXT_W-1:0]     m_ext
 );
 
   localparam int LlrW = `SRG_LLR_W;
@@ -334,7 +334,8 @@ module srg_eq_llr_chk (
   ext_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_valid |-> $past($signed(code_value[0+:LlrW]) >= -`SRG_LLR_MAX)
-                  && $past($signed(code_value[LlrW+:LlrW]) >= -`SRG_LLR_MAX))
+                  && $past($signed(code_value[LlrW+:LlrW]) >= -`SRG_LLR_MAX)
+                  && $past($signed(code_value[2*LlrW+:LlrW]) >= -`SRG_LLR_MAX))
   else begin
     srg_chk_pkg::failures++;
     $error("extrinsic LLR below -%0d at a coder", `SRG_LLR_MAX);
@@ -343,10 +344,11 @@ module srg_eq_llr_chk (
   ext_no_negative_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_valid |-> !(m_ext[`SRG_XCODE_SIGN] && m_ext[0+:IdxW] == '0)
-                  && !(m_ext[CodeW+`SRG_XCODE_SIGN] && m_ext[CodeW+:IdxW] == '0))
+                  && !(m_ext[CodeW+`SRG_XCODE_SIGN] && m_ext[CodeW+:IdxW] == '0)
+                  && !(m_ext[2*CodeW+`SRG_XCODE_SIGN] && m_ext[2*CodeW+:IdxW] == '0))
   else begin
     srg_chk_pkg::failures++;
-    $error("extrinsic code pair %h holds a negative zero", $sampled(m_ext));
+    $error("extrinsic codes %h hold a negative zero", $sampled(m_ext));
   end
 
 endmodule
@@ -408,6 +410,6 @@ bind srg_llr srg_eq_llr_chk u_llr_chk (
     .clk        (clk),
     .rst_n      (rst_n),
     .m_valid    (m_valid),
-    .code_value ({u_code_q.value, u_code_i.value}),
+    .code_value ({u_code_axis.value, u_code_q.value, u_code_i.value}),
     .m_ext      (m_ext)
 );

@@ -155,26 +155,28 @@ module srg_xcode_expander_chk #(
 endmodule
 
 // Equalizer side: the coders and the a-priori expanders of each srg_llr
+//
+// An 8PSK step reaches its coders one stage later than a QPSK step.
 bind srg_llr srg_xcode_coder_chk #(
     .DIRECTION(`SRG_XC_FROM_EQ),
-    .CODERS   (2)
+    .CODERS   (3)
 ) u_xcode_coder_chk (
     .clk   (clk),
     .rst_n (rst_n),
-    .valid (step_reg[(DELAY-2)*STEP_W]),
-    .values({u_code_q.value, u_code_i.value}),
-    .codes ({u_code_q.code, u_code_i.code})
+    .valid (psk8 ? step_reg[(DELAY-1)*STEP_W] : step_reg[(DELAY-2)*STEP_W]),
+    .values({u_code_axis.value, u_code_q.value, u_code_i.value}),
+    .codes ({u_code_axis.code, u_code_q.code, u_code_i.code})
 );
 
 bind srg_llr srg_xcode_expander_chk #(
     .DIRECTION(`SRG_XC_FROM_DEC),
-    .EXPANDERS(2)
+    .EXPANDERS(3)
 ) u_xcode_expander_chk (
     .clk   (clk),
     .rst_n (rst_n),
-    .valid (step_reg[(DELAY-2)*STEP_W]),
-    .codes ({u_expand_q.code, u_expand_i.code}),
-    .values({u_expand_q.value, u_expand_i.value})
+    .valid (psk8 ? step_reg[(DELAY-1)*STEP_W] : step_reg[(DELAY-2)*STEP_W]),
+    .codes ({u_expand_axis.code, u_expand_q.code, u_expand_i.code}),
+    .values({u_expand_axis.value, u_expand_q.value, u_expand_i.value})
 );
 
 // Equalizer side: the a-priori expanders of the branch metrics

@@ -629,7 +629,7 @@ bind srg_llr srg_cover_xcode #(
 ) u_cover_xcode (
     .clk   (clk),
     .rst_n (rst_n),
-    .valid (step_reg[(DELAY-2)*STEP_W]),
+    .valid (psk8 ? step_reg[(DELAY-1)*STEP_W] : step_reg[(DELAY-2)*STEP_W]),
     .values({u_code_q.value, u_code_i.value}),
     .codes ({u_code_q.code, u_code_i.code})
 );

@@ -23,6 +23,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_eq.v" -match "*eq_ctx*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_eq.v" -match "*eq_desc*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_eq.v" -match "*eq_hdr*"
 
+// The equalizer runs QPSK only so far, so the third extrinsic code of each srg_llr stays unread
+lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_eq.v" -match "*llr*_ext3*"
+
 // The energy and sample power shifts drop the low product bits
 lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_bmu.v" -match "*scaled_mag*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_bmu_pipe.v" -match "*power*"
