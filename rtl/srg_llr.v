@@ -128,6 +128,8 @@ module srg_llr (
 
     generate
         for (b = 0; b < BRANCHES; b = b + 1) begin : g_branch
+            localparam NEXT = psk8_next(b);
+
             wire        [    SM_W-1:0] alpha_sel;
             wire        [    SM_W-1:0] beta_sel;
             wire signed [LAMBDA_W-1:0] alpha_ext;
@@ -137,12 +139,10 @@ module srg_llr (
 
             assign alpha_sel = alpha_rel[(b>>2)*SM_W+:SM_W];
 
-            if (psk8_next(b) == b % STATES) begin : g_same
+            if (NEXT == b % STATES) begin : g_same
                 assign beta_sel = beta_rel[(b%STATES)*SM_W+:SM_W];
             end else begin : g_mode
-                assign beta_sel = psk8 ? beta_rel[psk8_next(
-                    b
-                )*SM_W+:SM_W] : beta_rel[(b%STATES)*SM_W+:SM_W];
+                assign beta_sel = psk8 ? beta_rel[NEXT*SM_W+:SM_W] : beta_rel[(b%STATES)*SM_W+:SM_W];
             end
 
             assign alpha_ext = {{(LAMBDA_W - SM_W) {alpha_sel[SM_W-1]}}, alpha_sel};
