@@ -297,6 +297,43 @@ the decoder is idle in the next cycle, and the aborted frame's context must
 start again with ``dec_first_pass``. Egress must not read the decision memory
 of the context being decoded, because the read port is shared.
 
+Extrinsic LLRs in 8PSK
+----------------------
+
+Each ``srg_llr`` takes the backward stream of its engine. In QPSK a step is
+one cycle, and its codes leave 5 cycles after it is sampled (4 in the
+reduced build). In 8PSK ``psk8`` is high for the whole pass and a step is
+two cycles with ``s_valid`` high in both, ``s_half`` low in the first and
+high in the second. The first cycle carries the newest symbols 0 to 3 and
+the second their half-turns 4 to 7, at branch position 4 s + j, so the same
+four minimum trees serve both modes. The unit half-turns both state metric
+vectors in the second cycle, because position 4 s + j then leaves state
+s ^ ``SRG_PSK8_HALF_TURN``.
+
+The pair minima of the first cycle, (0, 1), (2, 3), (0, 3) and (1, 2), are
+held in a register and combined with those of the second, which gives each
+bit the best of four symbols on each side with one compare. That combine
+takes a stage of its own, so an 8PSK step leaves one cycle later than a
+QPSK step:
+
+=================  ========  ===========  ==============================================
+Mode               Cycles    ``m_valid``  Word, offset and a-priori codes taken from
+                   a step    (full,
+                             reduced)
+=================  ========  ===========  ==============================================
+QPSK               1         5, 4         the step's cycle
+8PSK               2         6, 5         the second cycle
+=================  ========  ===========  ==============================================
+
+The latency counts from the cycle in which the step's last cycle is sampled.
+Steps must not overlap, so the first cycle of a step may follow the second
+cycle of the one before it immediately, and an idle cycle may fall between
+any two cycles. ``m_ext`` holds three codes, bits 3n, 3n+1 and 3n+2 from the
+low end. In QPSK the third code is always 0. ``s_prior`` holds the a-priori
+codes in the same order, and the third is ignored in QPSK. In the reduced
+build the positions of states 8 to 15 are parked at the largest sum in
+8PSK, because the 8PSK trellis has only 8 states there.
+
 Exchange codes
 --------------
 

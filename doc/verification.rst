@@ -287,6 +287,10 @@ Tests                   What they check
                         a-priori LLR in every pair, taps at -128 and 127, both limits,
                         random steps with bubbles, tap loads and a reset, both ISI
                         memories
+``llr-*``               Extrinsic LLR unit in QPSK and 8PSK against its own reference
+                        from the one-step definition: random and extreme state metrics
+                        wrapped modulo 2^12, branch metrics at 0 and 511, random
+                        a-priori codes, ties, both limits, latency, both ISI memories
 ``pilot-*``             Pilot correlator against the model's estimate: every ``M``,
                         preambles back to back, with gaps, cut short, aborted and reset
                         around the last pilot, both kinds of sequence, saturated
