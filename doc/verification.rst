@@ -600,6 +600,25 @@ verdict line and still fails. The unit testbenches that bind checkers
 (``tb_dec``, ``tb_srg_eq``, ``tb_ileave``, ``tb_regs`` and ``tb_flow``) read
 the same count and print their pass line only when it is zero.
 
+8PSK steps of the LLR unit
+--------------------------
+
+``srg_llr_step_chk`` (``dv/checkers/srg_llr_chk.sv``) is bound into every
+``srg_llr`` in the ``llr-*``, ``eq-*`` and top-level tests. Its assertions
+are:
+
+==========================  ========================================================
+Assertion                   Fails when
+==========================  ========================================================
+``a_second_after_first``    An 8PSK second cycle comes without its first cycle
+``a_first_after_second``    An 8PSK first cycle comes while the step before it still
+                            lacks its second cycle
+``a_mode_steady``           ``psk8`` changes while a step is in the unit
+==========================  ========================================================
+
+The equalizer still ties ``psk8`` low, so only the ``llr-*`` tests reach the
+first two.
+
 Interference cancellation
 -------------------------
 
@@ -1369,7 +1388,9 @@ each proof of ``srg_cancel`` took 60 to 63 s and each full-size proof of
 ``srg_llr`` 187 to 214 s. With the reduced-size set-up,
 ``make mutants MUTANT_ROWS="m020 m027" MUTANT_JOBS=2`` proved each row of
 ``srg_llr`` in 25 to 26 s, and the next run of ``.ci/run``, on a quiet
-machine, took 179 s for the 83 rows on 8 jobs.
+machine, took 179 s for the 83 rows on 8 jobs. With the 8PSK mode in
+``srg_llr`` the same command proved the two rows in 42 and 46 s at a load
+average of about 17.
 
 Coverage
 --------

@@ -112,6 +112,12 @@ COV_CANCEL_CFILES := dv/unit/cancel/cancel_dpi.c $(COV_EQ_MODEL_OBJ)
 $(eval $(call cov_config,cancel,$(CANCEL_FILES) $(COV_CANCEL_COVER),$(COV_CANCEL_CFILES),tb_cancel,,$(COV_UNIT_JOBS),$(COV_EQ_MODEL_OBJ)))
 $(eval $(call cov_test,cancel-full-vl,cancel,tb_cancel,+test=all,tb_cancel: PASS))
 
+# LLR unit in both modes
+$(eval $(call cov_config,llr,$(LLR_FILES),,tb_srg_llr,,$(COV_UNIT_JOBS)))
+$(eval $(call cov_config,llr_reduced,$(LLR_REDUCED) $(LLR_FILES),,tb_srg_llr,,$(COV_UNIT_JOBS)))
+$(eval $(call cov_test,llr-full-vl,llr,tb_srg_llr,,tb_srg_llr: PASS))
+$(eval $(call cov_test,llr-reduced-vl,llr_reduced,tb_srg_llr,,tb_srg_llr: PASS))
+
 # Pilot correlator
 $(eval $(call cov_config,pilot,$(PILOT_FILES),$(PILOT_CFILES),tb_pilot,,$(COV_UNIT_JOBS)))
 $(eval $(call cov_config,pilot_reduced,$(PILOT_REDUCED) $(PILOT_FILES),$(PILOT_CFILES),tb_pilot,,$(COV_UNIT_JOBS)))

@@ -4,7 +4,8 @@
 #
 # The proof at the full size took 110 s on an idle machine and over 200 s
 # under the load of CI, close to the runner's limit of a step. At 16 states
-# it takes about 25 s. The faulted lines are the same text in both builds.
+# it takes about 25 s, or 45 s with the 8PSK mode under a load average of
+# 17. The faulted lines are the same text in both builds.
 [gold]
 read_verilog -sv -DSRG_REDUCED -Igold/rtl gold/rtl/srg_llr.v gold/rtl/srg_llr_ext.v gold/rtl/srg_xc_coder.v gold/rtl/srg_xc_expander.v
 prep -flatten -top srg_llr

@@ -3,7 +3,7 @@
 LLR_SEED    ?= 1
 LLR_BUILD   := build/unit/llr
 LLR_FILES   := +incdir+rtl rtl/srg_xc_coder.v rtl/srg_xc_expander.v rtl/srg_llr_ext.v rtl/srg_llr.v \
-               dv/unit/llr/tb_srg_llr.sv
+               dv/checkers/srg_chk_pkg.sv dv/checkers/srg_llr_chk.sv dv/unit/llr/tb_srg_llr.sv
 LLR_REDUCED := +define+SRG_REDUCED
 LLR_TESTS   := llr-full-sim llr-full-vl llr-reduced-sim llr-reduced-vl
 
