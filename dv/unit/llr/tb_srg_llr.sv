@@ -300,6 +300,7 @@ module tb_srg_llr;
       if (!eight) entry.codes[2] = 0;
     end
     for (int half = 0; half < (eight ? 2 : 1); half++) begin
+      if (half == 1 && below(8) == 0) idle(1 + below(2));
       @(negedge clk);
       s_valid = 1'b1;
       s_window = window;
