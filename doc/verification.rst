@@ -302,6 +302,10 @@ Tests                   What they check
                         a-priori LLR in every pair, taps at -128 and 127, both limits,
                         random steps with bubbles, tap loads and a reset, both ISI
                         memories
+``llr-*``               Extrinsic LLR unit in QPSK and 8PSK against its own reference
+                        from the one-step definition: random and extreme state metrics
+                        wrapped modulo 2^12, branch metrics at 0 and 511, random
+                        a-priori codes, ties, both limits, latency, both ISI memories
 ``pilot-*``             Pilot correlator against the model's estimate: every ``M``,
                         preambles back to back, with gaps, cut short, aborted and reset
                         around the last pilot, both kinds of sequence, saturated
@@ -610,6 +614,25 @@ included, therefore raise its error limit to 1,000,000 (``TB_VL_ARGS`` in
 verdict line and still fails. The unit testbenches that bind checkers
 (``tb_dec``, ``tb_srg_eq``, ``tb_ileave``, ``tb_regs`` and ``tb_flow``) read
 the same count and print their pass line only when it is zero.
+
+8PSK steps of the LLR unit
+--------------------------
+
+``srg_llr_step_chk`` (``dv/checkers/srg_llr_chk.sv``) is bound into every
+``srg_llr`` in the ``llr-*``, ``eq-*`` and top-level tests. Its assertions
+are:
+
+==========================  ========================================================
+Assertion                   Fails when
+==========================  ========================================================
+``a_second_after_first``    An 8PSK second cycle comes without its first cycle
+``a_first_after_second``    An 8PSK first cycle comes while the step before it still
+                            lacks its second cycle
+``a_mode_steady``           ``psk8`` changes while a step is in the unit
+==========================  ========================================================
+
+The equalizer still ties ``psk8`` low, so only the ``llr-*`` tests reach the
+first two.
 
 Interference cancellation
 -------------------------
@@ -1380,7 +1403,9 @@ each proof of ``srg_cancel`` took 60 to 63 s and each full-size proof of
 ``srg_llr`` 187 to 214 s. With the reduced-size set-up,
 ``make mutants MUTANT_ROWS="m020 m027" MUTANT_JOBS=2`` proved each row of
 ``srg_llr`` in 25 to 26 s, and the next run of ``.ci/run``, on a quiet
-machine, took 179 s for the 83 rows on 8 jobs.
+machine, took 179 s for the 83 rows on 8 jobs. With the 8PSK mode in
+``srg_llr`` the same command proved the two rows in 42 and 46 s at a load
+average of about 17.
 
 Coverage
 --------
