@@ -24,13 +24,18 @@ typedef struct {
     uint16_t ent[SRG_MODEL_NENT_MAX];
 } srg_code_t;
 
-/* ISI profile, signed taps; extra taps xi, xq are taps L+1 to L+4 */
+/* ISI profile, signed taps; extra taps xi, xq are taps L+1 to L+4.
+   modulation is the MODULATION field of ISI_EST (SRG_MOD_QPSK or SRG_MOD_8PSK). */
 typedef struct {
     int8_t hi[4];
     int8_t hq[4];
     int8_t xi[4];
     int8_t xq[4];
+    int modulation;
 } srg_isi_t;
+
+#define SRG_MOD_QPSK  0
+#define SRG_MOD_8PSK  1
 
 /* Build size: isi_mem 3 and nmax 16384, or isi_mem 2 and nmax 2048 */
 typedef struct {
@@ -105,7 +110,8 @@ int srg_ent_col(uint16_t ent);
 int srg_ent_shift(uint16_t ent);
 int srg_ent_last(uint16_t ent);
 
-/* ISI profile from the ISI_TAPS_LO and ISI_TAPS_HI words; clears the extra taps */
+/* ISI profile from the ISI_TAPS_LO and ISI_TAPS_HI words; clears the extra taps and
+   selects QPSK */
 void srg_isi_from_words(srg_isi_t *isi, uint32_t lo, uint32_t hi);
 
 /* Extra taps from the ISI_EXTRA_LO and ISI_EXTRA_HI words */
@@ -185,6 +191,55 @@ void srg_frame_decode_full(const srg_build_t *build, const srg_code_t *code,
                            const srg_isi_t *isi, int sigma, int outer_max, int inner,
                            const int8_t *y, uint32_t *bits, uint8_t *decisions,
                            srg_outcome_t *outcome);
+
+/* Symbols of a frame of nbits coded bits: nbits / 2 for QPSK, ceil(nbits / 3) for 8PSK */
+int srg_frame_symbols(const srg_isi_t *isi, int nbits);
+
+/* Equalizer pass of either modulation over a frame of nbits coded bits.
+   y holds the srg_frame_symbols samples, apriori (may be NULL, all zero) and ext hold
+   nbits LLRs in transmitted order. In 8PSK the pad bits past nbits read as +31 and
+   are never written. stats may be NULL. */
+void srg_eq_pass_bits(const srg_build_t *build, const srg_isi_t *isi, int sigma, int nbits,
+                      const int8_t *y, const int8_t *apriori, int8_t *ext,
+                      srg_eq_stats_t *stats);
+
+/* 8PSK: symbol k lies at angle pi/8 + k pi/4 and carries label b0 + 2 b1 + 4 b2 */
+#define SRG_PSK8_POINTS     8
+#define SRG_PSK8_PAD_LLR    31
+#define SRG_PSK8_BRANCHES_MAX 512
+#define SRG_PSK8_CLASSES_MAX  64
+
+int srg_psk8_label(int k);
+
+/* Trellis memory L - 1, states 8^(L-1) and branches 8^L of a build */
+int srg_psk8_mem(const srg_build_t *build);
+int srg_psk8_states(const srg_build_t *build);
+int srg_psk8_branches(const srg_build_t *build);
+
+/* Tap turned for the points of even (odd 0) or odd (odd 1) k, 9-bit result */
+void srg_psk8_rotate(int tap_i, int tap_q, int odd, int *rot_i, int *rot_q);
+
+/* Correlation term t_k(u) of the sample y with the rotated taps of tap k */
+int32_t srg_psk8_corr(int tap_i, int tap_q, int sigma, int yi, int yq, int u);
+
+/* Energy class of branch b (u_0 in the low bits) and the table of 8^(L-1) classes */
+int srg_psk8_class(const srg_build_t *build, int branch);
+void srg_psk8_energy_table(const srg_build_t *build, const srg_isi_t *isi, int sigma,
+                           int32_t *table);
+
+/* Branch metrics gamma of one symbol for every branch b = u_0 + 8 u_1 (+ 64 u_2),
+   from the cancelled sample, the energy table and the a-priori LLRs a[0..2] */
+void srg_psk8_branch_row(const srg_build_t *build, const srg_isi_t *isi, int sigma,
+                         const int32_t *energy, int yi, int yq, const int *apriori,
+                         uint16_t *row);
+
+/* Soft symbol in sixteenths of the three a-priori LLRs of a symbol */
+void srg_psk8_soft(int llr0, int llr1, int llr2, int *soft_i, int *soft_q);
+
+/* Cancellation of taps L to L+4 with the 8PSK soft symbols. apriori holds 3 * nsym
+   LLRs (pads included) or is NULL (all zero). */
+void srg_psk8_cancel(const srg_build_t *build, const srg_isi_t *isi, int nsym,
+                     const int8_t *y, const int8_t *apriori, int8_t *y_out);
 
 /* Pilot preamble and tap estimation */
 #define SRG_PILOT_SEQ_RESET  0x78CCB400u

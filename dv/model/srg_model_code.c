@@ -146,6 +146,7 @@ void srg_isi_from_words(srg_isi_t *isi, uint32_t lo, uint32_t hi)
     }
     memset(isi->xi, 0, sizeof isi->xi);
     memset(isi->xq, 0, sizeof isi->xq);
+    isi->modulation = SRG_MOD_QPSK;
 }
 
 void srg_isi_extra_from_words(srg_isi_t *isi, uint32_t lo, uint32_t hi)

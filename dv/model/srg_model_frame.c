@@ -39,7 +39,7 @@ void srg_frame_decode_full(const srg_build_t *build, const srg_code_t *code,
         int stopped;
 
         /* Equalize with the a-priori LLRs held at the start of the pass */
-        srg_eq_pass(build, isi, sigma, n / 2, y, pass == 1 ? NULL : apriori, eq_ext);
+        srg_eq_pass_bits(build, isi, sigma, n, y, pass == 1 ? NULL : apriori, eq_ext, NULL);
 
         /* Store the extrinsic LLRs as codes, deinterleave and decode */
         for (i = 0; i < n; i++)
