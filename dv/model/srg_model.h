@@ -208,6 +208,7 @@ void srg_eq_pass_bits(const srg_build_t *build, const srg_isi_t *isi, int sigma,
 #define SRG_PSK8_PAD_LLR    31
 #define SRG_PSK8_BRANCHES_MAX 512
 #define SRG_PSK8_CLASSES_MAX  64
+#define SRG_PSK8_STATES_MAX   64
 
 int srg_psk8_label(int k);
 
@@ -240,6 +241,13 @@ void srg_psk8_soft(int llr0, int llr1, int llr2, int *soft_i, int *soft_q);
    LLRs (pads included) or is NULL (all zero). */
 void srg_psk8_cancel(const srg_build_t *build, const srg_isi_t *isi, int nsym,
                      const int8_t *y, const int8_t *apriori, int8_t *y_out);
+
+/* One 8PSK step with plain integer metrics: alpha_{n-1} and beta_n in, gamma_n of every
+   branch and the a-priori LLRs of the symbol; alpha_n, beta_{n-1} and the three
+   extrinsic LLRs out */
+void srg_psk8_step(const srg_build_t *build, const int32_t *alpha_prev, const int32_t *beta_next,
+                   const uint16_t *gamma, const int *apriori, int32_t *alpha_next,
+                   int32_t *beta_prev, int *ext);
 
 /* Pilot preamble and tap estimation */
 #define SRG_PILOT_SEQ_RESET  0x78CCB400u

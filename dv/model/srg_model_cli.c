@@ -10,14 +10,15 @@ static void usage(void)
 {
     fprintf(stderr,
             "usage: srg_model_cli --code F.code --isi F.isi --sym F.sym --desc HEX\n"
-            "                     [--mem 2|3] [--out PREFIX] [--no-extra]\n"
+            "                     [--mem 2|3] [--out PREFIX] [--no-extra] [--8psk]\n"
             "                     [--est HEX [--seq HEX] [--profile-taps]]\n"
             "                     [--store-6bit | --tables E0,..,E15/D0,..,D15] [--counts]\n"
             "       srg_model_cli --check F.code [--mem 2|3]\n"
             "Decodes one frame. F.sym holds one sample a line as 4 hex digits (Q in the\n"
             "high byte). The bits words go to PREFIX.bits and the status word to\n"
             "PREFIX.stat, or both to standard output. --no-extra decodes with the\n"
-            "extra taps of F.isi left out.\n"
+            "extra taps of F.isi left out. --8psk decodes the frame as 8PSK, with\n"
+            "ceil(N / 3) data samples.\n"
             "--est gives the ISI_EST value of the profile and --seq the pilot sequence\n"
             "(default 78CCB400). With ESTIMATE set, F.sym starts with the preamble, and\n"
             "EST_TAPS_LO, EST_TAPS_HI, EST_EXTRA_LO, EST_EXTRA_HI and EST_INFO go to\n"
@@ -136,6 +137,7 @@ int main(int argc, char **argv)
     unsigned long long desc = 0;
     int have_desc = 0;
     int no_extra = 0;
+    int psk8 = 0;
     int profile_taps = 0;
     int counts = 0;
     uint32_t est_ctrl = 0;
@@ -162,6 +164,10 @@ int main(int argc, char **argv)
         }
         if (!strcmp(argv[i], "--store-6bit")) {
             srg_xc_set_full(1);
+            continue;
+        }
+        if (!strcmp(argv[i], "--8psk")) {
+            psk8 = 1;
             continue;
         }
         if (!strcmp(argv[i], "--counts")) {
@@ -224,9 +230,11 @@ int main(int argc, char **argv)
     }
     pilots = srg_pilot_len(est_ctrl);
     nsamples = read_samples(sym_path, y, SRG_MODEL_NMAX / 2 + SRG_PILOT_MAX);
-    if (nsamples != pilots + srg_code_n(&code) / 2) {
+    if (psk8)
+        isi.modulation = SRG_MOD_8PSK;
+    if (nsamples != pilots + srg_frame_symbols(&isi, srg_code_n(&code))) {
         fprintf(stderr, "srg_model_cli: %s holds %d samples, the code and preamble need %d\n",
-                sym_path, nsamples, pilots + srg_code_n(&code) / 2);
+                sym_path, nsamples, pilots + srg_frame_symbols(&isi, srg_code_n(&code)));
         return 1;
     }
 

@@ -722,3 +722,50 @@ void srg_eq_pass_bits(const srg_build_t *build, const srg_isi_t *isi, int sigma,
     if (stats)
         *stats = local_stats;
 }
+
+void srg_psk8_step(const srg_build_t *build, const int32_t *alpha_prev, const int32_t *beta_next,
+                   const uint16_t *gamma, const int *apriori, int32_t *alpha_next,
+                   int32_t *beta_prev, int *ext)
+{
+    int states = srg_psk8_states(build);
+    int32_t best[3][2];
+    int found[3][2];
+    int s;
+    int u;
+    int b;
+    int i;
+
+    /* Fold over the oldest symbol forward and the newest backward */
+    for (s = 0; s < states; s++) {
+        for (u = 0; u < 8; u++) {
+            int32_t forward = alpha_prev[(s + u * states) >> 3] + gamma[s + u * states];
+            int32_t backward = gamma[(s << 3) | u] + beta_next[((s << 3) | u) & (states - 1)];
+
+            if (u == 0 || forward < alpha_next[s])
+                alpha_next[s] = forward;
+            if (u == 0 || backward < beta_prev[s])
+                beta_prev[s] = backward;
+        }
+    }
+
+    /* Take the bit LLRs from the sums of every branch */
+    memset(found, 0, sizeof found);
+    for (b = 0; b < 8 * states; b++) {
+        int32_t lambda = alpha_prev[b >> 3] + gamma[b] + beta_next[b & (states - 1)];
+        int label = psk8_labels[b & 7];
+
+        for (i = 0; i < 3; i++) {
+            int bit = (label >> i) & 1;
+
+            if (!found[i][bit] || lambda < best[i][bit]) {
+                best[i][bit] = lambda;
+                found[i][bit] = 1;
+            }
+        }
+    }
+    for (i = 0; i < 3; i++) {
+        int64_t shifted = shift_floor((int64_t)best[i][1] - best[i][0] - 2 * apriori[i], 1);
+
+        ext[i] = (int)(shifted > LLR_MAX ? LLR_MAX : (shifted < -LLR_MAX ? -LLR_MAX : shifted));
+    }
+}
