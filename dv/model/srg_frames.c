@@ -16,6 +16,10 @@
 #define PILOT_PREFIX 8
 #define PILOT_PERIOD 16
 #define PILOT_SEQ    0x78CCB400u
+#define PI           3.14159265358979323846
+
+/* 8PSK symbol k of label b0 + 2 b1 + 4 b2 */
+static const int psk8_symbol[8] = {0, 3, 7, 4, 1, 2, 6, 5};
 
 typedef struct {
     uint32_t hdr;
@@ -282,7 +286,7 @@ static int sat8(double v)
  * Pass symbols xi[0] to xi[L+4] through the taps, add noise from the given
  * stream unless it is NULL, write the sample and shift the history
  */
-static void send(FILE *f, const taps_t *t, int mem, int *xi, int *xq, double deviation,
+static void send(FILE *f, const taps_t *t, int mem, double *xi, double *xq, double deviation,
                  double gain, rng_t *noise)
 {
     double si = 0.0, sq = 0.0;
@@ -308,12 +312,29 @@ static void send(FILE *f, const taps_t *t, int mem, int *xi, int *xq, double dev
     }
 }
 
+/* Place 8PSK point k at angle pi/8 + k pi/4 with |x|^2 = 2 */
+static void psk8_point(int k, double *xi, double *xq)
+{
+    double angle = PI / 8.0 + k * PI / 4.0;
+    *xi = sqrt(2.0) * cos(angle);
+    *xq = sqrt(2.0) * sin(angle);
+}
+
+/* Draw a random 8PSK point from three bits of a stream */
+static void psk8_random(rng_t *r, double *xi, double *xq)
+{
+    int label = rng_bit(r);
+    label |= rng_bit(r) << 1;
+    label |= rng_bit(r) << 2;
+    psk8_point(psk8_symbol[label], xi, xq);
+}
+
 static void usage(void)
 {
     fprintf(stderr,
             "usage: srg_frames --code F.code --gen F.gen --isi F.isi --ebn0 DB --seed N\n"
             "                  --frames M --out PREFIX [--mem 2|3] [--rails] [--clean]\n"
-            "                  [--preamble 1|2|4|8] [--seq HEX]\n"
+            "                  [--preamble 1|2|4|8] [--seq HEX] [--8psk]\n"
             "       srg_frames --check F.code [--mem 2|3]\n");
     exit(2);
 }
@@ -323,7 +344,7 @@ int main(int argc, char **argv)
     const char *code_path = NULL, *gen_path = NULL, *isi_path = NULL, *out = NULL;
     const char *check_path = NULL;
     double ebn0 = 0.0;
-    int have_ebn0 = 0, mem = 3, rails = 0, clean = 0, frames = 1, periods = 0;
+    int have_ebn0 = 0, mem = 3, rails = 0, clean = 0, frames = 1, periods = 0, psk8 = 0;
     uint32_t seq = PILOT_SEQ;
     unsigned long long seed = 1;
 
@@ -336,6 +357,10 @@ int main(int argc, char **argv)
         }
         if (!strcmp(a, "--clean")) {
             clean = 1;
+            continue;
+        }
+        if (!strcmp(a, "--8psk")) {
+            psk8 = 1;
             continue;
         }
         if (!v)
@@ -419,7 +444,9 @@ int main(int argc, char **argv)
      * coded bits a symbol, Eb = Es / (2 R) and N0 = 2 var, where var is the
      * noise variance of one sample component: var = sum_k |h_k|^2 / (8 R Eb/N0).
      * The sum runs over every tap of the channel, the extra taps L+1 to L+4
-     * included, because their energy reaches the receiver too.
+     * included, because their energy reaches the receiver too. An 8PSK symbol
+     * has the same energy and carries three coded bits, so Eb = Es / (3 R)
+     * and var = sum_k |h_k|^2 / (12 R Eb/N0).
      */
     double gain = rails ? RAILS_GAIN : 1.0;
     double energy = 0.0;
@@ -428,7 +455,7 @@ int main(int argc, char **argv)
     for (int j = 0; j < EXTRA_TAPS; j++)
         energy += (double)t.xi[j] * t.xi[j] + (double)t.xq[j] * t.xq[j];
     double rate = (double)c.k / c.n;
-    double var = energy / (8.0 * rate * pow(10.0, ebn0 / 10.0));
+    double var = energy / ((psk8 ? 12.0 : 8.0) * rate * pow(10.0, ebn0 / 10.0));
     double var_rx = var * gain * gain;
     double ideal = var_rx > 0.0 ? 2048.0 / var_rx : 255.0;
     int sigma = ideal > 255.0 ? 255 : ideal < 1.0 ? 1 : (int)floor(ideal + 0.5);
@@ -447,16 +474,18 @@ int main(int argc, char **argv)
     fprintf(f, "%02x\n", sigma);
     fclose(f);
 
-    int n = c.n, s = n / 2, m = 1 << c.ilv;
+    int n = c.n, s = psk8 ? (n + 2) / 3 : n / 2, m = 1 << c.ilv;
     int cols = m * c.z / 32, rowsz = n / cols;
     uint8_t *info = malloc((size_t)c.k);
     uint8_t *cw = malloc((size_t)n);
-    uint8_t *tx = malloc((size_t)n);
-    int xi[OLDER_MAX + 1], xq[OLDER_MAX + 1];
+    uint8_t *tx = calloc((size_t)n + 2, 1);
+    double xi[OLDER_MAX + 1], xq[OLDER_MAX + 1];
     printf("srg_frames: %s N %d K %d, Eb/N0 %.2f dB, var %.3f, sigma %d, %d frame(s)\n",
            code_path, n, c.k, ebn0, var_rx, sigma, frames);
     if (pilots)
         printf("srg_frames: preamble of %d samples, sequence %08x\n", pilots, seq);
+    if (psk8)
+        printf("srg_frames: 8PSK, %d symbols a frame\n", s);
 
     for (int fr = 0; fr < frames; fr++) {
         rng_t r;
@@ -480,6 +509,10 @@ int main(int argc, char **argv)
 
         /* Random symbols before the frame */
         for (int k = 1; k <= 3; k++) {
+            if (psk8) {
+                psk8_random(&r, &xi[k], &xq[k]);
+                continue;
+            }
             xi[k] = 1 - 2 * rng_bit(&r);
             xq[k] = 1 - 2 * rng_bit(&r);
         }
@@ -491,6 +524,10 @@ int main(int argc, char **argv)
          * taps existed stay unchanged.
          */
         for (int k = 4; k <= OLDER_MAX; k++) {
+            if (psk8) {
+                psk8_random(&older, &xi[k], &xq[k]);
+                continue;
+            }
             xi[k] = 1 - 2 * rng_bit(&older);
             xq[k] = 1 - 2 * rng_bit(&older);
         }
@@ -513,8 +550,13 @@ int main(int argc, char **argv)
 
         /* Send the data symbols */
         for (int sym = 0; sym < s; sym++) {
-            xi[0] = 1 - 2 * tx[2 * sym];
-            xq[0] = 1 - 2 * tx[2 * sym + 1];
+            if (psk8) {
+                int label = tx[3 * sym] | tx[3 * sym + 1] << 1 | tx[3 * sym + 2] << 2;
+                psk8_point(psk8_symbol[label], &xi[0], &xq[0]);
+            } else {
+                xi[0] = 1 - 2 * tx[2 * sym];
+                xq[0] = 1 - 2 * tx[2 * sym + 1];
+            }
             send(f, &t, mem, xi, xq, sqrt(var), gain, clean ? NULL : &r);
         }
         fclose(f);
