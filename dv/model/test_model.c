@@ -26,6 +26,19 @@ void srg_dpi_xc_clear(void);
 int srg_dpi_xc_tie(int direction, int q);
 int srg_dpi_xc_saturated(int direction);
 int srg_dpi_xc_code_count(int direction, int code);
+void srg_dpi_modulation(int modulation);
+int srg_dpi_frame_symbols(void);
+int srg_dpi_psk8_label(int k);
+void srg_dpi_psk8_rot_tap(int tap_i, int tap_q, int odd, int *rot_i, int *rot_q);
+int srg_dpi_psk8_corr(int tap_i, int tap_q, int sigma, int sample, int symbol);
+int srg_dpi_psk8_energy(int taps_lo, int taps_hi, int sigma, int energy_class);
+int srg_dpi_psk8_branch(int sample, int taps_lo, int taps_hi, int sigma, int code0, int code1,
+                        int code2, int branch);
+void srg_dpi_psk8_soft(int code0, int code1, int code2, int *soft_i, int *soft_q);
+void srg_dpi_psk8_step_metric(int which, int state_index, int value);
+void srg_dpi_psk8_step(int sample, int taps_lo, int taps_hi, int sigma, int code0, int code1,
+                       int code2);
+int srg_dpi_psk8_step_result(int which, int index);
 
 #define BM_MAX 511
 
@@ -3924,6 +3937,950 @@ static void test_case_files(tally_t *tally)
     expect(tally, codes > 0 && isis > 0, "case files given", codes, 1);
 }
 
+/* 8PSK reference from the algorithm's formulas, sharing no code with the model's trellis */
+static const int psk8_ref_label[8] = {0, 4, 5, 1, 3, 7, 6, 2};
+static const int psk8_quarter_i[4] = {1, -1, -1, 1};
+static const int psk8_quarter_q[4] = {1, 1, -1, -1};
+
+typedef struct {
+    int mem;
+    int states;
+    int branches;
+    int sigma;
+    int rot_i[3][2];
+    int rot_q[3][2];
+    long energy[64];
+} psk8_ref_t;
+
+static void psk8_ref_rotate(int hi, int hq, int odd, int *ri, int *rq)
+{
+    if (odd) {
+        *ri = (int)floor_div((long)hi * 237 - (long)hq * 98 + 128, 256);
+        *rq = (int)floor_div((long)hq * 237 + (long)hi * 98 + 128, 256);
+    } else {
+        *ri = (int)floor_div((long)hi * 237 + (long)hq * 98 + 128, 256);
+        *rq = (int)floor_div((long)hq * 237 - (long)hi * 98 + 128, 256);
+    }
+}
+
+/* Sum of rotated taps times the QPSK parts of symbols u[0..mem], u[0] newest */
+static void psk8_ref_sum(const psk8_ref_t *ref, const int *u, long *si, long *sq)
+{
+    int i;
+
+    *si = 0;
+    *sq = 0;
+    for (i = 0; i <= ref->mem; i++) {
+        int ri = ref->rot_i[i][u[i] & 1];
+        int rq = ref->rot_q[i][u[i] & 1];
+        int xi = psk8_quarter_i[u[i] >> 1];
+        int xq = psk8_quarter_q[u[i] >> 1];
+
+        *si += ri * xi - rq * xq;
+        *sq += ri * xq + rq * xi;
+    }
+}
+
+static void psk8_ref_init(psk8_ref_t *ref, const srg_build_t *build, const srg_isi_t *isi,
+                          int sigma)
+{
+    int k;
+    int c;
+
+    ref->mem = build->isi_mem - 1;
+    ref->states = ref->mem == 2 ? 64 : 8;
+    ref->branches = 8 * ref->states;
+    ref->sigma = sigma;
+    for (k = 0; k <= ref->mem; k++)
+        for (c = 0; c < 2; c++)
+            psk8_ref_rotate(isi->hi[k], isi->hq[k], c, &ref->rot_i[k][c], &ref->rot_q[k][c]);
+
+    /* Energy of the canonical branch (0, d_1, d_2) of each class */
+    for (c = 0; c < ref->states; c++) {
+        int u[3] = {0, c & 7, (c >> 3) & 7};
+        long si;
+        long sq;
+
+        psk8_ref_sum(ref, u, &si, &sq);
+        ref->energy[c] = floor_div((long)sigma * (si * si + sq * sq), 4096);
+    }
+}
+
+static int psk8_ref_penalty(int bit, int llr)
+{
+    if (bit)
+        return llr > 0 ? llr : 0;
+    return llr < 0 ? -llr : 0;
+}
+
+/* Branch metric of symbols u[0..mem] (u[0] newest) at cancelled sample (yi, yq) */
+static int psk8_ref_gamma(const psk8_ref_t *ref, int yi, int yq, const int *apriori,
+                          const int *u)
+{
+    long v = floor_div((long)ref->sigma * (yi * yi + yq * yq), 1024);
+    long metric;
+    int d1 = ref->mem >= 1 ? (u[1] - u[0]) & 7 : 0;
+    int d2 = ref->mem >= 2 ? (u[2] - u[0]) & 7 : 0;
+    int label = psk8_ref_label[u[0]];
+    int i;
+
+    metric = v + ref->energy[d1 + 8 * d2];
+    for (i = 0; i <= ref->mem; i++) {
+        int ri = ref->rot_i[i][u[i] & 1];
+        int rq = ref->rot_q[i][u[i] & 1];
+        long ci = (long)yi * ri + (long)yq * rq;
+        long cq = (long)yq * ri - (long)yi * rq;
+
+        metric -= floor_div(ref->sigma * (ci * psk8_quarter_i[u[i] >> 1] +
+                                          cq * psk8_quarter_q[u[i] >> 1]), 1024);
+    }
+    if (metric < 0)
+        metric = 0;
+    for (i = 0; i < 3; i++)
+        metric += 2 * psk8_ref_penalty((label >> i) & 1, apriori[i]);
+    return metric > BM_MAX ? BM_MAX : (int)metric;
+}
+
+/* Soft symbol in sixteenths, magnitudes first */
+static void psk8_ref_soft(int a0, int a1, int a2, int *si, int *sq)
+{
+    int t0 = srg_soft_value(a0);
+    int t1 = srg_soft_value(a1);
+    int t2 = srg_soft_value(a2);
+    int mi = ((t0 < 0 ? -t0 : t0) * (16 * 118 + 49 * t2) + 1024) / 2048;
+    int mq = ((t1 < 0 ? -t1 : t1) * (16 * 118 - 49 * t2) + 1024) / 2048;
+
+    *si = a0 < 0 ? -mi : mi;
+    *sq = a1 < 0 ? -mq : mq;
+}
+
+/* A-priori LLRs of the S symbols with the pads at +31, and the cancelled samples */
+static void psk8_ref_inputs(const srg_build_t *build, const srg_isi_t *isi, int nbits,
+                            const int8_t *y, const int8_t *apriori, int *prior, int *yc)
+{
+    int nsym = (nbits + 2) / 3;
+    int mem = build->isi_mem;
+    int n;
+
+    for (n = 0; n < 3 * nsym; n++)
+        prior[n] = n >= nbits ? 31 : (apriori ? apriori[n] : 0);
+    for (n = 0; n < nsym; n++) {
+        long ii = 0;
+        long iq = 0;
+        int k;
+
+        for (k = mem; k <= mem + 4; k++) {
+            int m = n - k;
+            int hi = k == mem ? isi->hi[mem] : isi->xi[k - mem - 1];
+            int hq = k == mem ? isi->hq[mem] : isi->xq[k - mem - 1];
+            int si;
+            int sq;
+
+            if (m < 0)
+                continue;
+            psk8_ref_soft(prior[3 * m], prior[3 * m + 1], prior[3 * m + 2], &si, &sq);
+            ii += (long)hi * si - (long)hq * sq;
+            iq += (long)hi * sq + (long)hq * si;
+        }
+        ii = y[2 * n] - floor_div(ii + 16, 32);
+        iq = y[2 * n + 1] - floor_div(iq + 16, 32);
+        yc[2 * n] = ii > 127 ? 127 : (ii < -128 ? -128 : (int)ii);
+        yc[2 * n + 1] = iq > 127 ? 127 : (iq < -128 ? -128 : (int)iq);
+    }
+}
+
+/* Branch metrics of every symbol, branch b = u_0 + 8 u_1 (+ 64 u_2) */
+static int *psk8_ref_gammas(const srg_build_t *build, const srg_isi_t *isi, int sigma,
+                            int nbits, const int8_t *y, const int8_t *apriori, int *prior)
+{
+    psk8_ref_t ref;
+    int nsym = (nbits + 2) / 3;
+    int *yc = malloc(sizeof(int) * 2 * (size_t)nsym);
+    int *gamma;
+    int n;
+    int b;
+
+    psk8_ref_init(&ref, build, isi, sigma);
+    gamma = malloc(sizeof(int) * (size_t)nsym * (size_t)ref.branches);
+    psk8_ref_inputs(build, isi, nbits, y, apriori, prior, yc);
+    for (n = 0; n < nsym; n++)
+        for (b = 0; b < ref.branches; b++) {
+            int u[3] = {b & 7, (b >> 3) & 7, (b >> 6) & 7};
+
+            gamma[n * ref.branches + b] = psk8_ref_gamma(&ref, yc[2 * n], yc[2 * n + 1],
+                                                         prior + 3 * n, u);
+        }
+    free(yc);
+    return gamma;
+}
+
+static int psk8_ref_ext(long one, long zero, int apriori)
+{
+    long e = floor_div(one - zero - 2 * apriori, 2);
+
+    return e > 31 ? 31 : (e < -31 ? -31 : (int)e);
+}
+
+/* Max-log LLRs by trying every symbol sequence, the L8 symbols before the frame included */
+static void psk8_brute_force(const srg_build_t *build, const srg_isi_t *isi, int sigma,
+                             int nbits, const int8_t *y, const int8_t *apriori, int8_t *ext)
+{
+    int mem = build->isi_mem - 1;
+    int nsym = (nbits + 2) / 3;
+    int branches = 8 << (3 * mem);
+    int *prior = malloc(sizeof(int) * 3 * (size_t)nsym);
+    int *gamma = psk8_ref_gammas(build, isi, sigma, nbits, y, apriori, prior);
+    int length = nsym + mem;
+    long count = 1L << (3 * length);
+    long best[16][3][2];
+    long seq;
+    int n;
+    int i;
+
+    for (n = 0; n < nsym; n++)
+        for (i = 0; i < 3; i++)
+            best[n][i][0] = best[n][i][1] = -1;
+    for (seq = 0; seq < count; seq++) {
+        long total = 0;
+
+        /* Symbol j of the sequence is digit j; frame symbol n is j = n + mem */
+        for (n = 0; n < nsym; n++)
+            total += gamma[n * branches +
+                           (int)(((seq >> (3 * (n + mem))) & 7) |
+                                 (((seq >> (3 * (n + mem - 1))) & 7) << 3) |
+                                 (mem >= 2 ? ((seq >> (3 * (n + mem - 2))) & 7) << 6 : 0))];
+        for (n = 0; n < nsym; n++) {
+            int label = psk8_ref_label[(seq >> (3 * (n + mem))) & 7];
+
+            for (i = 0; i < 3; i++) {
+                long *slot = &best[n][i][(label >> i) & 1];
+
+                if (*slot < 0 || total < *slot)
+                    *slot = total;
+            }
+        }
+    }
+    for (n = 0; n < nbits; n++)
+        ext[n] = (int8_t)psk8_ref_ext(best[n / 3][n % 3][1], best[n / 3][n % 3][0], prior[n]);
+    free(prior);
+    free(gamma);
+}
+
+/* Windowed pass written from the window and engine rules */
+static void psk8_ref_pass(const srg_build_t *build, const srg_isi_t *isi, int sigma, int nbits,
+                          const int8_t *y, const int8_t *apriori, int8_t *ext)
+{
+    int states = build->isi_mem == 3 ? 64 : 8;
+    int branches = 8 * states;
+    int nsym = (nbits + 2) / 3;
+    int *prior = malloc(sizeof(int) * 3 * (size_t)nsym);
+    int *gamma = psk8_ref_gammas(build, isi, sigma, nbits, y, apriori, prior);
+    long *alpha = malloc(sizeof(long) * (size_t)(nsym + 1) * (size_t)states);
+    long *alpha1 = malloc(sizeof(long) * (size_t)(nsym + 1) * (size_t)states);
+    long *beta = malloc(sizeof(long) * (size_t)(nsym + 1) * (size_t)states);
+    int windows = (nsym + 127) / 128;
+    int split = 128 * ((windows + 1) / 2);
+    int w;
+    int n;
+    int s;
+    int b;
+
+    /* Row n + 1 holds alpha_n: engine 0 from the frame start, engine 1 from equal metrics
+       at split - 17 */
+    for (w = 0; w < 2; w++) {
+        long *table = w == 0 ? alpha : alpha1;
+        int start = w == 0 ? -1 : split - 17;
+
+        if (w == 1 && windows == 1)
+            break;
+        for (n = start; n < nsym; n++) {
+            long *row = table + (size_t)(n + 1) * (size_t)states;
+
+            for (s = 0; s < states; s++) {
+                long m = -1;
+
+                if (n == start) {
+                    row[s] = 0;
+                    continue;
+                }
+                for (b = s; b < branches; b += states) {
+                    long c = table[(size_t)n * (size_t)states + (size_t)(b >> 3)] +
+                             gamma[n * branches + b];
+
+                    if (m < 0 || c < m)
+                        m = c;
+                }
+                row[s] = m;
+            }
+        }
+    }
+
+    for (w = 0; w < windows; w++) {
+        int a = 128 * w;
+        int e = a + 128 < nsym ? a + 128 : nsym;
+        int f = e + 16 < nsym ? e + 16 : nsym;
+
+        /* Row n holds beta_n, starting from equal metrics at f - 1 */
+        for (s = 0; s < states; s++)
+            beta[(size_t)(f - 1) * (size_t)states + (size_t)s] = 0;
+        for (n = f - 1; n > a; n--)
+            for (s = 0; s < states; s++) {
+                long m = -1;
+                int u;
+
+                for (u = 0; u < 8; u++) {
+                    b = 8 * s + u;
+                    long c = gamma[n * branches + b] +
+                             beta[(size_t)n * (size_t)states + (size_t)(b % states)];
+
+                    if (m < 0 || c < m)
+                        m = c;
+                }
+                beta[(size_t)(n - 1) * (size_t)states + (size_t)s] = m;
+            }
+        for (n = a; n < e; n++) {
+            long best[3][2] = {{-1, -1}, {-1, -1}, {-1, -1}};
+            int i;
+
+            const long *from = windows > 1 && n >= split ? alpha1 : alpha;
+
+            for (b = 0; b < branches; b++) {
+                long l = from[(size_t)n * (size_t)states + (size_t)(b >> 3)] +
+                         gamma[n * branches + b] +
+                         beta[(size_t)n * (size_t)states + (size_t)(b % states)];
+                int label = psk8_ref_label[b & 7];
+
+                for (i = 0; i < 3; i++) {
+                    long *slot = &best[i][(label >> i) & 1];
+
+                    if (*slot < 0 || l < *slot)
+                        *slot = l;
+                }
+            }
+            for (i = 0; i < 3 && 3 * n + i < nbits; i++)
+                ext[3 * n + i] = (int8_t)psk8_ref_ext(best[i][1], best[i][0], prior[3 * n + i]);
+        }
+    }
+    free(prior);
+    free(gamma);
+    free(alpha);
+    free(alpha1);
+    free(beta);
+}
+
+/* Labels from the point coordinates: b0 for I < 0, b1 for Q < 0, b2 for |I| < |Q| */
+static void test_psk8_labels(tally_t *tally)
+{
+    static const int hand[8] = {0, 4, 5, 1, 3, 7, 6, 2};
+    char what[96];
+    int k;
+
+    for (k = 0; k < 8; k++) {
+        int pi;
+        int pq;
+        int label;
+        int next = srg_psk8_label((k + 1) & 7) ^ srg_psk8_label(k);
+
+        /* Turn the QPSK point of k >> 1, scaled by 100, by -pi/8 or +pi/8 */
+        srg_psk8_rotate(100 * psk8_quarter_i[k >> 1], 100 * psk8_quarter_q[k >> 1], k & 1, &pi,
+                        &pq);
+        label = (pi < 0) | (pq < 0) << 1 | ((pi < 0 ? -pi : pi) < (pq < 0 ? -pq : pq)) << 2;
+        sprintf(what, "label of symbol %d from its point (%d, %d)", k, pi, pq);
+        EXPECT_EQ(tally, srg_psk8_label(k), label, what);
+        sprintf(what, "label of symbol %d", k);
+        EXPECT_EQ(tally, srg_psk8_label(k), hand[k], what);
+        sprintf(what, "half-turn of symbol %d flips b0 and b1", k);
+        EXPECT_EQ(tally, srg_psk8_label(k + 4), srg_psk8_label(k) ^ 3, what);
+        sprintf(what, "symbols %d and %d differ in one bit", k, (k + 1) & 7);
+        EXPECT_EQ(tally, next == 1 || next == 2 || next == 4, 1, what);
+    }
+}
+
+/* Rotated taps at the rails, a worked value and the 9-bit range of every tap */
+static void test_psk8_rotate(tally_t *tally)
+{
+    static const int hand[][5] = {
+        /* tap I, tap Q, odd, rotated I, rotated Q */
+        {127, 127, 0, 166, 69},     {127, 127, 1, 69, 166},
+        {-128, -128, 0, -167, -69}, {-128, -128, 1, -69, -167},
+        {127, -128, 0, 69, -167},   {-128, 127, 1, -167, 69},
+        {110, 110, 0, 144, 60},     {64, 0, 0, 59, -24},
+        {64, 0, 1, 59, 25},         {0, 0, 1, 0, 0},
+    };
+    int worst = 0;
+    int mismatches = 0;
+    int c;
+    char what[96];
+
+    for (c = 0; c < (int)(sizeof hand / sizeof hand[0]); c++) {
+        int ri;
+        int rq;
+
+        srg_psk8_rotate(hand[c][0], hand[c][1], hand[c][2], &ri, &rq);
+        sprintf(what, "tap %d%+dj %s turn, I", hand[c][0], hand[c][1], hand[c][2] ? "odd" : "even");
+        EXPECT_EQ(tally, ri, hand[c][3], what);
+        sprintf(what, "tap %d%+dj %s turn, Q", hand[c][0], hand[c][1], hand[c][2] ? "odd" : "even");
+        EXPECT_EQ(tally, rq, hand[c][4], what);
+    }
+
+    /* Every 8-bit tap against the second reading, within 9 bits */
+    for (c = 0; c < 2 * 65536; c++) {
+        int hi = (c & 0xff) - 128;
+        int hq = ((c >> 8) & 0xff) - 128;
+        int odd = c >> 16;
+        int ri;
+        int rq;
+        int wi;
+        int wq;
+
+        srg_psk8_rotate(hi, hq, odd, &ri, &rq);
+        psk8_ref_rotate(hi, hq, odd, &wi, &wq);
+        mismatches += ri != wi || rq != wq;
+        if ((ri < 0 ? -ri : ri) > worst)
+            worst = ri < 0 ? -ri : ri;
+        if ((rq < 0 ? -rq : rq) > worst)
+            worst = rq < 0 ? -rq : rq;
+    }
+    printf("    131072 rotations, largest magnitude %d\n", worst);
+    EXPECT_EQ(tally, mismatches, 0, "rotations against the second reading");
+    EXPECT_EQ(tally, worst, 167, "largest rotated tap magnitude");
+}
+
+/* Soft symbols at the ends of the table and their range */
+static void test_psk8_soft(tally_t *tally)
+{
+    static const int hand[][5] = {
+        /* a0, a1, a2, soft I, soft Q */
+        {31, 31, 31, 21, 9},    {-31, -31, 31, -21, -9}, {31, 31, -31, 9, 21},
+        {-31, 31, -31, -9, 21}, {31, -31, 0, 15, -15},   {0, 0, 0, 0, 0},
+        {0, 0, 31, 0, 0},       {-1, 1, 1, -4, 3},       {31, 0, 31, 21, 0},
+    };
+    int worst = 0;
+    int c;
+    char what[96];
+
+    for (c = 0; c < (int)(sizeof hand / sizeof hand[0]); c++) {
+        int si;
+        int sq;
+
+        srg_psk8_soft(hand[c][0], hand[c][1], hand[c][2], &si, &sq);
+        sprintf(what, "soft symbol of %d %d %d, I", hand[c][0], hand[c][1], hand[c][2]);
+        EXPECT_EQ(tally, si, hand[c][3], what);
+        sprintf(what, "soft symbol of %d %d %d, Q", hand[c][0], hand[c][1], hand[c][2]);
+        EXPECT_EQ(tally, sq, hand[c][4], what);
+    }
+    for (c = 0; c < 63 * 63 * 63; c++) {
+        int a0 = c % 63 - 31;
+        int a1 = (c / 63) % 63 - 31;
+        int a2 = c / (63 * 63) - 31;
+        int si;
+        int sq;
+        int wi;
+        int wq;
+
+        srg_psk8_soft(a0, a1, a2, &si, &sq);
+        psk8_ref_soft(a0, a1, a2, &wi, &wq);
+        if (si != wi || sq != wq) {
+            sprintf(what, "soft symbol of %d %d %d against the second reading", a0, a1, a2);
+            EXPECT_EQ(tally, si * 100 + sq, wi * 100 + wq, what);
+        }
+        if ((si < 0 ? -si : si) > worst)
+            worst = si < 0 ? -si : si;
+        if ((sq < 0 ? -sq : sq) > worst)
+            worst = sq < 0 ? -sq : sq;
+    }
+    EXPECT_EQ(tally, worst, 21, "largest soft symbol part");
+}
+
+/* S = ceil(N / 3) against the multiply by 43691 for every N a multiple of 32 */
+static void test_psk8_symbols(tally_t *tally)
+{
+    srg_isi_t isi;
+    int counts[3] = {0, 0, 0};
+    int bad = 0;
+    int n;
+
+    memset(&isi, 0, sizeof isi);
+    isi.modulation = SRG_MOD_8PSK;
+    for (n = 32; n <= 16384; n += 32) {
+        long product = ((long)(n + 2) * 43691) >> 17;
+        int ceiling = n / 3 + (n % 3 != 0);
+
+        counts[n % 3]++;
+        if (product != ceiling || srg_frame_symbols(&isi, n) != ceiling) {
+            printf("    N %d: ceiling %d, multiply %ld, model %d\n", n, ceiling, product,
+                   srg_frame_symbols(&isi, n));
+            bad++;
+        }
+    }
+    printf("    512 lengths, N mod 3 = 0, 1, 2: %d, %d, %d\n", counts[0], counts[1], counts[2]);
+    EXPECT_EQ(tally, bad, 0, "lengths where S differs");
+    EXPECT_EQ(tally, srg_frame_symbols(&isi, 416), 139, "S of N = 416");
+    EXPECT_EQ(tally, srg_frame_symbols(&isi, 4640), 1547, "S of N = 4640");
+    EXPECT_EQ(tally, srg_frame_symbols(&isi, 10240), 3414, "S of N = 10240");
+    isi.modulation = SRG_MOD_QPSK;
+    EXPECT_EQ(tally, srg_frame_symbols(&isi, 10240), 5120, "QPSK symbols of N = 10240");
+}
+
+/* Random taps 0 to L+4, samples and LLRs of an 8PSK pass */
+static void psk8_inputs(const srg_build_t *build, uint32_t seed, int nbits, int tap_limit,
+                        srg_isi_t *isi, int8_t *y, int8_t *prior)
+{
+    uint32_t rng = seed;
+    int nsym = (nbits + 2) / 3;
+    int k;
+    int n;
+
+    memset(isi, 0, sizeof *isi);
+    isi->modulation = SRG_MOD_8PSK;
+    for (k = 0; k <= build->isi_mem; k++) {
+        isi->hi[k] = (int8_t)rng_range(&rng, -tap_limit, tap_limit);
+        isi->hq[k] = (int8_t)rng_range(&rng, -tap_limit, tap_limit);
+    }
+    for (k = 0; k < 4; k++) {
+        isi->xi[k] = (int8_t)rng_range(&rng, -30, 30);
+        isi->xq[k] = (int8_t)rng_range(&rng, -30, 30);
+    }
+    for (n = 0; n < 2 * nsym; n++)
+        y[n] = (int8_t)rng_range(&rng, -128, 127);
+    for (n = 0; n < nbits; n++)
+        prior[n] = (int8_t)rng_range(&rng, -31, 31);
+}
+
+static int count_differences(const int8_t *a, const int8_t *b, int len)
+{
+    int bad = 0;
+    int i;
+
+    for (i = 0; i < len; i++)
+        bad += a[i] != b[i];
+    return bad;
+}
+
+/* Positions from nbits to end that no longer hold the fill value 99 */
+static int pads_written(const int8_t *ext, int nbits, int end)
+{
+    int written = 0;
+    int i;
+
+    for (i = nbits; i < end; i++)
+        written += ext[i] != 99;
+    return written;
+}
+
+/* Short frames against every symbol sequence, with and without a-priori LLRs */
+static void test_psk8_brute_force(tally_t *tally)
+{
+    static const struct {
+        const srg_build_t *build;
+        int nbits;
+        int tap_limit;
+        int sigma;
+    } cases[] = {
+        {&full_build, 15, 60, 40},  {&full_build, 14, 127, 255}, {&full_build, 13, 90, 9},
+        {&full_build, 12, 127, 128}, {&reduced_build, 18, 60, 40}, {&reduced_build, 17, 127, 255},
+        {&reduced_build, 16, 100, 3}, {&reduced_build, 12, 127, 90},
+    };
+    int c;
+    char what[128];
+
+    for (c = 0; c < (int)(sizeof cases / sizeof cases[0]); c++) {
+        int8_t y[2 * 6];
+        int8_t prior[18];
+        int8_t ext[18];
+        int8_t want[18];
+        srg_isi_t isi;
+        int first;
+
+        psk8_inputs(cases[c].build, 300u + (uint32_t)c, cases[c].nbits, cases[c].tap_limit, &isi,
+                    y, prior);
+        for (first = 1; first >= 0; first--) {
+            memset(ext, 99, sizeof ext);
+            srg_eq_pass_bits(cases[c].build, &isi, cases[c].sigma, cases[c].nbits, y,
+                             first ? NULL : prior, ext, NULL);
+            psk8_brute_force(cases[c].build, &isi, cases[c].sigma, cases[c].nbits, y,
+                             first ? NULL : prior, want);
+            sprintf(what, "L %d N %d sigma %d %s: LLRs that differ from the search",
+                    cases[c].build->isi_mem, cases[c].nbits, cases[c].sigma,
+                    first ? "first pass" : "with a-priori");
+            EXPECT_EQ(tally, count_differences(ext, want, cases[c].nbits), 0, what);
+            sprintf(what, "L %d N %d: pad positions written", cases[c].build->isi_mem,
+                    cases[c].nbits);
+            EXPECT_EQ(tally, pads_written(ext, cases[c].nbits, 18), 0, what);
+        }
+        printf("    L %d N %d sigma %d: %d LLRs match the search over %ld sequences\n",
+               cases[c].build->isi_mem, cases[c].nbits, cases[c].sigma, cases[c].nbits,
+               1L << (3 * ((cases[c].nbits + 2) / 3 + cases[c].build->isi_mem - 1)));
+    }
+}
+
+/* 8PSK passes of the frame lengths of the windows, against the windowed reference.
+   The checksums are those of the extrinsic LLRs (nbits bytes) taken from this model,
+   first pass then with a-priori LLRs, at a time when every LLR of these passes equalled
+   psk8_ref_pass; they hold the 8PSK results fixed from here on. */
+static const struct {
+    int full;
+    int nbits;
+    uint32_t seed;
+    uint32_t sum_first;
+    uint32_t sum_later;
+} psk8_passes[] = {
+    /* one window (N mod 3 = 0), two windows, short last windows (N mod 3 = 2, 1) */
+    {1, 384, 500u, 0x6d784258u, 0xe60fb505u},
+    {1, 576, 501u, 0xd4245b44u, 0x8923cd4au},
+    {1, 416, 502u, 0xa24c1e14u, 0x6abf3239u},
+    {1, 640, 503u, 0x5bf774f5u, 0xa73d7a5cu},
+    {1, 4640, 504u, 0xfc5a2542u, 0xce26aaceu},
+    {1, 1024, 505u, 0x42d7da37u, 0xcf16aca0u},
+    {0, 384, 510u, 0xaf159414u, 0xdce93f81u},
+    {0, 576, 511u, 0x90a71cb5u, 0xaf0bfd03u},
+    {0, 416, 512u, 0x6c9c9abau, 0x9e9945c4u},
+    {0, 640, 513u, 0x5ebca41bu, 0xc70938a3u},
+    {0, 2048, 514u, 0x18af8c58u, 0x37cfe460u},
+    {0, 1024, 515u, 0xc68d684cu, 0x766b8b92u},
+};
+
+static void test_psk8_windows(tally_t *tally)
+{
+    int c;
+    char what[128];
+
+    for (c = 0; c < (int)(sizeof psk8_passes / sizeof psk8_passes[0]); c++) {
+        const srg_build_t *build = psk8_passes[c].full ? &full_build : &reduced_build;
+        int nbits = psk8_passes[c].nbits;
+        int nsym = (nbits + 2) / 3;
+        int8_t *y = malloc(2 * (size_t)nsym);
+        int8_t *prior = malloc((size_t)nbits);
+        int8_t *ext = malloc((size_t)nbits + 2);
+        int8_t *want = malloc((size_t)nbits);
+        srg_eq_stats_t stats;
+        srg_isi_t isi;
+        uint32_t sums[2];
+        int first;
+
+        psk8_inputs(build, psk8_passes[c].seed, nbits, 60, &isi, y, prior);
+        for (first = 1; first >= 0; first--) {
+            memset(ext, 99, (size_t)nbits + 2);
+            srg_eq_pass_bits(build, &isi, 64, nbits, y, first ? NULL : prior, ext, &stats);
+            psk8_ref_pass(build, &isi, 64, nbits, y, first ? NULL : prior, want);
+            sprintf(what, "L %d N %d %s: LLRs that differ from the reference", build->isi_mem,
+                    nbits, first ? "first pass" : "with a-priori");
+            EXPECT_EQ(tally, count_differences(ext, want, nbits), 0, what);
+            sprintf(what, "L %d N %d: pad positions written", build->isi_mem, nbits);
+            EXPECT_EQ(tally, pads_written(ext, nbits, 3 * nsym), 0, what);
+            sums[first] = checksum(ext, nbits);
+        }
+        printf("    L %d N %d S %d windows %d last %d: checksums 0x%08x 0x%08x, spreads %d %d"
+               " gap %d\n", build->isi_mem, nbits, nsym, (nsym + 127) / 128,
+               nsym - 128 * ((nsym - 1) / 128), sums[1], sums[0], stats.alpha_spread,
+               stats.beta_spread, stats.candidate_gap);
+        sprintf(what, "L %d N %d: first pass checksum", build->isi_mem, nbits);
+        EXPECT_EQ(tally, sums[1], psk8_passes[c].sum_first, what);
+        sprintf(what, "L %d N %d: later pass checksum", build->isi_mem, nbits);
+        EXPECT_EQ(tally, sums[0], psk8_passes[c].sum_later, what);
+        free(y);
+        free(prior);
+        free(ext);
+        free(want);
+    }
+}
+
+/* Send a codeword as 8PSK points of radius 32 through taps 0 to L+4 with noise */
+static void transmit_psk8(const srg_build_t *build, const srg_code_t *code, const srg_isi_t *isi,
+                          const uint8_t *word, uint32_t *rng, int noise, int8_t *y)
+{
+    static const int point_i[8] = {42, 17, -17, -42, -42, -17, 17, 42};
+    static const int point_q[8] = {17, 42, 42, 17, -17, -42, -42, -17};
+    int n = srg_code_n(code);
+    int nsym = (n + 2) / 3;
+    int mem = build->isi_mem;
+    uint8_t *tx = calloc((size_t)n + 2, 1);
+    int *u = malloc(sizeof(int) * (size_t)(nsym + mem + 5));
+    int i;
+    int k;
+
+    for (i = 0; i < n; i++)
+        tx[srg_ileave_pos(code, i)] = word[i];
+    for (i = 0; i < mem + 5; i++)
+        u[i] = rng_range(rng, 0, 7);
+
+    /* Find the symbol of each label */
+    for (i = 0; i < nsym; i++) {
+        int label = tx[3 * i] | tx[3 * i + 1] << 1 | tx[3 * i + 2] << 2;
+
+        for (k = 0; k < 8; k++)
+            if (psk8_ref_label[k] == label)
+                u[i + mem + 5] = k;
+    }
+
+    /* Samples are half the tap sum over points scaled by 32 */
+    for (i = 0; i < nsym; i++) {
+        long si = 0;
+        long sq = 0;
+
+        for (k = 0; k <= mem + 4; k++) {
+            int sym = u[i + mem + 5 - k];
+            int hi = k <= mem ? isi->hi[k] : isi->xi[k - mem - 1];
+            int hq = k <= mem ? isi->hq[k] : isi->xq[k - mem - 1];
+
+            si += (long)hi * point_i[sym] - (long)hq * point_q[sym];
+            sq += (long)hi * point_q[sym] + (long)hq * point_i[sym];
+        }
+        for (k = 0; k < 2; k++) {
+            long v = floor_div((k ? sq : si) + 32, 64);
+            int d;
+
+            for (d = 0; d < 4; d++)
+                v += rng_range(rng, -noise, noise);
+            y[2 * i + k] = (int8_t)(v > 127 ? 127 : (v < -128 ? -128 : v));
+        }
+    }
+    free(tx);
+    free(u);
+}
+
+/* Whole 8PSK frames through the outer loop, and the same frames through the DPI layer */
+static void check_psk8_frame(tally_t *tally, const srg_build_t *build, const srg_code_t *code,
+                             int noise, int outer, uint32_t seed, const char *known)
+{
+    int n = srg_code_n(code);
+    int k = srg_code_k(code);
+    int nsym = (n + 2) / 3;
+    uint8_t *word = malloc((size_t)n);
+    uint8_t *decisions = malloc((size_t)n);
+    int8_t *y = malloc(2 * (size_t)nsym);
+    uint32_t bits[512];
+    srg_isi_t isi;
+    srg_outcome_t outcome;
+    uint32_t rng = seed;
+    uint32_t lo;
+    uint32_t hi;
+    long long status;
+    int sigma = noise_scale(noise);
+    int bad = 0;
+    int i;
+    char what[128];
+
+    random_codeword(code, &rng, word);
+    strong_taps(&isi, build->isi_mem + 1);
+    srg_isi_extra_from_words(&isi, 0x06f20814u, 0x0206fc0au);
+    isi.modulation = SRG_MOD_8PSK;
+    transmit_psk8(build, code, &isi, word, &rng, noise, y);
+    srg_frame_decode_full(build, code, &isi, sigma, outer, 2, y, bits, decisions, &outcome);
+    for (i = 0; i < n; i++)
+        bad += decisions[i] != word[i];
+    printf("    L %d N %d S %d noise %d: converged %d outer %d inner %d, %d bits differ\n",
+           build->isi_mem, n, nsym, noise, outcome.converged, outcome.outer, outcome.inner, bad);
+
+    /* A listed frame that misses is reported and does not fail the test */
+    if (known && (bad || !outcome.converged)) {
+        printf("    known issue, L %d N %d noise %d outer %d: %s\n", build->isi_mem, n, noise,
+               outer, known);
+    } else {
+        sprintf(what, "L %d N %d noise %d: decided bits differ", build->isi_mem, n, noise);
+        EXPECT_EQ(tally, bad, 0, what);
+        sprintf(what, "L %d N %d noise %d: converged", build->isi_mem, n, noise);
+        EXPECT_EQ(tally, outcome.converged, 1, what);
+    }
+
+    /* Run the frame through the DPI layer with the modulation set */
+    lo = (uint32_t)(uint8_t)isi.hi[0] | (uint32_t)(uint8_t)isi.hq[0] << 8 |
+         (uint32_t)(uint8_t)isi.hi[1] << 16 | (uint32_t)(uint8_t)isi.hq[1] << 24;
+    hi = (uint32_t)(uint8_t)isi.hi[2] | (uint32_t)(uint8_t)isi.hq[2] << 8 |
+         (uint32_t)(uint8_t)isi.hi[3] << 16 | (uint32_t)(uint8_t)isi.hq[3] << 24;
+    srg_dpi_build(build->isi_mem, build->nmax);
+    srg_dpi_frame_begin();
+    srg_dpi_modulation(SRG_MOD_8PSK);
+    srg_dpi_code_hdr((int)srg_code_hdr_word(code));
+    for (i = 0; i < code->nent; i++)
+        srg_dpi_code_ent(i, code->ent[i]);
+    srg_dpi_taps((int)lo, (int)hi);
+    srg_dpi_extra_taps((int)0x06f20814u, (int)0x0206fc0au);
+    srg_dpi_desc((long long)sigma << 24 | (long long)(outer - 1) << 32 | 1LL << 36 | 0x5a);
+    sprintf(what, "L %d N %d: DPI symbol count", build->isi_mem, n);
+    EXPECT_EQ(tally, srg_dpi_frame_symbols(), nsym, what);
+    for (i = 0; i < nsym; i++)
+        srg_dpi_sample((uint8_t)y[2 * i] | (uint8_t)y[2 * i + 1] << 8);
+    sprintf(what, "L %d N %d: DPI words", build->isi_mem, n);
+    EXPECT_EQ(tally, srg_dpi_frame_run(), k / 32, what);
+    status = srg_dpi_status();
+    bad = 0;
+    for (i = 0; i < k / 32; i++)
+        bad += (uint32_t)srg_dpi_bits_word(i) != bits[i];
+    for (i = 0; i < n; i++)
+        bad += srg_dpi_decision(i) != decisions[i];
+    sprintf(what, "L %d N %d: DPI results that differ", build->isi_mem, n);
+    EXPECT_EQ(tally, bad, 0, what);
+    sprintf(what, "L %d N %d: DPI status outer", build->isi_mem, n);
+    EXPECT_EQ(tally, (status >> 20) & 0xf, outcome.outer, what);
+    sprintf(what, "L %d N %d: DPI status converged", build->isi_mem, n);
+    EXPECT_EQ(tally, (status >> 19) & 1, outcome.converged, what);
+
+    /* A frame of N / 2 samples is refused in 8PSK */
+    printf("    L %d N %d: an 8PSK frame of N / 2 samples, to be refused\n", build->isi_mem, n);
+    fflush(stdout);
+    srg_dpi_frame_begin();
+    srg_dpi_modulation(SRG_MOD_8PSK);
+    for (i = 0; i < n / 2; i++)
+        srg_dpi_sample(0);
+    sprintf(what, "L %d N %d: 8PSK frame with the QPSK sample count", build->isi_mem, n);
+    EXPECT_EQ(tally, srg_dpi_frame_run(), -1, what);
+    free(word);
+    free(decisions);
+    free(y);
+}
+
+static void test_psk8_frames(tally_t *tally)
+{
+    srg_code_t code;
+
+    small_code(&code, 2, 1);
+    check_psk8_frame(tally, &full_build, &code, 0, 2, 600u, NULL);
+    check_psk8_frame(tally, &reduced_build, &code, 0, 2, 601u,
+                     "the clean frame through taps 0 to 6 keeps 2 wrong bits after 2 outer "
+                     "passes and converges in the third");
+    check_psk8_frame(tally, &reduced_build, &code, 0, 6, 601u, NULL);
+    four_layer_code(&code, 2, 0);
+    check_psk8_frame(tally, &full_build, &code, 4, 4, 602u, NULL);
+    check_psk8_frame(tally, &reduced_build, &code, 4, 4, 603u, NULL);
+    four_layer_code(&code, 4, 2);
+    check_psk8_frame(tally, &full_build, &code, 6, 6, 604u, NULL);
+    check_psk8_frame(tally, &reduced_build, &code, 6, 6, 605u, NULL);
+}
+
+/* Scalar DPI references against the model and worked values */
+static void test_psk8_dpi(tally_t *tally)
+{
+    static const int codes[][3] = {{15, 15, 15}, {31, 31, 15}, {0, 0, 0}, {20, 3, 27}};
+    srg_isi_t isi;
+    int32_t table[SRG_PSK8_CLASSES_MAX];
+    uint16_t row[SRG_PSK8_BRANCHES_MAX];
+    int32_t alpha[64];
+    int32_t beta[64];
+    int32_t alpha_next[64];
+    int32_t beta_prev[64];
+    int ext[3];
+    int apriori[3];
+    int ri;
+    int rq;
+    int si;
+    int sq;
+    int b;
+    int c;
+    int s;
+    int bad;
+    uint32_t rng = 700u;
+    char what[128];
+
+    srg_dpi_psk8_rot_tap(127, 127, 0, &ri, &rq);
+    EXPECT_EQ(tally, ri * 1000 + rq, 166069, "DPI rotated tap 127+127j even");
+    srg_dpi_psk8_rot_tap(0x80, 0x80, 1, &ri, &rq);
+    EXPECT_EQ(tally, ri * 1000 + rq, -69167, "DPI rotated tap -128-128j odd");
+    srg_dpi_psk8_soft(15, 15, 15, &si, &sq);
+    EXPECT_EQ(tally, si * 100 + sq, 2109, "DPI soft symbol of codes 15 15 15");
+    srg_dpi_psk8_soft(31, 31, 15, &si, &sq);
+    EXPECT_EQ(tally, si * 100 + sq, -2109, "DPI soft symbol of codes 31 31 15");
+    EXPECT_EQ(tally, srg_dpi_psk8_label(5), 7, "DPI label of symbol 5");
+
+    for (c = 0; c < 2; c++) {
+        const srg_build_t *build = c ? &reduced_build : &full_build;
+        int states = srg_psk8_states(build);
+        uint32_t lo = rng_next(&rng);
+        uint32_t hi = rng_next(&rng);
+        int sample = (int)(rng_next(&rng) & 0xffff);
+        int code;
+
+        srg_dpi_build(build->isi_mem, build->nmax);
+        memset(&isi, 0, sizeof isi);
+        srg_isi_from_words(&isi, lo, hi);
+        srg_psk8_energy_table(build, &isi, 200, table);
+        bad = 0;
+        for (b = 0; b < states; b++)
+            bad += srg_dpi_psk8_energy((int)lo, (int)hi, 200, b) != table[b];
+        sprintf(what, "L %d: DPI energy entries that differ", build->isi_mem);
+        EXPECT_EQ(tally, bad, 0, what);
+        sprintf(what, "L %d: DPI energy class out of range", build->isi_mem);
+        EXPECT_EQ(tally, srg_dpi_psk8_energy((int)lo, (int)hi, 200, states), -1, what);
+
+        /* Compare correlation terms and branch metrics with the reference */
+        for (code = 0; code < 4; code++) {
+            psk8_ref_t ref;
+            int yi = (int8_t)(sample & 0xff);
+            int yq = (int8_t)(sample >> 8);
+
+            psk8_ref_init(&ref, build, &isi, 200);
+            for (s = 0; s < 3; s++)
+                apriori[s] = srg_xc_expand(SRG_XC_FROM_DEC, codes[code][s]);
+            bad = 0;
+            for (b = 0; b < 8 * states; b++) {
+                int u[3] = {b & 7, (b >> 3) & 7, (b >> 6) & 7};
+
+                bad += srg_dpi_psk8_branch(sample, (int)lo, (int)hi, 200, codes[code][0],
+                                           codes[code][1], codes[code][2], b) !=
+                       psk8_ref_gamma(&ref, yi, yq, apriori, u);
+            }
+            for (b = 0; b < 8; b++)
+                bad += srg_dpi_psk8_corr(isi.hi[1], isi.hq[1], 200, sample, b) !=
+                       srg_psk8_corr(isi.hi[1], isi.hq[1], 200, yi, yq, b);
+            sprintf(what, "L %d codes %d %d %d: DPI branch metrics that differ",
+                    build->isi_mem, codes[code][0], codes[code][1], codes[code][2]);
+            EXPECT_EQ(tally, bad, 0, what);
+        }
+
+        /* One step with random metrics against the recursion written out here */
+        for (s = 0; s < states; s++) {
+            alpha[s] = rng_range(&rng, 0, 1000);
+            beta[s] = rng_range(&rng, 0, 1000);
+            srg_dpi_psk8_step_metric(0, s, alpha[s]);
+            srg_dpi_psk8_step_metric(1, s, beta[s]);
+        }
+        srg_dpi_psk8_step(sample, (int)lo, (int)hi, 200, 20, 3, 27);
+        for (s = 0; s < 3; s++)
+            apriori[s] = srg_xc_expand(SRG_XC_FROM_DEC, codes[3][s]);
+        srg_psk8_branch_row(build, &isi, 200, table, (int8_t)(sample & 0xff),
+                            (int8_t)(sample >> 8), apriori, row);
+        srg_psk8_step(build, alpha, beta, row, apriori, alpha_next, beta_prev, ext);
+        bad = 0;
+        for (s = 0; s < states; s++) {
+            int32_t fwd = -1;
+            int32_t bwd = -1;
+            int u;
+
+            for (u = 0; u < 8; u++) {
+                int32_t f = alpha[(s + states * u) >> 3] + row[s + states * u];
+                int32_t g = row[8 * s + u] + beta[(8 * s + u) % states];
+
+                fwd = fwd < 0 || f < fwd ? f : fwd;
+                bwd = bwd < 0 || g < bwd ? g : bwd;
+            }
+            bad += alpha_next[s] != fwd || beta_prev[s] != bwd;
+            bad += srg_dpi_psk8_step_result(0, s) != fwd;
+            bad += srg_dpi_psk8_step_result(1, s) != bwd;
+        }
+        for (b = 0; b < 8 * states; b++)
+            bad += srg_dpi_psk8_step_result(2, b) != row[b];
+        for (s = 0; s < 3; s++) {
+            long best[2] = {-1, -1};
+
+            for (b = 0; b < 8 * states; b++) {
+                long l = alpha[b >> 3] + row[b] + beta[b % states];
+                long *slot = &best[(psk8_ref_label[b & 7] >> s) & 1];
+
+                if (*slot < 0 || l < *slot)
+                    *slot = l;
+            }
+            bad += ext[s] != psk8_ref_ext(best[1], best[0], apriori[s]);
+        }
+        for (s = 0; s < 3; s++) {
+            bad += srg_dpi_psk8_step_result(3, s) != ext[s];
+            bad += srg_dpi_psk8_step_result(4, s) != srg_xc_code(SRG_XC_FROM_EQ, ext[s]);
+        }
+        sprintf(what, "L %d: DPI step results that differ", build->isi_mem);
+        EXPECT_EQ(tally, bad, 0, what);
+    }
+    srg_dpi_build(3, 16384);
+}
+
 int main(int argc, char **argv)
 {
     tally_t tally;
@@ -3972,6 +4929,14 @@ int main(int argc, char **argv)
     run_test(&tally, "dpi_pilot", test_dpi_pilot);
     run_test(&tally, "loaders", test_loaders);
     run_test(&tally, "case_files", test_case_files);
+    run_test(&tally, "psk8_labels", test_psk8_labels);
+    run_test(&tally, "psk8_rotate", test_psk8_rotate);
+    run_test(&tally, "psk8_soft", test_psk8_soft);
+    run_test(&tally, "psk8_symbols", test_psk8_symbols);
+    run_test(&tally, "psk8_brute_force", test_psk8_brute_force);
+    run_test(&tally, "psk8_windows", test_psk8_windows);
+    run_test(&tally, "psk8_frames", test_psk8_frames);
+    run_test(&tally, "psk8_dpi", test_psk8_dpi);
 
     printf("%d passed, %d failed\n", tally.passed, tally.failed);
     return tally.failed ? 1 : 0;
