@@ -246,6 +246,32 @@ define model_xc_options
 
 endef
 
+# 8PSK frames at 14 dB through extra taps -10+8j, 6-4j, -5+6j and 3-2j, half those
+# of the QPSK frames, because on a first pass all five cancelled taps reach the
+# trellis as noise (code, isi file, memory, preamble periods or 0, ISI_EST value)
+MODEL_PSK8_WORDS      := fc0608f6 fe0306fb
+MODEL_PSK8_FULL_CODES := c576_z96 r05_2048 t10240
+MODEL_PSK8_RED_CODES  := c192_z96 c640_z160 r05_2048
+
+define model_psk8_one
+	@$(MODEL_BUILDER) --code $(MODEL_CASE_DIR)/$(1).code --gen $(MODEL_CASE_DIR)/$(1).gen \
+	    --isi $(2) --ebn0 14 --seed 7 --frames 2 --mem $(3) --8psk \
+	    $(if $(filter-out 0,$(4)),--preamble $(4)) --out $(MODEL_DIR)/frames/$(1)_p$(3)_$(4) > /dev/null
+	@sigma=$$(grep -v '^//' $(MODEL_DIR)/frames/$(1)_p$(3)_$(4).sigma | head -1); \
+	 for fr in 0 1; do \
+	     prefix=$(MODEL_DIR)/frames/$(1)_p$(3)_$(4)_$$fr; \
+	     $(MODEL_CLI) --code $(MODEL_CASE_DIR)/$(1).code --isi $(2) --sym $$prefix.sym \
+	         --desc 00000037$${sigma}000000 --mem $(3) --8psk --est $(5) --out $$prefix || exit 1; \
+	     stat=$$(cat $$prefix.stat); \
+	     if ! cmp -s $$prefix.bits $$prefix.info; then \
+	         echo "FAIL $(1) L $(3) 8PSK frame $$fr: bits differ, status $$stat"; exit 1; fi; \
+	     if [ $$(( (0x$$stat >> 19) & 1 )) -ne 1 ]; then \
+	         echo "FAIL $(1) L $(3) 8PSK frame $$fr: not converged, status $$stat"; exit 1; fi; \
+	     echo "  ok $(1) L $(3) 8PSK frame $$fr, $$(grep -cv '^$$' $$prefix.sym) samples: status $$stat"; \
+	 done
+
+endef
+
 test-model_frames: $(MODEL_CLI) $(MODEL_BUILDER)
 	@rm -rf $(MODEL_DIR)/frames
 	@mkdir -p $(MODEL_DIR)/frames
@@ -276,6 +302,14 @@ test-model_frames: $(MODEL_CLI) $(MODEL_BUILDER)
 	$(call model_pilot_one,r05_2048,$(MODEL_DIR)/frames/ftn080_m2_extra.isi,2)
 	$(call model_pilot_one,r05_2048,$(MODEL_CASE_DIR)/ftn080_m3.isi,3)
 	$(call model_pilot_data)
+	@echo "model_frames: 8PSK frames through extra taps at 14 dB"
+	$(call model_extra_isi,ftn080_m3,$(MODEL_PSK8_WORDS),psk8)
+	$(call model_extra_isi,ftn080_m2,$(MODEL_PSK8_WORDS),psk8)
+	$(foreach c,$(MODEL_PSK8_FULL_CODES),$(call model_psk8_one,$(c),$(MODEL_DIR)/frames/ftn080_m3_psk8.isi,3,0,0))
+	$(foreach c,$(MODEL_PSK8_RED_CODES),$(call model_psk8_one,$(c),$(MODEL_DIR)/frames/ftn080_m2_psk8.isi,2,0,0))
+	@echo "model_frames: 8PSK frames with a QPSK preamble of two periods in mode 3"
+	$(call model_psk8_one,c576_z96,$(MODEL_DIR)/frames/ftn080_m3_psk8.isi,3,2,13)
+	$(call model_psk8_one,r05_2048,$(MODEL_DIR)/frames/ftn080_m2_psk8.isi,2,2,13)
 	@echo "model_frames: exchange options of the command line at 1.5 dB"
 	$(call model_xc_options)
 	@echo "model_frames: passed"
