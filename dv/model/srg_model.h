@@ -65,7 +65,7 @@ int srg_code_k(const srg_code_t *code);
 /* Interleaver: transmitted position of codeword bit i */
 int srg_ileave_pos(const srg_code_t *code, int i);
 
-/* One equalizer pass.
+/* One QPSK equalizer pass, whatever the profile's modulation.
    y holds 2*nsym samples, I then Q of each symbol.
    apriori and ext hold 2*nsym LLRs in transmitted order; apriori may be NULL (all zero). */
 void srg_eq_pass(const srg_build_t *build, const srg_isi_t *isi, int sigma,
