@@ -109,7 +109,8 @@ ignores it.
 The DPI layer keeps the frame's ``ISI_EST`` value and pilot sequence, given
 with ``srg_dpi_est_ctrl`` and reset by ``srg_dpi_frame_begin`` to 0 and
 0x78CCB400. Bits of the ``ISI_EST`` value other than ``ESTIMATE`` and
-``PERIODS`` are ignored, as in the register. ``srg_dpi_estimate`` returns 1
+``PERIODS`` are ignored, ``MODULATION`` included, which is given with
+``srg_dpi_modulation`` (see 8PSK in the model). ``srg_dpi_estimate`` returns 1
 once ``P`` samples have been given, and ``srg_dpi_est_word`` then returns the
 five register words, with the tag of the last descriptor given.
 ``srg_dpi_frame_run`` expects ``P + S`` samples and decodes in the frame's

@@ -107,7 +107,8 @@ void srg_dpi_desc(long long desc)
     state.desc = (uint64_t)desc;
 }
 
-/* Bits of ISI_EST other than ESTIMATE and PERIODS read as zero */
+/* Bits of ISI_EST other than ESTIMATE and PERIODS read as zero; MODULATION comes
+   through srg_dpi_modulation */
 void srg_dpi_est_ctrl(int est_ctrl, int seq)
 {
     state.est_ctrl = (uint32_t)est_ctrl & 0x33u;
