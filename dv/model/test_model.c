@@ -4508,6 +4508,25 @@ static void test_psk8_brute_force(tally_t *tally)
                     cases[c].nbits);
             EXPECT_EQ(tally, pads_written(ext, cases[c].nbits, 18), 0, what);
         }
+
+        /* Give the pads as +31 in a frame without pads: the frame's LLRs must not change */
+        if (cases[c].nbits % 3 != 0) {
+            int whole = 3 * ((cases[c].nbits + 2) / 3);
+            int8_t padded[18];
+            int8_t full_ext[18];
+            int i;
+
+            memcpy(padded, prior, sizeof padded);
+            for (i = cases[c].nbits; i < whole; i++)
+                padded[i] = 31;
+            srg_eq_pass_bits(cases[c].build, &isi, cases[c].sigma, cases[c].nbits, y, prior, ext,
+                             NULL);
+            srg_eq_pass_bits(cases[c].build, &isi, cases[c].sigma, whole, y, padded, full_ext,
+                             NULL);
+            sprintf(what, "L %d N %d: LLRs that change with the pads given as +31",
+                    cases[c].build->isi_mem, cases[c].nbits);
+            EXPECT_EQ(tally, count_differences(ext, full_ext, cases[c].nbits), 0, what);
+        }
         printf("    L %d N %d sigma %d: %d LLRs match the search over %ld sequences\n",
                cases[c].build->isi_mem, cases[c].nbits, cases[c].sigma, cases[c].nbits,
                1L << (3 * ((cases[c].nbits + 2) / 3 + cases[c].build->isi_mem - 1)));
