@@ -349,7 +349,9 @@ the 440 files that ``test-model_frames`` builds. The command line decodes an
   2 pad bits, against a search over every symbol sequence (up to
   2,097,152), the symbols before the frame included. The search takes its
   branch metrics and cancellation from formulas written out in the test,
-  with the model's soft values of a bit. No pad position is written.
+  with the model's soft values of a bit. No pad position is written, and a
+  frame with pads gives the LLRs of the same frame whose pads are given as
+  +31.
 - Passes of ``N`` = 384 (one window), 576 (two), 416 and 4,640 (last window
   of 11 symbols), 640 and 1,024 (``N mod 3 = 1``) at the full size, and 384,
   576, 416, 640, 1,024 and 2,048 at the reduced size, against a windowed
