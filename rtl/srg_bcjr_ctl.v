@@ -7,6 +7,7 @@ module srg_bcjr_ctl (
     input wire clk,
     input wire rst_n,
 
+    input  wire                      psk8,
     input  wire                      eq_start,
     input  wire                      eq_first_pass,
     input  wire                      eq_abort,
@@ -30,15 +31,16 @@ module srg_bcjr_ctl (
     input  wire table_done,
     output wire fwd_clear,
 
-    output wire [ `SRG_EQ_STREAMS*`SRG_EQ_SAMPLE_W-1:0] m_sample,
-    output wire [  `SRG_EQ_STREAMS*`SRG_EQ_PRIOR_W-1:0] m_prior,
-    output wire [    `SRG_EQ_STREAMS*`SRG_EQ_TAG_W-1:0] m_tag,
-    output wire [`SRG_EQ_STREAMS*`SRG_EQ_CONTEXT_W-1:0] m_context,
+    output wire [                   `SRG_EQ_STREAMS*`SRG_EQ_SAMPLE_W-1:0] m_sample,
+    output wire [                    `SRG_EQ_STREAMS*`SRG_EQ_PRIOR_W-1:0] m_prior,
+    output wire [                      `SRG_EQ_STREAMS*`SRG_EQ_TAG_W-1:0] m_tag,
+    output wire [                  `SRG_EQ_STREAMS*`SRG_EQ_CONTEXT_W-1:0] m_context,
+    output wire [`SRG_EQ_STREAMS*`SRG_PSK8_CANCEL_TAPS*`SRG_EQ_EXT_W-1:0] m_context8,
 
     input wire [                     1:0] llr_valid,
     input wire [2*`SRG_EQ_TAG_WORD_W-1:0] llr_word,
     input wire [                 2*4-1:0] llr_offset,
-    input wire [   2*`SRG_EQ_PRIOR_W-1:0] llr_ext
+    input wire [     2*`SRG_EQ_EXT_W-1:0] llr_ext
 );
 
     localparam STREAMS = `SRG_EQ_STREAMS;
@@ -46,6 +48,10 @@ module srg_bcjr_ctl (
     localparam WORD_W = `SRG_EQ_TAG_WORD_W;
     localparam SAMPLE_W = `SRG_EQ_SAMPLE_W;
     localparam PRIOR_W = `SRG_EQ_PRIOR_W;
+    localparam EXT_W = `SRG_EQ_EXT_W;
+    localparam CODE_W = `SRG_XCODE_W;
+    localparam SLOT_ADDR_W = `SRG_SLOT_ADDR_W;
+    localparam CONTEXT8_W = `SRG_PSK8_CANCEL_TAPS * `SRG_EQ_EXT_W;
     localparam SLOT_W = `SRG_SLOT_DATA_W;
     localparam XC_W = `SRG_XC_DATA_W;
     localparam SLOT_LAT = `SRG_SLOT_RD_LAT;
@@ -84,29 +90,46 @@ module srg_bcjr_ctl (
     genvar k;
     genvar j;
 
+    // QPSK schedule outputs
+    wire                         qpsk_done;
+    wire                         qpsk_busy;
+    wire                         qpsk_sym_rd_en;
+    wire [      SLOT_ADDR_W-1:0] qpsk_sym_rd_addr;
+    wire                         qpsk_xe_rd_en;
+    wire [           WORD_W-1:0] qpsk_xe_rd_addr;
+    wire                         qpsk_xe_wr_en;
+    wire [           WORD_W-1:0] qpsk_xe_wr_addr;
+    wire [             XC_W-1:0] qpsk_xe_wr_data;
+    wire                         qpsk_table_start;
+    wire                         qpsk_fwd_clear;
+    wire [ STREAMS*SAMPLE_W-1:0] qpsk_sample;
+    wire [  STREAMS*PRIOR_W-1:0] qpsk_prior;
+    wire [    STREAMS*TAG_W-1:0] qpsk_tag;
+    wire [STREAMS*CONTEXT_W-1:0] qpsk_context;
+
     // Pass state
-    reg  [STATE_W-1:0] state_reg;
-    reg  [STATE_W-1:0] state_next;
-    reg                first_pass_reg;
-    reg  [COUNT_W-1:0] words_reg;
-    reg  [  WIN_W-1:0] phase_reg;
-    reg  [CYCLE_W-1:0] cycle_reg;
-    reg  [COUNT_W-1:0] written_reg;
-    wire               start;
-    wire               running;
-    wire               busy;
-    wire               phase_end;
-    wire               run_end;
-    wire [COUNT_W-1:0] words_next;
-    wire [  WIN_W-1:0] phase_next;
-    wire [CYCLE_W-1:0] cycle_next;
-    wire [COUNT_W-1:0] written_next;
-    wire               write_any;
+    reg  [          STATE_W-1:0] state_reg;
+    reg  [          STATE_W-1:0] state_next;
+    reg                          first_pass_reg;
+    reg  [          COUNT_W-1:0] words_reg;
+    reg  [            WIN_W-1:0] phase_reg;
+    reg  [          CYCLE_W-1:0] cycle_reg;
+    reg  [          COUNT_W-1:0] written_reg;
+    wire                         start;
+    wire                         running;
+    wire                         busy;
+    wire                         phase_end;
+    wire                         run_end;
+    wire [          COUNT_W-1:0] words_next;
+    wire [            WIN_W-1:0] phase_next;
+    wire [          CYCLE_W-1:0] cycle_next;
+    wire [          COUNT_W-1:0] written_next;
+    wire                         write_any;
 
     // Split the frame into windows
-    wire [  WIN_W-1:0] windows;
-    wire [  WIN_W-1:0] windows0;
-    wire [  WIN_W-1:0] windows1;
+    wire [            WIN_W-1:0] windows;
+    wire [            WIN_W-1:0] windows0;
+    wire [            WIN_W-1:0] windows1;
 
     assign words_next = hdr_nb * hdr_zdiv;
     assign windows = words_reg[COUNT_W-1:3] + {{(WIN_W - 1) {1'b0}}, |words_reg[2:0]};
@@ -118,14 +141,14 @@ module srg_bcjr_ctl (
     assign busy = (state_reg != STATE_IDLE);
     assign phase_end = (cycle_reg == PERIOD - 1);
     assign run_end   = running && (phase_reg == windows0 + 1'b1) && (cycle_reg == `SRG_SYMS_PER_WORD - 1);
-    assign eq_done = (state_reg == STATE_DRAIN) && (written_reg == words_reg) && !eq_abort;
-    assign eq_busy = busy;
+    assign qpsk_done = (state_reg == STATE_DRAIN) && (written_reg == words_reg) && !eq_abort;
+    assign qpsk_busy = busy;
 
     always @(*) begin
         state_next = state_reg;
         case (state_reg)
             STATE_IDLE: begin
-                if (eq_start) begin
+                if (eq_start && !psk8) begin
                     state_next = STATE_TABLE;
                 end
             end
@@ -140,7 +163,7 @@ module srg_bcjr_ctl (
                 end
             end
             default: begin
-                if (eq_done) begin
+                if (qpsk_done) begin
                     state_next = STATE_IDLE;
                 end
             end
@@ -150,8 +173,8 @@ module srg_bcjr_ctl (
         end
     end
 
-    assign table_start = start && !eq_abort;
-    assign fwd_clear = (state_reg == STATE_TABLE) && table_done;
+    assign qpsk_table_start = start && !eq_abort;
+    assign qpsk_fwd_clear = (state_reg == STATE_TABLE) && table_done;
 
     // Step the phase and cycle counters
     assign cycle_next = !running ? {CYCLE_W{1'b0}} : (phase_end ? {CYCLE_W{1'b0}} : cycle_reg + 1'b1);
@@ -305,10 +328,10 @@ module srg_bcjr_ctl (
         end
     endgenerate
 
-    assign eq_sym_rd_en   = sym_request_reg[(SYM_HOLD-1)*REQUEST_W];
-    assign eq_sym_rd_addr = sym_request_reg[(SYM_HOLD-1)*REQUEST_W+1+:WORD_W];
-    assign xe_rd_en       = xe_request_reg[(XE_HOLD-1)*REQUEST_W];
-    assign xe_rd_addr     = xe_request_reg[(XE_HOLD-1)*REQUEST_W+1+:WORD_W];
+    assign qpsk_sym_rd_en   = sym_request_reg[(SYM_HOLD-1)*REQUEST_W];
+    assign qpsk_sym_rd_addr = sym_request_reg[(SYM_HOLD-1)*REQUEST_W+1+:WORD_W];
+    assign qpsk_xe_rd_en    = xe_request_reg[(XE_HOLD-1)*REQUEST_W];
+    assign qpsk_xe_rd_addr  = xe_request_reg[(XE_HOLD-1)*REQUEST_W+1+:WORD_W];
 
     // Carry the group information to the cycle the data arrives
     localparam FETCH_W = 7 + INFO_W;
@@ -429,17 +452,19 @@ module srg_bcjr_ctl (
             assign offset = (k % 2 == 1) ? ~step : step;
             assign prior = prior_reg[offset*PRIOR_W+:PRIOR_W];
 
-            assign m_sample[k*SAMPLE_W+:SAMPLE_W] = word_reg[offset*SAMPLE_W+:SAMPLE_W];
-            assign m_prior[k*PRIOR_W+:PRIOR_W] = prior;
+            assign qpsk_sample[k*SAMPLE_W+:SAMPLE_W] = word_reg[offset*SAMPLE_W+:SAMPLE_W];
+            assign qpsk_prior[k*PRIOR_W+:PRIOR_W] = prior;
 
-            assign m_tag[k*TAG_W+`SRG_EQ_TAG_VALID] = info_reg[INFO_VALID];
-            assign m_tag[k*TAG_W+`SRG_EQ_TAG_WINDOW] = info_reg[INFO_WINDOW];
-            assign m_tag[k*TAG_W+`SRG_EQ_TAG_FIRST] = info_reg[INFO_FIRST] && (step == 4'd0);
-            assign m_tag[k*TAG_W+`SRG_EQ_TAG_BANK] = info_reg[INFO_BANK];
-            assign m_tag[k*TAG_W+4+:4] = offset;
-            assign m_tag[k*TAG_W+8+:3] = info_reg[INFO_HIGH+:3];
-            assign m_tag[k*TAG_W+`SRG_EQ_TAG_WORD_LSB+:WORD_W] = info_reg[INFO_WORD+:WORD_W];
-            assign m_tag[k*TAG_W+`SRG_EQ_TAG_PRIOR_LSB+:PRIOR_W] = prior;
+            assign qpsk_tag[k*TAG_W+`SRG_EQ_TAG_VALID] = info_reg[INFO_VALID];
+            assign qpsk_tag[k*TAG_W+`SRG_EQ_TAG_WINDOW] = info_reg[INFO_WINDOW];
+            assign qpsk_tag[k*TAG_W+`SRG_EQ_TAG_FIRST] = info_reg[INFO_FIRST] && (step == 4'd0);
+            assign qpsk_tag[k*TAG_W+`SRG_EQ_TAG_BANK] = info_reg[INFO_BANK];
+            assign qpsk_tag[k*TAG_W+4+:4] = offset;
+            assign qpsk_tag[k*TAG_W+8+:3] = info_reg[INFO_HIGH+:3];
+            assign qpsk_tag[k*TAG_W+`SRG_EQ_TAG_WORD_LSB+:WORD_W] = info_reg[INFO_WORD+:WORD_W];
+            assign qpsk_tag[k*TAG_W+`SRG_EQ_TAG_PRIOR_LSB+:PRIOR_W] = prior;
+            assign qpsk_tag[k*TAG_W+`SRG_EQ_TAG_HALF] = 1'b0;
+            assign qpsk_tag[k*TAG_W+`SRG_EQ_TAG_PRIOR2_LSB+:CODE_W] = {CODE_W{1'b0}};
 
             // Cancellation context, pair i is symbol n-L-4+i here
             if (k % 2 == 0) begin : g_forward
@@ -507,7 +532,7 @@ module srg_bcjr_ctl (
 
             // Put pair j on symbol n-L-1-j
             for (j = 0; j < PAIRS; j = j + 1) begin : g_pair
-                assign m_context[k*CONTEXT_W+j*PRIOR_W+:PRIOR_W] = context_pairs[(PAIRS-1-j)*PRIOR_W+:PRIOR_W];
+                assign qpsk_context[k*CONTEXT_W+j*PRIOR_W+:PRIOR_W] = context_pairs[(PAIRS-1-j)*PRIOR_W+:PRIOR_W];
             end
         end
     endgenerate
@@ -551,7 +576,7 @@ module srg_bcjr_ctl (
 
             always @(posedge clk) begin
                 if (take) begin
-                    gather_reg[offset*PRIOR_W+:PRIOR_W] <= llr_ext[k*PRIOR_W+:PRIOR_W];
+                    gather_reg[offset*PRIOR_W+:PRIOR_W] <= llr_ext[k*EXT_W+:PRIOR_W];
                 end
                 if (take && offset == 4'd0) begin
                     pending_word_reg[k*WORD_W+:WORD_W] <= llr_word[k*WORD_W+:WORD_W];
@@ -571,9 +596,9 @@ module srg_bcjr_ctl (
     endgenerate
 
     assign write_any = pending_reg[0] || pending_reg[1];
-    assign xe_wr_en = write_any;
-    assign xe_wr_addr = pending_reg[0] ? pending_word_reg[0 +: WORD_W] : pending_word_reg[WORD_W +: WORD_W];
-    assign xe_wr_data = pending_reg[0] ? gather[0+:XC_W] : gather[XC_W+:XC_W];
+    assign qpsk_xe_wr_en = write_any;
+    assign qpsk_xe_wr_addr = pending_reg[0] ? pending_word_reg[0 +: WORD_W] : pending_word_reg[WORD_W +: WORD_W];
+    assign qpsk_xe_wr_data = pending_reg[0] ? gather[0+:XC_W] : gather[XC_W+:XC_W];
 
     // Count the written words
     assign written_next = start ? {COUNT_W{1'b0}} : written_reg + write_any;
@@ -585,5 +610,72 @@ module srg_bcjr_ctl (
             written_reg <= written_next;
         end
     end
+
+    // 8PSK schedule
+    wire                          psk8_done;
+    wire                          psk8_busy;
+    wire                          psk8_sym_rd_en;
+    wire [       SLOT_ADDR_W-1:0] psk8_sym_rd_addr;
+    wire                          psk8_xe_rd_en;
+    wire [            WORD_W-1:0] psk8_xe_rd_addr;
+    wire                          psk8_xe_wr_en;
+    wire [            WORD_W-1:0] psk8_xe_wr_addr;
+    wire [              XC_W-1:0] psk8_xe_wr_data;
+    wire                          psk8_table_start;
+    wire                          psk8_fwd_clear;
+    wire [  STREAMS*SAMPLE_W-1:0] psk8_sample;
+    wire [   STREAMS*PRIOR_W-1:0] psk8_prior;
+    wire [     STREAMS*TAG_W-1:0] psk8_tag;
+    wire [STREAMS*CONTEXT8_W-1:0] psk8_context;
+
+    srg_bcjr_psk8 u_psk8 (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .eq_start      (eq_start && psk8),
+        .eq_first_pass (eq_first_pass),
+        .eq_abort      (eq_abort),
+        .eq_done       (psk8_done),
+        .eq_busy       (psk8_busy),
+        .hdr_nb        (hdr_nb),
+        .hdr_zdiv      (hdr_zdiv),
+        .eq_sym_rd_en  (psk8_sym_rd_en),
+        .eq_sym_rd_addr(psk8_sym_rd_addr),
+        .eq_sym_rd_data(eq_sym_rd_data),
+        .xe_rd_en      (psk8_xe_rd_en),
+        .xe_rd_addr    (psk8_xe_rd_addr),
+        .xe_rd_data    (xe_rd_data),
+        .xe_wr_en      (psk8_xe_wr_en),
+        .xe_wr_addr    (psk8_xe_wr_addr),
+        .xe_wr_data    (psk8_xe_wr_data),
+        .table_start   (psk8_table_start),
+        .table_done    (table_done),
+        .fwd_clear     (psk8_fwd_clear),
+        .m_sample      (psk8_sample),
+        .m_prior       (psk8_prior),
+        .m_tag         (psk8_tag),
+        .m_context     (psk8_context),
+        .llr_valid     (llr_valid),
+        .llr_word      (llr_word),
+        .llr_offset    (llr_offset),
+        .llr_ext       (llr_ext)
+    );
+
+    // Select the schedule of the frame's modulation
+    assign eq_done        = psk8 ? psk8_done : qpsk_done;
+    assign eq_busy        = psk8 ? psk8_busy : qpsk_busy;
+    assign eq_sym_rd_en   = psk8 ? psk8_sym_rd_en : qpsk_sym_rd_en;
+    assign eq_sym_rd_addr = psk8 ? psk8_sym_rd_addr : qpsk_sym_rd_addr;
+    assign xe_rd_en       = psk8 ? psk8_xe_rd_en : qpsk_xe_rd_en;
+    assign xe_rd_addr     = psk8 ? psk8_xe_rd_addr : qpsk_xe_rd_addr;
+    assign xe_wr_en       = psk8 ? psk8_xe_wr_en : qpsk_xe_wr_en;
+    assign xe_wr_addr     = psk8 ? psk8_xe_wr_addr : qpsk_xe_wr_addr;
+    assign xe_wr_data     = psk8 ? psk8_xe_wr_data : qpsk_xe_wr_data;
+    assign table_start    = psk8 ? psk8_table_start : qpsk_table_start;
+    assign fwd_clear      = psk8 ? psk8_fwd_clear : qpsk_fwd_clear;
+    assign m_sample       = psk8 ? psk8_sample : qpsk_sample;
+    assign m_prior        = psk8 ? psk8_prior : qpsk_prior;
+    assign m_tag          = psk8 ? psk8_tag : qpsk_tag;
+    assign m_context      = psk8 ? {(STREAMS * CONTEXT_W) {1'b0}} : qpsk_context;
+    assign m_context8     = psk8 ? psk8_context : {(STREAMS * CONTEXT8_W) {1'b0}};
 
 endmodule

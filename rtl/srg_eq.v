@@ -58,11 +58,12 @@ module srg_eq (
     wire [                  1:0] llr_valid;
     wire [         2*WORD_W-1:0] llr_word;
     wire [              2*4-1:0] llr_offset;
-    wire [        2*PRIOR_W-1:0] llr_ext;
+    wire [  2*`SRG_EQ_EXT_W-1:0] llr_ext;
 
     srg_bcjr_ctl u_ctl (
         .clk           (clk),
         .rst_n         (rst_n),
+        .psk8          (1'b0),
         .eq_start      (eq_start),
         .eq_first_pass (eq_first_pass),
         .eq_abort      (eq_abort),
@@ -86,6 +87,7 @@ module srg_eq (
         .m_prior       (stream_prior),
         .m_tag         (stream_tag),
         .m_context     (stream_context),
+        .m_context8    (),
         .llr_valid     (llr_valid),
         .llr_word      (llr_word),
         .llr_offset    (llr_offset),
@@ -182,7 +184,7 @@ module srg_eq (
         .m_valid (llr_valid[0]),
         .m_word  (llr_word[0*WORD_W+:WORD_W]),
         .m_offset(llr_offset[0*4+:4]),
-        .m_ext   (llr_ext[0*PRIOR_W+:PRIOR_W])
+        .m_ext   (llr_ext[0*`SRG_EQ_EXT_W+:PRIOR_W])
     );
 
     // Engine 1
@@ -242,7 +244,7 @@ module srg_eq (
         .m_valid (llr_valid[1]),
         .m_word  (llr_word[1*WORD_W+:WORD_W]),
         .m_offset(llr_offset[1*4+:4]),
-        .m_ext   (llr_ext[1*PRIOR_W+:PRIOR_W])
+        .m_ext   (llr_ext[1*`SRG_EQ_EXT_W+:PRIOR_W])
     );
 
 endmodule
