@@ -1,0 +1,3 @@
++incdir+rtl
+rtl/srg_bcjr_psk8.v
+rtl/srg_bcjr_ctl.v
