@@ -118,7 +118,7 @@ module tb_srg_bcjr_ctl;
 
   // Known values from the rules
   function automatic int sample_of(input int n);
-    return (n * 40503 + 12345) & 16'hffff;
+    return (n * 40503 + 12345) & 32'hffff;
   endfunction
 
   function automatic int stored_code(input int p);
@@ -161,13 +161,13 @@ module tb_srg_bcjr_ctl;
 
   // Check the reads and writes against the frame
   always @(negedge clk) begin
-    if (eq_busy && eq_sym_rd_en && eq_sym_rd_addr >= slot_words)
+    if (eq_busy && eq_sym_rd_en && int'(eq_sym_rd_addr) >= slot_words)
       fail($sformatf("slot read of word %0d beyond the frame's %0d", eq_sym_rd_addr, slot_words));
-    if (eq_busy && xe_rd_en && xe_rd_addr >= words)
+    if (eq_busy && xe_rd_en && int'(xe_rd_addr) >= words)
       fail($sformatf("exchange read of word %0d beyond the frame's %0d", xe_rd_addr, words));
     if (eq_busy && xe_rd_en && first_pass) fail("exchange read on a first pass");
     if (xe_wr_en) begin
-      if (xe_wr_addr >= words) fail($sformatf("write of word %0d beyond the frame", xe_wr_addr));
+      if (int'(xe_wr_addr) >= words) fail($sformatf("write of word %0d beyond the frame", xe_wr_addr));
       else written[xe_wr_addr]++;
     end
   end
@@ -321,8 +321,8 @@ module tb_srg_bcjr_ctl;
     for (int e = 0; e < 2; e++) begin
       int first_window;
       int count;
-      first_window = e ? windows0 : 0;
-      count = e ? windows1 : windows0;
+      first_window = (e == 1) ? windows0 : 0;
+      count = (e == 1) ? windows1 : windows0;
 
       // Forward: engine 1 warms up over the 16 symbols before its first window
       if (e == 1 && count > 0) begin
@@ -364,7 +364,7 @@ module tb_srg_bcjr_ctl;
         continue;
       end
       if (seen_symbol[k].size() == 0) continue;
-      anchor = seen_cycle[k][0] - want_time[k][0];
+      anchor = seen_cycle[k][0] - longint'(want_time[k][0]);
       for (int s = 0; s < seen_symbol[k].size(); s++) begin
         if (seen_symbol[k][s] != want_symbol[k][s] || seen_window[k][s] != want_window[k][s]
             || (want_symbol[k][s] >= 0 && seen_bank[k][s] != want_bank[k][s])) begin
@@ -373,7 +373,7 @@ module tb_srg_bcjr_ctl;
                          want_window[k][s], want_bank[k][s]));
           break;
         end
-        if (seen_cycle[k][s] - anchor != want_time[k][s]) begin
+        if (seen_cycle[k][s] - anchor != longint'(want_time[k][s])) begin
           fail($sformatf("stream %0d step %0d (symbol %0d): at pass time %0d, expected %0d", k, s,
                          seen_symbol[k][s], seen_cycle[k][s] - anchor, want_time[k][s]));
           break;
