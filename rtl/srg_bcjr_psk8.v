@@ -68,7 +68,7 @@ module srg_bcjr_psk8 (
     localparam PERIOD = `SRG_PSK8_PERIOD;
     localparam LOWER = 3 * (`SRG_ISI_MEM + `SRG_EXTRA_TAPS);
     localparam LOWER_W = LOWER * CODE_W;
-    localparam BUFFER_W = LOWER_W + 2 * XC_W;
+    localparam BUFFER_W = LOWER_W + 2 * XC_W + 2 * CODE_W;
     localparam CONTEXT_W = `SRG_PSK8_CANCEL_TAPS * `SRG_EQ_EXT_W;
     localparam CANCEL_SYMBOLS = `SRG_PSK8_CANCEL_TAPS;
     localparam [GROUP_W-1:0] GROUP_EIGHT = 8;
@@ -559,7 +559,9 @@ module srg_bcjr_psk8 (
             assign step = (BACKWARD == 1) ? ~local_cycle[4:1] : local_cycle[4:1];
             assign group = info_reg[INFO_GROUP+:GROUP_W];
             assign base = {1'b0, step, 1'b0} + {2'b00, step} + {1'b0, group[0], 4'd0};
-            assign buffer = {high_reg, low_reg, lower_reg};
+
+            // Pad the top, so every 6-bit start stays inside the buffer
+            assign buffer = {{(2 * CODE_W) {1'b0}}, high_reg, low_reg, lower_reg};
             assign history = buffer[base*CODE_W+:CONTEXT_W];
             assign codes = buffer[base*CODE_W+LOWER_W+:EXT_W];
             assign step_valid = info_reg[INFO_VALID] && ((group != last_group_reg) || (step <= last_step_reg));

@@ -60,6 +60,10 @@ module srg_eq (
     wire [              2*4-1:0] llr_offset;
     wire [  2*`SRG_EQ_EXT_W-1:0] llr_ext;
 
+    // Tie the third code of each engine to zero until srg_llr returns three codes a step
+    assign llr_ext[0*`SRG_EQ_EXT_W+PRIOR_W+:`SRG_XCODE_W] = {`SRG_XCODE_W{1'b0}};
+    assign llr_ext[1*`SRG_EQ_EXT_W+PRIOR_W+:`SRG_XCODE_W] = {`SRG_XCODE_W{1'b0}};
+
     srg_bcjr_ctl u_ctl (
         .clk           (clk),
         .rst_n         (rst_n),

@@ -56,8 +56,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_bcjr_psk8.v" -match "*'product'*"
 // The 8PSK cancellation context waits for the 8PSK front end, which takes it
 lint_off -rule PINCONNECTEMPTY -file "*rtl/srg_eq.v" -match "*m_context8*"
 
-// The third extrinsic code of each engine is driven once srg_llr returns three codes a step, and QPSK never reads it
-lint_off -rule UNDRIVEN -file "*rtl/srg_eq.v" -match "*'llr_ext'*"
-
 // The backward recursion reads the half-step bit and the third a-priori code of a tag only in 8PSK
 lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_acs_bwd.v" -match "*'s_tag'*"

@@ -2,7 +2,7 @@
 
 CTL_SEED     ?= 1
 CTL_BUILD    := build/ctl
-CTL_TB_FILES := dv/unit/ctl/ctl_rtl.f dv/unit/ctl/tb_srg_bcjr_ctl.sv
+CTL_TB_FILES := dv/unit/ctl/ctl_rtl.f dv/checkers/srg_bcjr_psk8_chk.sv dv/unit/ctl/tb_srg_bcjr_ctl.sv
 CTL_REDUCED  := +define+SRG_REDUCED
 
 TESTS += ctl-full-sim ctl-full-vl ctl-reduced-sim ctl-reduced-vl
