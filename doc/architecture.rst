@@ -485,6 +485,80 @@ Two bound checkers in ``dv/checkers`` assert that no exchange read of the
 equalizer returns a word that the pass has already written, and that every
 context pair that a stream uses equals the pass-start codes of its symbol.
 
+8PSK stream schedule
+--------------------
+
+When the input ``psk8`` is high at ``eq_start``, ``srg_bcjr_ctl`` hands the
+pass to ``srg_bcjr_psk8`` and selects its outputs. ``psk8`` must stay steady
+for the pass. QPSK passes take the schedule above unchanged.
+
+An 8PSK frame of ``N`` coded bits has ``S = ((N + 2) * 43691) >> 17``
+symbols, computed from ``NB * ZDIV`` two cycles after the start. The windows,
+their split between the engines, the warm-ups and the banks follow the QPSK
+rules in symbols. Every step takes two cycles, so a phase has 288 cycles in
+nine slots of 32, slot 0 for the warm-ups and slots 1 to 8 for the eight
+groups of 16 symbols of a window. Group ``g`` holds symbols ``16g`` to
+``16g+15``, which is slot word ``g``. Its codes lie in exchange words
+``floor(3g/2)`` and ``floor(3g/2)+1``, from position 0 of the pair when
+``g`` is even and from position 16 when it is odd.
+
+Each stream holds the two exchange words of its group and the top ``3(L+4)``
+codes of the word below them. A forward stream keeps the upper word of an
+even group as the lower word of the next one, and a backward stream keeps the
+lower word of an odd group as the upper word of the next one, so every word
+is read once a window. A word at or beyond ``NB * ZDIV`` is never read, and
+its codes read as 15 (``LAMBDA_D`` index 15, sign 0), which covers the pad
+positions ``N`` and ``N+1``. On a first pass no exchange word is read and
+every other code is zero. Steps at or beyond symbol ``S`` are not valid. The
+warm-up of the window before a short last window therefore starts from equal
+metrics at the frame end.
+
+Stream ``k`` fetches in cycles ``4k`` to ``4k+2`` of a slot: the slot word
+and the lower exchange word, then the upper word, then the word below. It
+steps through the group from cycle ``4k+7`` of the slot, with
+``SRG_SLOT_RD_LAT = SRG_XC_RD_LAT = 2``.
+
+The fields of the step tag mean in 8PSK:
+
+=======================  ====================================================
+Field                    Contents
+=======================  ====================================================
+``VALID``                Symbol ``n`` lies in the stream's run and below ``S``
+``WINDOW``               Step of a window, not of a warm-up
+``FIRST``                First step of a backward run, set even when the step
+                         is not valid, so the recursion restarts from equal
+                         metrics
+``BANK``                 Alpha bank of the window, as in QPSK
+``OFFSET``, ``HIGH``     ``n & 15`` and ``(n >> 4) & 7``, so the address is
+                         ``n mod 128``
+``WORD``                 ``n >> 4``
+``PRIOR``                Codes of bits ``3n`` (low) and ``3n+1``
+``HALF``                 0 in the first cycle of the step, 1 in the second
+``PRIOR2``               Code of bit ``3n+2``
+=======================  ====================================================
+
+Every field holds its value for both cycles of a step, ``HALF`` excepted.
+``m_prior`` carries the ``PRIOR`` field. The 8PSK cancellation context
+leaves on ``m_context8``, five symbols of three codes a stream, code ``i``
+of symbol ``n-L-j`` at code position ``3j+i`` (``j`` from 0 to 4). Symbols
+before the frame read as zero. ``m_context`` is zero in 8PSK.
+
+``srg_llr`` returns the ``WORD`` and ``OFFSET`` of each window step once,
+after the step's second cycle, with three codes on ``llr_ext`` (code ``i``
+for bit ``3n+i``). Codes must come back in descending symbol order within a
+window, as the backward stream steps. A word is written when the symbol that
+holds its position 0 is in, which is also the last symbol to arrive for that
+word. A symbol at position 30 or 31 completes the word above and starts its
+own. A word at or beyond ``NB * ZDIV`` is never written. When both engines
+complete a word in the same cycle, engine 1 writes one cycle later.
+
+Engine 0's last backward warm-up reads engine 1's first 16 symbols from a
+copy of 48 codes, taken when engine 1's forward stream loads its first
+group, so engine 1's write-back cannot reach it. Codes of a pad word are
+copied as 15. The backward stream of a window takes the ``3(L+4)`` codes
+below the window's lowest group from a hand-off entry, written by the
+forward stream of the same engine when it loads the window's first group.
+
 Registers and counters
 ----------------------
 

@@ -283,6 +283,12 @@ Tests                   What they check
 ``eq-*``                Equalizer passes against the model's ``srg_eq_pass``: short,
                         partial, odd and largest frames, later passes with a-priori LLRs,
                         rails at scale 255, clean frames, abort, both ISI memories
+``ctl-*``               8PSK schedule of the pass control against one built from the frame
+                        rules, with RAM models and an LLR stand-in: samples, a-priori and
+                        context codes of every step, two cycles a step, window order and
+                        timing, short last windows, the engine split, every word written
+                        once, no read or write beyond the frame, and the symbol count of
+                        every frame size, both ISI memories
 ``cancel-*``            Cancellation front end against the model's ``srg_cancel``: every
                         a-priori LLR in every pair, taps at -128 and 127, both limits,
                         random steps with bubbles, tap loads and a reset, both ISI
