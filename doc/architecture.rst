@@ -513,10 +513,11 @@ every other code is zero. Steps at or beyond symbol ``S`` are not valid. The
 warm-up of the window before a short last window therefore starts from equal
 metrics at the frame end.
 
-Stream ``k`` fetches in cycles ``4k`` to ``4k+2`` of a slot: the slot word
-and the lower exchange word, then the upper word, then the word below. It
-steps through the group from cycle ``4k+7`` of the slot, with
-``SRG_SLOT_RD_LAT = SRG_XC_RD_LAT = 2``.
+Stream ``k`` fetches in cycles ``4k+1`` to ``4k+3`` of a slot: the word
+below the pair, then the lower word, then the upper word with the slot word.
+It steps through the group from cycle ``4k+7`` of the slot, with
+``SRG_SLOT_RD_LAT = SRG_XC_RD_LAT = 2``, so the upper word and the slot word
+arrive in the cycle before its first step and are not staged.
 
 The fields of the step tag mean in 8PSK:
 

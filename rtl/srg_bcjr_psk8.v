@@ -217,11 +217,11 @@ module srg_bcjr_psk8 (
 
     // Describe the group of one stream in each slot of 32 cycles
     //
-    // Stream f fetches in cycles 4f to 4f+2 of a slot: the sample word and
-    // the lower exchange word of its pair, then the upper word, then the
-    // word below the pair for the cancellation context. Each stream runs
-    // behind the counters by its own delay, so the data is staged before the
-    // stream moves to the group.
+    // Stream f fetches in cycles 4f+1 to 4f+3 of a slot: the word below its
+    // pair for the cancellation context, then the lower word of the pair,
+    // then the upper word with the sample word. Each stream runs behind the
+    // counters by its own delay, so the last two words arrive in the cycle
+    // the stream moves to the group and only the first two are staged.
     wire [        4:0] slot_cycle;
     wire [        3:0] slot;
     wire               fetch_active;
@@ -255,7 +255,7 @@ module srg_bcjr_psk8 (
 
     assign slot_cycle = cycle_reg[4:0];
     assign slot = cycle_reg[8:5];
-    assign fetch_active = running && !slot_cycle[4] && (slot_cycle[1:0] != 2'd3);
+    assign fetch_active = running && !slot_cycle[4] && (slot_cycle[1:0] != 2'd0);
     assign fetch_stream = slot_cycle[3:2];
     assign fetch_read = slot_cycle[1:0];
     assign fetch_engine = fetch_stream[1];
@@ -330,15 +330,15 @@ module srg_bcjr_psk8 (
 
     always @(*) begin
         case (fetch_read)
-            2'd0: xe_word = word_low[WORD_W-1:0];
-            2'd1: xe_word = word_high[WORD_W-1:0];
-            default: xe_word = word_below;
+            2'd1: xe_word = word_below;
+            2'd2: xe_word = word_low[WORD_W-1:0];
+            default: xe_word = word_high[WORD_W-1:0];
         endcase
     end
 
-    assign sym_want = fetch_active && group_ok && (fetch_read == 2'd0);
-    assign xe_want = fetch_active && group_ok && ((fetch_read == 2'd0) ? read_low
-                                                 : (fetch_read == 2'd1) ? read_high : lower_read);
+    assign sym_want = fetch_active && group_ok && (fetch_read == 2'd3);
+    assign xe_want = fetch_active && group_ok && ((fetch_read == 2'd1) ? lower_read
+                                                 : (fetch_read == 2'd2) ? read_low : read_high);
 
     assign sym_request = {fetch_group[SLOT_ADDR_W-1:0], sym_want};
     assign xe_request = {xe_word, xe_want && !first_pass_reg};
@@ -432,9 +432,7 @@ module srg_bcjr_psk8 (
             localparam BACKWARD = k % 2;
 
             reg  [   INFO_W-1:0] stage_info_reg;
-            reg  [   SLOT_W-1:0] stage_sample_reg;
             reg  [     XC_W-1:0] stage_low_reg;
-            reg  [     XC_W-1:0] stage_high_reg;
             reg  [   INFO_W-1:0] info_reg;
             reg  [   SLOT_W-1:0] sample_reg;
             reg  [     XC_W-1:0] low_reg;
@@ -469,12 +467,8 @@ module srg_bcjr_psk8 (
             assign arrive_here = arrive_load && (arrive_stream == k);
 
             always @(posedge clk) begin
-                if (arrive_here && arrive_read == 2'd0) begin
-                    stage_sample_reg <= eq_sym_rd_data;
-                    stage_low_reg    <= arrive_word;
-                end
-                if (arrive_here && arrive_read == 2'd1) begin
-                    stage_high_reg <= arrive_word;
+                if (arrive_here && arrive_read == 2'd2) begin
+                    stage_low_reg <= arrive_word;
                 end
             end
 
@@ -498,7 +492,7 @@ module srg_bcjr_psk8 (
                 reg  [LOWER_W-1:0] stage_lower_reg;
 
                 always @(posedge clk) begin
-                    if (arrive_here && arrive_read == 2'd2) begin
+                    if (arrive_here && arrive_read == 2'd1) begin
                         stage_lower_reg <= arrive_word[XC_W-LOWER_W+:LOWER_W];
                     end
                 end
@@ -508,11 +502,11 @@ module srg_bcjr_psk8 (
                 assign low_next = stage_info_reg[INFO_COPY] ? copy_reg[0+:XC_W] : stage_low_reg;
                 assign high_next = stage_info_reg[INFO_COPY] ? {PAD_WORD[XC_W/2+:XC_W/2], copy_reg[XC_W+:XC_W/2]}
                                  : stage_info_reg[INFO_REUSE] ? low_reg
-                                 : stage_info_reg[INFO_HIGH_PAD] ? PAD_WORD : stage_high_reg;
+                                 : stage_info_reg[INFO_HIGH_PAD] ? PAD_WORD : arrive_word;
                 assign lower_next = stage_info_reg[INFO_HANDOFF] ? handoff_pairs : stage_lower_reg;
             end else begin : g_up
                 assign low_next  = stage_info_reg[INFO_REUSE] ? high_reg : stage_low_reg;
-                assign high_next = stage_info_reg[INFO_HIGH_PAD] ? PAD_WORD : stage_high_reg;
+                assign high_next = stage_info_reg[INFO_HIGH_PAD] ? PAD_WORD : arrive_word;
 
                 // Take the context below from the word under the new pair
                 if (ENGINE == 0) begin : g_first
@@ -524,7 +518,7 @@ module srg_bcjr_psk8 (
                     reg [LOWER_W-1:0] stage_lower_reg;
 
                     always @(posedge clk) begin
-                        if (arrive_here && arrive_read == 2'd2) begin
+                        if (arrive_here && arrive_read == 2'd1) begin
                             stage_lower_reg <= arrive_word[XC_W-LOWER_W+:LOWER_W];
                         end
                     end
@@ -547,7 +541,7 @@ module srg_bcjr_psk8 (
 
             always @(posedge clk) begin
                 if (take) begin
-                    sample_reg <= stage_sample_reg;
+                    sample_reg <= eq_sym_rd_data;
                     low_reg    <= low_next;
                     high_reg   <= high_next;
                     lower_reg  <= lower_next;
