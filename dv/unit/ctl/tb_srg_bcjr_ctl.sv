@@ -25,7 +25,6 @@ module tb_srg_bcjr_ctl;
   localparam int ContextW = `SRG_EQ_CONTEXT_W;
   localparam int Period = `SRG_PSK8_PERIOD;
   localparam int PadCode = 15;
-  localparam int LlrLat = 9;
   localparam int TableLat = 5;
 
   // Clock and reset
@@ -107,6 +106,7 @@ module tb_srg_bcjr_ctl;
   int slot_words;
   bit first_pass;
   int errors = 0;
+  int llr_latency = 9;
   longint cycle = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -202,7 +202,7 @@ module tb_srg_bcjr_ctl;
         for (int i = 0; i < 3; i++) llr_ext[e*ExtW+i*CodeW+:CodeW] = CodeW'(ext_code(n, i));
       end
       if (tag[`SRG_EQ_TAG_VALID] && tag[`SRG_EQ_TAG_WINDOW] && tag[`SRG_EQ_TAG_HALF]) begin
-        llr_due[e].push_back(int'(cycle) + LlrLat);
+        llr_due[e].push_back(int'(cycle) + llr_latency);
         llr_symbol[e].push_back(int'(tag[`SRG_EQ_TAG_WORD_LSB+:WordW]) * 16 + int'(tag[7:4]));
       end
     end
@@ -494,6 +494,7 @@ module tb_srg_bcjr_ctl;
 
   initial begin
     for (int k = 0; k < Streams; k++) last_tag[k] = '0;
+    if ($value$plusargs("llr_latency=%d", llr_latency)) $display("tb_srg_bcjr_ctl: LLR latency %0d cycles", llr_latency);
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
