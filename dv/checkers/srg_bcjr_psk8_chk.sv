@@ -7,6 +7,7 @@ module srg_bcjr_psk8_chk (
     input wire                                     clk,
     input wire                                     rst_n,
     input wire                                     busy,
+    input wire                                     eq_abort,
     input wire [  `SRG_EQ_NB_W+`SRG_EQ_ZDIV_W-1:0] words,
     input wire [  `SRG_EQ_NB_W+`SRG_EQ_ZDIV_W-1:0] last_group,
     input wire                                     eq_sym_rd_en,
@@ -44,9 +45,9 @@ module srg_bcjr_psk8_chk (
   genvar k;
   generate
     for (k = 0; k < Streams; k++) begin : g_stream
-      // Two cycles a step, the half bit 0 then 1
+      // Two cycles a step, the half bit 0 then 1, unless an abort cuts the step
       a_second_cycle :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || eq_abort)
           m_tag[k*TagW+`SRG_EQ_TAG_VALID] && !m_tag[k*TagW+`SRG_EQ_TAG_HALF]
           |=> m_tag[k*TagW+`SRG_EQ_TAG_VALID] && m_tag[k*TagW+`SRG_EQ_TAG_HALF])
       else $error("srg_bcjr_psk8_chk: stream %0d step without its second cycle", k);
@@ -91,6 +92,7 @@ bind srg_bcjr_psk8 srg_bcjr_psk8_chk u_psk8_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .busy          (busy),
+    .eq_abort      (eq_abort),
     .words         (words_reg),
     .last_group    (last_group_reg),
     .eq_sym_rd_en  (eq_sym_rd_en),

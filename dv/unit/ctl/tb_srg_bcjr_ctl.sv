@@ -192,6 +192,10 @@ module tb_srg_bcjr_ctl;
       logic [TagW-1:0] tag;
       tag = m_tag[(2*e+1)*TagW+:TagW];
       llr_valid[e] = 1'b0;
+      if (eq_abort) begin
+        llr_due[e].delete();
+        llr_symbol[e].delete();
+      end
       if (llr_due[e].size() > 0 && llr_due[e][0] <= int'(cycle)) begin
         int n;
         n = llr_symbol[e].pop_front();
@@ -216,6 +220,7 @@ module tb_srg_bcjr_ctl;
   logic [TagW-1:0] last_tag[Streams];
   logic [SampleW-1:0] last_sample[Streams];
   logic [Context8W-1:0] last_context[Streams];
+  logic last_abort = 1'b0;
 
   always @(negedge clk) begin
     if (rst_n) begin
@@ -230,8 +235,8 @@ module tb_srg_bcjr_ctl;
         mask = '1;
         mask[`SRG_EQ_TAG_HALF] = 1'b0;
 
-        // Two cycles a step, half 0 then 1 with the same fields
-        if (last_tag[k][`SRG_EQ_TAG_VALID] && !last_tag[k][`SRG_EQ_TAG_HALF]) begin
+        // Two cycles a step, half 0 then 1 with the same fields, unless the pass was aborted
+        if (last_tag[k][`SRG_EQ_TAG_VALID] && !last_tag[k][`SRG_EQ_TAG_HALF] && !last_abort) begin
           if (!(valid && half)) fail($sformatf("stream %0d: step without its second cycle", k));
           else if ((tag & mask) != (last_tag[k] & mask) || m_sample[k*SampleW+:SampleW] != last_sample[k]
                    || m_context8[k*Context8W+:Context8W] != last_context[k])
@@ -286,6 +291,7 @@ module tb_srg_bcjr_ctl;
           seen_cycle[k].push_back(cycle);
         end
         last_tag[k] = tag;
+        if (k == Streams - 1) last_abort = eq_abort;
         last_sample[k] = m_sample[k*SampleW+:SampleW];
         last_context[k] = m_context8[k*Context8W+:Context8W];
       end
@@ -489,6 +495,29 @@ module tb_srg_bcjr_ctl;
     $display("tb_srg_bcjr_ctl: symbol count checked for %0d frame sizes up to N = %0d", checked, Nmax);
   endtask
 
+  // Abort a pass in its run, before the passes that are checked
+  task automatic abort_pass(input int n_value, input int after);
+    n_bits = n_value;
+    words = n_value / 32;
+    symbols = (n_value + 2) / 3;
+    slot_words = (symbols + 15) / 16;
+    first_pass = 1'b0;
+    void'(header(words));
+    fill();
+    @(negedge clk);
+    eq_first_pass = 1'b0;
+    eq_start = 1'b1;
+    @(negedge clk);
+    eq_start = 1'b0;
+    repeat (after) @(negedge clk);
+    eq_abort = 1'b1;
+    @(negedge clk);
+    eq_abort = 1'b0;
+    @(negedge clk);
+    if (eq_busy) fail("busy after an abort");
+    $display("tb_srg_bcjr_ctl: N = %0d aborted %0d cycles after its start", n_value, after);
+  endtask
+
   int sizes[$];
   bit [15:0] last_counts;
 
@@ -500,6 +529,8 @@ module tb_srg_bcjr_ctl;
     repeat (2) @(negedge clk);
 
     sweep_symbols();
+    abort_pass(Nmax, 700);
+    abort_pass(416, 400);
 
     sizes = '{32, 64, 96, 128, 160, 384, 416, 512, 768, 1152, 2048};
     if (Nmax >= 16384) begin
