@@ -287,8 +287,9 @@ Tests                   What they check
                         rules, with RAM models and an LLR stand-in: samples, a-priori and
                         context codes of every step, two cycles a step, window order and
                         timing, short last windows, the engine split, every word written
-                        once, no read or write beyond the frame, and the symbol count of
-                        every frame size, both ISI memories
+                        once, no read or write beyond the frame, the symbol count of
+                        every frame size, and passes aborted in their run, both ISI
+                        memories
 ``cancel-*``            Cancellation front end against the model's ``srg_cancel``: every
                         a-priori LLR in every pair, taps at -128 and 127, both limits,
                         random steps with bubbles, tap loads and a reset, both ISI
