@@ -58,11 +58,14 @@ module srg_eq (
     wire [                  1:0] llr_valid;
     wire [         2*WORD_W-1:0] llr_word;
     wire [              2*4-1:0] llr_offset;
-    wire [        2*PRIOR_W-1:0] llr_ext;
+    wire [  2*`SRG_EQ_EXT_W-1:0] llr_ext;
+
+    // Tie the third code of each engine to zero until srg_llr returns three codes a step
 
     srg_bcjr_ctl u_ctl (
         .clk           (clk),
         .rst_n         (rst_n),
+        .psk8          (1'b0),
         .eq_start      (eq_start),
         .eq_first_pass (eq_first_pass),
         .eq_abort      (eq_abort),
@@ -86,6 +89,7 @@ module srg_eq (
         .m_prior       (stream_prior),
         .m_tag         (stream_tag),
         .m_context     (stream_context),
+        .m_context8    (),
         .llr_valid     (llr_valid),
         .llr_word      (llr_word),
         .llr_offset    (llr_offset),
@@ -137,7 +141,6 @@ module srg_eq (
     wire [      PRIOR_W-1:0] beta0_prior;
     wire [      ALPHA_W-1:0] beta0;
     wire [`SRG_EQ_EXT_W-1:0] beta0_prior3;
-    wire [`SRG_EQ_EXT_W-1:0] llr0_ext3;
 
     srg_acs_fwd u_fwd0 (
         .clk     (clk),
@@ -188,10 +191,8 @@ module srg_eq (
         .m_valid (llr_valid[0]),
         .m_word  (llr_word[0*WORD_W+:WORD_W]),
         .m_offset(llr_offset[0*4+:4]),
-        .m_ext   (llr0_ext3)
+        .m_ext   (llr_ext[0*`SRG_EQ_EXT_W+:`SRG_EQ_EXT_W])
     );
-
-    assign llr_ext[0*PRIOR_W+:PRIOR_W] = llr0_ext3[0+:PRIOR_W];
 
     // Engine 1
     wire                     alpha1_rd_en;
@@ -205,7 +206,6 @@ module srg_eq (
     wire [      PRIOR_W-1:0] beta1_prior;
     wire [      ALPHA_W-1:0] beta1;
     wire [`SRG_EQ_EXT_W-1:0] beta1_prior3;
-    wire [`SRG_EQ_EXT_W-1:0] llr1_ext3;
 
     srg_acs_fwd u_fwd1 (
         .clk     (clk),
@@ -256,9 +256,7 @@ module srg_eq (
         .m_valid (llr_valid[1]),
         .m_word  (llr_word[1*WORD_W+:WORD_W]),
         .m_offset(llr_offset[1*4+:4]),
-        .m_ext   (llr1_ext3)
+        .m_ext   (llr_ext[1*`SRG_EQ_EXT_W+:`SRG_EQ_EXT_W])
     );
-
-    assign llr_ext[1*PRIOR_W+:PRIOR_W] = llr1_ext3[0+:PRIOR_W];
 
 endmodule

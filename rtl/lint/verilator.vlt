@@ -23,9 +23,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_eq.v" -match "*eq_ctx*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_eq.v" -match "*eq_desc*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_eq.v" -match "*eq_hdr*"
 
-// The equalizer runs QPSK only so far, so the third extrinsic code of each srg_llr stays unread
-lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_eq.v" -match "*llr*_ext3*"
-
 // The energy and sample power shifts drop the low product bits
 lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_bmu.v" -match "*scaled_mag*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_bmu_pipe.v" -match "*power*"
@@ -52,3 +49,12 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_egress.v" -match "*'pend_hdr'*"
 // The last-block and last-group indices are computed at the width of the header fields and only their index bits are kept
 lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_egress.v" -match "*'pend_blocks'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_egress.v" -match "*'pend_k'*"
+
+// The symbol count of an 8PSK frame keeps only the bits of the product above the binary point
+lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_bcjr_psk8.v" -match "*'product'*"
+
+// The 8PSK cancellation context waits for the 8PSK front end, which takes it
+lint_off -rule PINCONNECTEMPTY -file "*rtl/srg_eq.v" -match "*m_context8*"
+
+// The backward recursion reads the half-step bit and the third a-priori code of a tag only in 8PSK
+lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_acs_bwd.v" -match "*'s_tag'*"
