@@ -7,6 +7,8 @@ module srg_acs_bwd (
     input wire clk,
     input wire rst_n,
 
+    input wire psk8,
+
     input wire [  `SRG_EQ_TAG_W-1:0] s_tag,
     input wire [`SRG_EQ_GAMMA_W-1:0] s_gamma,
 
@@ -15,10 +17,11 @@ module srg_acs_bwd (
     output wire [`SRG_EQ_ADDR_W-1:0] rd_addr,
 
     output wire                          m_valid,
+    output wire                          m_half,
     output wire                          m_window,
     output wire [`SRG_EQ_TAG_WORD_W-1:0] m_word,
     output wire [                   3:0] m_offset,
-    output wire [   `SRG_EQ_PRIOR_W-1:0] m_prior,
+    output wire [     `SRG_EQ_EXT_W-1:0] m_prior,
     output wire [   `SRG_EQ_ALPHA_W-1:0] m_beta
 );
 
@@ -28,6 +31,9 @@ module srg_acs_bwd (
     localparam WORD_W = `SRG_EQ_TAG_WORD_W;
     localparam PRIOR_W = `SRG_EQ_PRIOR_W;
     localparam ALPHA_W = `SRG_EQ_ALPHA_W;
+    localparam CODE_W = `SRG_XCODE_W;
+    localparam PSK8_STATES = `SRG_PSK8_STATES;
+    localparam HALF_TURN = `SRG_PSK8_HALF_TURN;
 
     genvar s;
     genvar j;
@@ -39,17 +45,21 @@ module srg_acs_bwd (
 
     // Align the step fields with the branch metrics
     reg               step_reg;
+    reg               half_reg;
     reg               window_reg;
     reg [ WORD_W-1:0] word_reg;
     reg [        3:0] offset_reg;
     reg [PRIOR_W-1:0] prior_reg;
+    reg [ CODE_W-1:0] prior2_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
             step_reg   <= 1'b0;
+            half_reg   <= 1'b0;
             window_reg <= 1'b0;
         end else begin
             step_reg   <= s_tag[`SRG_EQ_TAG_VALID];
+            half_reg   <= s_tag[`SRG_EQ_TAG_HALF];
             window_reg <= s_tag[`SRG_EQ_TAG_WINDOW];
         end
     end
@@ -58,38 +68,108 @@ module srg_acs_bwd (
         word_reg   <= s_tag[`SRG_EQ_TAG_WORD_LSB+:WORD_W];
         offset_reg <= s_tag[`SRG_EQ_TAG_OFFSET];
         prior_reg  <= s_tag[`SRG_EQ_TAG_PRIOR_LSB+:PRIOR_W];
+        prior2_reg <= s_tag[`SRG_EQ_TAG_PRIOR2_LSB+:CODE_W];
     end
 
     wire step;
+    wire fold_first;
 
-    assign step = step_reg;
+    assign step       = step_reg;
+    assign fold_first = step_reg && psk8 && !half_reg;
 
     // Add, compare and select
+    //
+    // An 8PSK step folds over the newest symbol in two cycles, the symbols 0
+    // to 3 into the partial register and then their half-turns with the
+    // partial. The second cycle takes its branch metrics from the positions
+    // of the half-turned state and the successors with the newest symbol
+    // turned by half.
     reg  [ALPHA_W-1:0] beta_reg;
     wire [ALPHA_W-1:0] beta_step;
     wire [ALPHA_W-1:0] beta_next;
 
+    wire               select_qpsk;
+    wire               select_first;
+    wire               select_last;
+
+    assign select_qpsk  = !psk8;
+    assign select_first = psk8 && !half_reg;
+    assign select_last  = psk8 && half_reg;
+
     generate
         for (s = 0; s < STATES; s = s + 1) begin : g_state
             wire [4*SM_W-1:0] candidate;
+            wire [       3:0] order;
             wire [  SM_W-1:0] best;
 
-            for (j = 0; j < 4; j = j + 1) begin : g_candidate
-                wire [SM_W-1:0] next;
-                wire [BM_W-1:0] gamma;
+            if (s < PSK8_STATES) begin : g_psk8
+                reg  [SM_W-1:0] partial_reg;
+                wire [SM_W-1:0] folded;
 
-                assign next = beta_reg[((4*s+j)%STATES)*SM_W+:SM_W];
-                assign gamma = s_gamma[(4*s+j)*BM_W+:BM_W];
+                for (j = 0; j < 4; j = j + 1) begin : g_candidate
+                    wire [SM_W-1:0] next;
+                    wire [SM_W-1:0] next_qpsk;
+                    wire [SM_W-1:0] next_first;
+                    wire [SM_W-1:0] next_last;
+                    wire [BM_W-1:0] gamma;
 
-                assign candidate[j*SM_W+:SM_W] = next + {{(SM_W - BM_W) {1'b0}}, gamma};
+                    // Select the successor by mode and cycle
+                    assign next_qpsk = beta_reg[((4*s+j)%STATES)*SM_W+:SM_W];
+                    assign next_first = beta_reg[((8*s+j)%PSK8_STATES)*SM_W+:SM_W];
+                    assign next_last = beta_reg[((8*s+j+4)%PSK8_STATES)*SM_W+:SM_W];
+                    assign next = ({SM_W{select_qpsk}} & next_qpsk)
+                                | ({SM_W{select_first}} & next_first)
+                                | ({SM_W{select_last}} & next_last);
+
+                    assign gamma = select_last ? s_gamma[(4*(s^HALF_TURN)+j)*BM_W+:BM_W]
+                                               : s_gamma[(4*s+j)*BM_W+:BM_W];
+
+                    assign candidate[j*SM_W+:SM_W] = next + {{(SM_W - BM_W) {1'b0}}, gamma};
+                end
+
+                srg_acs_pick u_pick (
+                    .candidate(candidate),
+                    .pick     (order),
+                    .best     (best)
+                );
+
+                srg_acs_fold u_fold (
+                    .partial  (partial_reg),
+                    .candidate(candidate),
+                    .order    (order),
+                    .best     (folded)
+                );
+
+                // Keep the best of the first cycle
+                always @(posedge clk) begin
+                    if (fold_first) begin
+                        partial_reg <= best;
+                    end
+                end
+
+                // Update the metric after the second cycle only
+                assign beta_step[s*SM_W+:SM_W] = !psk8 ? best
+                                               : (half_reg ? folded : beta_reg[s*SM_W+:SM_W]);
+            end else begin : g_qpsk
+                for (j = 0; j < 4; j = j + 1) begin : g_candidate
+                    wire [SM_W-1:0] next;
+                    wire [BM_W-1:0] gamma;
+
+                    assign next = beta_reg[((4*s+j)%STATES)*SM_W+:SM_W];
+                    assign gamma = s_gamma[(4*s+j)*BM_W+:BM_W];
+
+                    assign candidate[j*SM_W+:SM_W] = next + {{(SM_W - BM_W) {1'b0}}, gamma};
+                end
+
+                srg_acs_pick u_pick (
+                    .candidate(candidate),
+                    .pick     (order),
+                    .best     (best)
+                );
+
+                // Hold the states that 8PSK leaves unused
+                assign beta_step[s*SM_W+:SM_W] = psk8 ? beta_reg[s*SM_W+:SM_W] : best;
             end
-
-            srg_acs_pick u_pick (
-                .candidate(candidate),
-                .best     (best)
-            );
-
-            assign beta_step[s*SM_W+:SM_W] = best;
         end
     endgenerate
 
@@ -104,10 +184,11 @@ module srg_acs_bwd (
     end
 
     assign m_valid  = step_reg;
+    assign m_half   = half_reg;
     assign m_window = window_reg;
     assign m_word   = word_reg;
     assign m_offset = offset_reg;
-    assign m_prior  = prior_reg;
+    assign m_prior  = {prior2_reg, prior_reg};
     assign m_beta   = beta_reg;
 
 endmodule

@@ -8,8 +8,10 @@ module srg_acs_fwd (
     input wire rst_n,
 
     input wire clear,
+    input wire psk8,
 
     input wire                       s_valid,
+    input wire                       s_half,
     input wire                       s_window,
     input wire                       s_bank,
     input wire [ `SRG_EQ_ADDR_W-1:0] s_addr,
@@ -28,12 +30,16 @@ module srg_acs_fwd (
     localparam ALPHA_W = `SRG_EQ_ALPHA_W;
     localparam ADDR_W = `SRG_EQ_ADDR_W;
     localparam DEPTH = `SRG_WIN;
+    localparam PSK8_STATES = `SRG_PSK8_STATES;
+    localparam PSK8_ROW = PSK8_STATES / 8;
+    localparam HALF_TURN = `SRG_PSK8_HALF_TURN;
 
     genvar s;
     genvar j;
 
     // Align the step fields with the branch metrics
     reg              step_reg;
+    reg              half_reg;
     reg              window_reg;
     reg              bank_reg;
     reg [ADDR_W-1:0] addr_reg;
@@ -41,11 +47,13 @@ module srg_acs_fwd (
     always @(posedge clk) begin
         if (!rst_n) begin
             step_reg   <= 1'b0;
+            half_reg   <= 1'b0;
             window_reg <= 1'b0;
             bank_reg   <= 1'b0;
             addr_reg   <= {ADDR_W{1'b0}};
         end else begin
             step_reg   <= s_valid;
+            half_reg   <= s_half;
             window_reg <= s_window;
             bank_reg   <= s_bank;
             addr_reg   <= s_addr;
@@ -53,12 +61,19 @@ module srg_acs_fwd (
     end
 
     wire              step;
+    wire              fold_first;
     wire              store;
     wire              store_bank;
     wire [ADDR_W-1:0] store_addr;
 
     assign step       = step_reg;
-    assign store      = step_reg && window_reg;
+    assign fold_first = step_reg && psk8 && !half_reg;
+
+    // Store once an 8PSK step, in its first cycle
+    //
+    // The registers still hold the metrics of the step before, as in the
+    // one-cycle QPSK step, so the stored word and its address are the same.
+    assign store      = step_reg && window_reg && !(psk8 && half_reg);
     assign store_bank = bank_reg;
     assign store_addr = addr_reg;
 
@@ -66,31 +81,98 @@ module srg_acs_fwd (
     //
     // Metrics wrap modulo 2^SM_W. Each state compares its four candidates
     // pairwise by the sign of the wrapped difference and selects one-hot.
+    //
+    // An 8PSK step folds over the oldest symbol in two cycles. The first
+    // cycle keeps the best of the oldest symbols 0 to 3 in the partial
+    // register, and the second selects among the partial and the half-turned
+    // candidates. Its branch metrics sit at the positions of the half-turned
+    // state, so both the metric and the source wiring take a multiplexer.
     reg  [ALPHA_W-1:0] alpha_reg;
     wire [ALPHA_W-1:0] alpha_step;
     wire [ALPHA_W-1:0] alpha_next;
 
+    wire               select_qpsk;
+    wire               select_first;
+    wire               select_last;
+
+    assign select_qpsk  = !psk8;
+    assign select_first = psk8 && !half_reg;
+    assign select_last  = psk8 && half_reg;
+
     generate
         for (s = 0; s < STATES; s = s + 1) begin : g_state
             wire [4*SM_W-1:0] candidate;
+            wire [       3:0] order;
             wire [  SM_W-1:0] best;
 
-            for (j = 0; j < 4; j = j + 1) begin : g_candidate
-                wire [SM_W-1:0] prev;
-                wire [BM_W-1:0] gamma;
+            if (s < PSK8_STATES) begin : g_psk8
+                reg  [SM_W-1:0] partial_reg;
+                wire [SM_W-1:0] folded;
 
-                assign prev = alpha_reg[((s>>2)+QUARTER*j)*SM_W+:SM_W];
-                assign gamma = s_gamma[(s+STATES*j)*BM_W+:BM_W];
+                for (j = 0; j < 4; j = j + 1) begin : g_candidate
+                    wire [SM_W-1:0] prev;
+                    wire [SM_W-1:0] prev_qpsk;
+                    wire [SM_W-1:0] prev_first;
+                    wire [SM_W-1:0] prev_last;
+                    wire [BM_W-1:0] gamma;
 
-                assign candidate[j*SM_W+:SM_W] = prev + {{(SM_W - BM_W) {1'b0}}, gamma};
+                    // Select the source by mode and cycle
+                    assign prev_qpsk = alpha_reg[((s>>2)+QUARTER*j)*SM_W+:SM_W];
+                    assign prev_first = alpha_reg[((s>>3)+PSK8_ROW*j)*SM_W+:SM_W];
+                    assign prev_last = alpha_reg[((s>>3)+PSK8_ROW*(j+4))*SM_W+:SM_W];
+                    assign prev = ({SM_W{select_qpsk}} & prev_qpsk)
+                                | ({SM_W{select_first}} & prev_first)
+                                | ({SM_W{select_last}} & prev_last);
+
+                    assign gamma = select_last ? s_gamma[((s^HALF_TURN)+STATES*j)*BM_W+:BM_W]
+                                               : s_gamma[(s+STATES*j)*BM_W+:BM_W];
+
+                    assign candidate[j*SM_W+:SM_W] = prev + {{(SM_W - BM_W) {1'b0}}, gamma};
+                end
+
+                srg_acs_pick u_pick (
+                    .candidate(candidate),
+                    .pick     (order),
+                    .best     (best)
+                );
+
+                srg_acs_fold u_fold (
+                    .partial  (partial_reg),
+                    .candidate(candidate),
+                    .order    (order),
+                    .best     (folded)
+                );
+
+                // Keep the best of the first cycle
+                always @(posedge clk) begin
+                    if (fold_first) begin
+                        partial_reg <= best;
+                    end
+                end
+
+                // Update the metric after the second cycle only
+                assign alpha_step[s*SM_W+:SM_W] = !psk8 ? best
+                                                : (half_reg ? folded : alpha_reg[s*SM_W+:SM_W]);
+            end else begin : g_qpsk
+                for (j = 0; j < 4; j = j + 1) begin : g_candidate
+                    wire [SM_W-1:0] prev;
+                    wire [BM_W-1:0] gamma;
+
+                    assign prev = alpha_reg[((s>>2)+QUARTER*j)*SM_W+:SM_W];
+                    assign gamma = s_gamma[(s+STATES*j)*BM_W+:BM_W];
+
+                    assign candidate[j*SM_W+:SM_W] = prev + {{(SM_W - BM_W) {1'b0}}, gamma};
+                end
+
+                srg_acs_pick u_pick (
+                    .candidate(candidate),
+                    .pick     (order),
+                    .best     (best)
+                );
+
+                // Hold the states that 8PSK leaves unused
+                assign alpha_step[s*SM_W+:SM_W] = psk8 ? alpha_reg[s*SM_W+:SM_W] : best;
             end
-
-            srg_acs_pick u_pick (
-                .candidate(candidate),
-                .best     (best)
-            );
-
-            assign alpha_step[s*SM_W+:SM_W] = best;
         end
     endgenerate
 

@@ -4,6 +4,7 @@
 
 module srg_acs_pick (
     input  wire [4*`SRG_SM_W-1:0] candidate,
+    output wire [            3:0] pick,
     output wire [  `SRG_SM_W-1:0] best
 );
 
@@ -13,7 +14,6 @@ module srg_acs_pick (
     wire [SM_W-1:0] c1;
     wire [SM_W-1:0] c2;
     wire [SM_W-1:0] c3;
-    wire [     3:0] pick;
 
     assign c0 = candidate[0*SM_W+:SM_W];
     assign c1 = candidate[1*SM_W+:SM_W];

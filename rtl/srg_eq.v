@@ -36,6 +36,7 @@ module srg_eq (
     localparam ADDR_W = `SRG_EQ_ADDR_W;
     localparam WORD_W = `SRG_EQ_TAG_WORD_W;
     localparam PRIOR_W = `SRG_EQ_PRIOR_W;
+    localparam EXT_W = `SRG_EQ_EXT_W;
     localparam STREAMS = `SRG_EQ_STREAMS;
     localparam SAMPLE_W = `SRG_EQ_SAMPLE_W;
     localparam CONTEXT_W = `SRG_EQ_CONTEXT_W;
@@ -134,14 +135,17 @@ module srg_eq (
     wire               beta0_window;
     wire [ WORD_W-1:0] beta0_word;
     wire [        3:0] beta0_offset;
-    wire [PRIOR_W-1:0] beta0_prior;
+    wire               beta0_half;
+    wire [  EXT_W-1:0] beta0_prior;
     wire [ALPHA_W-1:0] beta0;
 
     srg_acs_fwd u_fwd0 (
         .clk     (clk),
         .rst_n   (rst_n),
         .clear   (fwd_clear),
+        .psk8    (1'b0),
         .s_valid (metric_tag[0*TAG_W+`SRG_EQ_TAG_VALID]),
+        .s_half  (metric_tag[0*TAG_W+`SRG_EQ_TAG_HALF]),
         .s_window(metric_tag[0*TAG_W+`SRG_EQ_TAG_WINDOW]),
         .s_bank  (metric_tag[0*TAG_W+`SRG_EQ_TAG_BANK]),
         .s_addr  (metric_tag[0*TAG_W+`SRG_EQ_TAG_ADDR_LSB+:ADDR_W]),
@@ -155,12 +159,14 @@ module srg_eq (
     srg_acs_bwd u_bwd0 (
         .clk     (clk),
         .rst_n   (rst_n),
+        .psk8    (1'b0),
         .s_tag   (metric_tag[1*TAG_W+:TAG_W]),
         .s_gamma (metric_gamma[1*GAMMA_W+:GAMMA_W]),
         .rd_en   (alpha0_rd_en),
         .rd_bank (alpha0_rd_bank),
         .rd_addr (alpha0_rd_addr),
         .m_valid (beta0_valid),
+        .m_half  (beta0_half),
         .m_window(beta0_window),
         .m_word  (beta0_word),
         .m_offset(beta0_offset),
@@ -175,7 +181,7 @@ module srg_eq (
         .s_window(beta0_window),
         .s_word  (beta0_word),
         .s_offset(beta0_offset),
-        .s_prior (beta0_prior),
+        .s_prior (beta0_prior[0+:PRIOR_W]),
         .s_alpha (alpha0_rd_data),
         .s_beta  (beta0),
         .s_gamma (metric_gamma[1*GAMMA_W+:GAMMA_W]),
@@ -194,14 +200,17 @@ module srg_eq (
     wire               beta1_window;
     wire [ WORD_W-1:0] beta1_word;
     wire [        3:0] beta1_offset;
-    wire [PRIOR_W-1:0] beta1_prior;
+    wire               beta1_half;
+    wire [  EXT_W-1:0] beta1_prior;
     wire [ALPHA_W-1:0] beta1;
 
     srg_acs_fwd u_fwd1 (
         .clk     (clk),
         .rst_n   (rst_n),
         .clear   (fwd_clear),
+        .psk8    (1'b0),
         .s_valid (metric_tag[2*TAG_W+`SRG_EQ_TAG_VALID]),
+        .s_half  (metric_tag[2*TAG_W+`SRG_EQ_TAG_HALF]),
         .s_window(metric_tag[2*TAG_W+`SRG_EQ_TAG_WINDOW]),
         .s_bank  (metric_tag[2*TAG_W+`SRG_EQ_TAG_BANK]),
         .s_addr  (metric_tag[2*TAG_W+`SRG_EQ_TAG_ADDR_LSB+:ADDR_W]),
@@ -215,12 +224,14 @@ module srg_eq (
     srg_acs_bwd u_bwd1 (
         .clk     (clk),
         .rst_n   (rst_n),
+        .psk8    (1'b0),
         .s_tag   (metric_tag[3*TAG_W+:TAG_W]),
         .s_gamma (metric_gamma[3*GAMMA_W+:GAMMA_W]),
         .rd_en   (alpha1_rd_en),
         .rd_bank (alpha1_rd_bank),
         .rd_addr (alpha1_rd_addr),
         .m_valid (beta1_valid),
+        .m_half  (beta1_half),
         .m_window(beta1_window),
         .m_word  (beta1_word),
         .m_offset(beta1_offset),
@@ -235,7 +246,7 @@ module srg_eq (
         .s_window(beta1_window),
         .s_word  (beta1_word),
         .s_offset(beta1_offset),
-        .s_prior (beta1_prior),
+        .s_prior (beta1_prior[0+:PRIOR_W]),
         .s_alpha (alpha1_rd_data),
         .s_beta  (beta1),
         .s_gamma (metric_gamma[3*GAMMA_W+:GAMMA_W]),

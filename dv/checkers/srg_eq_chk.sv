@@ -389,7 +389,7 @@ bind srg_acs_fwd srg_eq_spread_chk #(
 ) u_spread_chk (
     .clk     (clk),
     .rst_n   (rst_n),
-    .check   (step),
+    .check   (step && !psk8),
     .metrics (alpha_reg),
     .gamma   (s_gamma)
 );
@@ -399,7 +399,7 @@ bind srg_acs_bwd srg_eq_spread_chk #(
 ) u_spread_chk (
     .clk     (clk),
     .rst_n   (rst_n),
-    .check   (step),
+    .check   (step && !psk8),
     .metrics (beta_reg),
     .gamma   (s_gamma)
 );

@@ -49,3 +49,11 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_egress.v" -match "*'pend_hdr'*"
 // The last-block and last-group indices are computed at the width of the header fields and only their index bits are kept
 lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_egress.v" -match "*'pend_blocks'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_egress.v" -match "*'pend_k'*"
+
+// The LLR unit reads only the QPSK pair of a step until it takes the 8PSK half bit and third a-priori code
+lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_eq.v" -match "*'beta?_half'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_eq.v" -match "*'beta?_prior'*"
+
+// The states that only QPSK uses take the value of their pick, not its one-hot select
+lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_acs_fwd.v" -match "*'order'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_acs_bwd.v" -match "*'order'*"
