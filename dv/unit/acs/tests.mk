@@ -1,0 +1,23 @@
+# Recursion unit tests
+
+ACS_SEED     ?= 1
+ACS_BUILD    := build/unit/acs
+ACS_TB_FILES := rtl/srg_ram_sim.f rtl/srg_acs_pick.v rtl/srg_acs_fold.v rtl/srg_acs_fwd.v \
+                rtl/srg_acs_bwd.v dv/unit/acs/tb_srg_acs.sv
+ACS_REDUCED  := +define+SRG_REDUCED
+
+TESTS += acs-full-sim acs-full-vl acs-reduced-sim acs-reduced-vl
+
+.PHONY: test-acs-full-sim test-acs-full-vl test-acs-reduced-sim test-acs-reduced-vl
+
+test-acs-full-sim:
+	$(call sim_run,$(ACS_TB_FILES),,tb_srg_acs,$(ACS_SEED),$(ACS_BUILD)/full_sim,)
+
+test-acs-full-vl:
+	$(call vl_run,$(ACS_TB_FILES),,tb_srg_acs,$(ACS_SEED),$(ACS_BUILD)/full_vl,)
+
+test-acs-reduced-sim:
+	$(call sim_run,$(ACS_REDUCED) $(ACS_TB_FILES),,tb_srg_acs,$(ACS_SEED),$(ACS_BUILD)/reduced_sim,)
+
+test-acs-reduced-vl:
+	$(call vl_run,$(ACS_REDUCED) $(ACS_TB_FILES),,tb_srg_acs,$(ACS_SEED),$(ACS_BUILD)/reduced_vl,)
