@@ -181,7 +181,7 @@ module tb_srg_acs;
     for (int b = 0; b < Branches; b++) begin
       case (pattern)
         0: branch[b] = $urandom_range(0, BmMax);
-        1: branch[b] = $urandom_range(0, 1) ? BmMax : 0;
+        1: branch[b] = ($urandom_range(0, 1) == 1) ? BmMax : 0;
         2: branch[b] = level;
         3: branch[b] = $urandom_range(0, 2);
         4: branch[b] = ($urandom_range(0, 7) == 0) ? 0 : BmMax;
