@@ -283,6 +283,12 @@ Tests                   What they check
 ``eq-*``                Equalizer passes against the model's ``srg_eq_pass``: short,
                         partial, odd and largest frames, later passes with a-priori LLRs,
                         rails at scale 255, clean frames, abort, both ISI memories
+``acs-*``               Forward and backward recursions in QPSK and in the 8PSK two-cycle
+                        step against the one-step definitions in true arithmetic (all
+                        eight candidates in 8PSK), compared modulo 2^12 after every cycle,
+                        with random, extreme (0 and 511) and tied branch metrics, noise on
+                        the unused positions, window clears, the stored alpha words, and
+                        the tie order of the five-way select, both ISI memories
 ``cancel-*``            Cancellation front end against the model's ``srg_cancel``: every
                         a-priori LLR in every pair, taps at -128 and 127, both limits,
                         random steps with bubbles, tap loads and a reset, both ISI
@@ -1047,7 +1053,10 @@ Proof       Property                                          Method
 ``modulo``  12-bit modulo compare equals the true compare     k-induction, depth 2
             under the spread bound, spread bound of the
             recursion for memory 1 and 2, the RTL's
-            compare-and-select picks the true minimum
+            compare-and-select picks the true minimum,
+            the 8PSK five-way select and both cycles of
+            the 8PSK fold at memory 1 and 2, the 8PSK
+            spread bound at memory 1
 ``flow``    Each admitted tag leaves once, in admission       k-induction, depth 3,
             order, slot and context ownership, estimates      PDR for ingress alone,
             only for slots still in ingress, wait bound of    covers to depth 12 to 72

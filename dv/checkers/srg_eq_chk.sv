@@ -315,6 +315,41 @@ module srg_eq_spread_chk #(
 
 endmodule
 
+// Cycles of a recursion step
+//
+// An 8PSK step is cycle 0 then cycle 1 with the valid in both, and the mode
+// holds across it. A QPSK step has no cycle 1.
+module srg_eq_fold_chk (
+    input wire clk,
+    input wire rst_n,
+    input wire psk8,
+    input wire step,
+    input wire half
+);
+
+  fold_pair :
+  assert property (@(posedge clk) disable iff (!rst_n) psk8 && step && !half |=> psk8 && step && half)
+  else begin
+    srg_chk_pkg::failures++;
+    $error("8PSK cycle 0 not followed by its cycle 1");
+  end
+
+  fold_order :
+  assert property (@(posedge clk) disable iff (!rst_n) psk8 && step && half |-> $past(psk8 && step && !half))
+  else begin
+    srg_chk_pkg::failures++;
+    $error("8PSK cycle 1 without its cycle 0");
+  end
+
+  fold_qpsk :
+  assert property (@(posedge clk) disable iff (!rst_n) !psk8 && step |-> !half)
+  else begin
+    srg_chk_pkg::failures++;
+    $error("QPSK step marked as cycle 1");
+  end
+
+endmodule
+
 // Extrinsic values at the coders and their codes
 //
 // The coder inputs of a step are registered as its codes, so the values are
@@ -402,6 +437,22 @@ bind srg_acs_bwd srg_eq_spread_chk #(
     .check   (step && !psk8),
     .metrics (beta_reg),
     .gamma   (s_gamma)
+);
+
+bind srg_acs_fwd srg_eq_fold_chk u_fold_chk (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .psk8  (psk8),
+    .step  (step),
+    .half  (half_reg)
+);
+
+bind srg_acs_bwd srg_eq_fold_chk u_fold_chk (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .psk8  (psk8),
+    .step  (step),
+    .half  (half_reg)
 );
 
 bind srg_llr srg_eq_llr_chk u_llr_chk (

@@ -20,6 +20,21 @@
 # on metrics with that spread returns the true minimum modulo 2^SM_W, so the
 # wrapped recursion stays exact at every step.
 #
+# select_psk8: the five-way select of the 8PSK step (srg_acs_pick and
+# srg_acs_fold) on a partial and four candidates within 3 x 511 of each
+# other picks exactly the lowest index among the true minima, the partial
+# counted lowest, and returns that minimum modulo 2^SM_W.
+#
+# fold_psk8_m1, fold_psk8_m2: both cycles of one 8PSK state through the RTL,
+# the four-way pick into the partial and the five-way select, on eight
+# sources within the 8PSK spread (511 at memory 1, 2 x 511 at memory 2) and
+# free branch metrics. The partial and the result are the true minima modulo
+# 2^SM_W, and the select takes the partial on ties.
+#
+# spread_psk8_m1: the radix-8 recursion of 8PSK memory 1 from equal metrics
+# with free branch metrics. The spread stays at most 511 and the candidates
+# of a state lie within 2 x 511 of their minimum.
+#
 # Every task is a k-induction proof of depth 2. The harnesses with no state
 # check their assertions at every step of it.
 
@@ -30,6 +45,10 @@ local_m2
 row_m2
 step_m1
 step_m2
+select_psk8
+fold_psk8_m1
+fold_psk8_m2
+spread_psk8_m1
 
 [options]
 mode prove
@@ -51,12 +70,24 @@ step_m1: read_slang srg_acs_pick.v srg_modulo_step.sv --top srg_modulo_step -G M
 step_m1: prep -top srg_modulo_step
 step_m2: read_slang srg_acs_pick.v srg_modulo_step.sv --top srg_modulo_step -G Memory=2
 step_m2: prep -top srg_modulo_step
+select_psk8: read_slang srg_acs_pick.v srg_acs_fold.v srg_modulo_select.sv --top srg_modulo_select
+select_psk8: prep -top srg_modulo_select
+fold_psk8_m1: read_slang srg_acs_pick.v srg_acs_fold.v srg_modulo_fold.sv --top srg_modulo_fold -G Memory=1
+fold_psk8_m1: prep -top srg_modulo_fold
+fold_psk8_m2: read_slang srg_acs_pick.v srg_acs_fold.v srg_modulo_fold.sv --top srg_modulo_fold -G Memory=2
+fold_psk8_m2: prep -top srg_modulo_fold
+spread_psk8_m1: read_slang srg_modulo_spread8.sv --top srg_modulo_spread8 -G Memory=1
+spread_psk8_m1: prep -top srg_modulo_spread8
 
 [files]
 srg_defs.vh ../../../rtl/srg_defs.vh
 srg_acs_pick.v ../../../rtl/srg_acs_pick.v
+srg_acs_fold.v ../../../rtl/srg_acs_fold.v
 srg_modulo_compare.sv
 srg_modulo_spread.sv
 srg_modulo_local.sv
 srg_modulo_row.sv
 srg_modulo_step.sv
+srg_modulo_select.sv
+srg_modulo_fold.sv
+srg_modulo_spread8.sv

@@ -587,6 +587,8 @@ module tb_srg_acs;
       run_pass(eight, $urandom_range(Window - 28, Window), bit'(p % 2));
     end
 
+    // Count the bound checkers' failures too
+    failures += srg_chk_pkg::failures;
     if (failures == 0 && checks > 0) begin
       $display("tb_srg_acs: PASS, %0d checks", checks);
     end else begin

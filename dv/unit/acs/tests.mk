@@ -2,7 +2,7 @@
 
 ACS_SEED     ?= 1
 ACS_BUILD    := build/unit/acs
-ACS_TB_FILES := rtl/srg_ram_sim.f rtl/srg_acs_pick.v rtl/srg_acs_fold.v rtl/srg_acs_fwd.v \
+ACS_TB_FILES := rtl/srg_ram_sim.f dv/checkers/srg_chk_pkg.sv dv/checkers/srg_eq_chk.sv rtl/srg_acs_pick.v rtl/srg_acs_fold.v rtl/srg_acs_fwd.v \
                 rtl/srg_acs_bwd.v dv/unit/acs/tb_srg_acs.sv
 ACS_REDUCED  := +define+SRG_REDUCED
 
