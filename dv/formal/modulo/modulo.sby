@@ -35,6 +35,10 @@
 # with free branch metrics. The spread stays at most 511 and the candidates
 # of a state lie within 2 x 511 of their minimum.
 #
+# local_psk8_m2, row_psk8_m2: the invariant of local_m2 and row_m2 for the
+# radix-8 trellis of 8PSK memory 2, so its spread stays at most 2 x 511 and
+# the candidates of a state lie within 3 x 511.
+#
 # Every task is a k-induction proof of depth 2. The harnesses with no state
 # check their assertions at every step of it.
 
@@ -49,6 +53,8 @@ select_psk8
 fold_psk8_m1
 fold_psk8_m2
 spread_psk8_m1
+local_psk8_m2
+row_psk8_m2
 
 [options]
 mode prove
@@ -78,6 +84,10 @@ fold_psk8_m2: read_slang srg_acs_pick.v srg_acs_fold.v srg_modulo_fold.sv --top 
 fold_psk8_m2: prep -top srg_modulo_fold
 spread_psk8_m1: read_slang srg_modulo_spread8.sv --top srg_modulo_spread8 -G Memory=1
 spread_psk8_m1: prep -top srg_modulo_spread8
+local_psk8_m2: read_slang srg_modulo_local.sv --top srg_modulo_local -G Memory=2 -G Radix=8
+local_psk8_m2: prep -top srg_modulo_local
+row_psk8_m2: read_slang srg_modulo_row.sv --top srg_modulo_row -G Radix=8
+row_psk8_m2: prep -top srg_modulo_row
 
 [files]
 srg_defs.vh ../../../rtl/srg_defs.vh
