@@ -39,9 +39,10 @@ Unit                Job
                     tap estimate.
 ``srg_bmu``         Energy table shared by both engines and four branch-metric
                     pipelines (forward and backward of each engine).
-``srg_acs_fwd``     Radix-4 forward recursion, one step a cycle, modulo state
-                    metrics, ping-pong alpha window RAM.
-``srg_acs_bwd``     Backward recursion with its warm-up and the window sequence.
+``srg_acs_fwd``     Radix-4 forward recursion, one step a cycle (two in 8PSK),
+                    modulo state metrics, ping-pong alpha window RAM.
+``srg_acs_bwd``     Backward recursion with its warm-up and the window sequence,
+                    one step a cycle (two in 8PSK).
 ``srg_llr``         Branch sums, per-bit minimum trees, extrinsic output, its
                     a-priori expanders and its coders.
 ``srg_bcjr_ctl``    Splits a frame between the engines, fetches samples and
@@ -400,6 +401,48 @@ The bound checkers of Interference cancellation assert the rule in every
 simulation. ``srg_xcode_chk``, bound into ``srg_ileave`` at the write port
 of every sub-bank, asserts that neither side writes a negative zero code (a
 sign bit over index 0).
+
+8PSK recursion step
+-------------------
+
+In 8PSK a recursion step takes two cycles, and the valid of the stream is
+asserted in both. Cycle 0 folds over the symbols 0 to 3 (forward: the
+oldest symbol, backward: the newest) and cycle 1 over their half-turns.
+Each 8PSK state keeps the best of its four candidates of cycle 0 in a
+12-bit partial register. In cycle 1 it selects among the partial and its
+four new candidates, with every pair compared by the sign of the wrapped
+difference, in one level of compares (``srg_acs_fold`` on the one-hot pick
+of ``srg_acs_pick``). The partial wins ties, and otherwise the lowest
+candidate index does. The state metric registers change only at the end of
+cycle 1. The states above ``SRG_PSK8_STATES`` (8 to 15 in the reduced build)
+hold their values in 8PSK. A QPSK step is one cycle, as before.
+
+====================  =====  ==========================================
+Signal                Unit   Meaning
+====================  =====  ==========================================
+``psk8``              both   Modulation of the frame, held for the pass
+``s_half``            fwd    Cycle of the step (0 or 1), with ``s_valid``
+``SRG_EQ_TAG_HALF``   bwd    Cycle of the step, in the early tag
+``m_half``            bwd    Cycle of the step, with ``m_valid``
+``m_prior``           bwd    Three a-priori codes of the step, the third
+                             from ``SRG_EQ_TAG_PRIOR2_LSB``
+====================  =====  ==========================================
+
+Cycle 1 of a state ``s`` takes its branch metrics from the positions of
+``s ^ SRG_PSK8_HALF_TURN`` and its sources with the folded symbol turned by
+half (forward: ``u_1 + 8 (j + 4)``, backward: newest symbol ``j + 4``). The
+recursion therefore has a three-way multiplexer on its sources (QPSK,
+cycle 0, cycle 1). Its selects come from ``psk8`` and a register, so it adds
+one AND-OR level to the loop. Rotating the metric registers in cycle 1
+would remove that level but would change ``m_beta`` between the two cycles
+of a step, which ``srg_llr`` reads in both, so the multiplexer is used.
+
+The forward unit writes the alpha word of a step in its cycle 0, when the
+registers still hold the metrics of the step before. The address and data
+are therefore those of the QPSK step, and each step is written once.
+``fwd_clear`` and the first-step tag clear the metrics as in QPSK. The
+backward clear must come in a cycle-0 tag, so that it replaces the result
+of cycle 1 of the window's first symbol.
 
 Interference cancellation
 -------------------------

@@ -35,6 +35,11 @@
 # with free branch metrics. The spread stays at most 511 and the candidates
 # of a state lie within 2 x 511 of their minimum.
 #
+# local_psk8_m1: the single state step of radix 8 at memory 1. Every state of
+# 8PSK memory 1 has all eight states as its sources, so each new metric lies
+# within 511 above the lowest old one, which is the spread bound of
+# spread_psk8_m1 proved a second way.
+#
 # local_psk8_m2, row_psk8_m2: the invariant of local_m2 and row_m2 for the
 # radix-8 trellis of 8PSK memory 2, so its spread stays at most 2 x 511 and
 # the candidates of a state lie within 3 x 511.
@@ -53,6 +58,7 @@ select_psk8
 fold_psk8_m1
 fold_psk8_m2
 spread_psk8_m1
+local_psk8_m1
 local_psk8_m2
 row_psk8_m2
 
@@ -84,6 +90,8 @@ fold_psk8_m2: read_slang srg_acs_pick.v srg_acs_fold.v srg_modulo_fold.sv --top 
 fold_psk8_m2: prep -top srg_modulo_fold
 spread_psk8_m1: read_slang srg_modulo_spread8.sv --top srg_modulo_spread8 -G Memory=1
 spread_psk8_m1: prep -top srg_modulo_spread8
+local_psk8_m1: read_slang srg_modulo_local.sv --top srg_modulo_local -G Memory=1 -G Radix=8
+local_psk8_m1: prep -top srg_modulo_local
 local_psk8_m2: read_slang srg_modulo_local.sv --top srg_modulo_local -G Memory=2 -G Radix=8
 local_psk8_m2: prep -top srg_modulo_local
 row_psk8_m2: read_slang srg_modulo_row.sv --top srg_modulo_row -G Radix=8
