@@ -318,14 +318,23 @@ endmodule
 // Cycles of a recursion step
 //
 // An 8PSK step is cycle 0 then cycle 1 with the valid in both, and the mode
-// holds across it. A QPSK step has no cycle 1.
+// holds across it. A QPSK step has no cycle 1. A clear in the cycle that
+// forms the partial would leave cycle 1 with a partial of the old metrics.
 module srg_eq_fold_chk (
     input wire clk,
     input wire rst_n,
     input wire psk8,
+    input wire clear,
     input wire step,
     input wire half
 );
+
+  fold_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) !(clear && psk8 && step && !half))
+  else begin
+    srg_chk_pkg::failures++;
+    $error("metrics cleared in cycle 0 of an 8PSK step");
+  end
 
   fold_pair :
   assert property (@(posedge clk) disable iff (!rst_n) psk8 && step && !half |=> psk8 && step && half)
@@ -443,6 +452,7 @@ bind srg_acs_fwd srg_eq_fold_chk u_fold_chk (
     .clk   (clk),
     .rst_n (rst_n),
     .psk8  (psk8),
+    .clear (clear),
     .step  (step),
     .half  (half_reg)
 );
@@ -451,6 +461,7 @@ bind srg_acs_bwd srg_eq_fold_chk u_fold_chk (
     .clk   (clk),
     .rst_n (rst_n),
     .psk8  (psk8),
+    .clear (s_tag[`SRG_EQ_TAG_FIRST]),
     .step  (step),
     .half  (half_reg)
 );
