@@ -1056,7 +1056,8 @@ Proof       Property                                          Method
             compare-and-select picks the true minimum,
             the 8PSK five-way select and both cycles of
             the 8PSK fold at memory 1 and 2, the 8PSK
-            spread bound at memory 1
+            spread bound at memory 1 and 2 (single
+            state and row form)
 ``flow``    Each admitted tag leaves once, in admission       k-induction, depth 3,
             order, slot and context ownership, estimates      PDR for ingress alone,
             only for slots still in ingress, wait bound of    covers to depth 12 to 72
@@ -1066,6 +1067,14 @@ Proof       Property                                          Method
             owed, nor written when none is owed, for every    tasks, and a cover
             legal profile of a small size                     to depth 30
 ==========  ================================================  ========================
+
+The task ``modulo/spread_psk8_m1`` (the whole radix-8 recursion of memory 1
+from equal metrics) did not decide within ``FORMAL_TIMEOUT`` (1,800 s) in
+``make formal-modulo``. Its
+base case passes and its induction step stays with the solver, so
+``make formal`` fails on it. It is a known issue. The same bound follows
+from ``local_psk8_m1``, because at memory 1 every state has all eight
+states as its sources.
 
 The flow proof runs ingress, loop and egress together at the reduced size,
 with every code profile set to the smallest code (``N = 64``, 32 samples,
