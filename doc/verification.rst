@@ -1070,9 +1070,8 @@ Proof       Property                                          Method
 
 The task ``modulo/spread_psk8_m1`` (the whole radix-8 recursion of memory 1
 from equal metrics) did not decide within ``FORMAL_TIMEOUT`` (1,800 s) in
-``make formal-modulo``. Its
-base case passes and its induction step stays with the solver, so
-``make formal`` fails on it. It is a known issue. The same bound follows
+``make formal-task-modulo.spread_psk8_m1``. Its base case passes and its
+induction step stays with the solver, so ``make formal`` fails on it. It is a known issue. The same bound follows
 from ``local_psk8_m1``, because at memory 1 every state has all eight
 states as its sources.
 
