@@ -421,6 +421,12 @@ Tests                   What they check
 ``eq-*``                Equalizer passes against the model's ``srg_eq_pass``: short,
                         partial, odd and largest frames, later passes with a-priori LLRs,
                         rails at scale 255, clean frames, abort, both ISI memories
+``acs-*``               Forward and backward recursions in QPSK and in the 8PSK two-cycle
+                        step against the one-step definitions in true arithmetic (all
+                        eight candidates in 8PSK), compared modulo 2^12 after every cycle,
+                        with random, extreme (0 and 511) and tied branch metrics, noise on
+                        the unused positions, window clears, the stored alpha words, and
+                        the tie order of the five-way select, both ISI memories
 ``ctl-*``               8PSK schedule of the pass control against one built from the frame
                         rules, with RAM models and an LLR stand-in: samples, a-priori and
                         context codes of every step, two cycles a step, window order and
@@ -1215,7 +1221,11 @@ Proof       Property                                          Method
 ``modulo``  12-bit modulo compare equals the true compare     k-induction, depth 2
             under the spread bound, spread bound of the
             recursion for memory 1 and 2, the RTL's
-            compare-and-select picks the true minimum
+            compare-and-select picks the true minimum,
+            the 8PSK five-way select and both cycles of
+            the 8PSK fold at memory 1 and 2, the 8PSK
+            spread bound at memory 1 and 2 (single
+            state and row form)
 ``flow``    Each admitted tag leaves once, in admission       k-induction, depth 3,
             order, slot and context ownership, estimates      PDR for ingress alone,
             only for slots still in ingress, wait bound of    covers to depth 12 to 72
@@ -1225,6 +1235,13 @@ Proof       Property                                          Method
             owed, nor written when none is owed, for every    tasks, and a cover
             legal profile of a small size                     to depth 30
 ==========  ================================================  ========================
+
+The task ``modulo/spread_psk8_m1`` (the whole radix-8 recursion of memory 1
+from equal metrics) did not decide within ``FORMAL_TIMEOUT`` (1,800 s) in
+``make formal-task-modulo.spread_psk8_m1``. Its base case passes and its
+induction step stays with the solver, so ``make formal`` fails on it. It is a known issue. The same bound follows
+from ``local_psk8_m1``, because at memory 1 every state has all eight
+states as its sources.
 
 The flow proof runs ingress, loop and egress together at the reduced size,
 with every code profile set to the smallest code (``N = 64``, 32 samples,

@@ -36,6 +36,7 @@ module srg_eq (
     localparam ADDR_W = `SRG_EQ_ADDR_W;
     localparam WORD_W = `SRG_EQ_TAG_WORD_W;
     localparam PRIOR_W = `SRG_EQ_PRIOR_W;
+    localparam EXT_W = `SRG_EQ_EXT_W;
     localparam STREAMS = `SRG_EQ_STREAMS;
     localparam SAMPLE_W = `SRG_EQ_SAMPLE_W;
     localparam CONTEXT_W = `SRG_EQ_CONTEXT_W;
@@ -130,23 +131,25 @@ module srg_eq (
     );
 
     // Engine 0
-    wire                     alpha0_rd_en;
-    wire                     alpha0_rd_bank;
-    wire [       ADDR_W-1:0] alpha0_rd_addr;
-    wire [      ALPHA_W-1:0] alpha0_rd_data;
-    wire                     beta0_valid;
-    wire                     beta0_window;
-    wire [       WORD_W-1:0] beta0_word;
-    wire [              3:0] beta0_offset;
-    wire [      PRIOR_W-1:0] beta0_prior;
-    wire [      ALPHA_W-1:0] beta0;
-    wire [`SRG_EQ_EXT_W-1:0] beta0_prior3;
+    wire               alpha0_rd_en;
+    wire               alpha0_rd_bank;
+    wire [ ADDR_W-1:0] alpha0_rd_addr;
+    wire [ALPHA_W-1:0] alpha0_rd_data;
+    wire               beta0_valid;
+    wire               beta0_window;
+    wire [ WORD_W-1:0] beta0_word;
+    wire [        3:0] beta0_offset;
+    wire               beta0_half;
+    wire [  EXT_W-1:0] beta0_prior;
+    wire [ALPHA_W-1:0] beta0;
 
     srg_acs_fwd u_fwd0 (
         .clk     (clk),
         .rst_n   (rst_n),
         .clear   (fwd_clear),
+        .psk8    (1'b0),
         .s_valid (metric_tag[0*TAG_W+`SRG_EQ_TAG_VALID]),
+        .s_half  (metric_tag[0*TAG_W+`SRG_EQ_TAG_HALF]),
         .s_window(metric_tag[0*TAG_W+`SRG_EQ_TAG_WINDOW]),
         .s_bank  (metric_tag[0*TAG_W+`SRG_EQ_TAG_BANK]),
         .s_addr  (metric_tag[0*TAG_W+`SRG_EQ_TAG_ADDR_LSB+:ADDR_W]),
@@ -160,12 +163,14 @@ module srg_eq (
     srg_acs_bwd u_bwd0 (
         .clk     (clk),
         .rst_n   (rst_n),
+        .psk8    (1'b0),
         .s_tag   (metric_tag[1*TAG_W+:TAG_W]),
         .s_gamma (metric_gamma[1*GAMMA_W+:GAMMA_W]),
         .rd_en   (alpha0_rd_en),
         .rd_bank (alpha0_rd_bank),
         .rd_addr (alpha0_rd_addr),
         .m_valid (beta0_valid),
+        .m_half  (beta0_half),
         .m_window(beta0_window),
         .m_word  (beta0_word),
         .m_offset(beta0_offset),
@@ -173,18 +178,16 @@ module srg_eq (
         .m_beta  (beta0)
     );
 
-    assign beta0_prior3 = {{`SRG_XCODE_W{1'b0}}, beta0_prior};
-
     srg_llr u_llr0 (
         .clk     (clk),
         .rst_n   (rst_n),
         .psk8    (1'b0),
         .s_valid (beta0_valid),
         .s_window(beta0_window),
-        .s_half  (1'b0),
+        .s_half  (beta0_half),
         .s_word  (beta0_word),
         .s_offset(beta0_offset),
-        .s_prior (beta0_prior3),
+        .s_prior (beta0_prior),
         .s_alpha (alpha0_rd_data),
         .s_beta  (beta0),
         .s_gamma (metric_gamma[1*GAMMA_W+:GAMMA_W]),
@@ -195,23 +198,25 @@ module srg_eq (
     );
 
     // Engine 1
-    wire                     alpha1_rd_en;
-    wire                     alpha1_rd_bank;
-    wire [       ADDR_W-1:0] alpha1_rd_addr;
-    wire [      ALPHA_W-1:0] alpha1_rd_data;
-    wire                     beta1_valid;
-    wire                     beta1_window;
-    wire [       WORD_W-1:0] beta1_word;
-    wire [              3:0] beta1_offset;
-    wire [      PRIOR_W-1:0] beta1_prior;
-    wire [      ALPHA_W-1:0] beta1;
-    wire [`SRG_EQ_EXT_W-1:0] beta1_prior3;
+    wire               alpha1_rd_en;
+    wire               alpha1_rd_bank;
+    wire [ ADDR_W-1:0] alpha1_rd_addr;
+    wire [ALPHA_W-1:0] alpha1_rd_data;
+    wire               beta1_valid;
+    wire               beta1_window;
+    wire [ WORD_W-1:0] beta1_word;
+    wire [        3:0] beta1_offset;
+    wire               beta1_half;
+    wire [  EXT_W-1:0] beta1_prior;
+    wire [ALPHA_W-1:0] beta1;
 
     srg_acs_fwd u_fwd1 (
         .clk     (clk),
         .rst_n   (rst_n),
         .clear   (fwd_clear),
+        .psk8    (1'b0),
         .s_valid (metric_tag[2*TAG_W+`SRG_EQ_TAG_VALID]),
+        .s_half  (metric_tag[2*TAG_W+`SRG_EQ_TAG_HALF]),
         .s_window(metric_tag[2*TAG_W+`SRG_EQ_TAG_WINDOW]),
         .s_bank  (metric_tag[2*TAG_W+`SRG_EQ_TAG_BANK]),
         .s_addr  (metric_tag[2*TAG_W+`SRG_EQ_TAG_ADDR_LSB+:ADDR_W]),
@@ -225,12 +230,14 @@ module srg_eq (
     srg_acs_bwd u_bwd1 (
         .clk     (clk),
         .rst_n   (rst_n),
+        .psk8    (1'b0),
         .s_tag   (metric_tag[3*TAG_W+:TAG_W]),
         .s_gamma (metric_gamma[3*GAMMA_W+:GAMMA_W]),
         .rd_en   (alpha1_rd_en),
         .rd_bank (alpha1_rd_bank),
         .rd_addr (alpha1_rd_addr),
         .m_valid (beta1_valid),
+        .m_half  (beta1_half),
         .m_window(beta1_window),
         .m_word  (beta1_word),
         .m_offset(beta1_offset),
@@ -238,18 +245,16 @@ module srg_eq (
         .m_beta  (beta1)
     );
 
-    assign beta1_prior3 = {{`SRG_XCODE_W{1'b0}}, beta1_prior};
-
     srg_llr u_llr1 (
         .clk     (clk),
         .rst_n   (rst_n),
         .psk8    (1'b0),
         .s_valid (beta1_valid),
         .s_window(beta1_window),
-        .s_half  (1'b0),
+        .s_half  (beta1_half),
         .s_word  (beta1_word),
         .s_offset(beta1_offset),
-        .s_prior (beta1_prior3),
+        .s_prior (beta1_prior),
         .s_alpha (alpha1_rd_data),
         .s_beta  (beta1),
         .s_gamma (metric_gamma[3*GAMMA_W+:GAMMA_W]),

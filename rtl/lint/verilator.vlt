@@ -56,5 +56,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_bcjr_psk8.v" -match "*'product'*"
 // The 8PSK cancellation context waits for the 8PSK front end, which takes it
 lint_off -rule PINCONNECTEMPTY -file "*rtl/srg_eq.v" -match "*m_context8*"
 
-// The backward recursion reads the half-step bit and the third a-priori code of a tag only in 8PSK
-lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_acs_bwd.v" -match "*'s_tag'*"
+// The states that only QPSK uses take the value of their pick, not its one-hot select
+lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_acs_fwd.v" -match "*'order'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_acs_bwd.v" -match "*'order'*"

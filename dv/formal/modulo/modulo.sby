@@ -20,6 +20,30 @@
 # on metrics with that spread returns the true minimum modulo 2^SM_W, so the
 # wrapped recursion stays exact at every step.
 #
+# select_psk8: the five-way select of the 8PSK step (srg_acs_pick and
+# srg_acs_fold) on a partial and four candidates within 3 x 511 of each
+# other picks exactly the lowest index among the true minima, the partial
+# counted lowest, and returns that minimum modulo 2^SM_W.
+#
+# fold_psk8_m1, fold_psk8_m2: both cycles of one 8PSK state through the RTL,
+# the four-way pick into the partial and the five-way select, on eight
+# sources within the 8PSK spread (511 at memory 1, 2 x 511 at memory 2) and
+# free branch metrics. The partial and the result are the true minima modulo
+# 2^SM_W, and the select takes the partial on ties.
+#
+# spread_psk8_m1: the radix-8 recursion of 8PSK memory 1 from equal metrics
+# with free branch metrics. The spread stays at most 511 and the candidates
+# of a state lie within 2 x 511 of their minimum.
+#
+# local_psk8_m1: the single state step of radix 8 at memory 1. Every state of
+# 8PSK memory 1 has all eight states as its sources, so each new metric lies
+# within 511 above the lowest old one, which is the spread bound of
+# spread_psk8_m1 proved a second way.
+#
+# local_psk8_m2, row_psk8_m2: the invariant of local_m2 and row_m2 for the
+# radix-8 trellis of 8PSK memory 2, so its spread stays at most 2 x 511 and
+# the candidates of a state lie within 3 x 511.
+#
 # Every task is a k-induction proof of depth 2. The harnesses with no state
 # check their assertions at every step of it.
 
@@ -30,6 +54,13 @@ local_m2
 row_m2
 step_m1
 step_m2
+select_psk8
+fold_psk8_m1
+fold_psk8_m2
+spread_psk8_m1
+local_psk8_m1
+local_psk8_m2
+row_psk8_m2
 
 [options]
 mode prove
@@ -51,12 +82,30 @@ step_m1: read_slang srg_acs_pick.v srg_modulo_step.sv --top srg_modulo_step -G M
 step_m1: prep -top srg_modulo_step
 step_m2: read_slang srg_acs_pick.v srg_modulo_step.sv --top srg_modulo_step -G Memory=2
 step_m2: prep -top srg_modulo_step
+select_psk8: read_slang srg_acs_pick.v srg_acs_fold.v srg_modulo_select.sv --top srg_modulo_select
+select_psk8: prep -top srg_modulo_select
+fold_psk8_m1: read_slang srg_acs_pick.v srg_acs_fold.v srg_modulo_fold.sv --top srg_modulo_fold -G Memory=1
+fold_psk8_m1: prep -top srg_modulo_fold
+fold_psk8_m2: read_slang srg_acs_pick.v srg_acs_fold.v srg_modulo_fold.sv --top srg_modulo_fold -G Memory=2
+fold_psk8_m2: prep -top srg_modulo_fold
+spread_psk8_m1: read_slang srg_modulo_spread8.sv --top srg_modulo_spread8 -G Memory=1
+spread_psk8_m1: prep -top srg_modulo_spread8
+local_psk8_m1: read_slang srg_modulo_local.sv --top srg_modulo_local -G Memory=1 -G Radix=8
+local_psk8_m1: prep -top srg_modulo_local
+local_psk8_m2: read_slang srg_modulo_local.sv --top srg_modulo_local -G Memory=2 -G Radix=8
+local_psk8_m2: prep -top srg_modulo_local
+row_psk8_m2: read_slang srg_modulo_row.sv --top srg_modulo_row -G Radix=8
+row_psk8_m2: prep -top srg_modulo_row
 
 [files]
 srg_defs.vh ../../../rtl/srg_defs.vh
 srg_acs_pick.v ../../../rtl/srg_acs_pick.v
+srg_acs_fold.v ../../../rtl/srg_acs_fold.v
 srg_modulo_compare.sv
 srg_modulo_spread.sv
 srg_modulo_local.sv
 srg_modulo_row.sv
 srg_modulo_step.sv
+srg_modulo_select.sv
+srg_modulo_fold.sv
+srg_modulo_spread8.sv
