@@ -1239,9 +1239,10 @@ Proof       Property                                          Method
 The task ``modulo/spread_psk8_m1`` (the whole radix-8 recursion of memory 1
 from equal metrics) did not decide within ``FORMAL_TIMEOUT`` (1,800 s) in
 ``make formal-task-modulo.spread_psk8_m1``. Its base case passes and its
-induction step stays with the solver, so ``make formal`` fails on it. It is a known issue. The same bound follows
-from ``local_psk8_m1``, because at memory 1 every state has all eight
-states as its sources.
+induction step stays with the solver. It is therefore not a default task of
+``modulo.sby``, so ``make formal`` does not run it, and it is listed as a
+known issue. The same bound follows from ``local_psk8_m1``, because at
+memory 1 every state has all eight states as its sources.
 
 The flow proof runs ingress, loop and egress together at the reduced size,
 with every code profile set to the smallest code (``N = 64``, 32 samples,

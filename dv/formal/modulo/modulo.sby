@@ -40,6 +40,9 @@
 # within 511 above the lowest old one, which is the spread bound of
 # spread_psk8_m1 proved a second way.
 #
+# spread_psk8_m1 is left out of the default tasks, because its induction did
+# not finish in 1,800 s with any engine tried. Run it by name.
+#
 # local_psk8_m2, row_psk8_m2: the invariant of local_m2 and row_m2 for the
 # radix-8 trellis of 8PSK memory 2, so its spread stays at most 2 x 511 and
 # the candidates of a state lie within 3 x 511.
@@ -48,19 +51,19 @@
 # check their assertions at every step of it.
 
 [tasks]
-compare
-spread_m1
-local_m2
-row_m2
-step_m1
-step_m2
-select_psk8
-fold_psk8_m1
-fold_psk8_m2
+compare : default
+spread_m1 : default
+local_m2 : default
+row_m2 : default
+step_m1 : default
+step_m2 : default
+select_psk8 : default
+fold_psk8_m1 : default
+fold_psk8_m2 : default
 spread_psk8_m1
-local_psk8_m1
-local_psk8_m2
-row_psk8_m2
+local_psk8_m1 : default
+local_psk8_m2 : default
+row_psk8_m2 : default
 
 [options]
 mode prove
