@@ -1,6 +1,7 @@
 // Cancellation context checkers
 
 `include "srg_defs.vh"
+`include "srg_chk.svh"
 `include "srg_eq_tags.vh"
 
 // Pass-start a-priori codes of the equalizer
@@ -91,26 +92,17 @@ module srg_cancel_chk (
 
   a_read_unwritten :
   assert property (@(posedge clk) disable iff (!rst_n) xe_rd_en |-> !written_reg[xe_rd_addr])
-  else begin
-    srg_chk_pkg::failures++;
-    $error("exchange word %0d read after the pass wrote it", $sampled(xe_rd_addr));
-  end
+  else `SRG_CHK_FAIL($sformatf("exchange word %0d read after the pass wrote it", $sampled(xe_rd_addr)))
 
   a_read_not_writing :
   assert property (@(posedge clk) disable iff (!rst_n)
       xe_rd_en && xe_wr_en |-> xe_rd_addr != xe_wr_addr)
-  else begin
-    srg_chk_pkg::failures++;
-    $error("exchange word %0d read and written in one cycle", $sampled(xe_rd_addr));
-  end
+  else `SRG_CHK_FAIL($sformatf("exchange word %0d read and written in one cycle", $sampled(xe_rd_addr)))
 
   a_reread_same :
   assert property (@(posedge clk) disable iff (!rst_n)
       arrive && shadow_valid_reg[arrive_addr] |-> xe_rd_data == shadow_reg[arrive_addr])
-  else begin
-    srg_chk_pkg::failures++;
-    $error("exchange word %0d read twice in the pass with different data", $sampled(arrive_addr));
-  end
+  else `SRG_CHK_FAIL($sformatf("exchange word %0d read twice in the pass with different data", $sampled(arrive_addr)))
 
   // Check the context of every stream
   for (genvar k = 0; k < Streams; k++) begin : g_stream
@@ -155,17 +147,11 @@ module srg_cancel_chk (
 
     a_context_read :
     assert property (@(posedge clk) disable iff (!rst_n) valid |-> known)
-    else begin
-      srg_chk_pkg::failures++;
-      $error("stream %0d: symbol %0d of the context was never read", k, $sampled(missing));
-    end
+    else `SRG_CHK_FAIL($sformatf("stream %0d: symbol %0d of the context was never read", k, $sampled(missing)))
 
     a_context_value :
     assert property (@(posedge clk) disable iff (!rst_n) valid && known |-> used == expected)
-    else begin
-      srg_chk_pkg::failures++;
-      $error("stream %0d, n = %0d: %h, not %h", k, $sampled(n), $sampled(used), $sampled(expected));
-    end
+    else `SRG_CHK_FAIL($sformatf("stream %0d, n = %0d: %h, not %h", k, $sampled(n), $sampled(used), $sampled(expected)))
   end
 
 endmodule

@@ -1,6 +1,7 @@
 // Equalizer checkers
 
 `include "srg_defs.vh"
+`include "srg_chk.svh"
 `include "srg_eq_tags.vh"
 
 // Pass handshake and memory port use
@@ -37,101 +38,59 @@ module srg_eq_chk (
 
   start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) eq_start |-> !eq_busy)
-  else begin
-    srg_chk_pkg::failures++;
-    $error("eq_start while the equalizer is busy");
-  end
+  else `SRG_CHK_FAIL("eq_start while the equalizer is busy")
 
   busy_after_start :
   assert property (@(posedge clk) disable iff (!rst_n) eq_start && !eq_abort |=> eq_busy)
-  else begin
-    srg_chk_pkg::failures++;
-    $error("eq_busy low after eq_start");
-  end
+  else `SRG_CHK_FAIL("eq_busy low after eq_start")
 
   busy_rise :
   assert property (@(posedge clk) disable iff (!rst_n) !eq_busy ##1 eq_busy |-> $past(eq_start))
-  else begin
-    srg_chk_pkg::failures++;
-    $error("eq_busy rose without eq_start");
-  end
+  else `SRG_CHK_FAIL("eq_busy rose without eq_start")
 
   done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) eq_done |=> !eq_done)
-  else begin
-    srg_chk_pkg::failures++;
-    $error("eq_done longer than one cycle");
-  end
+  else `SRG_CHK_FAIL("eq_done longer than one cycle")
 
   done_busy :
   assert property (@(posedge clk) disable iff (!rst_n) eq_done |-> eq_busy)
-  else begin
-    srg_chk_pkg::failures++;
-    $error("eq_done while idle");
-  end
+  else `SRG_CHK_FAIL("eq_done while idle")
 
   idle_after_done :
   assert property (@(posedge clk) disable iff (!rst_n) eq_done |=> !eq_busy)
-  else begin
-    srg_chk_pkg::failures++;
-    $error("eq_busy high after eq_done");
-  end
+  else `SRG_CHK_FAIL("eq_busy high after eq_done")
 
   abort_no_done :
   assert property (@(posedge clk) disable iff (!rst_n) eq_abort |-> !eq_done)
-  else begin
-    srg_chk_pkg::failures++;
-    $error("eq_done in the cycle of eq_abort");
-  end
+  else `SRG_CHK_FAIL("eq_done in the cycle of eq_abort")
 
   idle_after_abort :
   assert property (@(posedge clk) disable iff (!rst_n) eq_abort |=> !eq_busy)
-  else begin
-    srg_chk_pkg::failures++;
-    $error("eq_busy high after eq_abort");
-  end
+  else `SRG_CHK_FAIL("eq_busy high after eq_abort")
 
   table_for_start :
   assert property (@(posedge clk) disable iff (!rst_n) table_start |-> eq_start && !eq_busy)
-  else begin
-    srg_chk_pkg::failures++;
-    $error("energy table started without an accepted eq_start");
-  end
+  else `SRG_CHK_FAIL("energy table started without an accepted eq_start")
 
   slot_read_busy :
   assert property (@(posedge clk) disable iff (!rst_n) eq_sym_rd_en |-> eq_busy)
-  else begin
-    srg_chk_pkg::failures++;
-    $error("slot RAM read while idle");
-  end
+  else `SRG_CHK_FAIL("slot RAM read while idle")
 
   xe_read_busy :
   assert property (@(posedge clk) disable iff (!rst_n) xe_rd_en |-> eq_busy)
-  else begin
-    srg_chk_pkg::failures++;
-    $error("exchange context read while idle");
-  end
+  else `SRG_CHK_FAIL("exchange context read while idle")
 
   xe_write_busy :
   assert property (@(posedge clk) disable iff (!rst_n) xe_wr_en |-> eq_busy)
-  else begin
-    srg_chk_pkg::failures++;
-    $error("exchange context write while idle");
-  end
+  else `SRG_CHK_FAIL("exchange context write while idle")
 
   no_negative_zero :
   assert property (@(posedge clk) disable iff (!rst_n) xe_wr_en |-> !negative_zero)
-  else begin
-    srg_chk_pkg::failures++;
-    $error("extrinsic word %h written with a negative zero code", $sampled(xe_wr_data));
-  end
+  else `SRG_CHK_FAIL($sformatf("extrinsic word %h written with a negative zero code", $sampled(xe_wr_data)))
 
   one_writer :
   assert property (@(posedge clk) disable iff (!rst_n) !(pending[0] && pending[1]))
-  else begin
-    srg_chk_pkg::failures++;
-    $error("both engines write an extrinsic word in one cycle");
-  end
+  else `SRG_CHK_FAIL("both engines write an extrinsic word in one cycle")
 
 endmodule
 
@@ -163,10 +122,7 @@ module srg_eq_table_chk (
 
   table_run :
   assert property (@(posedge clk) disable iff (!rst_n) run == (left != 0))
-  else begin
-    srg_chk_pkg::failures++;
-    $error("energy table engine run %0d with %0d classes left", run, left);
-  end
+  else `SRG_CHK_FAIL($sformatf("energy table engine run %0d with %0d classes left", run, left))
 
 endmodule
 
@@ -199,34 +155,22 @@ module srg_eq_alpha_chk (
 
   bank_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n) !(store && rd_en && store_bank == rd_bank))
-  else begin
-    srg_chk_pkg::failures++;
-    $error("alpha bank %0d written and read in one cycle", store_bank);
-  end
+  else `SRG_CHK_FAIL($sformatf("alpha bank %0d written and read in one cycle", store_bank))
 
   bank_swap :
   assert property (@(posedge clk) disable iff (!rst_n)
       store && seen_reg && store_addr == '0 |-> store_bank != last_bank_reg)
-  else begin
-    srg_chk_pkg::failures++;
-    $error("alpha window started in the bank of the previous window");
-  end
+  else `SRG_CHK_FAIL("alpha window started in the bank of the previous window")
 
   bank_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       store && seen_reg && store_addr != '0 |-> store_bank == last_bank_reg)
-  else begin
-    srg_chk_pkg::failures++;
-    $error("alpha bank changed inside a window");
-  end
+  else `SRG_CHK_FAIL("alpha bank changed inside a window")
 
   store_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       store && seen_reg && store_addr != '0 |-> store_addr == $past(store_addr, 1) + 1'b1 || !$past(store, 1))
-  else begin
-    srg_chk_pkg::failures++;
-    $error("alpha stores out of order");
-  end
+  else `SRG_CHK_FAIL("alpha stores out of order")
 
 endmodule
 
@@ -301,17 +245,11 @@ module srg_eq_spread_chk #(
 
   spread_bound :
   assert property (@(posedge clk) disable iff (!rst_n) check |-> spread <= SpreadMax)
-  else begin
-    srg_chk_pkg::failures++;
-    $error("state metric spread %0d above %0d", spread, SpreadMax);
-  end
+  else `SRG_CHK_FAIL($sformatf("state metric spread %0d above %0d", spread, SpreadMax))
 
   gap_bound :
   assert property (@(posedge clk) disable iff (!rst_n) check |-> gap <= GapMax && gap < Half)
-  else begin
-    srg_chk_pkg::failures++;
-    $error("candidate gap %0d above %0d", gap, GapMax);
-  end
+  else `SRG_CHK_FAIL($sformatf("candidate gap %0d above %0d", gap, GapMax))
 
 endmodule
 
@@ -335,19 +273,13 @@ module srg_eq_llr_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       m_valid |-> $past($signed(code_value[0+:LlrW]) >= -`SRG_LLR_MAX)
                   && $past($signed(code_value[LlrW+:LlrW]) >= -`SRG_LLR_MAX))
-  else begin
-    srg_chk_pkg::failures++;
-    $error("extrinsic LLR below -%0d at a coder", `SRG_LLR_MAX);
-  end
+  else `SRG_CHK_FAIL($sformatf("extrinsic LLR below -%0d at a coder", `SRG_LLR_MAX))
 
   ext_no_negative_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_valid |-> !(m_ext[`SRG_XCODE_SIGN] && m_ext[0+:IdxW] == '0)
                   && !(m_ext[CodeW+`SRG_XCODE_SIGN] && m_ext[CodeW+:IdxW] == '0))
-  else begin
-    srg_chk_pkg::failures++;
-    $error("extrinsic code pair %h holds a negative zero", $sampled(m_ext));
-  end
+  else `SRG_CHK_FAIL($sformatf("extrinsic code pair %h holds a negative zero", $sampled(m_ext)))
 
 endmodule
 

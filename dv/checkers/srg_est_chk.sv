@@ -1,6 +1,7 @@
 // Tap estimation checkers
 
 `include "srg_defs.vh"
+`include "srg_chk.svh"
 
 // Pilot routing, the estimate hold and the frame-owned snapshot write
 //
@@ -134,81 +135,51 @@ module srg_est_chk (
     // Check pilot samples are transfers of a frame with estimation on
     a_pilot_transfer :
     assert property (@(posedge clk) disable iff (!rst_n) pilot_valid |-> sym_fire && pilot_mode != `SRG_EST_OFF)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("est: pilot sample without a transfer, or of a frame with estimation off");
-    end
+    else `SRG_CHK_FAIL("est: pilot sample without a transfer, or of a frame with estimation off")
 
     a_pilot_flags :
     assert property (@(posedge clk) disable iff (!rst_n) !pilot_valid |-> !pilot_first && !pilot_last)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("est: pilot_first or pilot_last without a pilot sample");
-    end
+    else `SRG_CHK_FAIL("est: pilot_first or pilot_last without a pilot sample")
 
     // Check the preamble starts with pilot_first and ends after P samples
     a_pilot_first :
     assert property (@(posedge clk) disable iff (!rst_n) pilot_valid |-> pilot_first == (pilot_count == 0))
-    else begin
-        srg_chk_pkg::failures++;
-        $error("est: pilot_first on sample %0d of a preamble", pilot_count);
-    end
+    else `SRG_CHK_FAIL($sformatf("est: pilot_first on sample %0d of a preamble", pilot_count))
 
     a_pilot_last :
     assert property (@(posedge clk) disable iff (!rst_n)
         pilot_valid |-> pilot_last == (pilot_count == pilot_length(pilot_periods) - 1))
-    else begin
-        srg_chk_pkg::failures++;
-        $error("est: pilot_last on sample %0d of a preamble of %0d", pilot_count, pilot_length(pilot_periods));
-    end
+    else `SRG_CHK_FAIL($sformatf("est: pilot_last on sample %0d of a preamble of %0d", pilot_count, pilot_length(pilot_periods)))
 
     a_pilot_snapshot :
     assert property (@(posedge clk) disable iff (!rst_n)
         pilot_valid && !pilot_first |-> pilot_seq == first_seq && pilot_periods == first_periods
                                         && pilot_mode == first_mode && pilot_slot == first_slot && pilot_tag == first_tag)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("est: head frame snapshot changed during its preamble");
-    end
+    else `SRG_CHK_FAIL("est: head frame snapshot changed during its preamble")
 
     // Check the estimate follows pilot_last by two cycles
     a_est_after_last :
     assert property (@(posedge clk) disable iff (!rst_n)
         est_valid |-> !ctrl_abort && last_valid[1] && est_slot == last_slot[1] && est_mode == last_mode[1])
-    else begin
-        srg_chk_pkg::failures++;
-        $error("est: estimate of slot %0d without a pilot_last two cycles before", est_slot);
-    end
+    else `SRG_CHK_FAIL($sformatf("est: estimate of slot %0d without a pilot_last two cycles before", est_slot))
 
     a_est_published :
     assert property (@(posedge clk) disable iff (!rst_n) last_valid[1] && !ctrl_abort |-> est_valid)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("est: estimate of slot %0d not published two cycles after pilot_last", last_slot[1]);
-    end
+    else `SRG_CHK_FAIL($sformatf("est: estimate of slot %0d not published two cycles after pilot_last", last_slot[1]))
 
     // Check an estimate that replaces taps reaches a frame still in ingress
     a_est_in_ingress :
     assert property (@(posedge clk) disable iff (!rst_n) est_taps_wr |-> pend && est_slot == pend_slot && in_ingress[est_slot])
-    else begin
-        srg_chk_pkg::failures++;
-        $error("est: estimate for slot %0d, whose frame has left ingress", est_slot);
-    end
+    else `SRG_CHK_FAIL($sformatf("est: estimate for slot %0d, whose frame has left ingress", est_slot))
 
     // Check no frame leaves ingress while its estimate is pending
     a_fill_held :
     assert property (@(posedge clk) disable iff (!rst_n) in_fill_valid |-> !(pend && in_fill_slot == pend_slot))
-    else begin
-        srg_chk_pkg::failures++;
-        $error("est: fill of slot %0d with its estimate pending", in_fill_slot);
-    end
+    else `SRG_CHK_FAIL($sformatf("est: fill of slot %0d with its estimate pending", in_fill_slot))
 
     a_rej_held :
     assert property (@(posedge clk) disable iff (!rst_n) in_rej_valid |-> !(pend && in_rej_slot == pend_slot))
-    else begin
-        srg_chk_pkg::failures++;
-        $error("est: rejection of slot %0d with its estimate pending", in_rej_slot);
-    end
+    else `SRG_CHK_FAIL($sformatf("est: rejection of slot %0d with its estimate pending", in_rej_slot))
 
     // Check the snapshot takes the estimate and changes at no other time
     //
@@ -247,31 +218,19 @@ module srg_est_chk (
 
             a_taps_written :
             assert property (@(posedge clk) disable iff (!rst_n) taps_wr_prev |-> taps === est_taps_prev)
-            else begin
-                srg_chk_pkg::failures++;
-                $error("est: estimated taps not in the snapshot of slot %0d", s);
-            end
+            else `SRG_CHK_FAIL($sformatf("est: estimated taps not in the snapshot of slot %0d", s))
 
             a_extra_written :
             assert property (@(posedge clk) disable iff (!rst_n) extra_wr_prev |-> extra === est_extra_prev)
-            else begin
-                srg_chk_pkg::failures++;
-                $error("est: estimated extra taps not in the snapshot of slot %0d", s);
-            end
+            else `SRG_CHK_FAIL($sformatf("est: estimated extra taps not in the snapshot of slot %0d", s))
 
             a_taps_owned :
             assert property (@(posedge clk) disable iff (!rst_n) taps_kept_prev |-> taps === taps_prev)
-            else begin
-                srg_chk_pkg::failures++;
-                $error("est: taps of slot %0d changed with no admission or estimate", s);
-            end
+            else `SRG_CHK_FAIL($sformatf("est: taps of slot %0d changed with no admission or estimate", s))
 
             a_extra_owned :
             assert property (@(posedge clk) disable iff (!rst_n) extra_kept_prev |-> extra === extra_prev)
-            else begin
-                srg_chk_pkg::failures++;
-                $error("est: extra taps of slot %0d changed with no admission or estimate", s);
-            end
+            else `SRG_CHK_FAIL($sformatf("est: extra taps of slot %0d changed with no admission or estimate", s))
         end
     endgenerate
 

@@ -1,6 +1,7 @@
 // Frame flow checkers
 
 `include "srg_defs.vh"
+`include "srg_chk.svh"
 
 // Hand-offs, ownership and output order between ingress, loop and egress
 module srg_flow_chk (
@@ -163,188 +164,116 @@ module srg_flow_chk (
     a_bits_held :
     assert property (@(posedge clk) disable iff (!rst_n)
         m_axis_bits_tvalid && !m_axis_bits_tready |=> m_axis_bits_tvalid && $stable(m_axis_bits_tdata) && $stable(m_axis_bits_tlast))
-    else begin
-        srg_chk_pkg::failures++;
-        $error("flow: bits word changed before tready");
-    end
+    else `SRG_CHK_FAIL("flow: bits word changed before tready")
 
     a_stat_held :
     assert property (@(posedge clk) disable iff (!rst_n)
         m_axis_stat_tvalid && !m_axis_stat_tready |=> m_axis_stat_tvalid && $stable(m_axis_stat_tdata))
-    else begin
-        srg_chk_pkg::failures++;
-        $error("flow: status word changed before tready");
-    end
+    else `SRG_CHK_FAIL("flow: status word changed before tready")
 
     // Check one output stream at a time, bits before status
     a_one_stream :
     assert property (@(posedge clk) disable iff (!rst_n) !(m_axis_bits_tvalid && m_axis_stat_tvalid))
-    else begin
-        srg_chk_pkg::failures++;
-        $error("flow: bits and status presented together");
-    end
+    else `SRG_CHK_FAIL("flow: bits and status presented together")
 
     // Check nothing is taken in an abort cycle
     a_abort_quiet :
     assert property (@(posedge clk) disable iff (!rst_n) ctrl_abort |-> !s_axis_desc_tready && !s_axis_sym_tready)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("flow: input ready during an abort");
-    end
+    else `SRG_CHK_FAIL("flow: input ready during an abort")
 
     // Check slots are taken and freed round robin
     a_admit_order :
     assert property (@(posedge clk) disable iff (!rst_n) in_admit_valid |-> in_admit_slot == admit_ptr && slot_owner[in_admit_slot] == OWN_NONE)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("flow: admission out of order or into a slot in use");
-    end
+    else `SRG_CHK_FAIL("flow: admission out of order or into a slot in use")
 
     a_release_order :
     assert property (@(posedge clk) disable iff (!rst_n) eg_release_valid |-> eg_release_slot == release_ptr && slot_owner[eg_release_slot] == OWN_EGRESS)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("flow: release out of admission order or of a slot egress does not own");
-    end
+    else `SRG_CHK_FAIL("flow: release out of admission order or of a slot egress does not own")
 
     // Check each hand-off comes from the owner
     a_fill_owner :
     assert property (@(posedge clk) disable iff (!rst_n) in_fill_valid && !ctrl_abort |-> slot_owner[in_fill_slot] == OWN_INGRESS)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("flow: fill of a slot ingress does not own");
-    end
+    else `SRG_CHK_FAIL("flow: fill of a slot ingress does not own")
 
     a_rej_owner :
     assert property (@(posedge clk) disable iff (!rst_n)
         in_rej_valid && !ctrl_abort |-> slot_owner[in_rej_slot] == OWN_INGRESS && in_rej_result >= 1 && in_rej_result <= 4)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("flow: rejection of a slot ingress does not own, or a bad result");
-    end
+    else `SRG_CHK_FAIL("flow: rejection of a slot ingress does not own, or a bad result")
 
     a_done_owner :
     assert property (@(posedge clk) disable iff (!rst_n)
         lp_done_valid && !ctrl_abort |-> slot_owner[lp_done_slot] == OWN_LOOP && ctx_owner[lp_done_ctx] != OWN_EGRESS)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("flow: frame end of a slot or context the loop does not own");
-    end
+    else `SRG_CHK_FAIL("flow: frame end of a slot or context the loop does not own")
 
     a_done_fields :
     assert property (@(posedge clk) disable iff (!rst_n)
         lp_done_valid |-> lp_done_outer >= 1 && lp_done_outer <= 8 && lp_done_inner >= 1 && lp_done_inner <= 4)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("flow: frame end fields out of range");
-    end
+    else `SRG_CHK_FAIL("flow: frame end fields out of range")
 
     a_ctx_release_owner :
     assert property (@(posedge clk) disable iff (!rst_n) eg_ctx_release_valid && !ctrl_abort |-> ctx_owner[eg_ctx_release_ctx] == OWN_EGRESS)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("flow: release of a context egress does not own");
-    end
+    else `SRG_CHK_FAIL("flow: release of a context egress does not own")
 
     // Check the busy slots match the owners
     a_busy_owned :
     assert property (@(posedge clk) disable iff (!rst_n)
         slots_busy == {slot_owner[2] != OWN_NONE, slot_owner[1] != OWN_NONE, slot_owner[0] != OWN_NONE})
-    else begin
-        srg_chk_pkg::failures++;
-        $error("flow: busy slots differ from the owned slots");
-    end
+    else `SRG_CHK_FAIL("flow: busy slots differ from the owned slots")
 
     // Check the memory ports are used by the owner only
     a_eq_owner :
     assert property (@(posedge clk) disable iff (!rst_n)
         (eq_start || (eq_sym_rd_en && eq_running)) && !ctrl_abort |-> slot_owner[eq_slot] == OWN_LOOP && ctx_owner[eq_ctx] != OWN_EGRESS)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("flow: equalizer on a slot or context the loop does not own");
-    end
+    else `SRG_CHK_FAIL("flow: equalizer on a slot or context the loop does not own")
 
     a_dec_owner :
     assert property (@(posedge clk) disable iff (!rst_n)
         dec_start && !ctrl_abort |-> slot_owner[dec_slot] == OWN_LOOP && ctx_owner[dec_ctx] != OWN_EGRESS)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("flow: decoder on a slot or context the loop does not own");
-    end
+    else `SRG_CHK_FAIL("flow: decoder on a slot or context the loop does not own")
 
     a_eg_wr_owner :
     assert property (@(posedge clk) disable iff (!rst_n) eg_slot_wr_en && !ctrl_abort |-> slot_owner[eg_wr_slot] == OWN_EGRESS)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("flow: egress writes a slot it does not own");
-    end
+    else `SRG_CHK_FAIL("flow: egress writes a slot it does not own")
 
     a_eg_rd_owner :
     assert property (@(posedge clk) disable iff (!rst_n) eg_slot_rd_en |-> slot_owner[eg_rd_slot] == OWN_EGRESS)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("flow: egress reads a slot it does not own");
-    end
+    else `SRG_CHK_FAIL("flow: egress reads a slot it does not own")
 
     a_eg_ports_apart :
     assert property (@(posedge clk) disable iff (!rst_n) eg_slot_wr_en && eg_slot_rd_en |-> eg_wr_slot != eg_rd_slot)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("flow: egress reads and writes one slot");
-    end
+    else `SRG_CHK_FAIL("flow: egress reads and writes one slot")
 
     a_dm_owner :
     assert property (@(posedge clk) disable iff (!rst_n) eg_dm_rd_en && !ctrl_abort |-> ctx_owner[eg_dm_rd_ctx] == OWN_EGRESS)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("flow: decision read of a context egress does not own");
-    end
+    else `SRG_CHK_FAIL("flow: decision read of a context egress does not own")
 
     // Check a pass starts on an idle unit and its inputs hold
     a_eq_start_idle :
     assert property (@(posedge clk) disable iff (!rst_n) eq_start |-> !eq_running && !eq_busy)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("flow: equalizer started while busy");
-    end
+    else `SRG_CHK_FAIL("flow: equalizer started while busy")
 
     a_eq_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
         eq_running && !ctrl_abort |-> eq_slot == eq_hold_slot && eq_ctx == eq_hold_ctx && eq_first_pass == eq_hold_first)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("flow: equalizer inputs changed during a pass");
-    end
+    else `SRG_CHK_FAIL("flow: equalizer inputs changed during a pass")
 
     a_dec_start_idle :
     assert property (@(posedge clk) disable iff (!rst_n) dec_start |-> !dec_running && !dec_busy)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("flow: decoder started while busy");
-    end
+    else `SRG_CHK_FAIL("flow: decoder started while busy")
 
     a_dec_hold :
     assert property (@(posedge clk) disable iff (!rst_n) dec_running && !ctrl_abort |-> dec_slot == dec_hold_slot && dec_ctx == dec_hold_ctx)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("flow: decoder inputs changed during a pass");
-    end
+    else `SRG_CHK_FAIL("flow: decoder inputs changed during a pass")
 
     // Check each tag leaves once, from the oldest slot
     a_stat_once :
     assert property (@(posedge clk) disable iff (!rst_n)
         m_axis_stat_tvalid |-> slot_owner[release_ptr] == OWN_EGRESS && !slot_sent[release_ptr] && m_axis_stat_tdata[`SRG_STAT_TAG] == head_tag)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("flow: status word not of the oldest slot, or sent twice");
-    end
+    else `SRG_CHK_FAIL("flow: status word not of the oldest slot, or sent twice")
 
     a_bits_owner :
     assert property (@(posedge clk) disable iff (!rst_n) m_axis_bits_tvalid |-> slot_owner[release_ptr] == OWN_EGRESS)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("flow: bits word of a slot egress does not own");
-    end
+    else `SRG_CHK_FAIL("flow: bits word of a slot egress does not own")
 
 endmodule
 
@@ -365,31 +294,19 @@ module srg_ingress_chk (
 
     a_queue_bound :
     assert property (@(posedge clk) disable iff (!rst_n) queue_count_reg <= 3)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("ingress: owed frame queue above three");
-    end
+    else `SRG_CHK_FAIL("ingress: owed frame queue above three")
 
     a_drop_no_wrap :
     assert property (@(posedge clk) disable iff (!rst_n) ctrl_abort |-> drop_count_next >= drop_count_reg)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("ingress: drop count wrapped");
-    end
+    else `SRG_CHK_FAIL("ingress: drop count wrapped")
 
     a_rej_busy :
     assert property (@(posedge clk) disable iff (!rst_n) (rej_pend_reg & ~busy_reg) == 3'b000)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("ingress: rejection pending for a free slot");
-    end
+    else `SRG_CHK_FAIL("ingress: rejection pending for a free slot")
 
     a_accept_no_copy :
     assert property (@(posedge clk) disable iff (!rst_n) desc_fire |-> !copy_active)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("ingress: descriptor taken during a profile copy");
-    end
+    else `SRG_CHK_FAIL("ingress: descriptor taken during a profile copy")
 
 endmodule
 
@@ -403,10 +320,7 @@ module srg_loop_chk (
 
     a_queue_bound :
     assert property (@(posedge clk) disable iff (!rst_n) in_fill_valid |-> queue_count_reg < 3)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("loop: filled frame with a full queue");
-    end
+    else `SRG_CHK_FAIL("loop: filled frame with a full queue")
 
 endmodule
 
@@ -422,10 +336,7 @@ module srg_egress_chk (
 
     a_copy_bound :
     assert property (@(posedge clk) disable iff (!rst_n) lp_done_valid && !ctrl_abort |-> !(copy_pend_reg && copy_phase_reg != 3'd0))
-    else begin
-        srg_chk_pkg::failures++;
-        $error("egress: decoded frame with the copy queue full");
-    end
+    else `SRG_CHK_FAIL("egress: decoded frame with the copy queue full")
 
 endmodule
 
@@ -458,18 +369,12 @@ module srg_egress_copy_chk (
     a_copy_read_info :
     assert property (@(posedge clk) disable iff (!rst_n)
         dm_rd_en |-> int'(dm_rd_addr) < info_chunks * WordsPerZdiv)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("egress: decision read %0d past the information words", dm_rd_addr);
-    end
+    else `SRG_CHK_FAIL($sformatf("egress: decision read %0d past the information words", dm_rd_addr))
 
     a_copy_write_info :
     assert property (@(posedge clk) disable iff (!rst_n)
         slot_wr_en |-> int'(slot_wr_addr) < (info_chunks + 7) / 8)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("egress: slot write %0d past the information bits", slot_wr_addr);
-    end
+    else `SRG_CHK_FAIL($sformatf("egress: slot write %0d past the information bits", slot_wr_addr))
 
 endmodule
 
@@ -590,48 +495,30 @@ module srg_flow_order_chk (
     // Check each tag leaves once, in admission order
     a_admit_pulse :
     assert property (@(posedge clk) disable iff (!rst_n) in_admit_valid == desc_fire)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("flow: admission pulse differs from the descriptor handshake");
-    end
+    else `SRG_CHK_FAIL("flow: admission pulse differs from the descriptor handshake")
 
     a_in_flight :
     assert property (@(posedge clk) disable iff (!rst_n) tag_queue.size() <= SLOTS)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("flow: more frames in flight than slots");
-    end
+    else `SRG_CHK_FAIL("flow: more frames in flight than slots")
 
     a_stat_order :
     assert property (@(posedge clk) disable iff (!rst_n)
         m_axis_stat_tvalid |-> tag_queue.size() != 0 && m_axis_stat_tdata[`SRG_STAT_TAG] == tag_queue[0])
-    else begin
-        srg_chk_pkg::failures++;
-        $error("flow: status word tag %h is not the oldest admitted tag", $sampled(m_axis_stat_tdata[`SRG_STAT_TAG]));
-    end
+    else `SRG_CHK_FAIL($sformatf("flow: status word tag %h is not the oldest admitted tag", $sampled(m_axis_stat_tdata[`SRG_STAT_TAG])))
 
     a_bits_in_flight :
     assert property (@(posedge clk) disable iff (!rst_n) m_axis_bits_tvalid |-> tag_queue.size() != 0)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("flow: bits word with no frame in flight");
-    end
+    else `SRG_CHK_FAIL("flow: bits word with no frame in flight")
 
     // Check the hand-offs and snapshot reads keep slots apart
     a_fill_rej_apart :
     assert property (@(posedge clk) disable iff (!rst_n) !(in_fill_valid && in_rej_valid && in_fill_slot == in_rej_slot))
-    else begin
-        srg_chk_pkg::failures++;
-        $error("flow: fill and rejection of one slot together");
-    end
+    else `SRG_CHK_FAIL("flow: fill and rejection of one slot together")
 
     a_snap_owner :
     assert property (@(posedge clk) disable iff (!rst_n)
         snap_rd_en && !ctrl_abort && !dec_abort && !$past(ctrl_abort) |-> slot_owner[dec_slot] == OWN_LOOP)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("flow: decoder reads the snapshot of a slot the loop does not own");
-    end
+    else `SRG_CHK_FAIL("flow: decoder reads the snapshot of a slot the loop does not own")
 
     // Measure the longest pass so far, start to done
     longint cycle;
@@ -710,9 +597,6 @@ module srg_flow_order_chk (
     a_wait_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
         stat_fire && running && wait_clean && !ctrl_abort && m_axis_bits_tready |-> wait_age < wait_bound)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("flow: oldest frame waited %0d cycles, bound %0d", $sampled(wait_age), $sampled(wait_bound));
-    end
+    else `SRG_CHK_FAIL($sformatf("flow: oldest frame waited %0d cycles, bound %0d", $sampled(wait_age), $sampled(wait_bound)))
 
 endmodule

@@ -1,6 +1,7 @@
 // Interleaver checker
 
 `include "srg_defs.vh"
+`include "srg_chk.svh"
 
 module srg_ileave_chk (
     input wire                      clk,
@@ -42,19 +43,13 @@ module srg_ileave_chk (
     assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
         {xe_rd_en, xe_wr_en, xd_rd_en, xd_wr_en}
     ))
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
     // Check the two sides use different contexts
     a_ctx_exclusive :
     assert property (@(posedge clk) disable iff (!rst_n)
         (eq_active && dec_active) |-> (eq_ctx != dec_ctx))
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
     // Check a staged decoder access stays outside the equalizer's context
     //
@@ -63,44 +58,29 @@ module srg_ileave_chk (
     a_staged_ctx_exclusive :
     assert property (@(posedge clk) disable iff (!rst_n)
         (eq_active && dec_staged) |-> (eq_ctx != dec_stage_ctx))
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
     // Check each sub-bank port serves one side at a time
     for (genvar ram = 0; ram < 8; ram++) begin : g_ram
         a_rd_one_side :
         assert property (@(posedge clk) disable iff (!rst_n) !(ram_eq_rd[ram] && ram_dec_rd[ram]))
-        else begin
-            srg_chk_pkg::failures++;
-            $error("assertion failed");
-        end
+        else `SRG_CHK_FAIL("assertion failed")
 
         a_wr_one_side :
         assert property (@(posedge clk) disable iff (!rst_n) !(ram_eq_wr[ram] && ram_dec_wr[ram]))
-        else begin
-            srg_chk_pkg::failures++;
-            $error("assertion failed");
-        end
+        else `SRG_CHK_FAIL("assertion failed")
     end
 
     // Check the header of an active side is a legal interleaver
     a_eq_ilv :
     assert property (@(posedge clk) disable iff (!rst_n)
         eq_active |-> (eq_hdr[`SRG_HDR_ILV] != 2'd3))
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
     a_dec_ilv :
     assert property (@(posedge clk) disable iff (!rst_n)
         dec_active |-> (dec_hdr[`SRG_HDR_ILV] != 2'd3))
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
     // Check the decoder header has settled a cycle before an access
     //
@@ -110,10 +90,7 @@ module srg_ileave_chk (
     a_dec_hdr_settled :
     assert property (@(posedge clk) disable iff (!rst_n)
         dec_active |-> $stable(dec_hdr))
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
     // Check the equalizer header has settled before an access past word 0
     //
@@ -125,44 +102,29 @@ module srg_ileave_chk (
         assert property (@(posedge clk) disable iff (!rst_n)
             (eq_active && !$stable(eq_hdr)) |->
                 ((!xe_rd_en || xe_rd_addr == '0) && (!xe_wr_en || xe_wr_addr == '0)))
-        else begin
-            srg_chk_pkg::failures++;
-            $error("assertion failed");
-        end
+        else `SRG_CHK_FAIL("assertion failed")
     end
 
     // Check addresses stay inside the frame
     a_xe_rd_range :
     assert property (@(posedge clk) disable iff (!rst_n)
         xe_rd_en |-> (int'(xe_rd_addr) < eq_words))
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
     a_xe_wr_range :
     assert property (@(posedge clk) disable iff (!rst_n)
         xe_wr_en |-> (int'(xe_wr_addr) < eq_words))
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
     a_xd_rd_range :
     assert property (@(posedge clk) disable iff (!rst_n)
         xd_rd_en |-> (int'(xd_rd_addr) < dec_words))
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
     a_xd_wr_range :
     assert property (@(posedge clk) disable iff (!rst_n)
         xd_wr_en |-> (int'(xd_wr_addr) < dec_words))
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
 endmodule
 

@@ -1,6 +1,7 @@
 // LDPC decoder checker
 
 `include "srg_defs.vh"
+`include "srg_chk.svh"
 
 module srg_ldpc_chk #(
     parameter WORD_W = `SRG_DM_ADDR_W,
@@ -48,78 +49,48 @@ module srg_ldpc_chk #(
     // Check the Q buffer is never overwritten before its write phase, nor read empty
     a_qbuf_no_overwrite :
     assert property (@(posedge clk) disable iff (!rst_n) (is_valid && is_writes) |-> !qbuf_full[is_qptr])
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
     a_qbuf_read_full :
     assert property (@(posedge clk) disable iff (!rst_n) (wr_valid && wr_post_en) |-> qbuf_full[wr_qptr])
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
     // Check write phases never overlap
     a_write_phase_serial :
     assert property (@(posedge clk) disable iff (!rst_n) wr_start |-> !wr_busy)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
     // Check the datapath closes each group when the scheduler expects it
     a_group_aligned :
     assert property (@(posedge clk) disable iff (!rst_n) grp_expected == grp_valid)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
     // Check the pass handshake
     a_start_idle :
     assert property (@(posedge clk) disable iff (!rst_n) dec_start |-> !dec_busy)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
     a_start_busy :
     assert property (@(posedge clk) disable iff (!rst_n) (dec_start && !dec_abort) |=> dec_busy)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
     a_done_busy :
     assert property (@(posedge clk) disable iff (!rst_n) dec_done |-> dec_busy)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
     a_done_pulse :
     assert property (@(posedge clk) disable iff (!rst_n) dec_done |=> (!dec_done && !dec_busy))
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
     a_abort_idle :
     assert property (@(posedge clk) disable iff (!rst_n) dec_abort |=> (!dec_busy && !dec_done))
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
     a_known :
     assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
         {dec_done, dec_busy, is_valid, wr_valid, rt_valid}
     ))
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
 endmodule
 
@@ -184,18 +155,12 @@ module srg_ldpc_post_chk #(
     a_no_read_owed :
     assert property (@(posedge clk) disable iff (!rst_n)
         !(is_valid && owed[is_addr]) && !(cp_valid && owed[cp_addr]))
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
     // Check every write-back pays an owed write
     a_write_owed :
     assert property (@(posedge clk) disable iff (!rst_n) rt_valid |-> owed[rt_addr])
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
 endmodule
 
@@ -235,19 +200,13 @@ module srg_ldpc_dp_chk (
     a_post_write_issued :
     assert property (@(posedge clk) disable iff (!rst_n)
         post_wr_en |-> $past(wr_valid && wr_post_en, 3) || $past(ld_valid, 2))
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
     // Check every decision write comes from an extrinsic write beat or a copy beat
     a_decision_write_issued :
     assert property (@(posedge clk) disable iff (!rst_n)
         dm_wr_en |-> $past(wr_valid && wr_ext_en, 4) || $past(cp_valid))
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
 endmodule
 

@@ -1,6 +1,7 @@
 // Pilot correlator checker
 
 `include "srg_defs.vh"
+`include "srg_chk.svh"
 
 module srg_pilot_chk (
     input wire                        clk,
@@ -39,60 +40,36 @@ module srg_pilot_chk (
     // reset only in the third cycle either outcome is allowed.
     a_publish :
     assert property (@(posedge clk) (rst_n && !abort && pilot_valid && pilot_last) ##1 (rst_n && !abort) ##1 (rst_n && !abort) |-> est_valid)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
     a_publish_due :
     assert property (@(posedge clk) (history == 2 && est_valid) |-> (!abort && $past(rst_n && !abort) && $past(rst_n && !abort && pilot_valid && pilot_last, 2)))
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
     a_publish_known :
     assert property (@(posedge clk) rst_n |-> !$isunknown(est_valid))
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
     // Sample qualifiers
     a_first_with_valid :
     assert property (@(posedge clk) rst_n |-> (!pilot_first || pilot_valid))
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
     a_last_with_valid :
     assert property (@(posedge clk) rst_n |-> (!pilot_last || pilot_valid))
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
     a_no_sample_in_abort :
     assert property (@(posedge clk) (rst_n && abort) |-> !pilot_valid)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
     a_inputs_known :
     assert property (@(posedge clk) rst_n |-> !$isunknown({pilot_valid, abort}))
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
     a_sample_known :
     assert property (@(posedge clk) (rst_n && pilot_valid) |-> !$isunknown({pilot_first, pilot_last, snapshot}))
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
     // Follow each preamble from pilot_first
     //
@@ -131,23 +108,14 @@ module srg_pilot_chk (
 
     a_snapshot_stable :
     assert property (@(posedge clk) (rst_n && open_reg && pilot_valid && !pilot_first) |-> !(changed_reg || changed))
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
     a_last_in_preamble :
     assert property (@(posedge clk) (rst_n && pilot_valid && pilot_last && !pilot_first) |-> open_reg)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
     a_last_at_length :
     assert property (@(posedge clk) (rst_n && open_reg && pilot_valid && !pilot_first) |-> (pilot_last == (index_reg == length_reg - 1)))
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
 endmodule

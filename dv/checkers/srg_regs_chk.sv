@@ -1,6 +1,7 @@
 // Register block checker
 
 `include "srg_defs.vh"
+`include "srg_chk.svh"
 
 module srg_regs_chk #(
     parameter int CNT_W = 32
@@ -131,114 +132,72 @@ module srg_regs_chk #(
     // APB handshake
     a_ready_in_access :
     assert property (@(posedge clk) pready |-> (psel && penable && rst_n))
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
     a_error_with_ready :
     assert property (@(posedge clk) pslverr |-> pready)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
     a_ready_known :
     assert property (@(posedge clk) (rst_n && psel && penable) |-> !$isunknown({pready, pslverr}))
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
     a_master_holds :
     assert property (@(posedge clk) (armed && rst_n && prev_psel_wait) |-> (psel && penable && {pwrite, paddr} == prev_request && pwdata == prev_pwdata))
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
     // Interrupt output, low from the first cycle of reset
     a_irq_reset :
     assert property (@(posedge clk) !rst_n |-> !irq)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
     a_irq_output :
     assert property (@(posedge clk) rst_n |-> (irq == |(irq_status & irq_enable)))
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
     // Status bits: a set event wins, and only a written 1 clears
     for (genvar index = 0; index < `SRG_IRQ_W; index++) begin : g_irq
         a_set_wins :
         assert property (@(posedge clk) (armed && prev_irq_set[index]) |-> irq_status[index])
-        else begin
-            srg_chk_pkg::failures++;
-            $error("assertion failed");
-        end
+        else `SRG_CHK_FAIL("assertion failed")
 
         a_clear_by_write :
         assert property (@(posedge clk) (armed && prev_irq_status[index] && !irq_status[index]) |-> (prev_irq_clear && prev_pwdata[index]))
-        else begin
-            srg_chk_pkg::failures++;
-            $error("assertion failed");
-        end
+        else `SRG_CHK_FAIL("assertion failed")
     end
 
     // Clear strobes follow exactly the writes that complete without error
     a_irq_clear_write :
     assert property (@(posedge clk) irq_clear_write == (write_done && write_word == `SRG_REG_IRQ_STATUS))
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
     for (genvar counter = 0; counter < 6; counter++) begin : g_clear
         a_clear_write :
         assert property (@(posedge clk) counter_clears[counter] == (write_done && write_word == `SRG_REG_CNT_ADMITTED + 13'(4 * counter)))
-        else begin
-            srg_chk_pkg::failures++;
-            $error("assertion failed");
-        end
+        else `SRG_CHK_FAIL("assertion failed")
     end
 
     // Counters move only up unless a write clears them
     for (genvar counter = 0; counter < 6; counter++) begin : g_counter
         a_no_wrap :
         assert property (@(posedge clk) (armed && !prev_counter_clears[counter]) |-> (counters[counter*CNT_W+:CNT_W] >= prev_counters[counter*CNT_W+:CNT_W]))
-        else begin
-            srg_chk_pkg::failures++;
-            $error("assertion failed");
-        end
+        else `SRG_CHK_FAIL("assertion failed")
     end
 
     // Abort is a one-cycle pulse
     a_abort_pulse :
     assert property (@(posedge clk) (armed && prev_abort) |-> !ctrl_abort)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
     // No descriptor is accepted while a write that cleared a code bit completes
     a_hold_on_clear :
     assert property (@(posedge clk) (armed && pready && pwrite && write_word == `SRG_REG_PROF_VALID && (prev_code_valid & ~code_valid) != 4'd0) |-> !ctrl_enable)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
     // Valid bits rise only when a PROF_VALID write completes
     a_valid_rise :
     assert property (@(posedge clk) (armed && valid_rose != 4'd0) |-> prev_pv_finish)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
     // Extra taps are zero after reset and change only by a write to their
     // own register while the profile is invalid
@@ -251,24 +210,15 @@ module srg_regs_chk #(
 
         a_extra_reset :
         assert property (@(posedge clk) (reset_seen && !prev_rst_n) |-> (extra == '0))
-        else begin
-            srg_chk_pkg::failures++;
-            $error("assertion failed");
-        end
+        else `SRG_CHK_FAIL("assertion failed")
 
         a_extra_low_write :
         assert property (@(posedge clk) (armed && extra[31:0] != prev_extra[31:0]) |-> (prev_write_done && prev_write_word == `SRG_REG_ISI_EXTRA + 13'(8 * prof) && !prev_isi_valid[prof]))
-        else begin
-            srg_chk_pkg::failures++;
-            $error("assertion failed");
-        end
+        else `SRG_CHK_FAIL("assertion failed")
 
         a_extra_high_write :
         assert property (@(posedge clk) (armed && extra[`SRG_EXTRA_W-1:32] != prev_extra[`SRG_EXTRA_W-1:32]) |-> (prev_write_done && prev_write_word == `SRG_REG_ISI_EXTRA + 13'(8 * prof + 4) && !prev_isi_valid[prof]))
-        else begin
-            srg_chk_pkg::failures++;
-            $error("assertion failed");
-        end
+        else `SRG_CHK_FAIL("assertion failed")
     end
 
     // Estimation controls are zero after reset and change only by a write
@@ -278,111 +228,69 @@ module srg_regs_chk #(
 
         a_est_ctrl_reset :
         assert property (@(posedge clk) (reset_seen && !prev_rst_n) |-> (isi_est[Lsb+:`SRG_EST_CTRL_W] == '0))
-        else begin
-            srg_chk_pkg::failures++;
-            $error("assertion failed");
-        end
+        else `SRG_CHK_FAIL("assertion failed")
 
         a_est_ctrl_write :
         assert property (@(posedge clk) (armed && isi_est[Lsb+:`SRG_EST_CTRL_W] != prev_isi_est[Lsb+:`SRG_EST_CTRL_W]) |-> (prev_write_done && prev_write_word == `SRG_REG_ISI_EST + 13'(4 * prof) && !prev_isi_valid[prof]))
-        else begin
-            srg_chk_pkg::failures++;
-            $error("assertion failed");
-        end
+        else `SRG_CHK_FAIL("assertion failed")
     end
 
     // The pilot sequence takes its reset value and changes only by a write
     a_pilot_seq_reset :
     assert property (@(posedge clk) (reset_seen && !prev_rst_n) |-> (pilot_seq == `SRG_PILOT_SEQ_RESET))
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
     a_pilot_seq_write :
     assert property (@(posedge clk) (armed && pilot_seq != prev_pilot_seq) |-> (prev_write_done && prev_write_word == `SRG_REG_PILOT_SEQ))
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
     // The published estimate is zero after reset, loaded whole at an
     // est_valid edge with EST_COUNT stepping by one, and held otherwise
     a_est_reset :
     assert property (@(posedge clk) (reset_seen && !prev_rst_n) |-> (est_held == '0 && est_count_reg == '0))
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
     a_est_load :
     assert property (@(posedge clk) (armed && prev_est_valid) |-> (est_held == prev_est_in && est_count_reg == prev_est_count + 1'b1))
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
     a_est_hold :
     assert property (@(posedge clk) (armed && !prev_est_valid) |-> (est_held == prev_est_held && est_count_reg == prev_est_count))
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
     // Estimate registers are read-only
     a_est_read_only :
     assert property (@(posedge clk) (rst_n && psel && penable && pwrite && pready && write_word >= `SRG_REG_EST_TAPS && write_word <= `SRG_REG_EST_COUNT) |-> pslverr)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
 `ifdef SRG_REDUCED
     // The reduced build has no tap 3, and its field reads zero
     a_est_tap3_zero :
     assert property (@(posedge clk) (rst_n && psel && penable && !pwrite && pready && write_word == `SRG_REG_EST_TAPS + 13'd4) |-> (prdata[31:16] == 16'd0))
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 `endif
 
     // Entry RAM users: the copy reads a valid profile, the walk an invalid one
     a_copy_valid :
     assert property (@(posedge clk) (rst_n && prof_rd_en) |-> code_valid[prof_rd_sel])
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
     a_copy_walk_apart :
     assert property (@(posedge clk) (rst_n && prof_rd_en && walk_rd_en) |-> (prof_rd_sel != walk_sel))
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
     // One reader of the shared port a cycle
     a_one_reader :
     assert property (@(posedge clk) rst_n |-> $onehot0({ram_copy, ram_walk, ram_apb}))
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
     a_walk_apb_apart :
     assert property (@(posedge clk) rst_n |-> !(walk_rd_en && apb_ent_access))
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
     a_walk_invalid :
     assert property (@(posedge clk) (rst_n && walk_busy) |-> !code_valid[walk_sel])
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
     // A walk ends within the time of one full list, not counting copy cycles
     int walk_cycles;
@@ -397,10 +305,7 @@ module srg_regs_chk #(
 
     a_walk_time :
     assert property (@(posedge clk) rst_n |-> (walk_cycles <= WALK_CYCLES_MAX))
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
 endmodule
 

@@ -1,6 +1,7 @@
 // Exchange code checker
 
 `include "srg_defs.vh"
+`include "srg_chk.svh"
 
 module srg_xcode_chk #(
     parameter RAMS       = 8,
@@ -36,27 +37,18 @@ module srg_xcode_chk #(
     a_eq_no_negative_zero :
     assert property (@(posedge clk) disable iff (!rst_n)
         !(|(ram_wr_en & ram_eq_wr & negative_zero)))
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
     a_dec_no_negative_zero :
     assert property (@(posedge clk) disable iff (!rst_n)
         !(|(ram_wr_en & ~ram_eq_wr & negative_zero)))
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
     // Check write enables are known
     a_write_known :
     assert property (@(posedge clk) disable iff (!rst_n)
         !$isunknown(ram_wr_en))
-    else begin
-        srg_chk_pkg::failures++;
-        $error("assertion failed");
-    end
+    else `SRG_CHK_FAIL("assertion failed")
 
     // Find the writing sub-banks with unknown data bits
     logic [RAMS-1:0] unknown_data;
@@ -74,10 +66,7 @@ module srg_xcode_chk #(
     // an unknown word, which is checked here.
     a_write_data_known :
     assert property (@(posedge clk) disable iff (!rst_n) unknown_data == '0)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("written words hold unknown bits at sub-banks %b", $sampled(unknown_data));
-    end
+    else `SRG_CHK_FAIL($sformatf("written words hold unknown bits at sub-banks %b", $sampled(unknown_data)))
 
 endmodule
 

@@ -1,6 +1,7 @@
 // Exchange coder and expander checker
 
 `include "srg_defs.vh"
+`include "srg_chk.svh"
 `include "srg_eq_tags.vh"
 `include "srg_xc_dir.svh"
 
@@ -65,27 +66,18 @@ module srg_xcode_coder_chk #(
     // Check every code against the model and every written value in range
     a_code_model :
     assert property (@(posedge clk) disable iff (!rst_n) wrong == '0)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("%s coder: values %h give codes %h, which differ from the model's at coders %b",
-               DIRECTION == `SRG_XC_FROM_EQ ? "LAMBDA_E" : "LAMBDA_D", $sampled(values), $sampled(codes), $sampled(wrong));
-    end
+    else `SRG_CHK_FAIL($sformatf("%s coder: values %h give codes %h, which differ from the model's at coders %b",
+                                 DIRECTION == `SRG_XC_FROM_EQ ? "LAMBDA_E" : "LAMBDA_D", $sampled(values), $sampled(codes), $sampled(wrong)))
 
     a_code_range :
     assert property (@(posedge clk) disable iff (!rst_n) valid |-> outside == '0)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("%s coder: written values %h lie below -%0d", DIRECTION == `SRG_XC_FROM_EQ ? "LAMBDA_E" : "LAMBDA_D",
-               $sampled(values), LLR_MAX);
-    end
+    else `SRG_CHK_FAIL($sformatf("%s coder: written values %h lie below -%0d", DIRECTION == `SRG_XC_FROM_EQ ? "LAMBDA_E" : "LAMBDA_D",
+                                 $sampled(values), LLR_MAX))
 
     a_code_known :
     assert property (@(posedge clk) disable iff (!rst_n) valid |-> unknown == '0)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("%s coder: written values %h hold unknown bits at coders %b",
-               DIRECTION == `SRG_XC_FROM_EQ ? "LAMBDA_E" : "LAMBDA_D", $sampled(values), $sampled(unknown));
-    end
+    else `SRG_CHK_FAIL($sformatf("%s coder: written values %h hold unknown bits at coders %b",
+                                 DIRECTION == `SRG_XC_FROM_EQ ? "LAMBDA_E" : "LAMBDA_D", $sampled(values), $sampled(unknown)))
 
 endmodule
 
@@ -138,19 +130,13 @@ module srg_xcode_expander_chk #(
     // Check every expansion against the model
     a_expand_model :
     assert property (@(posedge clk) disable iff (!rst_n) wrong == '0)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("%s expander: codes %h give values %h, which differ from the model's at expanders %b",
-               DIRECTION == `SRG_XC_FROM_EQ ? "LAMBDA_E" : "LAMBDA_D", $sampled(codes), $sampled(values), $sampled(wrong));
-    end
+    else `SRG_CHK_FAIL($sformatf("%s expander: codes %h give values %h, which differ from the model's at expanders %b",
+                                 DIRECTION == `SRG_XC_FROM_EQ ? "LAMBDA_E" : "LAMBDA_D", $sampled(codes), $sampled(values), $sampled(wrong)))
 
     a_expand_known :
     assert property (@(posedge clk) disable iff (!rst_n) valid |-> unknown == '0)
-    else begin
-        srg_chk_pkg::failures++;
-        $error("%s expander: used codes %h hold unknown bits at expanders %b",
-               DIRECTION == `SRG_XC_FROM_EQ ? "LAMBDA_E" : "LAMBDA_D", $sampled(codes), $sampled(unknown));
-    end
+    else `SRG_CHK_FAIL($sformatf("%s expander: used codes %h hold unknown bits at expanders %b",
+                                 DIRECTION == `SRG_XC_FROM_EQ ? "LAMBDA_E" : "LAMBDA_D", $sampled(codes), $sampled(unknown)))
 
 endmodule
 

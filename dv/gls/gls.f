@@ -1,6 +1,7 @@
 +incdir+rtl
 +incdir+dv/model
 +incdir+dv/tb
++incdir+dv/checkers
 +define+SRG_REDUCED
 dv/checkers/srg_chk_pkg.sv
 dv/checkers/srg_port_chk.sv

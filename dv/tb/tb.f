@@ -1,6 +1,7 @@
 +incdir+rtl
 +incdir+dv/model
 +incdir+dv/tb
++incdir+dv/checkers
 dv/checkers/srg_chk_pkg.sv
 dv/checkers/srg_port_chk.sv
 dv/checkers/srg_flow_chk.sv

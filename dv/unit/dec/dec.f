@@ -1,5 +1,6 @@
 +incdir+rtl
 +incdir+dv/model
++incdir+dv/checkers
 -f rtl/srg_ram_sim.f
 rtl/srg_xc_coder.v
 rtl/srg_xc_expander.v

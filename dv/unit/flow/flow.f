@@ -1,3 +1,4 @@
++incdir+dv/checkers
 -f rtl/srg_ram_sim.f
 rtl/srg_preamble.v
 rtl/srg_ingress.v

@@ -1,7 +1,7 @@
 # Interleaver unit tests
 
 ILEAVE_SEED    ?= 1
-ILEAVE_FILES   := rtl/srg_ram_sim.f rtl/srg_ileave.v dv/checkers/srg_chk_pkg.sv dv/checkers/srg_ileave_chk.sv \
+ILEAVE_FILES   := rtl/srg_ram_sim.f rtl/srg_ileave.v +incdir+dv/checkers dv/checkers/srg_chk_pkg.sv dv/checkers/srg_ileave_chk.sv \
                   dv/checkers/srg_xcode_chk.sv dv/unit/ileave/tb_ileave.sv
 ILEAVE_REDUCED := +define+SRG_REDUCED
 ILEAVE_TESTS   := ileave-full-sim ileave-full-vl ileave-reduced-sim ileave-reduced-vl \

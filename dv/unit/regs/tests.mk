@@ -3,7 +3,7 @@
 REGS_SEED    ?= 1
 REGS_DIR     := build/unit/regs
 REGS_FILES   := rtl/srg_ram_sim.f rtl/srg_prof_check.v rtl/srg_regs.v rtl/srg_regs_est.v \
-                dv/checkers/srg_chk_pkg.sv dv/checkers/srg_regs_chk.sv dv/unit/regs/tb_regs.sv
+                +incdir+dv/checkers dv/checkers/srg_chk_pkg.sv dv/checkers/srg_regs_chk.sv dv/unit/regs/tb_regs.sv
 REGS_CFILES  := $(filter-out %_cli.c,$(wildcard dv/model/srg_model_*.c)) dv/model/srg_dpi.c
 REGS_REDUCED := +define+SRG_REDUCED
 REGS_TESTS   := regs-sim regs-vl regs-reduced-sim regs-reduced-vl regs-check regs-check-vl regs-check-reduced regs-header
