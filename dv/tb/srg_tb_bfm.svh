@@ -8,15 +8,17 @@
   // Wait until a condition holds, and fail the test when it has not after LIMIT cycles
   //
   // SEEN is evaluated only at the time-out, so it can describe the state
-  // then. The watchdog names the wait in progress. With +wait_trace every
-  // wait prints its length, which is how the limits were measured.
+  // then. A wait also ends in the cycle before the watchdog would stop the
+  // test, so a stuck wait fails with its own message. With +wait_trace
+  // every wait prints its length, which is how the limits were measured.
 `define TB_WAIT_UNTIL(COND, LIMIT, WHAT, SEEN) \
   begin \
     longint wait_start; \
     wait_start = cycle; \
     waiting_for = WHAT; \
     while (!(COND)) begin \
-      if (cycle - wait_start >= longint'(LIMIT)) wait_expired(waiting_for, LIMIT, SEEN); \
+      if (cycle - wait_start >= longint'(LIMIT) || cycle >= max_cycles) \
+        wait_expired(waiting_for, cycle - wait_start, SEEN); \
       @(posedge clk); \
     end \
     wait_ended(wait_start, LIMIT); \
@@ -35,13 +37,20 @@
   localparam longint WAIT_DRAIN_CYCLES = 280000;
   localparam longint WAIT_THROUGHPUT_CYCLES = 1470000;
 
+  // Limit of each of the two waits of an APB access, for the bus and for PREADY
+  //
+  // A PROF_VALID write that sets four code bits may take 4 x 300 cycles
+  // plus a copy of up to 260 cycles for every descriptor taken meanwhile.
+  localparam longint WAIT_APB_CYCLES = 12000;
+
   function automatic void wait_ended(longint start, longint limit);
     if (wait_trace) $display("[%0d] wait for %s: %0d of %0d cycles", cycle, waiting_for, cycle - start, limit);
     waiting_for = "";
   endfunction
 
-  task automatic wait_expired(string what, longint limit, string seen);
-    sb.fail($sformatf("wait for %s: not reached in %0d cycles, %s", what, limit, seen));
+  task automatic wait_expired(string what, longint waited, string seen);
+    sb.fail($sformatf("wait for %s: not reached in %0d cycles%s, %s", what, waited,
+                      cycle >= max_cycles ? ", the rest of the test's cycle limit" : "", seen));
     finish_test();
   endtask
 
@@ -130,15 +139,27 @@
   endtask
 
   // Run one APB access and wait for PREADY
+  //
+  // The wait for the bus and the wait for PREADY each have the limit
+  // WAIT_APB_CYCLES, which apb_watch checks. The task only notes its waits,
+  // because Verilator inlines it at every call, and a failure report in its
+  // body made the testbench's coroutine twice as large.
   bit apb_busy = 0;
+  bit apb_bus_write;
+  bit [12:0] apb_bus_addr;
+  longint apb_bus_start = -1;
+  longint apb_pready_start = -1;
   int apb_last_wait = 0;
   longint apb_done_cycle = -1;
-  int apb_wait_limit = 100000;
 
   task automatic apb_access(input bit write, input bit [12:0] addr, input bit [31:0] wdata, output bit [31:0] rdata,
                             output bit err);
     int waited;
+    apb_bus_write = write;
+    apb_bus_addr = addr;
+    apb_bus_start = cycle;
     while (apb_busy) @(posedge clk);
+    apb_bus_start = -1;
     apb_busy = 1;
     @(posedge clk);
     psel <= 1'b1;
@@ -148,16 +169,14 @@
     pwdata <= wdata;
     @(posedge clk);
     penable <= 1'b1;
+    apb_pready_start = cycle;
     waited = 0;
     forever begin
       @(posedge clk);
       if (pready) break;
       waited++;
-      if (waited > apb_wait_limit) begin
-        sb.fail($sformatf("APB %s of %03h: PREADY low for %0d cycles", write ? "write" : "read", addr, waited));
-        break;
-      end
     end
+    apb_pready_start = -1;
     rdata = prdata;
     err = pslverr;
     apb_last_wait = waited;
@@ -166,6 +185,35 @@
     penable <= 1'b0;
     apb_busy = 0;
   endtask
+
+  // Fail a test whose APB access waits too long, naming the access and the test's own wait
+  //
+  // Like the other waits, these end in the cycle before the watchdog. The
+  // access in progress is read from the bus, which also shows the accesses
+  // that a test drives itself. The longest waits are kept for +wait_trace.
+  longint apb_longest_wait = 0;
+  longint apb_longest_bus_wait = 0;
+
+  function automatic string apb_name(bit write, bit [12:0] addr);
+    return $sformatf("APB %s of %03h", write ? "write" : "read", addr);
+  endfunction
+
+  always @(posedge clk) begin : apb_watch
+    string outer;
+    if (apb_pready_start >= 0 && !pready && cycle - apb_pready_start > apb_longest_wait)
+      apb_longest_wait = cycle - apb_pready_start;
+    if (apb_bus_start >= 0 && apb_busy && cycle - apb_bus_start > apb_longest_bus_wait)
+      apb_longest_bus_wait = cycle - apb_bus_start;
+    outer = waiting_for == "" ? "" : {", during the wait for ", waiting_for};
+    if (apb_pready_start >= 0 && !pready
+        && (cycle - apb_pready_start >= WAIT_APB_CYCLES || cycle >= max_cycles))
+      wait_expired({"PREADY of the ", apb_name(pwrite, paddr), outer}, cycle - apb_pready_start,
+                   $sformatf("PSEL %0d, PENABLE %0d, %s", psel, penable, traffic_state()));
+    if (apb_bus_start >= 0 && apb_busy && (cycle - apb_bus_start >= WAIT_APB_CYCLES || cycle >= max_cycles))
+      wait_expired({"the bus for the ", apb_name(apb_bus_write, apb_bus_addr), outer}, cycle - apb_bus_start,
+                   psel ? $sformatf("%s still in progress", apb_name(pwrite, paddr)) :
+                          "an access that has not yet driven the bus still in progress");
+  end
 
   task automatic apb_write(input bit [12:0] addr, input bit [31:0] data, input bit exp_err = 0);
     bit [31:0] rdata;
@@ -602,6 +650,8 @@
       sb.fail($sformatf("%0d frames still pending at the end", sb.pending.size()));
     $display("tb: %s: %0d frames checked, %0d errors, %0d input errors, %0d assertion failures, %0d cycles", test_name,
              sb.checked, sb.errors, input_errors, srg_chk_pkg::failures, cycle);
+    if (wait_trace)
+      $display("tb: longest APB waits: %0d cycles for PREADY, %0d for the bus", apb_longest_wait, apb_longest_bus_wait);
     if (sb.errors == 0 && input_errors == 0 && srg_chk_pkg::failures == 0) begin
       $display("TEST %s PASS", test_name);
       $finish;
