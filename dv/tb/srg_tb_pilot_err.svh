@@ -182,6 +182,13 @@
     if (sb.cnt_rejected != 5) sb.fail($sformatf("%0d frames rejected, expected 5", sb.cnt_rejected));
   endtask
 
+  // Compare the aborted frames with the count that the stimulus gives
+  function automatic void check_aborts(int expected, string what);
+    $display("[%0d] %s: %0d frames aborted, expected %0d", cycle, what, sb.cnt_aborted, expected);
+    if (sb.cnt_aborted != expected)
+      sb.fail($sformatf("%s: %0d frames aborted, expected %0d", what, sb.cnt_aborted, expected));
+  endfunction
+
   // Abort in mid-preamble, and at every cycle around the last pilot sample
   task automatic test_pilot_abort();
     srg_frame frame;
@@ -190,6 +197,7 @@
     int lowest;
     int highest;
     int p;
+    int expected_aborts;
     setup_block('{"c256_z64"}, '{pilot_rot_name, pilot_rot_name});
     set_est(0, 2, 8);
     set_est(1, 3, 2);
@@ -208,10 +216,14 @@
     wait_samples_taken();
     wait_cycles(10);
     abort_frames();
+
+    // Expect both frames to abort, the one in its preamble and the one behind it without samples
+    expected_aborts = 2;
     send_samples(frame, p / 2);
     send_samples(behind);
     send_frame(file_frame("perr_rot_p8", 2, 0, 0, 2, 2));
     wait_done("abort in mid-preamble");
+    check_aborts(expected_aborts, "abort in mid-preamble");
     check_estimate("after the abort in mid-preamble");
 
     // Complete the abort write from a cycle before the last pilot to two cycles past EST_LAG
@@ -239,6 +251,11 @@
           send_samples(frame, p - 1);
         end
       join
+
+      // Expect the frame to abort, as it is admitted and still owed most of its data samples
+      if (frame.last_sample_cycle >= 0)
+        sb.fail($sformatf("frame %0d took its last sample before the abort at shift %0d", frame.id, shift));
+      expected_aborts++;
       wait_pilot_done(frame);
       offset = int'(sb.last_abort_cycle - frame.pilot_done_cycle);
       offsets[offset]++;
@@ -248,6 +265,7 @@
                frame.id);
       send_frame(file_frame("perr_rot_p2", EST_LAG + 6 + shift, 0, 1, 2, 2));
       wait_done($sformatf("abort at offset %0d", offset));
+      check_aborts(expected_aborts, $sformatf("abort at offset %0d", offset));
       check_estimate($sformatf("after the abort at offset %0d", offset));
     end
 
