@@ -532,10 +532,11 @@ A descriptor accepted in the cycle in which an ``ABORT`` write completes may
 be aborted or not, because :doc:`interface` does not say which. Every other
 frame must follow the abort rule exactly.
 
-``abort`` and ``cancel_abort`` also count the frames that their aborts end.
-The count follows from the frames that each abort finds admitted and not
-yet committed, 7 in ``abort`` and 5 in ``cancel_abort``, and the test fails
-unless exactly that many status words carry result 5.
+``abort``, ``cancel_abort`` and ``pilot_abort`` also count the frames that
+their aborts end. The count follows from the frames that each abort finds
+admitted and not yet committed, 7 in ``abort``, 5 in ``cancel_abort`` and 10
+in ``pilot_abort``, and the test fails unless exactly that many status words
+carry result 5. ``pilot_abort`` checks its count after every abort.
 
 Every wait of a top-level test for a point in the traffic, such as an
 admission, a number of passes or the end of the traffic, has a cycle limit
@@ -571,10 +572,33 @@ four times or more. The closest were 2,947 cycles under
 ``WAIT_SHORT_CYCLES`` in ``reset`` and 69,680 under ``WAIT_DRAIN_CYCLES``
 in ``main``.
 
-Where a limit is above the cycle limit of the test itself (``TB_CYCLES_*``
-in ``dv/tb/tests.mk``), as ``WAIT_DRAIN_CYCLES`` is for most tests, the
-watchdog ends a stuck wait first, and its message then names the wait in
-progress.
+A wait also ends in the cycle before the watchdog of the test (the cycle
+limit ``TB_CYCLES_*`` in ``dv/tb/tests.mk``), so a stuck wait fails with its
+own message, which then adds that the rest of the test's cycle limit was
+used. ``WAIT_DRAIN_CYCLES`` is above the cycle limit of most tests, so there
+the cycle limit bounds the drain waits, but the failure still names the wait
+and what it saw. The loops that check their limit only between longer steps,
+the estimate reads during a drain in the estimation tests and the ``STATUS``
+reads of ``random``, are not cut in this way, and the watchdog can end them
+first. Its message then names the wait in progress.
+
+Each APB access of the testbench (the task ``apb_access``) has two waits of
+its own, one for the bus to be free of another access and one for
+``PREADY``. Both have the limit ``WAIT_APB_CYCLES`` (12,000 cycles), also end
+in the cycle before the watchdog, and fail naming the access (read or write,
+and its address) and the wait of the test that was in progress. The bus wait
+also names the access still on the bus. A process of its own
+(``apb_watch``) checks these limits, because Verilator inlines the task at
+every call, and a failure report inside the task made the coroutine of the
+testbench twice as large. The limit comes from :doc:`interface` rather than
+from the runs, because a ``PROF_VALID`` write that sets four code bits may
+take 4 x 300 cycles plus up to 260 cycles for every profile copy meanwhile.
+With ``+wait_trace`` the testbench prints the longest wait of each kind
+before its verdict. In the runs of ``make test-tb-smoke``,
+``test-tb-smoke-reduced``, ``test-tb-abort``, ``test-tb-cancel_abort``,
+``test-tb-pilot_abort`` and ``test-tb-pilot_abort-reduced`` the longest wait
+for ``PREADY`` was 49 cycles, on a ``PROF_VALID`` write, and no access
+waited for the bus. The other tests were not measured.
 
 A converged frame is also checked for a zero syndrome by the testbench's own
 parity check over the profile. The top-level testbench binds every unit
@@ -585,14 +609,17 @@ The top-level testbench prints the verdict line ``TEST name PASS`` only when
 the scoreboard found no error, the test files and the model's own checks
 reported none, and no assertion of a bound checker failed. Otherwise the line
 reads ``TEST name FAIL`` with the three counts, and the test stops with
-``$fatal``, so the run exits with a nonzero status in both simulators. Every
-checker adds its failed assertions to one count in ``srg_chk_pkg``
-(``dv/checkers/srg_chk_pkg.sv``), which every file list that reads a checker
-compiles ahead of it. Verilator stops at the first error by default, before
-the verdict. The top-level Verilator runs, those of ``make coverage``
-included, therefore raise its error limit to 1,000,000 (``TB_VL_ARGS`` in
-``dv/tb/tests.mk``). A run with more errors than that stops without the
-verdict line and still fails. The unit testbenches that bind checkers
+``$fatal``, so the run exits with a nonzero status in both simulators. The
+failure action of every checker assertion is the macro ``SRG_CHK_FAIL``
+(``dv/checkers/srg_chk.svh``), which adds the failure to one count in
+``srg_chk_pkg`` (``dv/checkers/srg_chk_pkg.sv``) and reports the assertion's
+own message with ``$error``. Every file list that reads a checker compiles
+the package ahead of it and names ``dv/checkers`` as an include folder.
+Verilator stops at the first error by default, before the verdict. The
+top-level Verilator runs, those of ``make coverage`` included, therefore
+raise its error limit to 1,000,000 (``TB_VL_ARGS`` in ``dv/tb/tests.mk``). A
+run with more errors than that stops without the verdict line and still
+fails. The unit testbenches that bind checkers
 (``tb_dec``, ``tb_srg_eq``, ``tb_ileave``, ``tb_regs`` and ``tb_flow``) read
 the same count and print their pass line only when it is zero.
 
@@ -744,8 +771,12 @@ last pilot sample at a falling edge and moves the abort write across it one
 cycle at a time. An abort that completes in the cycle before the last pilot
 holds that sample back a cycle, so the sweep reaches offsets -2 and 0 to 6
 but never -1. The test fails unless it reached every offset from 0 to 4, one
-before and one after. ``pilot_reset`` drives its late resets at a falling
-edge in the same way and requires offsets 1 and 2. ``pilot_regs`` offers a
+before and one after. The abort in mid-preamble ends that frame and the
+admitted frame behind it, which has no samples yet. Each of the eight sweep
+steps ends its one frame, which is still owed most of its data samples and
+fails the test if it has taken its last sample. The test therefore expects
+10 frames aborted. ``pilot_reset`` drives its late resets at a falling edge
+in the same way and requires offsets 1 and 2. ``pilot_regs`` offers a
 descriptor from the access cycle of a ``PILOT_SEQ`` write (the testbench's
 descriptor race with ``race_seq`` set), and the descriptor must be taken in
 the completion cycle with the old sequence.
