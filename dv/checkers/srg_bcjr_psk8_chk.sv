@@ -2,6 +2,7 @@
 
 `include "srg_defs.vh"
 `include "srg_eq_tags.vh"
+`include "srg_chk.svh"
 
 module srg_bcjr_psk8_chk (
     input wire                                     clk,
@@ -32,15 +33,15 @@ module srg_bcjr_psk8_chk (
   // Reads and writes stay inside the frame
   a_slot_in_frame :
   assert property (@(posedge clk) disable iff (!rst_n) busy && eq_sym_rd_en |-> 32'(eq_sym_rd_addr) <= 32'(last_group))
-  else $error("srg_bcjr_psk8_chk: slot read of word %0d beyond the frame", eq_sym_rd_addr);
+  else `SRG_CHK_FAIL($sformatf("srg_bcjr_psk8_chk: slot read of word %0d beyond the frame", eq_sym_rd_addr))
 
   a_read_in_frame :
   assert property (@(posedge clk) disable iff (!rst_n) busy && xe_rd_en |-> 32'(xe_rd_addr) < 32'(words))
-  else $error("srg_bcjr_psk8_chk: exchange read of word %0d beyond the frame", xe_rd_addr);
+  else `SRG_CHK_FAIL($sformatf("srg_bcjr_psk8_chk: exchange read of word %0d beyond the frame", xe_rd_addr))
 
   a_write_in_frame :
   assert property (@(posedge clk) disable iff (!rst_n) xe_wr_en |-> 32'(xe_wr_addr) < 32'(words))
-  else $error("srg_bcjr_psk8_chk: exchange write of word %0d beyond the frame", xe_wr_addr);
+  else `SRG_CHK_FAIL($sformatf("srg_bcjr_psk8_chk: exchange write of word %0d beyond the frame", xe_wr_addr))
 
   genvar k;
   generate
@@ -50,13 +51,13 @@ module srg_bcjr_psk8_chk (
       assert property (@(posedge clk) disable iff (!rst_n || eq_abort)
           m_tag[k*TagW+`SRG_EQ_TAG_VALID] && !m_tag[k*TagW+`SRG_EQ_TAG_HALF]
           |=> m_tag[k*TagW+`SRG_EQ_TAG_VALID] && m_tag[k*TagW+`SRG_EQ_TAG_HALF])
-      else $error("srg_bcjr_psk8_chk: stream %0d step without its second cycle", k);
+      else `SRG_CHK_FAIL($sformatf("srg_bcjr_psk8_chk: stream %0d step without its second cycle", k))
 
       a_first_cycle :
       assert property (@(posedge clk) disable iff (!rst_n)
           m_tag[k*TagW+`SRG_EQ_TAG_VALID] && m_tag[k*TagW+`SRG_EQ_TAG_HALF]
           |-> $past(m_tag[k*TagW+`SRG_EQ_TAG_VALID] && !m_tag[k*TagW+`SRG_EQ_TAG_HALF]))
-      else $error("srg_bcjr_psk8_chk: stream %0d second cycle without a first", k);
+      else `SRG_CHK_FAIL($sformatf("srg_bcjr_psk8_chk: stream %0d second cycle without a first", k))
     end
 
     for (k = 0; k < 2; k++) begin : g_engine
@@ -77,12 +78,12 @@ module srg_bcjr_psk8_chk (
       a_descending :
       assert property (@(posedge clk) disable iff (!rst_n)
           llr_valid[k] && last_valid_reg && (last_symbol_reg[6:0] != 7'd0) |-> symbol == last_symbol_reg - 1'b1)
-      else $error("srg_bcjr_psk8_chk: engine %0d codes of symbol %0d after %0d", k, symbol, last_symbol_reg);
+      else `SRG_CHK_FAIL($sformatf("srg_bcjr_psk8_chk: engine %0d codes of symbol %0d after %0d", k, symbol, last_symbol_reg))
 
       // A completed word never overwrites one still waiting for the port
       a_pending_kept :
       assert property (@(posedge clk) disable iff (!rst_n) complete[k] |-> !pending[k] || issue[k])
-      else $error("srg_bcjr_psk8_chk: engine %0d word completed while the last still waits", k);
+      else `SRG_CHK_FAIL($sformatf("srg_bcjr_psk8_chk: engine %0d word completed while the last still waits", k))
     end
   endgenerate
 

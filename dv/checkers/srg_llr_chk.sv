@@ -2,6 +2,7 @@
 
 `include "srg_defs.vh"
 `include "srg_eq_tags.vh"
+`include "srg_chk.svh"
 
 // Order of the two cycles of an 8PSK step
 //
@@ -38,24 +39,15 @@ module srg_llr_step_chk #(
 
   a_second_after_first :
   assert property (@(posedge clk) disable iff (!rst_n) s_valid && psk8 && s_half |-> open_reg)
-  else begin
-    srg_chk_pkg::failures++;
-    $error("second cycle of an 8PSK step without its first");
-  end
+  else `SRG_CHK_FAIL("second cycle of an 8PSK step without its first")
 
   a_first_after_second :
   assert property (@(posedge clk) disable iff (!rst_n) s_valid && psk8 && !s_half |-> !open_reg)
-  else begin
-    srg_chk_pkg::failures++;
-    $error("first cycle of an 8PSK step while the step before it lacks its second");
-  end
+  else `SRG_CHK_FAIL("first cycle of an 8PSK step while the step before it lacks its second")
 
   a_mode_steady :
   assert property (@(posedge clk) disable iff (!rst_n) psk8 != $past(psk8) |-> !busy && !open_reg)
-  else begin
-    srg_chk_pkg::failures++;
-    $error("modulation changed with a step in the LLR unit");
-  end
+  else `SRG_CHK_FAIL("modulation changed with a step in the LLR unit")
 
 endmodule
 
