@@ -680,48 +680,177 @@
     check_counters();
   endtask
 
+  // Compile every test unless the build lists its own
+  //
+  // The Verilator build writes every test that run_test calls into one
+  // coroutine, so a build that defines SRG_TB_LISTED_TESTS takes only the tests
+  // named by SRG_TB_TEST_<name> and compiles faster. Any other test fails as
+  // unknown.
+`ifndef SRG_TB_LISTED_TESTS
+`define SRG_TB_TEST_smoke
+`define SRG_TB_TEST_main
+`define SRG_TB_TEST_reject
+`define SRG_TB_TEST_profiles
+`define SRG_TB_TEST_abort
+`define SRG_TB_TEST_reset
+`define SRG_TB_TEST_short
+`define SRG_TB_TEST_rails
+`define SRG_TB_TEST_early
+`define SRG_TB_TEST_flush
+`define SRG_TB_TEST_throughput
+`define SRG_TB_TEST_stops
+`define SRG_TB_TEST_random
+`define SRG_TB_TEST_cancel_windows
+`define SRG_TB_TEST_cancel_profiles
+`define SRG_TB_TEST_cancel_abort
+`define SRG_TB_TEST_cancel_early
+`define SRG_TB_TEST_cancel_rails
+`define SRG_TB_TEST_cancel_legacy
+`define SRG_TB_TEST_cancel_tap3
+`define SRG_TB_TEST_cancel_throughput
+`define SRG_TB_TEST_pilot_modes
+`define SRG_TB_TEST_pilot_periods
+`define SRG_TB_TEST_pilot_back_to_back
+`define SRG_TB_TEST_pilot_mixed
+`define SRG_TB_TEST_pilot_short
+`define SRG_TB_TEST_pilot_cancel
+`define SRG_TB_TEST_pilot_throughput
+`define SRG_TB_TEST_pilot_slots
+`define SRG_TB_TEST_pilot_reject
+`define SRG_TB_TEST_pilot_abort
+`define SRG_TB_TEST_pilot_reset
+`define SRG_TB_TEST_pilot_regs
+`define SRG_TB_TEST_pilot_sat
+`define SRG_TB_TEST_xcode_saturated
+`ifndef VERILATOR
+`define SRG_TB_TEST_xcode_ties
+`define SRG_TB_TEST_xcode_windows
+`define SRG_TB_TEST_xcode_cancel
+`define SRG_TB_TEST_xcode_pilot
+`define SRG_TB_TEST_xcode_abort
+`endif
+`endif
+
   task automatic run_test();
     case (test_name)
+`ifdef SRG_TB_TEST_smoke
       "smoke": test_smoke();
+`endif
+`ifdef SRG_TB_TEST_main
       "main": test_main();
+`endif
+`ifdef SRG_TB_TEST_reject
       "reject": test_reject();
+`endif
+`ifdef SRG_TB_TEST_profiles
       "profiles": test_profiles();
+`endif
+`ifdef SRG_TB_TEST_abort
       "abort": test_abort();
+`endif
+`ifdef SRG_TB_TEST_reset
       "reset": test_reset();
+`endif
+`ifdef SRG_TB_TEST_short
       "short": test_short();
+`endif
+`ifdef SRG_TB_TEST_rails
       "rails": test_rails();
+`endif
+`ifdef SRG_TB_TEST_early
       "early": test_early();
+`endif
+`ifdef SRG_TB_TEST_flush
       "flush": test_flush();
+`endif
+`ifdef SRG_TB_TEST_throughput
       "throughput": test_throughput();
+`endif
+`ifdef SRG_TB_TEST_stops
       "stops": test_stops();
+`endif
+`ifdef SRG_TB_TEST_random
       "random": test_random();
+`endif
+`ifdef SRG_TB_TEST_cancel_windows
       "cancel_windows": test_cancel_windows();
+`endif
+`ifdef SRG_TB_TEST_cancel_profiles
       "cancel_profiles": test_cancel_profiles();
+`endif
+`ifdef SRG_TB_TEST_cancel_abort
       "cancel_abort": test_cancel_abort();
+`endif
+`ifdef SRG_TB_TEST_cancel_early
       "cancel_early": test_cancel_early();
+`endif
+`ifdef SRG_TB_TEST_cancel_rails
       "cancel_rails": test_cancel_rails();
+`endif
+`ifdef SRG_TB_TEST_cancel_legacy
       "cancel_legacy": test_cancel_legacy();
+`endif
+`ifdef SRG_TB_TEST_cancel_tap3
       "cancel_tap3": test_cancel_tap3();
+`endif
+`ifdef SRG_TB_TEST_cancel_throughput
       "cancel_throughput": test_cancel_throughput();
+`endif
+`ifdef SRG_TB_TEST_pilot_modes
       "pilot_modes": test_pilot_modes();
+`endif
+`ifdef SRG_TB_TEST_pilot_periods
       "pilot_periods": test_pilot_periods();
+`endif
+`ifdef SRG_TB_TEST_pilot_back_to_back
       "pilot_back_to_back": test_pilot_back_to_back();
+`endif
+`ifdef SRG_TB_TEST_pilot_mixed
       "pilot_mixed": test_pilot_mixed();
+`endif
+`ifdef SRG_TB_TEST_pilot_short
       "pilot_short": test_pilot_short();
+`endif
+`ifdef SRG_TB_TEST_pilot_cancel
       "pilot_cancel": test_pilot_cancel();
+`endif
+`ifdef SRG_TB_TEST_pilot_throughput
       "pilot_throughput": test_pilot_throughput();
+`endif
+`ifdef SRG_TB_TEST_pilot_slots
       "pilot_slots": test_pilot_slots();
+`endif
+`ifdef SRG_TB_TEST_pilot_reject
       "pilot_reject": test_pilot_reject();
+`endif
+`ifdef SRG_TB_TEST_pilot_abort
       "pilot_abort": test_pilot_abort();
+`endif
+`ifdef SRG_TB_TEST_pilot_reset
       "pilot_reset": test_pilot_reset();
+`endif
+`ifdef SRG_TB_TEST_pilot_regs
       "pilot_regs": test_pilot_regs();
+`endif
+`ifdef SRG_TB_TEST_pilot_sat
       "pilot_sat": test_pilot_sat();
+`endif
+`ifdef SRG_TB_TEST_xcode_saturated
       "xcode_saturated": test_xcode_saturated();
-`ifndef VERILATOR
+`endif
+`ifdef SRG_TB_TEST_xcode_ties
       "xcode_ties": test_xcode_ties();
+`endif
+`ifdef SRG_TB_TEST_xcode_windows
       "xcode_windows": test_xcode_windows();
+`endif
+`ifdef SRG_TB_TEST_xcode_cancel
       "xcode_cancel": test_xcode_cancel();
+`endif
+`ifdef SRG_TB_TEST_xcode_pilot
       "xcode_pilot": test_xcode_pilot();
+`endif
+`ifdef SRG_TB_TEST_xcode_abort
       "xcode_abort": test_xcode_abort();
 `endif
       default: sb.fail($sformatf("unknown test %s", test_name));

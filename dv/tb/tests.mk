@@ -13,6 +13,12 @@ TB_SEED     ?= 1
 # errors and failed assertions and ends a failed test with $fatal.
 TB_VL_ARGS  := +verilator+error+limit+1000000
 
+# Each Verilator build of make test compiles only the tests that run from it,
+# because every test adds to the one coroutine that Verilator writes for the
+# testbench. $(call tb_listed,TESTS) gives the defines that keep the others
+# out. The simulator and the coverage build take every test.
+tb_listed = +define+SRG_TB_LISTED_TESTS $(addprefix +define+SRG_TB_TEST_,$(1))
+
 TB_CANCEL_TESTS := cancel_windows cancel_profiles cancel_abort cancel_early cancel_rails cancel_legacy
 TB_PILOT_TESTS  := pilot_modes pilot_periods pilot_back_to_back pilot_mixed pilot_short pilot_cancel
 TB_PILOT_ERR_TESTS := pilot_slots pilot_reject pilot_abort pilot_reset pilot_regs pilot_sat
@@ -351,33 +357,35 @@ $(addprefix test-,$(TB_RANDOM_TESTS)): SIM_RANDOM_INIT = $(TB_SIM_INIT)
 
 test-tb-random-reduced-vl: tb-frames
 	@echo "tb-random-reduced-vl: running"
-	$(call vl_run,$(TB_RED_FILES),$(TB_CFILES),tb,11,$(TB_DIR)/vl_random_reduced,$(tb_random_args) $(TB_VL_ARGS))
+	$(call vl_run,$(TB_RED_FILES) $(call tb_listed,random),$(TB_CFILES),tb,11,$(TB_DIR)/vl_random_reduced,$(tb_random_args) $(TB_VL_ARGS))
 
 # Four Verilator runs of the full build share one build folder
 #
 # A lock keeps them apart. A later run finds the build up to date, so the
 # build is made once when they run in parallel.
-TB_VL_LOCK = mkdir -p $(TB_DIR) && exec 9> $(TB_DIR)/vl.lock && flock 9
+TB_VL_LOCK  = mkdir -p $(TB_DIR) && exec 9> $(TB_DIR)/vl.lock && flock 9
+TB_VL_TESTS := smoke cancel_windows pilot_mixed xcode_saturated
+TB_VL_FILES := $(TB_FILES) $(call tb_listed,$(TB_VL_TESTS))
 
 test-tb-smoke-vl: tb-frames
 	@echo "tb-smoke-vl: running"
-	$(TB_VL_LOCK) && $(call vl_run,$(TB_FILES),$(TB_CFILES),tb,$(TB_SEED),$(TB_DIR)/vl,$(TB_VL_ARGS) +test=smoke \
+	$(TB_VL_LOCK) && $(call vl_run,$(TB_VL_FILES),$(TB_CFILES),tb,$(TB_SEED),$(TB_DIR)/vl,$(TB_VL_ARGS) +test=smoke \
 	    +frames=$(TB_FRAMES) +cases=$(TB_CASES) +max_cycles=$(TB_CYCLES_smoke))
 
 test-tb-cancel-vl: tb-frames
 	@echo "tb-cancel-vl: running"
-	$(TB_VL_LOCK) && $(call vl_run,$(TB_FILES),$(TB_CFILES),tb,$(TB_SEED),$(TB_DIR)/vl,$(TB_VL_ARGS) +test=cancel_windows \
+	$(TB_VL_LOCK) && $(call vl_run,$(TB_VL_FILES),$(TB_CFILES),tb,$(TB_SEED),$(TB_DIR)/vl,$(TB_VL_ARGS) +test=cancel_windows \
 	    +frames=$(TB_FRAMES) +cases=$(TB_CASES) +max_cycles=$(TB_CYCLES_cancel_windows))
 
 test-tb-pilot-vl: tb-frames
 	@echo "tb-pilot-vl: running"
-	$(TB_VL_LOCK) && $(call vl_run,$(TB_FILES),$(TB_CFILES),tb,$(TB_SEED),$(TB_DIR)/vl,$(TB_VL_ARGS) +test=pilot_mixed \
+	$(TB_VL_LOCK) && $(call vl_run,$(TB_VL_FILES),$(TB_CFILES),tb,$(TB_SEED),$(TB_DIR)/vl,$(TB_VL_ARGS) +test=pilot_mixed \
 	    +frames=$(TB_FRAMES) +cases=$(TB_CASES) +max_cycles=$(TB_CYCLES_pilot_mixed))
 
 # The saturated exchange values reach the top levels of the coders
 test-tb-xcode-vl: tb-frames
 	@echo "tb-xcode-vl: running"
-	$(TB_VL_LOCK) && $(call vl_run,$(TB_FILES),$(TB_CFILES),tb,$(TB_SEED),$(TB_DIR)/vl,$(TB_VL_ARGS) +test=xcode_saturated \
+	$(TB_VL_LOCK) && $(call vl_run,$(TB_VL_FILES),$(TB_CFILES),tb,$(TB_SEED),$(TB_DIR)/vl,$(TB_VL_ARGS) +test=xcode_saturated \
 	    +frames=$(TB_FRAMES) +cases=$(TB_CASES) +max_cycles=$(TB_CYCLES_xcode_saturated))
 
 .PHONY: tb-frames
