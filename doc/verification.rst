@@ -1357,7 +1357,9 @@ The runner takes as many jobs as the machine has cores. You can set
 build, test or proof (300 s). With ``MUTANT_JOBS=2`` on a shared 8-core machine
 with a one-minute load average of 22 to 39 (31 on average), ``make mutants``
 took 486 s for the 83 rows, including the build and test of the unchanged
-tree, which runs one step at a time before the rows. The figures above come
+tree, which then ran one step at a time before the rows. The runner now
+gives each of those steps a copy of the tree of its own and runs them on its
+jobs, as it runs the rows. The figures above come
 from that run. No row ended in a time-out or a build error. That run still
 proved the equivalent rows on hand copies of their lines. In the CI check of
 the whole-unit proofs (83 rows on 8 jobs in 316 s, load average about 8),
