@@ -434,10 +434,9 @@ cycle. ``tb-pilot-vl`` runs ``pilot_mixed`` in Verilator in the build folder
 of ``tb-smoke-vl``.
 
 The exchange code tests count, in the model, the values that each frame
-writes into the exchange. They run in the simulator on both builds. Only
-``xcode_saturated`` is built into the Verilator image, because every test adds
-to the one coroutine that Verilator compiles for the testbench, so the other
-five are not part of ``make coverage``.
+writes into the exchange. They run in the simulator on both builds, and
+all six run in ``make coverage``. Of the Verilator runs of ``make test``,
+``tb-xcode-vl`` runs ``xcode_saturated``.
 ``make gls-xcode`` runs all six on the synthesized netlist of the reduced
 build. The checkers bound inside the units are left out there, so on gates
 the tests see the codes only through the decoded bits and status words.
@@ -1389,12 +1388,18 @@ any instance of its module reached it in any run, so the four streams of
 ``srg_cancel`` share one figure. The frame flow scenario ``loop`` runs in the
 Verilator coverage build as ``flow-vl-loop``, although its own test runs only
 in the simulator. It is the only stimulus in which both contexts wait for the
-same unit, which the loop's oldest-first pick needs. Five exchange code
-tests (``xcode_ties``, ``xcode_windows``, ``xcode_cancel``, ``xcode_pilot``
-and ``xcode_abort``) run only in the simulator, because every test adds to
-the one coroutine of the Verilator build and its compile time. Every
-exchange code cover point is hit without them, by ``xcode_saturated`` and
-the other top-level tests.
+same unit, which the loop's oldest-first pick needs. Every top-level test
+of the full build runs here, the six exchange code tests included, and so
+does the random test.
+
+The testbench puts every test that a build compiles into one coroutine,
+which Verilator writes as one function and which takes most of the build.
+The top-level tests are therefore split between four builds
+(``COV_TB_GROUP_1`` to ``COV_TB_GROUP_4`` in ``dv/coverage/rules.mk``), each
+compiled with only its own tests, and the four compile side by side. The
+groups were sized from the lines that each test adds to the generated code,
+and make stops if a top-level test is in no group or in two. The runs of all
+four builds are merged into one report, as those of the unit builds are.
 
 The figures below come from ``make coverage`` in a run of ``.ci/run`` on the
 release 1.3 tree, from a clean clone with the default ``COV_JOBS=5
@@ -1412,18 +1417,27 @@ Runs                        61 runs of 17 testbench builds, all passed
 Wall time                   635 s
 ==========================  ===============================================
 
+That run built the top-level testbench once, without the five exchange code
+tests ``xcode_ties``, ``xcode_windows``, ``xcode_cancel``, ``xcode_pilot``
+and ``xcode_abort``. It now has 66 runs of 20 builds, and the figures above
+have not been measured again since. Every exchange code cover point was hit
+without those five tests.
+
 The specification's threshold is 90 % of lines and of branches. Every one
 of the 66 exchange code points (``cov_xcode_*``) was hit. The line count
 rose from 2,007 to 2,008 when the formatter laid out ``srg_ileave.v``
-again, which counts 135 lines where it counted 134. The build of the top-level testbench is the longest step,
-and every top-level run waits for it. Nearly all of it is the compile of the
-testbench's coroutine, which Verilator writes as one function in a file of
-about 407,000 lines, so more jobs do not shorten it. The unit runs are asked
-for first, so they fill the other jobs while it builds, and the top-level
-runs then start with the highest watchdog limit first. An earlier run with
-``COV_JOBS=2 COV_TB_JOBS=1`` on a machine with a load average of about 20 to
-25 took 2,652 s, of which 1,037 s went to the build of the top-level
-testbench on one core. ``build/coverage/cover_tests.txt``
+again, which counts 135 lines where it counted 134. In that run the build
+of the top-level testbench was the longest step, and every top-level run
+waited for it. Nearly all of it was the compile of the testbench's
+coroutine, which Verilator wrote as one function in a file of about 407,000
+lines, so more jobs did not shorten it. With all six exchange code tests,
+one build would write about 455,000 lines there, and each of the four
+builds writes 95,000 to 132,000. The top-level builds are asked for
+first, the unit runs fill the other jobs while they compile, and the
+top-level runs then start with the highest watchdog limit first. An earlier
+run with ``COV_JOBS=2 COV_TB_JOBS=1`` on a machine with a load average of
+about 20 to 25 took 2,652 s, of which 1,037 s went to the build of the
+top-level testbench on one core. ``build/coverage/cover_tests.txt``
 lists the tests that hit each cover point, with their counts.
 
 The exclusions fall into three kinds: constant functions that run only at

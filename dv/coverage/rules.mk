@@ -71,13 +71,34 @@ cov-run-$(1): cov-build-$(2) $(6)
 endef
 
 # Top level, full build
-COV_TB_FILES := $(TB_FILES) dv/coverage/srg_cover.sv
+#
+# The top-level tests are split between four builds that compile side by
+# side, because the coroutine that Verilator writes for the testbench grows
+# with every test and takes most of a build. The groups hold about the same
+# number of generated lines. Every test of the full build and the random test
+# run here, and a test that no group names stops make.
+COV_TB_FILES  := $(TB_FILES) dv/coverage/srg_cover.sv
+COV_TB_GROUPS := 1 2 3 4
+COV_TB_GROUP_1 := smoke main reject profiles reset throughput stops pilot_short pilot_slots xcode_saturated \
+    xcode_ties xcode_windows
+COV_TB_GROUP_2 := abort short early flush cancel_early pilot_periods pilot_mixed pilot_reject pilot_regs
+COV_TB_GROUP_3 := random cancel_windows cancel_abort cancel_legacy pilot_back_to_back pilot_reset pilot_sat \
+    xcode_cancel
+COV_TB_GROUP_4 := rails cancel_profiles cancel_rails cancel_throughput pilot_modes pilot_cancel pilot_throughput \
+    pilot_abort xcode_pilot xcode_abort
+COV_TB_NAMES  := $(TB_TESTS) random
 
-$(eval $(call cov_config,tb,$(COV_TB_FILES),$(TB_CFILES),tb,,$(COV_TB_JOBS)))
-$(foreach test,$(filter-out $(TB_SIM_ONLY_TESTS),$(TB_TESTS)),$(eval $(call cov_test,tb-$(test)-vl,tb,tb,$(TB_VL_ARGS) +test=$(test) \
+cov_tb_build = $(addprefix tb,$(foreach group,$(COV_TB_GROUPS),$(if $(filter $(1),$(COV_TB_GROUP_$(group))),$(group))))
+
+$(foreach test,$(COV_TB_NAMES),$(if $(filter 1,$(words $(call cov_tb_build,$(test)))),, \
+    $(error coverage: top-level test $(test) must be in exactly one of COV_TB_GROUP_1 to COV_TB_GROUP_4)))
+
+$(foreach group,$(COV_TB_GROUPS),$(eval $(call cov_config,tb$(group),$(COV_TB_FILES) \
+    $(call tb_listed,$(COV_TB_GROUP_$(group))),$(TB_CFILES),tb,,$(COV_TB_JOBS))))
+$(foreach test,$(TB_TESTS),$(eval $(call cov_test,tb-$(test)-vl,$(call cov_tb_build,$(test)),tb,$(TB_VL_ARGS) +test=$(test) \
     +frames=$(COV_TB_FRAMES) +cases=$(TB_CASES) +max_cycles=$(TB_CYCLES_$(test)),TEST $(test) PASS,coverage-tb-frames)))
-$(eval $(call cov_test,tb-random-vl,tb,tb,$(TB_VL_ARGS) +test=random +frames=$(COV_TB_FRAMES) +cases=$(TB_CASES) \
-    +max_cycles=$(TB_CYCLES_random) +random_frames=$(TB_RANDOM_FRAMES),TEST random PASS,coverage-tb-frames))
+$(eval $(call cov_test,tb-random-vl,$(call cov_tb_build,random),tb,$(TB_VL_ARGS) +test=random +frames=$(COV_TB_FRAMES) \
+    +cases=$(TB_CASES) +max_cycles=$(TB_CYCLES_random) +random_frames=$(TB_RANDOM_FRAMES),TEST random PASS,coverage-tb-frames))
 
 # Decoder, with the cover points, whose exchange code points are bound into
 # srg_ldpc_dp
@@ -164,8 +185,8 @@ $(eval $(call cov_test,regs-reduced-vl,regs_reduced,tb_regs,,tb_regs: PASS))
 
 # Order of the runs
 #
-# The top-level build is asked for first because it is the longest. The unit
-# runs follow, so they fill the other jobs while it builds. The top-level
+# The top-level builds are asked for first because they are the longest. The
+# unit runs follow, so they fill the other jobs while those build. The top-level
 # runs come last, those with the highest watchdog limit first, so no long run
 # starts when the others are nearly done.
 COV_TB_RUNS   := $(filter tb-%,$(COV_TESTS))
@@ -173,7 +194,7 @@ COV_UNIT_RUNS := $(filter-out tb-%,$(COV_TESTS))
 COV_TB_ORDER  := $(shell printf '%s\n' $(foreach test,$(COV_TB_RUNS),$(TB_CYCLES_$(patsubst tb-%-vl,%,$(test))):$(test)) | \
     sort -t: -k1,1nr -k2,2 | cut -d: -f2)
 
-coverage-runs: cov-build-tb $(addprefix cov-run-,$(COV_UNIT_RUNS) $(COV_TB_ORDER))
+coverage-runs: $(addprefix cov-build-tb,$(COV_TB_GROUPS)) $(addprefix cov-run-,$(COV_UNIT_RUNS) $(COV_TB_ORDER))
 
 .PHONY: coverage-list
 

@@ -10,8 +10,8 @@ COV_DIR       := build/coverage
 COV_RUNS      := $(COV_DIR)/runs
 COV_MIN       ?= 90
 
-# The top-level build takes COV_TB_JOBS cores and every other job one, six
-# at most with these values
+# Each of the four top-level builds takes COV_TB_JOBS cores and every other
+# job one, nine at most with these values while the four build together
 COV_JOBS      ?= 5
 COV_TB_JOBS   ?= 2
 COV_UNIT_JOBS ?= 1

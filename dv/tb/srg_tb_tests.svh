@@ -722,13 +722,11 @@
 `define SRG_TB_TEST_pilot_regs
 `define SRG_TB_TEST_pilot_sat
 `define SRG_TB_TEST_xcode_saturated
-`ifndef VERILATOR
 `define SRG_TB_TEST_xcode_ties
 `define SRG_TB_TEST_xcode_windows
 `define SRG_TB_TEST_xcode_cancel
 `define SRG_TB_TEST_xcode_pilot
 `define SRG_TB_TEST_xcode_abort
-`endif
 `endif
 
   task automatic run_test();

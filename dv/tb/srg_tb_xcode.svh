@@ -10,7 +10,7 @@
   localparam int XC_DEC = `SRG_XC_FROM_DEC;
 
   // Limit of a wait for a point in the traffic, about four times the longest seen on either build
-  localparam int XC_WAIT_CYCLES = 25000;
+  localparam longint XC_WAIT_CYCLES = 25000;
 
   // Model's counts of coded exchange writes, indexed by direction
   typedef struct {
@@ -198,12 +198,6 @@
     check_counters();
     report_xcode();
   endtask
-
-  // Build the other tests for the simulator only
-  //
-  // The Verilator image holds every test in one coroutine, whose compile
-  // time grows with each test, so it takes only xcode_saturated.
-`ifndef VERILATOR
 
   // Values on every tie of both tables
   task automatic test_xcode_ties();
@@ -398,5 +392,3 @@
     if (sb.cnt_aborted != 5) sb.fail($sformatf("%0d frames aborted, expected 5", sb.cnt_aborted));
     report_xcode();
   endtask
-
-`endif

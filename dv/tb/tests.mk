@@ -23,9 +23,6 @@ TB_CANCEL_TESTS := cancel_windows cancel_profiles cancel_abort cancel_early canc
 TB_PILOT_TESTS  := pilot_modes pilot_periods pilot_back_to_back pilot_mixed pilot_short pilot_cancel
 TB_PILOT_ERR_TESTS := pilot_slots pilot_reject pilot_abort pilot_reset pilot_regs pilot_sat
 TB_XCODE_TESTS  := xcode_saturated xcode_ties xcode_windows xcode_cancel xcode_pilot xcode_abort
-
-# Tests left out of the Verilator image, which make coverage does not run
-TB_SIM_ONLY_TESTS := xcode_ties xcode_windows xcode_cancel xcode_pilot xcode_abort
 TB_TESTS    := smoke main reject profiles abort reset short rails early flush throughput stops \
     $(TB_CANCEL_TESTS) cancel_throughput $(TB_PILOT_TESTS) pilot_throughput $(TB_PILOT_ERR_TESTS) \
     $(TB_XCODE_TESTS)
