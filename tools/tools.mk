@@ -50,12 +50,14 @@ sim_elab = $(SIM) sim --lint-only $(call tool_files,$(1)) --top $(2) $(SIM_FLAGS
 # per test where a testbench needs a warning waived. VL_COVERAGE=1 adds line
 # and branch coverage, written to BUILDDIR/coverage.dat.
 # The C++ is compiled without optimization. The top-level testbench puts
-# every test into one coroutine, of some 150,000 lines before the tap
-# estimation tests and about 367,000 lines now (407,000 with coverage),
-# which took over 20 minutes to compile at the default -Os even at the
-# smaller size, and the runs are short. Tasks cannot be kept out of it,
-# because the simulator refuses a task that is not inlined when it reads the
-# testbench's own variables.
+# every test that a build compiles into one coroutine, of some 150,000 lines
+# before the tap estimation tests and about 367,000 lines now with every test
+# (455,000 with coverage), which took over 20 minutes to compile at the
+# default -Os even at the smaller size, and the runs are short. Tasks cannot
+# be kept out of it, because the simulator refuses a task that is not inlined
+# when it reads the testbench's own variables, so each Verilator build of the
+# testbench compiles only the tests that it runs (dv/tb/tests.mk and
+# dv/coverage/rules.mk).
 VL_JOBS         ?= 2
 VL_OPT          ?= -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 VL_FLAGS        ?= --x-assign unique --x-initial unique -j $(VL_JOBS) $(VL_OPT)
