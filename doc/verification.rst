@@ -1116,8 +1116,9 @@ result 3 for a ``tlast`` in the preamble or on its last sample, no data
 sample stored before the preamble ends, no fill or rejection of a slot while
 its estimate is owed, and no estimate write without one.
 
-``make formal-flow`` runs the default tasks two at a time, the longest
-first. The times below come from ``make formal FORMAL_JOBS=3``, which ran
+``make formal`` and ``make formal-flow`` run the default tasks three at a
+time on a machine of eight cores or more and two at a time on a smaller one
+(``FORMAL_JOBS``), the longest first. The times below come from ``make formal FORMAL_JOBS=3``, which ran
 every proof three tasks at a time:
 
 ====================  =====================  =====
@@ -1379,7 +1380,9 @@ reason in ``dv/coverage/exclusions.txt``. It also counts the cover points of
 target unless ``dv/known_issues.txt`` lists it as ``cover:NAME`` with its
 reason. CI runs ``make lint test elab mutants`` and then ``make -j2 coverage
 formal``, so every proof of the previous section runs there, beside the
-coverage runs.
+coverage runs. On a machine of fewer than eight cores ``make coverage``
+runs two jobs in place of five (``COV_JOBS``), so the proofs keep a share of
+the cores.
 
 The measured files are ``rtl/srg_*.v`` and ``rtl/srg_*.vh``. The headers are
 included because the slot index function in ``srg_slot_entry.vh`` is compiled

@@ -11,8 +11,10 @@ COV_RUNS      := $(COV_DIR)/runs
 COV_MIN       ?= 90
 
 # Each of the four top-level builds takes COV_TB_JOBS cores and every other
-# job one, nine at most with these values while the four build together
-COV_JOBS      ?= 5
+# job one, nine at most with these values while the four build together. A
+# machine of fewer than eight cores runs two jobs, to leave the proofs beside
+# make coverage a share of the cores.
+COV_JOBS      ?= $(if $(filter-out 1 2 3 4 5 6 7,$(NPROC)),5,2)
 COV_TB_JOBS   ?= 2
 COV_UNIT_JOBS ?= 1
 COV_SEED      ?= 1

@@ -9,7 +9,12 @@ FORMAL_DIR     := build/formal
 FORMAL_SBY     := $(sort $(wildcard dv/formal/*/*.sby))
 FORMAL_NAMES   := $(basename $(notdir $(FORMAL_SBY)))
 FORMAL_TIMEOUT ?= 1800
-FORMAL_JOBS    ?= 2
+
+# Three tasks run at once on a machine of eight cores or more and two on a
+# smaller one. In CI the proofs share the cores with make coverage, and the
+# cover task joint_cover_late, which runs longest, must finish within
+# FORMAL_TIMEOUT on a machine of two cores too.
+FORMAL_JOBS    ?= $(if $(filter-out 1 2 3 4 5 6 7,$(NPROC)),3,2)
 
 .PHONY: formal formal-hazard-mutant $(addprefix formal-,$(FORMAL_NAMES)) $(addprefix formal-run-,$(FORMAL_NAMES))
 
