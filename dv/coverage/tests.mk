@@ -10,9 +10,11 @@ COV_DIR       := build/coverage
 COV_RUNS      := $(COV_DIR)/runs
 COV_MIN       ?= 90
 
-# The top-level build takes COV_TB_JOBS cores and every other job one, six
-# at most with these values
-COV_JOBS      ?= 5
+# Each of the four top-level builds takes COV_TB_JOBS cores and every other
+# job one, nine at most with these values while the four build together. A
+# machine of fewer than eight cores runs two jobs, to leave the proofs beside
+# make coverage a share of the cores.
+COV_JOBS      ?= $(if $(filter-out 1 2 3 4 5 6 7,$(NPROC)),5,2)
 COV_TB_JOBS   ?= 2
 COV_UNIT_JOBS ?= 1
 COV_SEED      ?= 1
