@@ -139,6 +139,18 @@ $(eval $(call cov_config,llr_reduced,$(LLR_REDUCED) $(LLR_FILES),,tb_srg_llr,,$(
 $(eval $(call cov_test,llr-full-vl,llr,tb_srg_llr,,tb_srg_llr: PASS))
 $(eval $(call cov_test,llr-reduced-vl,llr_reduced,tb_srg_llr,,tb_srg_llr: PASS))
 
+# Recursions in both modulations
+$(eval $(call cov_config,acs,$(ACS_TB_FILES),,tb_srg_acs,,$(COV_UNIT_JOBS)))
+$(eval $(call cov_config,acs_reduced,$(ACS_REDUCED) $(ACS_TB_FILES),,tb_srg_acs,,$(COV_UNIT_JOBS)))
+$(eval $(call cov_test,acs-full-vl,acs,tb_srg_acs,,tb_srg_acs: PASS))
+$(eval $(call cov_test,acs-reduced-vl,acs_reduced,tb_srg_acs,,tb_srg_acs: PASS))
+
+# Pass control with the 8PSK schedule
+$(eval $(call cov_config,ctl,$(CTL_TB_FILES),,tb_srg_bcjr_ctl,,$(COV_UNIT_JOBS)))
+$(eval $(call cov_config,ctl_reduced,$(CTL_REDUCED) $(CTL_TB_FILES),,tb_srg_bcjr_ctl,,$(COV_UNIT_JOBS)))
+$(eval $(call cov_test,ctl-full-vl,ctl,tb_srg_bcjr_ctl,,tb_srg_bcjr_ctl: PASS))
+$(eval $(call cov_test,ctl-reduced-vl,ctl_reduced,tb_srg_bcjr_ctl,,tb_srg_bcjr_ctl: PASS))
+
 # Pilot correlator
 $(eval $(call cov_config,pilot,$(PILOT_FILES),$(PILOT_CFILES),tb_pilot,,$(COV_UNIT_JOBS)))
 $(eval $(call cov_config,pilot_reduced,$(PILOT_REDUCED) $(PILOT_FILES),$(PILOT_CFILES),tb_pilot,,$(COV_UNIT_JOBS)))
