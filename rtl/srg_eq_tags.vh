@@ -19,7 +19,9 @@
 `define SRG_EQ_TAG_WORD_W (`SRG_XC_ADDR_W)
 `define SRG_EQ_TAG_PRIOR_LSB (`SRG_EQ_TAG_WORD_LSB + `SRG_EQ_TAG_WORD_W)
 `define SRG_EQ_TAG_PRIOR_W (`SRG_EQ_PRIOR_W)
-`define SRG_EQ_TAG_W (`SRG_EQ_TAG_PRIOR_LSB + `SRG_EQ_TAG_PRIOR_W)
+`define SRG_EQ_TAG_HALF (`SRG_EQ_TAG_PRIOR_LSB + `SRG_EQ_TAG_PRIOR_W)
+`define SRG_EQ_TAG_PRIOR2_LSB (`SRG_EQ_TAG_HALF + 1)
+`define SRG_EQ_TAG_W (`SRG_EQ_TAG_PRIOR2_LSB + `SRG_XCODE_W)
 
 // Widths of the code header fields NB and ZDIV
 `define SRG_EQ_NB_W 7
@@ -47,5 +49,8 @@
 `define SRG_EQ_CONTEXT_W (`SRG_EXTRA_TAPS * `SRG_EQ_PRIOR_W)
 `define SRG_EQ_LOWER (`SRG_ISI_MEM + `SRG_EXTRA_TAPS)
 `define SRG_CANCEL_LAT 2
+
+// 8PSK cancellation context, three codes of each of symbols n-L to n-L-4
+`define SRG_EQ_CONTEXT8_W (5 * `SRG_EQ_EXT_W)
 
 `endif
