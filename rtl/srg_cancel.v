@@ -8,12 +8,15 @@ module srg_cancel (
     input wire rst_n,
 
     input wire                    table_start,
+    input wire                    psk8,
     input wire [`SRG_EXTRA_W-1:0] extra,
+    input wire [2*`SRG_TAP_W-1:0] main_tap,
 
-    input wire [ `SRG_EQ_SAMPLE_W-1:0] s_sample,
-    input wire [  `SRG_EQ_PRIOR_W-1:0] s_prior,
-    input wire [    `SRG_EQ_TAG_W-1:0] s_tag,
-    input wire [`SRG_EQ_CONTEXT_W-1:0] s_context,
+    input wire [  `SRG_EQ_SAMPLE_W-1:0] s_sample,
+    input wire [   `SRG_EQ_PRIOR_W-1:0] s_prior,
+    input wire [     `SRG_EQ_TAG_W-1:0] s_tag,
+    input wire [ `SRG_EQ_CONTEXT_W-1:0] s_context,
+    input wire [`SRG_EQ_CONTEXT8_W-1:0] s_context8,
 
     output wire [`SRG_EQ_SAMPLE_W-1:0] m_sample,
     output wire [ `SRG_EQ_PRIOR_W-1:0] m_prior,
@@ -45,6 +48,16 @@ module srg_cancel (
     localparam [SHIFT-1:0] ROUND = (1 << (SHIFT - 1)) - 1;
     localparam signed [SHIFTED_W-1:0] LIMIT_HIGH = `SRG_SAMPLE_MAX;
     localparam signed [SHIFTED_W-1:0] LIMIT_LOW = `SRG_SAMPLE_MIN;
+    localparam HALF = `SRG_EQ_TAG_HALF;
+    localparam SYMBOLS8 = `SRG_PSK8_CANCEL_TAPS;
+    localparam LANES = 3;
+    localparam FIRST8 = LANES;
+    localparam SOFT8_W = 6;
+    localparam MAG8_W = 5;
+    localparam TABLE8_W = 2 * LEVEL_W + 1;
+    localparam SOFT8_SHIFT = `SRG_PSK8_SOFT_FRAC + `SRG_SOFT_FRAC;
+    localparam SOFT8_HALF = 1 << (SOFT8_SHIFT - 1);
+    localparam SOFT8_BASE = (1 << `SRG_SOFT_FRAC) * `SRG_PSK8_SOFT_C;
 
     // Soft value level of an a-priori magnitude
     //
@@ -78,6 +91,53 @@ module srg_cancel (
     endfunction
 
     localparam [CODES*LEVEL_W-1:0] INDEX_LEVELS = index_levels(`SRG_LAMBDA_D);
+
+    // Soft value of a level in sixteenths
+    function integer level_value;
+        input [LEVEL_W-1:0] level;
+        begin
+            case (level)
+                3'd0:    level_value = 0;
+                3'd1:    level_value = 4;
+                3'd2:    level_value = 7;
+                3'd3:    level_value = 10;
+                3'd4:    level_value = 12;
+                3'd5:    level_value = 14;
+                3'd6:    level_value = 15;
+                default: level_value = 16;
+            endcase
+        end
+    endfunction
+
+    // 8PSK soft magnitudes
+    //
+    // Entry {level, flip, level2} is the I magnitude of a bit at level and a
+    // third bit at level2, the third bit negative when flip is set. The Q
+    // magnitude takes the same table with flip inverted.
+    function [(1<<TABLE8_W)*MAG8_W-1:0] psk8_magnitudes;
+        input integer cosine;
+        input integer sine;
+        integer entry;
+        integer outer;
+        integer third;
+        integer rounded;
+        begin
+            psk8_magnitudes = {((1 << TABLE8_W) * MAG8_W) {1'b0}};
+            for (entry = 0; entry < (1 << TABLE8_W); entry = entry + 1) begin
+                outer = level_value(entry[2*LEVEL_W:LEVEL_W+1]);
+                third = level_value(entry[LEVEL_W-1:0]);
+                if (entry[LEVEL_W]) begin
+                    third = -third;
+                end
+                rounded = (outer * (cosine + sine * third) + SOFT8_HALF) >> SOFT8_SHIFT;
+                psk8_magnitudes[entry*MAG8_W+:MAG8_W] = rounded[MAG8_W-1:0];
+            end
+        end
+    endfunction
+
+    localparam [(1<<TABLE8_W)*MAG8_W-1:0] PSK8_MAGNITUDES = psk8_magnitudes(
+        SOFT8_BASE, `SRG_PSK8_SOFT_D
+    );
 
     // Signed digits of a level
     //
@@ -116,6 +176,8 @@ module srg_cancel (
     genvar k;
     genvar c;
     genvar p;
+    genvar m;
+    genvar b;
 
     // Capture the extra taps of the pass
     reg [`SRG_EXTRA_W-1:0] extra_reg;
@@ -123,6 +185,15 @@ module srg_cancel (
     always @(posedge clk) begin
         if (table_start) begin
             extra_reg <= extra;
+        end
+    end
+
+    // Capture tap L for 8PSK
+    reg [2*TAP_W-1:0] main_tap_reg;
+
+    always @(posedge clk) begin
+        if (table_start) begin
+            main_tap_reg <= main_tap;
         end
     end
 
@@ -160,6 +231,48 @@ module srg_cancel (
         end else begin
             valid1_reg <= s_tag[VALID];
         end
+    end
+
+    // 8PSK soft symbols of the context
+    //
+    // Symbol m of the context is symbol n-L-m. Its I value takes the
+    // magnitude of code 3m scaled by code 3m+2 and the sign of code 3m, its Q
+    // value likewise with code 3m+1 and the third bit negated.
+    wire [SYMBOLS8*2*SOFT8_W-1:0] soft8;
+
+    generate
+        for (m = 0; m < SYMBOLS8; m = m + 1) begin : g_soft8
+            wire [ CODE_W-1:0] third;
+            wire [LEVEL_W-1:0] third_level;
+
+            assign third = s_context8[(3*m+2)*CODE_W+:CODE_W];
+            assign third_level = INDEX_LEVELS[third[IDX_W-1:0]*LEVEL_W+:LEVEL_W];
+
+            for (c = 0; c < 2; c = c + 1) begin : g_axis
+                localparam [0:0] FLIP = (c == 1) ? 1'b1 : 1'b0;
+
+                wire [  CODE_W-1:0] code;
+                wire [ LEVEL_W-1:0] level;
+                wire [TABLE8_W-1:0] entry;
+                wire [  MAG8_W-1:0] magnitude;
+                wire [ SOFT8_W-1:0] magnitude_wide;
+
+                assign code = s_context8[(3*m+c)*CODE_W+:CODE_W];
+                assign level = INDEX_LEVELS[code[IDX_W-1:0]*LEVEL_W+:LEVEL_W];
+                assign entry = {level, third[`SRG_XCODE_SIGN] ^ FLIP, third_level};
+                assign magnitude = PSK8_MAGNITUDES[entry*MAG8_W+:MAG8_W];
+                assign magnitude_wide = {1'b0, magnitude};
+                assign soft8[(2*m+c)*SOFT8_W+:SOFT8_W] = code[`SRG_XCODE_SIGN] ? -magnitude_wide
+                                                                              : magnitude_wide;
+            end
+        end
+    endgenerate
+
+    // Keep the soft symbols of the second cycle
+    reg [LANES*2*SOFT8_W-1:0] soft8_reg;
+
+    always @(posedge clk) begin
+        soft8_reg <= soft8[0+:LANES*2*SOFT8_W];
     end
 
     // Stage 2: products, cancelled sample and limit
@@ -257,12 +370,105 @@ module srg_cancel (
         end
     end
 
+    // 8PSK products, five taps over the two cycles of a step
+    //
+    // The three complex products take taps L+3 and L+4 in the cycle that
+    // brings the first half of a step, with the soft symbols straight from the
+    // context, and taps L to L+2 in the next cycle, from the registered soft
+    // symbols. Both halves are computed from the first half's sample and
+    // context, so the cancelled sample is ready with the first half's tag.
+    wire                            second;
+    wire [2*TAPS*TAP_W+2*TAP_W-1:0] taps8;
+    wire [             2*SUM_W-1:0] bank;
+    reg  [             2*SUM_W-1:0] partial_reg;
+
+    assign second = psk8 && valid1_reg && !tag1_reg[HALF-VALID-1];
+    assign taps8  = {extra_reg, main_tap_reg};
+
+    generate
+        for (b = 0; b < LANES; b = b + 1) begin : g_lane
+            localparam FIRST_TAP = FIRST8 + b;
+            localparam FIRST_USED = (FIRST_TAP < SYMBOLS8) ? 1 : 0;
+            localparam FIRST_INDEX = FIRST_USED ? FIRST_TAP : b;
+
+            wire signed [  TAP_W-1:0] tap_i;
+            wire signed [  TAP_W-1:0] tap_q;
+            wire signed [SOFT8_W-1:0] soft_i;
+            wire signed [SOFT8_W-1:0] soft_q;
+            wire signed [SOFT8_W-1:0] first_i;
+            wire signed [SOFT8_W-1:0] first_q;
+            wire signed [  SUM_W-1:0] product_i;
+            wire signed [  SUM_W-1:0] product_q;
+
+            // Select the tap and soft symbol of the cycle
+            assign first_i = FIRST_USED ? soft8[2*FIRST_INDEX*SOFT8_W+:SOFT8_W] : {SOFT8_W{1'b0}};
+            assign first_q = FIRST_USED ? soft8[(2*FIRST_INDEX+1)*SOFT8_W+:SOFT8_W] : {SOFT8_W{1'b0}};
+            assign soft_i = second ? soft8_reg[2*b*SOFT8_W+:SOFT8_W] : first_i;
+            assign soft_q = second ? soft8_reg[(2*b+1)*SOFT8_W+:SOFT8_W] : first_q;
+            assign tap_i = second ? taps8[2*b*TAP_W+:TAP_W] : taps8[2*FIRST_INDEX*TAP_W+:TAP_W];
+            assign tap_q = second ? taps8[(2*b+1)*TAP_W+:TAP_W] : taps8[(2*FIRST_INDEX+1)*TAP_W+:TAP_W];
+
+            // Multiply as complex numbers
+            assign product_i = tap_i * soft_i - tap_q * soft_q;
+            assign product_q = tap_i * soft_q + tap_q * soft_i;
+        end
+    endgenerate
+
+    assign bank[0+:SUM_W] = g_lane[0].product_i + g_lane[1].product_i + g_lane[2].product_i;
+    assign bank[SUM_W+:SUM_W] = g_lane[0].product_q + g_lane[1].product_q + g_lane[2].product_q;
+
+    // Hold the first cycle's sum for the second
+    always @(posedge clk) begin
+        if (!second) begin
+            partial_reg <= bank;
+        end
+    end
+
+    // Cancelled 8PSK sample and limit
+    wire [2*SAMPLE_W-1:0] sample8_next;
+    wire [           1:0] limit8_next;
+
+    generate
+        for (c = 0; c < 2; c = c + 1) begin : g_component8
+            wire signed [ SAMPLE_W-1:0] y;
+            wire signed [    SUM_W-1:0] y_wide;
+            wire signed [    SUM_W-1:0] total;
+            wire signed [SHIFTED_W-1:0] shifted;
+            wire                        above;
+            wire                        below;
+
+            assign y = sample1_reg[c*SAMPLE_W+:SAMPLE_W];
+            assign y_wide = {{(SUM_W - SAMPLE_W - SHIFT) {y[SAMPLE_W-1]}}, y, ROUND};
+
+            assign total = y_wide - partial_reg[c*SUM_W+:SUM_W] - bank[c*SUM_W+:SUM_W];
+            assign shifted = total[SUM_W-1:SHIFT];
+            assign above = (shifted > LIMIT_HIGH);
+            assign below = (shifted < LIMIT_LOW);
+
+            assign sample8_next[c*SAMPLE_W+:SAMPLE_W] = above ? LIMIT_HIGH[SAMPLE_W-1:0]
+                                                      : below ? LIMIT_LOW[SAMPLE_W-1:0]
+                                                      : shifted[SAMPLE_W-1:0];
+            assign limit8_next[c] = above || below;
+        end
+    endgenerate
+
+    // Keep the sample for both halves of the step
+    reg [2*SAMPLE_W-1:0] sample8_reg;
+    reg                  limited8_reg;
+
+    always @(posedge clk) begin
+        if (second) begin
+            sample8_reg  <= sample8_next;
+            limited8_reg <= |limit8_next;
+        end
+    end
+
     // Outputs
     wire sample_limited;
 
-    assign sample_limited = valid2_reg && limited_reg;
+    assign sample_limited = valid2_reg && (psk8 ? limited8_reg : limited_reg);
 
-    assign m_sample = sample2_reg;
+    assign m_sample = psk8 ? sample8_reg : sample2_reg;
     assign m_prior = prior2_reg;
     assign m_tag = {tag2_reg, valid2_reg};
 

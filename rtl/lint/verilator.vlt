@@ -27,8 +27,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_eq.v" -match "*eq_hdr*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_bmu.v" -match "*scaled_mag*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_bmu_pipe.v" -match "*power*"
 
-// The cancelled sums keep their fraction bits only for the carry, and the limit flag is read only by a bound checker
+// The cancelled sums keep their fraction bits only for the carry, the 8PSK soft magnitudes fit five bits, and the limit flag is read only by a bound checker
 lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_cancel.v" -match "*'sum'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_cancel.v" -match "*'total'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_cancel.v" -match "*'rounded'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_cancel.v" -match "*'sample_limited'*"
 
 // The reduced build ignores tap 3
@@ -49,3 +51,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_egress.v" -match "*'pend_hdr'*"
 // The last-block and last-group indices are computed at the width of the header fields and only their index bits are kept
 lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_egress.v" -match "*'pend_blocks'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_egress.v" -match "*'pend_k'*"
+
+// The backward recursion does not read the 8PSK step fields of the tag yet
+lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_acs_bwd.v" -match "*'s_tag'*"
