@@ -26,6 +26,13 @@ module tb_cancel;
     input int sample,
     input longint context_word
   );
+  import "DPI-C" function void srg_dpi_psk8_soft(
+    input int code0,
+    input int code1,
+    input int code2,
+    output int soft_i,
+    output int soft_q
+  );
 
   localparam int IsiMem = `SRG_ISI_MEM;
   localparam int Lat = `SRG_CANCEL_LAT;
@@ -38,6 +45,11 @@ module tb_cancel;
   localparam int CodeW = `SRG_XCODE_W;
   localparam int Codes = 1 << CodeW;
   localparam int LlrMax = `SRG_LLR_MAX;
+  localparam int Context8W = `SRG_EQ_CONTEXT8_W;
+  localparam int Symbols8 = `SRG_PSK8_CANCEL_TAPS;
+  localparam int Half = `SRG_EQ_TAG_HALF;
+  localparam int MainW = 2 * `SRG_TAP_W;
+  localparam int PadCode = (1 << `SRG_XCODE_IDX_W) - 1;
   localparam string ComponentNames[2] = '{"I", "Q"};
   localparam string RailNames[2] = '{"lower", "upper"};
 
@@ -49,11 +61,14 @@ module tb_cancel;
 
   // Front end ports
   logic                table_start = 1'b0;
+  logic                psk8 = 1'b0;
   logic [  ExtraW-1:0] extra = '0;
+  logic [   MainW-1:0] main_tap = '0;
   logic [ SampleW-1:0] s_sample = '0;
   logic [  PriorW-1:0] s_prior = '0;
   logic [    TagW-1:0] s_tag = '0;
   logic [ContextW-1:0] s_context = '0;
+  logic [Context8W-1:0] s_context8 = '0;
   wire  [ SampleW-1:0] m_sample;
   wire  [  PriorW-1:0] m_prior;
   wire  [    TagW-1:0] m_tag;
@@ -62,11 +77,14 @@ module tb_cancel;
       .clk        (clk),
       .rst_n      (rst_n),
       .table_start(table_start),
+      .psk8       (psk8),
       .extra      (extra),
+      .main_tap   (main_tap),
       .s_sample   (s_sample),
       .s_prior    (s_prior),
       .s_tag      (s_tag),
       .s_context  (s_context),
+      .s_context8 (s_context8),
       .m_sample   (m_sample),
       .m_prior    (m_prior),
       .m_tag      (m_tag)
@@ -95,6 +113,20 @@ module tb_cancel;
   int tap_low_hits[2*Taps];
   int tap_high_hits[2*Taps];
   logic [ExtraW-1:0] taps_now = '0;
+
+  // 8PSK state and cover counts
+  logic [MainW-1:0] main_now = '0;
+  bit mode8 = 1'b0;
+  int steps8 = 0;
+  int limited8_steps = 0;
+  int code8_hits[Codes];
+  int pad8_steps = 0;
+  int rail8_limited[2][2];
+  int rail8_exact[2][2];
+  int tap8_low_hits[2*Symbols8];
+  int tap8_high_hits[2*Symbols8];
+  bit soft_pending = 1'b0;
+  logic [Context8W-1:0] soft_context = '0;
 
   // Count an error and report the first ones
   function automatic void fail(input string message);
@@ -149,9 +181,81 @@ module tb_cancel;
     end
   endfunction
 
+  // Tap k of the five 8PSK taps, component c
+  function automatic int tap8(input int k, input int c);
+    if (k == 0) return int'($signed(main_now[8*c+:8]));
+    return int'($signed(taps_now[16*(k-1)+8*c+:8]));
+  endfunction
+
+  function automatic logic [CodeW-1:0] code8(input logic [Context8W-1:0] context_value,
+                                             input int m, input int i);
+    return context_value[(3*m+i)*CodeW+:CodeW];
+  endfunction
+
+  // Expected 8PSK sample from the model's soft symbols and the formula
+  task automatic psk8_expected(input logic [SampleW-1:0] sample,
+                               input logic [Context8W-1:0] context_value,
+                               output logic [SampleW-1:0] result, output bit limited);
+    int interference[2];
+    interference = '{0, 0};
+    limited = 1'b0;
+    for (int m = 0; m < Symbols8; m++) begin
+      int soft_i;
+      int soft_q;
+      srg_dpi_psk8_soft(int'(code8(context_value, m, 0)), int'(code8(context_value, m, 1)),
+                        int'(code8(context_value, m, 2)), soft_i, soft_q);
+      interference[0] += tap8(m, 0) * soft_i - tap8(m, 1) * soft_q;
+      interference[1] += tap8(m, 0) * soft_q + tap8(m, 1) * soft_i;
+
+      // Count the codes and the taps at their rails that reach the sum
+      for (int i = 0; i < 3; i++) code8_hits[int'(code8(context_value, m, i))]++;
+      for (int c = 0; c < 2; c++) begin
+        if (soft_i != 0 || soft_q != 0) begin
+          if (tap8(m, c) == -128) tap8_low_hits[2*m+c]++;
+          if (tap8(m, c) == 127) tap8_high_hits[2*m+c]++;
+        end
+      end
+    end
+    for (int c = 0; c < 2; c++) begin
+      int y;
+      int out;
+      y = int'($signed(sample[8*c+:8]));
+      out = y - ((interference[c] + 16) >>> 5);
+      if (out < `SRG_SAMPLE_MIN || out > `SRG_SAMPLE_MAX) begin
+        limited = 1'b1;
+        rail8_limited[c][out>0]++;
+      end else if (out == `SRG_SAMPLE_MIN || out == `SRG_SAMPLE_MAX) begin
+        rail8_exact[c][out>0]++;
+      end
+      out = out < `SRG_SAMPLE_MIN ? `SRG_SAMPLE_MIN : (out > `SRG_SAMPLE_MAX ? `SRG_SAMPLE_MAX : out);
+      result[8*c+:8] = 8'(out);
+    end
+  endtask
+
+  // Compare the unit's soft symbols of the context driven last with the model's
+  task automatic check_soft8();
+    if (!soft_pending) return;
+    soft_pending = 1'b0;
+    for (int m = 0; m < Symbols8; m++) begin
+      int soft_i;
+      int soft_q;
+      int unit_i;
+      int unit_q;
+      srg_dpi_psk8_soft(int'(code8(soft_context, m, 0)), int'(code8(soft_context, m, 1)),
+                        int'(code8(soft_context, m, 2)), soft_i, soft_q);
+      unit_i = int'($signed(dut.soft8[2*m*6+:6]));
+      unit_q = int'($signed(dut.soft8[(2*m+1)*6+:6]));
+      if (unit_i != soft_i || unit_q != soft_q) begin
+        fail($sformatf("symbol %0d of context %h: soft symbol (%0d, %0d), model (%0d, %0d)", m,
+                       soft_context, unit_i, unit_q, soft_i, soft_q));
+      end
+    end
+  endtask
+
   // Compare the outputs with the step driven Lat cycles ago
   task automatic compare_outputs();
     step_t expected;
+    check_soft8();
     if (in_flight.size() < Lat) return;
     expected = in_flight.pop_front();
     compared++;
@@ -216,7 +320,10 @@ module tb_cancel;
     end
 
     table_start = start;
+    psk8 = mode8;
     extra = start ? taps : {random_word(), random_word()};
+    main_tap = start ? main_now : MainW'(random_word());
+    s_context8 = Context8W'({random_word(), random_word(), random_word()});
     s_sample = valid ? sample : SampleW'(random_word());
     s_context = valid ? context_value : ContextW'({random_word(), random_word()});
     s_prior = next.prior;
@@ -233,9 +340,68 @@ module tb_cancel;
     drive(1'b1, sample, context_value, 1'b0, '0);
   endtask
 
+  // Drive an 8PSK step, two cycles with one expected sample
+  //
+  // The second half carries the step's sample and context when hold is set,
+  // as the stream controller does, and random data otherwise, which the unit
+  // must not read.
+  task automatic step8(input logic [SampleW-1:0] sample, input logic [Context8W-1:0] context_value,
+                       input bit hold);
+    logic [SampleW-1:0] expected;
+    bit limited;
+    psk8_expected(sample, context_value, expected, limited);
+    steps8++;
+    if (limited) limited8_steps++;
+    for (int h = 0; h < 2; h++) begin
+      step_t next;
+      compare_outputs();
+      next.valid = rst_n;
+      next.tag = TagW'(random_word());
+      next.tag[`SRG_EQ_TAG_VALID] = 1'b1;
+      next.tag[Half] = h[0];
+      next.prior = PriorW'(random_word());
+      next.sample = expected;
+      next.limited = limited;
+      table_start = 1'b0;
+      psk8 = 1'b1;
+      extra = {random_word(), random_word()};
+      main_tap = MainW'(random_word());
+      s_sample = (h == 0 || hold) ? sample : SampleW'(random_word());
+      s_context8 = (h == 0 || hold) ? context_value
+                                    : Context8W'({random_word(), random_word(), random_word()});
+      s_context = ContextW'({random_word(), random_word()});
+      s_prior = next.prior;
+      s_tag = next.tag;
+      soft_pending = 1'b1;
+      soft_context = s_context8;
+      in_flight.push_back(next);
+      @(negedge clk);
+    end
+  endtask
+
+  function automatic logic [Context8W-1:0] random_context8();
+    logic [Context8W-1:0] context_value;
+    for (int i = 0; i < 3 * Symbols8; i++) begin
+      context_value[i*CodeW+:CodeW] = code_of(cancel_dpi_random(-LlrMax, LlrMax));
+    end
+    return context_value;
+  endfunction
+
+  // Load 8PSK taps with the unit drained, then wait one to three cycles
+  task automatic load_taps8(input logic [ExtraW-1:0] taps, input logic [MainW-1:0] main);
+    repeat (Lat) bubble();
+    mode8 = 1'b1;
+    taps_now = taps;
+    main_now = main;
+    drive(1'b0, '0, '0, 1'b1, taps);
+    repeat (cancel_dpi_random(1, 3)) bubble();
+  endtask
+
   // Load new taps with the unit drained, then wait one to three cycles
   task automatic load_taps(input logic [ExtraW-1:0] taps);
     repeat (Lat) bubble();
+    mode8 = 1'b0;
+    main_now = MainW'(random_word());
     cancel_dpi_taps(IsiMem, longint'(taps));
     taps_now = taps;
     drive(1'b0, '0, '0, 1'b1, taps);
@@ -373,6 +539,134 @@ module tb_cancel;
       $display("tb_cancel: random, %0d steps so far", steps);
     end
 
+    // 8PSK: every code in every position, on taps at both rails
+    if (selected("psk8_table")) begin
+      logic [Context8W-1:0] context8;
+      load_taps8(64'h807f_7f80_7f7f_8080, 16'h7f80);
+      for (int position = 0; position < 3 * Symbols8; position++) begin
+        for (int code = 0; code < Codes; code++) begin
+          // Give each symbol strong first bits, so the third bit shows in the magnitudes
+          for (int i = 0; i < 3 * Symbols8; i++) begin
+            context8[i*CodeW+:CodeW] = (i % 3 == 2) ? CodeW'(0) : code_of(cancel_dpi_random(0, 1) != 0 ? LlrMax : -LlrMax);
+          end
+          context8[position*CodeW+:CodeW] = CodeW'(code);
+          step8(SampleW'(random_word()), context8, 1'b1);
+        end
+      end
+      load_taps8(random_taps(), MainW'(random_word()));
+      for (int code = 0; code < Codes; code++) begin
+        for (int i = 0; i < 3 * Symbols8; i++) context8[i*CodeW+:CodeW] = CodeW'(code);
+        step8(SampleW'(random_word()), context8, 1'b1);
+      end
+      $display("tb_cancel: 8PSK soft table, %0d 8PSK steps so far", steps8);
+    end
+
+    // 8PSK pads: the last one or two codes of a symbol read +31
+    if (selected("psk8_pads")) begin
+      logic [Context8W-1:0] context8;
+      load_taps8(random_taps(), MainW'(random_word()));
+      for (int i = 0; i < 200; i++) begin
+        context8 = random_context8();
+        for (int m = 0; m < Symbols8; m++) begin
+          int pads;
+          pads = cancel_dpi_random(0, 2);
+          if (pads >= 1) context8[(3*m+2)*CodeW+:CodeW] = CodeW'(PadCode);
+          if (pads == 2) context8[(3*m+1)*CodeW+:CodeW] = CodeW'(PadCode);
+        end
+        step8(SampleW'(random_word()), context8, 1'b1);
+        pad8_steps++;
+      end
+      $display("tb_cancel: 8PSK pads, %0d 8PSK steps so far", steps8);
+    end
+
+    // 8PSK rails: taps at -128 and 127, codes at +-31, samples at the rails
+    if (selected("psk8_rails")) begin
+      logic [Context8W-1:0] context8;
+      logic [9:0] patterns[4];
+      logic [MainW-1:0] main;
+      patterns = '{10'h000, 10'h3ff, 10'h155, 10'h2aa};
+      for (int p = 0; p < 4; p++) begin
+        for (int f = 0; f < 2; f++) main[8*f+:8] = patterns[p][f] ? 8'sd127 : -8'sd128;
+        for (int f = 0; f < 2 * Taps; f++) taps[8*f+:8] = patterns[p][f+2] ? 8'sd127 : -8'sd128;
+        load_taps8(taps, main);
+        for (int signs = 0; signs < 512; signs++) begin
+          logic [14:0] bits;
+          bits = {signs[8:0], 6'(cancel_dpi_random(0, 63))};
+          for (int i = 0; i < 3 * Symbols8; i++) begin
+            context8[i*CodeW+:CodeW] = bits[i] ? code_of(-LlrMax) : code_of(LlrMax);
+          end
+          step8({8'h7f, 8'h80}, context8, 1'b1);
+          step8({8'h80, 8'h7f}, context8, 1'b0);
+          step8(SampleW'(random_word()), context8, 1'b1);
+        end
+      end
+      $display("tb_cancel: 8PSK rails, %0d 8PSK steps so far", steps8);
+    end
+
+    // 8PSK limit edges: one tap of 32 or -32 against a soft value of 21
+    if (selected("psk8_edges")) begin
+      logic [Context8W-1:0] context8;
+      logic [MainW-1:0] main;
+      for (int e = 0; e < 8; e++) begin
+        int k;
+        int component;
+        logic [7:0] value;
+        k = (e < 4) ? 0 : 4;
+        component = (e / 2) % 2;
+        value = e[0] ? 8'he0 : 8'h20;
+        taps = '0;
+        main = '0;
+        if (k == 0) main[8*component+:8] = value;
+        else taps[16*(k-1)+8*component+:8] = value;
+        load_taps8(taps, main);
+        context8 = '0;
+        context8[(3*k)*CodeW+:CodeW] = code_of(LlrMax);
+        context8[(3*k+1)*CodeW+:CodeW] = code_of(LlrMax);
+        context8[(3*k+2)*CodeW+:CodeW] = code_of(LlrMax);
+        for (int y = -128; y <= 127; y++) begin
+          logic [7:0] other;
+          other = 8'(cancel_dpi_random(0, 255));
+          step8({8'(y), 8'(y)}, context8, 1'b1);
+          step8({other, 8'(y)}, context8, 1'b0);
+        end
+      end
+      $display("tb_cancel: 8PSK limit edges, %0d 8PSK steps so far", steps8);
+    end
+
+    // 8PSK random steps, bubbles, tap loads and a reset between steps
+    if (selected("psk8_random")) begin
+      logic [Context8W-1:0] context8;
+      load_taps8(random_taps(), MainW'(random_word()));
+      for (int i = 0; i < 4000; i++) begin
+        int choice;
+        choice = cancel_dpi_random(0, 99);
+        if (choice < 70) begin
+          context8 = random_context8();
+          for (int f = 0; f < 3 * Symbols8; f++) begin
+            if (cancel_dpi_random(0, 7) == 0) begin
+              context8[f*CodeW+:CodeW] = code_of(cancel_dpi_random(0, 1) != 0 ? LlrMax : -LlrMax);
+            end
+          end
+          step8(SampleW'(random_word()), context8, cancel_dpi_random(0, 1) != 0);
+        end else if (choice < 98) begin
+          bubble();
+        end else if (choice == 98) begin
+          load_taps8(random_taps(), MainW'(random_word()));
+        end else if (i > 2000 && i < 2100) begin
+          reset_pulse(cancel_dpi_random(1, 3));
+          load_taps8(random_taps(), MainW'(random_word()));
+        end
+      end
+      $display("tb_cancel: 8PSK random, %0d 8PSK steps so far", steps8);
+    end
+
+    // Back to QPSK after 8PSK
+    if (selected("psk8_back")) begin
+      load_taps(random_taps());
+      repeat (200) step(SampleW'(random_word()), random_context());
+      $display("tb_cancel: QPSK after 8PSK, %0d steps", steps);
+    end
+
     repeat (Lat + 2) bubble();
 
     // Check the directed cases were reached
@@ -398,11 +692,34 @@ module tb_cancel;
           fail($sformatf("extra tap field %0d not used at both -128 and 127", f));
         end
       end
+
+      // The same for 8PSK, with tap L as field 0 and 1
+      for (int code = 0; code < Codes; code++) begin
+        if (code8_hits[code] == 0) fail($sformatf("no 8PSK step with the code %h", code));
+      end
+      for (int c = 0; c < 2; c++) begin
+        for (int high = 0; high < 2; high++) begin
+          $display("tb_cancel: 8PSK %s %s rail: %0d limited, %0d exact", ComponentNames[c],
+                   RailNames[high], rail8_limited[c][high], rail8_exact[c][high]);
+          if (rail8_limited[c][high] == 0 || rail8_exact[c][high] == 0) begin
+            fail($sformatf(
+                 "8PSK %s %s rail not both limited and met exactly", ComponentNames[c], RailNames[high]
+                 ));
+          end
+        end
+      end
+      for (int f = 0; f < 2 * Symbols8; f++) begin
+        if (tap8_low_hits[f] == 0 || tap8_high_hits[f] == 0) begin
+          fail($sformatf("8PSK tap field %0d not used at both -128 and 127", f));
+        end
+      end
+      if (pad8_steps == 0) fail("no 8PSK step with pads");
     end
 
     $display("tb_cancel: %0d steps, %0d limited, %0d cycles compared", steps, limited_steps,
              compared);
-    if (steps == 0) begin
+    $display("tb_cancel: %0d 8PSK steps, %0d limited", steps8, limited8_steps);
+    if (steps == 0 && steps8 == 0) begin
       fail($sformatf("no step ran for test %s", test));
     end
     if (errors == 0) $display("tb_cancel: PASS");

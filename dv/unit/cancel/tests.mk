@@ -4,13 +4,18 @@ CANCEL_SEED       ?= 1
 CANCEL_BUILD      := build/unit/cancel
 CANCEL_FILES      := +incdir+rtl rtl/srg_cancel.v dv/unit/cancel/tb_cancel.sv
 CANCEL_REDUCED    := +define+SRG_REDUCED
-CANCEL_SIM_CFILES := dv/unit/cancel/cancel_dpi.c dv/model/srg_model_eq.c dv/model/srg_model_xcode.c
+
+# The 8PSK soft symbols come from the DPI layer of the reference model, which
+# needs the whole model. CANCEL_MODEL names the folder of the model sources.
+CANCEL_MODEL      ?= dv/model
+CANCEL_MODEL_SRCS := $(filter-out %_cli.c,$(wildcard $(CANCEL_MODEL)/srg_model_*.c)) $(CANCEL_MODEL)/srg_dpi.c
+CANCEL_SIM_CFILES := dv/unit/cancel/cancel_dpi.c $(CANCEL_MODEL_SRCS)
 
 # Verilator compiles C sources as C++, so the model is built as C beforehand
-CANCEL_MODEL_OBJ  := $(CANCEL_BUILD)/model/srg_model_eq.o $(CANCEL_BUILD)/model/srg_model_xcode.o
+CANCEL_MODEL_OBJ  := $(patsubst $(CANCEL_MODEL)/%.c,$(CANCEL_BUILD)/model/%.o,$(CANCEL_MODEL_SRCS))
 CANCEL_VL_CFILES  := dv/unit/cancel/cancel_dpi.c $(CANCEL_MODEL_OBJ)
 
-$(CANCEL_BUILD)/model/%.o: dv/model/%.c dv/model/srg_model.h
+$(CANCEL_BUILD)/model/%.o: $(CANCEL_MODEL)/%.c $(CANCEL_MODEL)/srg_model.h
 	mkdir -p $(@D)
 	$(CC) -std=c99 -O2 -c $< -o $@
 
