@@ -12,6 +12,7 @@ dv/checkers/srg_xcode_ref_chk.sv
 dv/checkers/srg_ldpc_chk.sv
 dv/checkers/srg_eq_chk.sv
 dv/checkers/srg_cancel_chk.sv
+dv/checkers/srg_cancel_step_chk.sv
 dv/checkers/srg_est_chk.sv
 dv/tb/srg_tb_pkg.sv
 dv/tb/tb.sv

@@ -719,6 +719,9 @@ module tb_cancel;
     $display("tb_cancel: %0d steps, %0d limited, %0d cycles compared", steps, limited_steps,
              compared);
     $display("tb_cancel: %0d 8PSK steps, %0d limited", steps8, limited8_steps);
+    if (srg_chk_pkg::failures != 0) begin
+      fail($sformatf("%0d bound checker failures", srg_chk_pkg::failures));
+    end
     if (steps == 0 && steps8 == 0) begin
       fail($sformatf("no step ran for test %s", test));
     end

@@ -2,7 +2,8 @@
 
 CANCEL_SEED       ?= 1
 CANCEL_BUILD      := build/unit/cancel
-CANCEL_FILES      := +incdir+rtl rtl/srg_cancel.v dv/unit/cancel/tb_cancel.sv
+CANCEL_FILES      := +incdir+rtl rtl/srg_cancel.v dv/checkers/srg_chk_pkg.sv dv/checkers/srg_cancel_step_chk.sv \
+                     dv/unit/cancel/tb_cancel.sv
 CANCEL_REDUCED    := +define+SRG_REDUCED
 
 # The 8PSK soft symbols come from the DPI layer of the reference model, which
