@@ -721,10 +721,39 @@ holds 16, 6 or 11 samples.
 ``srg_cancel`` cancels taps ``L`` to ``L+4`` with the frame's tap ``h_L``
 and the extra taps. Its context carries the three codes of each of symbols
 ``n-L`` to ``n-L-4`` (75 bits). The codes map to soft levels as in QPSK, and
-the 8PSK soft symbol is formed from the three levels of a symbol. A step
-lasts two cycles, so the multipliers of the four QPSK taps can serve the
-five 8PSK taps. The exchange hazard rule and its checkers stand, counted in
-symbols.
+a constant table of 128 entries gives the magnitude of ``xsI`` from the
+level of code ``3m``, the level of code ``3m+2`` and the sign of code
+``3m+2``. The same table gives the magnitude of ``xsQ`` from code ``3m+1``
+with the sign of code ``3m+2`` inverted. The signs of codes ``3m`` and
+``3m+1`` are then applied.
+
+===============  =====  =========================================================
+Port             Bits   Use in 8PSK
+===============  =====  =========================================================
+``psk8``         1      Modulation of the pass, steady while a step is in the unit
+``main_tap``     16     Tap ``h_L`` (I in the low byte), taken at ``table_start``
+``s_context8``   75     Codes ``3i`` to ``3i+2`` of symbol ``n-L-i`` at code
+                        positions ``3i`` to ``3i+2``, 5 bits a code
+===============  =====  =========================================================
+
+A step lasts two cycles, so three complex products serve the five taps. In
+the cycle that brings the first half of a step (``SRG_EQ_TAG_HALF`` 0), they
+take taps ``L+3`` and ``L+4`` with the soft symbols formed straight from the
+context, and their sum is held in ``partial_reg``. In the next cycle they
+take taps ``L`` to ``L+2`` with the soft symbols registered in the first
+cycle, and the sum, the held partial, the sample and the rounding term are
+added before the shift and the limit. Both cycles work from the first half's
+sample and context, so the second half's are not read. The cancelled sample
+is ready with the first half's tag, ``SRG_CANCEL_LAT`` (2) cycles after it,
+and ``sample8_reg`` holds it for the second half. The first cycle's path
+runs from the context input through the soft symbol table and a multiply
+into ``partial_reg``, which is longer than the table look-up that QPSK puts
+there. The products of 8PSK are multipliers of their own. The shift-and-add
+products of QPSK are not shared with them.
+
+``srg_cancel_step_chk`` checks that a first half is followed at once by its
+second half and that ``psk8`` holds while a step is in the unit. The
+exchange hazard rule and its checkers stand, counted in symbols.
 
 ==============================  ==================  ===========  ===========
 Register of ``srg_bcjr_ctl``    Contents in 8PSK    Full size    Reduced

@@ -301,7 +301,8 @@ Tests                   What they check
 ``cancel-*``            Cancellation front end against the model's ``srg_cancel``: every
                         a-priori LLR in every pair, taps at -128 and 127, both limits,
                         random steps with bubbles, tap loads and a reset, both ISI
-                        memories
+                        memories. In 8PSK, two-cycle steps against the formula with
+                        the model's soft symbols: every code, pads, rails, random
 ``pilot-*``             Pilot correlator against the model's estimate: every ``M``,
                         preambles back to back, with gaps, cut short, aborted and reset
                         around the last pilot, both kinds of sequence, saturated
@@ -649,6 +650,25 @@ step follows the load by one to three cycles. The test
 fails unless every LLR from -31 to 31, both limits of each component (met
 exactly and passed) and both tap extremes of every field were reached. The
 LLR value -32, which lies outside the a-priori range, is not driven.
+
+The same run then takes ``srg_cancel`` through 8PSK. Each step is driven as
+two cycles with ``SRG_EQ_TAG_HALF`` 0 and 1, and both output cycles must
+carry the same cancelled sample. The testbench forms that sample from the
+formula of :doc:`algorithm` (8PSK cancellation) with the soft symbols of the
+model's ``srg_dpi_psk8_soft``, and it compares the unit's soft symbols of
+each context with the same function. The second half carries the step's
+sample and context, or random data that the unit must ignore. The 8PSK
+cases are every code in each of the 15 code positions on taps at the rails,
+pads (code index 15, sign 0) in the last one or two codes of a symbol, taps
+and ``h_L`` at -128 and 127 in four patterns with codes at +-31 and samples
+at both rails, one tap of 32 or -32 against every sample, and random steps
+with bubbles, tap loads and a reset. The run fails unless every code, both
+limits of each component and both extremes of each of the ten tap fields
+were reached in 8PSK too. It ends with QPSK steps after the 8PSK ones.
+
+The 8PSK references need the model's DPI layer, so the cancellation tests
+link the whole model. ``CANCEL_MODEL`` names the folder of the model
+sources (``dv/model`` by default).
 
 The cover points of cancellation are:
 
