@@ -50,4 +50,7 @@
 `define SRG_EQ_LOWER (`SRG_ISI_MEM + `SRG_EXTRA_TAPS)
 `define SRG_CANCEL_LAT 2
 
+// 8PSK cancellation context, three codes of each of symbols n-L to n-L-4
+`define SRG_EQ_CONTEXT8_W (5 * `SRG_EQ_EXT_W)
+
 `endif
