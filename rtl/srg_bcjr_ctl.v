@@ -440,6 +440,8 @@ module srg_bcjr_ctl (
             assign m_tag[k*TAG_W+8+:3] = info_reg[INFO_HIGH+:3];
             assign m_tag[k*TAG_W+`SRG_EQ_TAG_WORD_LSB+:WORD_W] = info_reg[INFO_WORD+:WORD_W];
             assign m_tag[k*TAG_W+`SRG_EQ_TAG_PRIOR_LSB+:PRIOR_W] = prior;
+            assign m_tag[k*TAG_W+`SRG_EQ_TAG_HALF] = 1'b0;
+            assign m_tag[k*TAG_W+`SRG_EQ_TAG_PRIOR2_LSB+:`SRG_XCODE_W] = {`SRG_XCODE_W{1'b0}};
 
             // Cancellation context, pair i is symbol n-L-4+i here
             if (k % 2 == 0) begin : g_forward

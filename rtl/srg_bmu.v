@@ -9,6 +9,7 @@ module srg_bmu (
 
     input  wire                    table_start,
     output wire                    table_done,
+    input  wire                    psk8,
     input  wire [`SRG_SCALE_W-1:0] sigma,
     input  wire [ `SRG_TAPS_W-1:0] taps,
 
@@ -22,12 +23,17 @@ module srg_bmu (
 
     localparam TAPS = `SRG_TAPS;
     localparam TAP_W = `SRG_TAP_W;
-    localparam SCALED_W = `SRG_EQ_SCALED_W;
+    localparam ROT_W = `SRG_ROT_TAP_W;
+    localparam PSK8_TAPS = `SRG_PSK8_MEM + 1;
+    localparam ROTATED_W = 2 * PSK8_TAPS * ROT_W;
+    localparam SCALED_W = `SRG_EQ_SCALED_W + 1;
+    localparam ODD_W = 2 * PSK8_TAPS * SCALED_W;
     localparam ENERGY_W = `SRG_EQ_ENERGY_W;
     localparam CLASSES = `SRG_EQ_CLASSES;
     localparam CLASS_W = 2 * `SRG_ISI_MEM;
     localparam STREAMS = `SRG_EQ_STREAMS;
     localparam SUM_W = TAP_W + 4;
+    localparam TURN_W = TAP_W + `SRG_ROT_FRAC + 1;
     localparam MAGNITUDE_W = 2 * SUM_W - 2;
     localparam SCALED_MAG_W = MAGNITUDE_W + `SRG_SCALE_W;
     localparam PRIOR_W = `SRG_EQ_PRIOR_W;
@@ -45,6 +51,59 @@ module srg_bmu (
         if (table_start) begin
             sigma_reg <= sigma;
             taps_reg  <= taps[2*TAPS*TAP_W-1:0];
+        end
+    end
+
+    // Rotate taps 0 to L-1 by an eighth of a half turn both ways
+    reg  [ROTATED_W-1:0] rot_even_reg;
+    reg  [ROTATED_W-1:0] rot_odd_reg;
+    wire [ROTATED_W-1:0] rot_even_next;
+    wire [ROTATED_W-1:0] rot_odd_next;
+
+    generate
+        for (k = 0; k < PSK8_TAPS; k = k + 1) begin : g_rotate
+            wire signed [ TAP_W-1:0] h_i;
+            wire signed [ TAP_W-1:0] h_q;
+            wire signed [TURN_W-1:0] wide_i;
+            wire signed [TURN_W-1:0] wide_q;
+            wire signed [TURN_W-1:0] cos_i;
+            wire signed [TURN_W-1:0] cos_q;
+            wire signed [TURN_W-1:0] sin_i;
+            wire signed [TURN_W-1:0] sin_q;
+            wire signed [TURN_W-1:0] even_i;
+            wire signed [TURN_W-1:0] even_q;
+            wire signed [TURN_W-1:0] odd_i;
+            wire signed [TURN_W-1:0] odd_q;
+            wire signed [TURN_W-1:0] half;
+
+            assign h_i = taps[2*k*TAP_W+:TAP_W];
+            assign h_q = taps[(2*k+1)*TAP_W+:TAP_W];
+            assign wide_i = {{(TURN_W - TAP_W) {h_i[TAP_W-1]}}, h_i};
+            assign wide_q = {{(TURN_W - TAP_W) {h_q[TAP_W-1]}}, h_q};
+            assign half = {{(TURN_W - `SRG_ROT_FRAC) {1'b0}}, 1'b1, {(`SRG_ROT_FRAC - 1) {1'b0}}};
+
+            // Multiply by 237 = 256 - 16 - 2 - 1 and by 98 = 64 + 32 + 2
+            assign cos_i = (wide_i <<< 8) - (wide_i <<< 4) - (wide_i <<< 1) - wide_i;
+            assign cos_q = (wide_q <<< 8) - (wide_q <<< 4) - (wide_q <<< 1) - wide_q;
+            assign sin_i = (wide_i <<< 6) + (wide_i <<< 5) + (wide_i <<< 1);
+            assign sin_q = (wide_q <<< 6) + (wide_q <<< 5) + (wide_q <<< 1);
+
+            assign even_i = cos_i + sin_q + half;
+            assign even_q = cos_q - sin_i + half;
+            assign odd_i = cos_i - sin_q + half;
+            assign odd_q = cos_q + sin_i + half;
+
+            assign rot_even_next[2*k*ROT_W+:ROT_W] = even_i[`SRG_ROT_FRAC+:ROT_W];
+            assign rot_even_next[(2*k+1)*ROT_W+:ROT_W] = even_q[`SRG_ROT_FRAC+:ROT_W];
+            assign rot_odd_next[2*k*ROT_W+:ROT_W] = odd_i[`SRG_ROT_FRAC+:ROT_W];
+            assign rot_odd_next[(2*k+1)*ROT_W+:ROT_W] = odd_q[`SRG_ROT_FRAC+:ROT_W];
+        end
+    endgenerate
+
+    always @(posedge clk) begin
+        if (table_start) begin
+            rot_even_reg <= rot_even_next;
+            rot_odd_reg  <= rot_odd_next;
         end
     end
 
@@ -69,28 +128,49 @@ module srg_bmu (
         end
     end
 
-    // Scale the taps in the first cycle of the table
+    // Scale the taps, the even rotation in the first cycle and the odd one in the second
     reg  [2*TAPS*SCALED_W-1:0] scaled_taps_reg;
+    reg  [          ODD_W-1:0] scaled_odd_reg;
     wire [2*TAPS*SCALED_W-1:0] scaled_taps_next;
     wire                       scale_load;
+    wire                       scale_odd_load;
 
     generate
         for (k = 0; k < 2 * TAPS; k = k + 1) begin : g_scale
             wire signed [   TAP_W-1:0] tap;
+            wire signed [   ROT_W-1:0] tap_wide;
+            wire signed [   ROT_W-1:0] operand;
             wire signed [SCALED_W-1:0] scaled;
 
-            assign tap    = taps_reg[k*TAP_W+:TAP_W];
-            assign scaled = $signed({1'b0, sigma_reg}) * tap;
+            assign tap      = taps_reg[k*TAP_W+:TAP_W];
+            assign tap_wide = {{(ROT_W - TAP_W) {tap[TAP_W-1]}}, tap};
+
+            if (k < 2 * PSK8_TAPS) begin : g_rotated
+                wire [ROT_W-1:0] even;
+                wire [ROT_W-1:0] odd;
+
+                assign even    = rot_even_reg[k*ROT_W+:ROT_W];
+                assign odd     = rot_odd_reg[k*ROT_W+:ROT_W];
+                assign operand = scale_load ? (psk8 ? even : tap_wide) : odd;
+            end else begin : g_plain
+                assign operand = tap_wide;
+            end
+
+            assign scaled = $signed({1'b0, sigma_reg}) * operand;
 
             assign scaled_taps_next[k*SCALED_W+:SCALED_W] = scaled;
         end
     endgenerate
 
-    assign scale_load = run_reg && (class_reg == {CLASS_W{1'b0}});
+    assign scale_load     = run_reg && (class_reg == {CLASS_W{1'b0}});
+    assign scale_odd_load = run_reg && (class_reg == {{(CLASS_W - 1) {1'b0}}, 1'b1});
 
     always @(posedge clk) begin
         if (scale_load) begin
             scaled_taps_reg <= scaled_taps_next;
+        end
+        if (scale_odd_load) begin
+            scaled_odd_reg <= scaled_taps_next[ODD_W-1:0];
         end
     end
 
@@ -102,9 +182,12 @@ module srg_bmu (
 
     generate
         for (k = 0; k < TAPS; k = k + 1) begin : g_part
-            wire signed [TAP_W-1:0] h_i;
-            wire signed [TAP_W-1:0] h_q;
+            wire signed [ROT_W-1:0] h_i;
+            wire signed [ROT_W-1:0] h_q;
+            wire signed [ROT_W-1:0] plain_i;
+            wire signed [ROT_W-1:0] plain_q;
             wire        [      1:0] symbol;
+            wire        [      1:0] plain_symbol;
             wire signed [SUM_W-1:0] x_h_i;
             wire signed [SUM_W-1:0] x_h_q;
             wire signed [SUM_W-1:0] x_i_h_i;
@@ -112,17 +195,44 @@ module srg_bmu (
             wire signed [SUM_W-1:0] x_q_h_i;
             wire signed [SUM_W-1:0] x_i_h_q;
 
-            assign h_i = taps_reg[2*k*TAP_W+:TAP_W];
-            assign h_q = taps_reg[(2*k+1)*TAP_W+:TAP_W];
+            assign plain_i = {
+                {(ROT_W - TAP_W) {taps_reg[(2*k+1)*TAP_W-1]}}, taps_reg[2*k*TAP_W+:TAP_W]
+            };
+            assign plain_q = {
+                {(ROT_W - TAP_W) {taps_reg[(2*k+2)*TAP_W-1]}}, taps_reg[(2*k+1)*TAP_W+:TAP_W]
+            };
 
             if (k == 0) begin : g_first
-                assign symbol = 2'd0;
+                assign plain_symbol = 2'd0;
             end else begin : g_later
-                assign symbol = class_reg[2*(k-1)+:2];
+                assign plain_symbol = class_reg[2*(k-1)+:2];
             end
 
-            assign x_h_i = {{(SUM_W - TAP_W) {h_i[TAP_W-1]}}, h_i};
-            assign x_h_q = {{(SUM_W - TAP_W) {h_q[TAP_W-1]}}, h_q};
+            // Take the rotated tap of the offset's parity and the QPSK point of its upper bits
+            if (k < PSK8_TAPS) begin : g_psk8
+                wire [      2:0] offset;
+                wire [ROT_W-1:0] rotated_i;
+                wire [ROT_W-1:0] rotated_q;
+
+                if (k == 0) begin : g_newest
+                    assign offset = 3'd0;
+                end else begin : g_older
+                    assign offset = class_reg[3*(k-1)+:3];
+                end
+
+                assign rotated_i = offset[0] ? rot_odd_reg[2*k*ROT_W+:ROT_W] : rot_even_reg[2*k*ROT_W+:ROT_W];
+                assign rotated_q = offset[0] ? rot_odd_reg[(2*k+1)*ROT_W+:ROT_W] : rot_even_reg[(2*k+1)*ROT_W+:ROT_W];
+                assign h_i = psk8 ? rotated_i : plain_i;
+                assign h_q = psk8 ? rotated_q : plain_q;
+                assign symbol = psk8 ? {offset[2], offset[2] ^ offset[1]} : plain_symbol;
+            end else begin : g_qpsk
+                assign h_i = psk8 ? {ROT_W{1'b0}} : plain_i;
+                assign h_q = psk8 ? {ROT_W{1'b0}} : plain_q;
+                assign symbol = plain_symbol;
+            end
+
+            assign x_h_i = {{(SUM_W - ROT_W) {h_i[ROT_W-1]}}, h_i};
+            assign x_h_q = {{(SUM_W - ROT_W) {h_q[ROT_W-1]}}, h_q};
             assign x_i_h_i = symbol[0] ? -x_h_i : x_h_i;
             assign x_q_h_q = symbol[1] ? -x_h_q : x_h_q;
             assign x_q_h_i = symbol[1] ? -x_h_i : x_h_i;
@@ -201,14 +311,18 @@ module srg_bmu (
 
     assign table_done = mag_valid_reg && (mag_class_reg == CLASSES - 1);
 
-    // Four metric pipelines
+    // Four metric pipelines, forward on even streams and backward on odd ones
     generate
         for (s = 0; s < STREAMS; s = s + 1) begin : g_pipe
-            srg_bmu_pipe u_pipe (
+            srg_bmu_pipe #(
+                .BACKWARD(s % 2)
+            ) u_pipe (
                 .clk        (clk),
                 .rst_n      (rst_n),
+                .psk8       (psk8),
                 .sigma      (sigma_reg),
                 .scaled_taps(scaled_taps_reg),
+                .scaled_odd (scaled_odd_reg),
                 .energy     (energy_reg),
                 .s_sample   (s_sample[s*`SRG_EQ_SAMPLE_W+:`SRG_EQ_SAMPLE_W]),
                 .s_prior    (s_prior[s*PRIOR_W+:PRIOR_W]),

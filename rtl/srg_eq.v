@@ -116,6 +116,7 @@ module srg_eq (
         .rst_n      (rst_n),
         .table_start(table_start),
         .table_done (table_done),
+        .psk8       (1'b0),
         .sigma      (eq_desc[`SRG_DESC_SCALE]),
         .taps       (eq_taps),
         .s_sample   (cancel_sample),

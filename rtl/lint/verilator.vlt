@@ -27,6 +27,17 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_eq.v" -match "*eq_hdr*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_bmu.v" -match "*scaled_mag*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_bmu_pipe.v" -match "*power*"
 
+// The tap rotation drops the fraction bits of its rounded sums
+lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_bmu.v" -match "*'even_*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_bmu.v" -match "*'odd_*"
+
+// A backward stream folds its newest symbol, so in 8PSK the pair sums and penalties of u_0 = 4 to 7 are not read
+lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_bmu_pipe.v" -match "*'low_reg'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_bmu_pipe.v" -match "*'pen5_reg'*"
+
+// The backward recursion does not read the 8PSK step fields of the tag yet
+lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_acs_bwd.v" -match "*'s_tag'*"
+
 // The cancelled sums keep their fraction bits only for the carry, and the limit flag is read only by a bound checker
 lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_cancel.v" -match "*'sum'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_cancel.v" -match "*'sample_limited'*"
