@@ -84,8 +84,8 @@ module srg_bmu_pipe #(
         begin
             result = 0;
             for (tap = 1; tap <= PSK8_MEM; tap = tap + 1) begin
-                result = result |
-                    (((psk8_symbol(position, tap) - psk8_symbol(position, 0)) & 7) << (3 * (tap - 1)));
+                result = result | (((psk8_symbol(position, tap) - psk8_symbol(position, 0)) & 7) <<
+                                   (3 * (tap - 1)));
             end
             psk8_class = result;
         end
