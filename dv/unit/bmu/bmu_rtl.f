@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/srg_xc_expander.v
+rtl/srg_bmu_pipe.v
+rtl/srg_bmu.v

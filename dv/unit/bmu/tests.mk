@@ -1,0 +1,28 @@
+# Branch metric unit tests
+
+BMU_SEED    ?= 1
+BMU_BUILD   := build/unit/bmu
+BMU_MODEL   ?= dv/model
+BMU_FILES   := +incdir+$(BMU_MODEL) dv/unit/bmu/bmu_rtl.f dv/unit/bmu/tb_srg_bmu.sv
+BMU_REDUCED := +define+SRG_REDUCED
+BMU_CFILES  := dv/unit/bmu/bmu_dpi.c $(filter-out %_cli.c,$(wildcard $(BMU_MODEL)/srg_model_*.c)) \
+               $(BMU_MODEL)/srg_dpi.c
+BMU_TESTS   := bmu-full-sim bmu-full-vl bmu-reduced-sim bmu-reduced-vl
+
+TESTS += $(BMU_TESTS)
+
+.PHONY: test-bmu-all $(addprefix test-,$(BMU_TESTS))
+
+test-bmu-all: $(addprefix test-,$(BMU_TESTS))
+
+test-bmu-full-sim:
+	$(call sim_run,$(BMU_FILES),$(BMU_CFILES),tb_srg_bmu,$(BMU_SEED),$(BMU_BUILD)/full_sim,)
+
+test-bmu-full-vl:
+	$(call vl_run,$(BMU_FILES),$(BMU_CFILES),tb_srg_bmu,$(BMU_SEED),$(BMU_BUILD)/full_vl,)
+
+test-bmu-reduced-sim:
+	$(call sim_run,$(BMU_REDUCED) $(BMU_FILES),$(BMU_CFILES),tb_srg_bmu,$(BMU_SEED),$(BMU_BUILD)/reduced_sim,)
+
+test-bmu-reduced-vl:
+	$(call vl_run,$(BMU_REDUCED) $(BMU_FILES),$(BMU_CFILES),tb_srg_bmu,$(BMU_SEED),$(BMU_BUILD)/reduced_vl,)
