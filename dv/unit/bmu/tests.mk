@@ -3,7 +3,8 @@
 BMU_SEED    ?= 1
 BMU_BUILD   := build/unit/bmu
 BMU_MODEL   ?= dv/model
-BMU_FILES   := +incdir+$(BMU_MODEL) dv/unit/bmu/bmu_rtl.f dv/unit/bmu/tb_srg_bmu.sv
+BMU_FILES   := +incdir+$(BMU_MODEL) dv/unit/bmu/bmu_rtl.f dv/checkers/srg_chk_pkg.sv dv/checkers/srg_bmu_chk.sv \
+               dv/unit/bmu/tb_srg_bmu.sv
 BMU_REDUCED := +define+SRG_REDUCED
 BMU_CFILES  := dv/unit/bmu/bmu_dpi.c $(filter-out %_cli.c,$(wildcard $(BMU_MODEL)/srg_model_*.c)) \
                $(BMU_MODEL)/srg_dpi.c

@@ -1,0 +1,50 @@
+// Branch metric step checker
+
+`include "srg_defs.vh"
+`include "srg_eq_tags.vh"
+
+// Cycle order of a step
+//
+// A QPSK step is one cycle with the half bit clear. An 8PSK step is two
+// valid cycles back to back, the half bit clear and then set.
+module srg_bmu_step_chk (
+    input wire                     clk,
+    input wire                     rst_n,
+    input wire                     psk8,
+    input wire [`SRG_EQ_TAG_W-1:0] s_tag
+);
+
+  wire valid = s_tag[`SRG_EQ_TAG_VALID];
+  wire half = s_tag[`SRG_EQ_TAG_HALF];
+
+  qpsk_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) (valid && !psk8) |-> !half)
+  else begin
+    srg_chk_pkg::failures++;
+    $error("QPSK step with the half bit set");
+  end
+
+  psk8_second_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) (valid && psk8 && !half) |=> (valid && half))
+  else begin
+    srg_chk_pkg::failures++;
+    $error("8PSK step without its second cycle");
+  end
+
+  psk8_first_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) (valid && psk8 && half) |-> $past(
+      valid && !half
+  ))
+  else begin
+    srg_chk_pkg::failures++;
+    $error("8PSK second cycle without its first");
+  end
+
+endmodule
+
+bind srg_bmu_pipe srg_bmu_step_chk u_step_chk (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .psk8 (psk8),
+    .s_tag(s_tag)
+);
