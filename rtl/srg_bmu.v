@@ -54,7 +54,7 @@ module srg_bmu (
         end
     end
 
-    // Rotate taps 0 to L-1 by an eighth of a half turn both ways
+    // Turn taps 0 to L-1 by pi/8 both ways
     reg  [ROTATED_W-1:0] rot_even_reg;
     reg  [ROTATED_W-1:0] rot_odd_reg;
     wire [ROTATED_W-1:0] rot_even_next;

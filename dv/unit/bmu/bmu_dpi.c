@@ -4,6 +4,10 @@
 
 #include "srg_model.h"
 
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 static int64_t floor_shift(int64_t x, int bits)
 {
     return x >= 0 ? x >> bits : -((-x + (((int64_t)1 << bits) - 1)) >> bits);
@@ -90,3 +94,7 @@ int bmu_dpi_qpsk_branch(int sample, int taps_lo, int taps_hi, int sigma, int tap
     total = metric + 2 * (penalty(branch & 1, a_i) + penalty((branch >> 1) & 1, a_q));
     return (int)(total > 511 ? 511 : total);
 }
+
+#ifdef __cplusplus
+}
+#endif

@@ -195,8 +195,8 @@ module tb_srg_bmu;
         logic signed [RotW-1:0] got_i;
         logic signed [RotW-1:0] got_q;
         srg_dpi_psk8_rot_tap(int'(taps[16*k+:8]), int'(taps[16*k+8+:8]), odd, rot_i, rot_q);
-        got_i = odd ? dut.rot_odd_reg[2*k*RotW+:RotW] : dut.rot_even_reg[2*k*RotW+:RotW];
-        got_q = odd ? dut.rot_odd_reg[(2*k+1)*RotW+:RotW] : dut.rot_even_reg[(2*k+1)*RotW+:RotW];
+        got_i = (odd != 0) ? dut.rot_odd_reg[2*k*RotW+:RotW] : dut.rot_even_reg[2*k*RotW+:RotW];
+        got_q = (odd != 0) ? dut.rot_odd_reg[(2*k+1)*RotW+:RotW] : dut.rot_even_reg[(2*k+1)*RotW+:RotW];
         checked++;
         if (int'(got_i) != rot_i || int'(got_q) != rot_q) begin
           errors++;

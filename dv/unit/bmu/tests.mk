@@ -27,3 +27,6 @@ test-bmu-reduced-sim:
 
 test-bmu-reduced-vl:
 	$(call vl_run,$(BMU_REDUCED) $(BMU_FILES),$(BMU_CFILES),tb_srg_bmu,$(BMU_SEED),$(BMU_BUILD)/reduced_vl,)
+
+# The reference in C includes the model header
+test-bmu-full-vl test-bmu-reduced-vl: VL_EXTRA_FLAGS = -CFLAGS -I$(abspath $(BMU_MODEL))
