@@ -76,6 +76,18 @@ module srg_bmu_pipe #(
         end
     endfunction
 
+    // Whether a position carries an 8PSK branch, which it does not at s >= 8 in the reduced build
+    function integer psk8_used;
+        input integer position;
+        begin
+            if (BACKWARD != 0) begin
+                psk8_used = ((position / 4) < PSK8_STATES) ? 1 : 0;
+            end else begin
+                psk8_used = ((position % STATES) < PSK8_STATES) ? 1 : 0;
+            end
+        end
+    endfunction
+
     // Energy class of an 8PSK branch, the offsets of the older symbols from u_0
     function integer psk8_class;
         input integer position;
@@ -603,11 +615,14 @@ module srg_bmu_pipe #(
 
     generate
         for (b = 0; b < BRANCHES; b = b + 1) begin : g_branch
+            // Unused 8PSK positions keep their QPSK selections, which need no multiplexer
             localparam CLASS = energy_class(b);
-            localparam PSK8_CLASS = psk8_class(b);
-            localparam PSK8_LOW = psk8_symbol(b, 0) + 8 * psk8_symbol(b, 1);
-            localparam PSK8_HIGH = (PSK8_MEM == 2) ? psk8_symbol(b, 2) : 0;
-            localparam PSK8_PEN = psk8_label(psk8_symbol(b, 0));
+            localparam USED = psk8_used(b) != 0;
+            localparam PSK8_CLASS = USED ? psk8_class(b) : CLASS;
+            localparam PSK8_LOW = USED ? psk8_symbol(b, 0) + 8 * psk8_symbol(b, 1) : b % PAIRS;
+            localparam PSK8_OLDEST = (PSK8_MEM == 2) ? psk8_symbol(b, 2) : 0;
+            localparam PSK8_HIGH = USED ? PSK8_OLDEST : b / PAIRS;
+            localparam PSK8_PEN = USED ? psk8_label(psk8_symbol(b, 0)) : b % 4;
 
             wire [  PAIR_W-1:0] low;
             wire [  PAIR_W-1:0] high;
