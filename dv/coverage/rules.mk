@@ -127,10 +127,10 @@ $(eval $(call cov_config,eq_reduced,$(EQ_REDUCED) $(EQ_TB_FILES) $(COV_CANCEL_CO
 $(eval $(call cov_test,eq-full-vl,eq,tb_srg_eq,+test=all,tb_srg_eq: PASS))
 $(eval $(call cov_test,eq-reduced-vl,eq_reduced,tb_srg_eq,+test=all,tb_srg_eq: PASS))
 
-# Cancellation front end, on the equalizer's model object
-COV_CANCEL_CFILES := dv/unit/cancel/cancel_dpi.c $(COV_EQ_MODEL_OBJ)
+# Cancellation front end, on the whole model for the 8PSK soft symbols
+COV_CANCEL_CFILES := $(CANCEL_VL_CFILES)
 
-$(eval $(call cov_config,cancel,$(CANCEL_FILES) $(COV_CANCEL_COVER),$(COV_CANCEL_CFILES),tb_cancel,,$(COV_UNIT_JOBS),$(COV_EQ_MODEL_OBJ)))
+$(eval $(call cov_config,cancel,$(CANCEL_FILES) $(COV_CANCEL_COVER),$(COV_CANCEL_CFILES),tb_cancel,,$(COV_UNIT_JOBS),$(CANCEL_MODEL_OBJ)))
 $(eval $(call cov_test,cancel-full-vl,cancel,tb_cancel,+test=all,tb_cancel: PASS))
 
 # LLR unit in both modes
@@ -144,6 +144,12 @@ $(eval $(call cov_config,acs,$(ACS_TB_FILES),,tb_srg_acs,,$(COV_UNIT_JOBS)))
 $(eval $(call cov_config,acs_reduced,$(ACS_REDUCED) $(ACS_TB_FILES),,tb_srg_acs,,$(COV_UNIT_JOBS)))
 $(eval $(call cov_test,acs-full-vl,acs,tb_srg_acs,,tb_srg_acs: PASS))
 $(eval $(call cov_test,acs-reduced-vl,acs_reduced,tb_srg_acs,,tb_srg_acs: PASS))
+
+# Branch metrics in both modulations
+$(eval $(call cov_config,bmu,$(BMU_FILES),$(BMU_CFILES),tb_srg_bmu,,$(COV_UNIT_JOBS)))
+$(eval $(call cov_config,bmu_reduced,$(BMU_REDUCED) $(BMU_FILES),$(BMU_CFILES),tb_srg_bmu,,$(COV_UNIT_JOBS)))
+$(eval $(call cov_test,bmu-full-vl,bmu,tb_srg_bmu,,tb_srg_bmu: PASS))
+$(eval $(call cov_test,bmu-reduced-vl,bmu_reduced,tb_srg_bmu,,tb_srg_bmu: PASS))
 
 # Pass control with the 8PSK schedule
 $(eval $(call cov_config,ctl,$(CTL_TB_FILES),,tb_srg_bcjr_ctl,,$(COV_UNIT_JOBS)))

@@ -1,0 +1,32 @@
+# Branch metric unit tests
+
+BMU_SEED    ?= 1
+BMU_BUILD   := build/unit/bmu
+BMU_MODEL   ?= dv/model
+BMU_FILES   := +incdir+$(BMU_MODEL) +incdir+dv/checkers dv/unit/bmu/bmu_rtl.f dv/checkers/srg_chk_pkg.sv dv/checkers/srg_bmu_chk.sv \
+               dv/unit/bmu/tb_srg_bmu.sv
+BMU_REDUCED := +define+SRG_REDUCED
+BMU_CFILES  := dv/unit/bmu/bmu_dpi.c $(filter-out %_cli.c,$(wildcard $(BMU_MODEL)/srg_model_*.c)) \
+               $(BMU_MODEL)/srg_dpi.c
+BMU_TESTS   := bmu-full-sim bmu-full-vl bmu-reduced-sim bmu-reduced-vl
+
+TESTS += $(BMU_TESTS)
+
+.PHONY: test-bmu-all $(addprefix test-,$(BMU_TESTS))
+
+test-bmu-all: $(addprefix test-,$(BMU_TESTS))
+
+test-bmu-full-sim:
+	$(call sim_run,$(BMU_FILES),$(BMU_CFILES),tb_srg_bmu,$(BMU_SEED),$(BMU_BUILD)/full_sim,)
+
+test-bmu-full-vl:
+	$(call vl_run,$(BMU_FILES),$(BMU_CFILES),tb_srg_bmu,$(BMU_SEED),$(BMU_BUILD)/full_vl,)
+
+test-bmu-reduced-sim:
+	$(call sim_run,$(BMU_REDUCED) $(BMU_FILES),$(BMU_CFILES),tb_srg_bmu,$(BMU_SEED),$(BMU_BUILD)/reduced_sim,)
+
+test-bmu-reduced-vl:
+	$(call vl_run,$(BMU_REDUCED) $(BMU_FILES),$(BMU_CFILES),tb_srg_bmu,$(BMU_SEED),$(BMU_BUILD)/reduced_vl,)
+
+# The reference in C includes the model header
+test-bmu-full-vl test-bmu-reduced-vl: VL_EXTRA_FLAGS = -CFLAGS -I$(abspath $(BMU_MODEL))
