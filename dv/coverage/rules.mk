@@ -146,8 +146,8 @@ $(eval $(call cov_test,acs-full-vl,acs,tb_srg_acs,,tb_srg_acs: PASS))
 $(eval $(call cov_test,acs-reduced-vl,acs_reduced,tb_srg_acs,,tb_srg_acs: PASS))
 
 # Branch metrics in both modulations
-$(eval $(call cov_config,bmu,$(BMU_FILES),$(BMU_CFILES),tb_srg_bmu,,$(COV_UNIT_JOBS)))
-$(eval $(call cov_config,bmu_reduced,$(BMU_REDUCED) $(BMU_FILES),$(BMU_CFILES),tb_srg_bmu,,$(COV_UNIT_JOBS)))
+$(eval $(call cov_config,bmu,$(BMU_FILES),$(BMU_CFILES),tb_srg_bmu,-CFLAGS -I$(abspath $(BMU_MODEL)),$(COV_UNIT_JOBS)))
+$(eval $(call cov_config,bmu_reduced,$(BMU_REDUCED) $(BMU_FILES),$(BMU_CFILES),tb_srg_bmu,-CFLAGS -I$(abspath $(BMU_MODEL)),$(COV_UNIT_JOBS)))
 $(eval $(call cov_test,bmu-full-vl,bmu,tb_srg_bmu,,tb_srg_bmu: PASS))
 $(eval $(call cov_test,bmu-reduced-vl,bmu_reduced,tb_srg_bmu,,tb_srg_bmu: PASS))
 

@@ -6,6 +6,9 @@ with a 64-state trellis exchange extrinsic information with a 32-lane layered
 LDPC decoder, and a frame runs up to 8 outer iterations until its parity
 checks are satisfied. The block is hand-written Verilog-2005 for ASAP7 at
 320 MHz, with one clock and a synchronous reset. This is version 1.3.
+Main also holds the first units of the 8PSK reduced-state trellis of the
+next release, with the mode tied to QPSK until every unit is in (see
+Known issues).
 
 ```
  s_axis_sym  --+                                          +--> m_axis_bits
@@ -96,11 +99,12 @@ release took 1,598, 1,652 and 1,879 s (see Known issues).
 | `make test` | Every unit and top-level test, closing with `N passed, N failed` |
 | `make elab` | Synthesis lint with chip rules: no latch, loop, undriven or multiply driven net |
 | `make mutants` | The deliberate test bugs of `dv/mutants/mutants.tsv` against their tests |
-| `make formal` | SymbiYosys proofs in `dv/formal`, two tasks at a time |
+| `make formal` | SymbiYosys proofs in `dv/formal`, three tasks at a time on a machine of eight cores or more and two on a smaller one |
 | `make coverage` | Line, branch and cover-point coverage from the Verilator runs |
 | `make accuracy` | Bit-exact model against the floating-point model |
 | `make accuracy-cancel` | The same with interference cancellation on the tap set `ftn050_m3`, and the gain over decoding without the extra taps |
 | `make accuracy-estimate` | The same with pilot-aided tap estimation in mode 3 on `ftn050_m3`, the loss against the profile's taps and the loss with a preamble of M = 2 |
+| `make accuracy-8psk` | The bit-exact 8PSK model against the floating-point reduced-state model on `ftn080_psk8_m3`, and the floating-point reduced-state receiver against a full-state one |
 | `make synth` | Full-size synthesis at the slow corner |
 | `make pnr` | Reduced build through synthesis, place and route, and the equivalence check (`make pnr-synth`, `make pnr-layout`, `make pnr-eq`) |
 | `make gls-smoke`, `gls-reset`, `gls-short`, `gls-pilot_modes`, `gls-random` | Top-level tests on the synthesized netlist of the reduced build |
@@ -227,6 +231,34 @@ and the 36 snapshot bits a slot of tap estimation, so neither cancellation
 nor tap estimation adds SRAM.
 
 ## Release notes
+
+### In main after 1.3
+
+These changes are in main but not in a release.
+
+- CI time. Each Verilator build of `make test` compiles only the tests that
+  run from it (about 46,000 generated lines in place of 367,000), the top-level
+  tests of `make coverage` are split between four Verilator builds that
+  compile side by side, the mutant runner checks the unchanged tree on all
+  of its jobs, and `make formal` runs three tasks at a time on eight cores.
+  All six exchange code tests now run in `make coverage`.
+- Test waits and checkers. `apb_access` has wait limits of its own,
+  `pilot_abort` checks its exact abort count (10), every bounded wait ends
+  before the test's watchdog, and the failure action of every bound checker
+  assertion is one macro, `SRG_CHK_FAIL` in `dv/checkers/srg_chk.svh`.
+- 8PSK reduced-state trellis, first part: the specification, the model, the
+  floating-point receivers, the 8PSK tap sets and the 8PSK modes of the
+  equalizer's units with their unit testbenches. The mode is not yet
+  connected (Known issues). QPSK frames decode bit for bit as before. The
+  branch metric pipeline is one cycle longer in both modulations, so an
+  equalizer pass takes one cycle more (3,112 cycles in the throughput case).
+  `make synth` on this tree gives 348,376 cells (40,131 registers) and
+  100,239 um2 with macros, against 340,898 cells and 99,417 um2 in release
+  1.3, most of it the extra pipeline stage of the four branch metric
+  pipelines, and meets the layout estimate by 34.8 ps (the reset port path
+  `rst_n` to `s_apb_pslverr`), the decoder's read address by 80.0 ps. Before
+  repair the mask pins of the profile RAM macros still miss by 124.7 ps. The
+  layout, equivalence and gate-level runs were not repeated on this tree.
 
 ### 1.3
 
@@ -432,10 +464,15 @@ Other open items:
 | SRAM count | `make sram` checks the bits of the arrays, 1,439,424, against the specification's limit read as 1,500,000 bits. The macros that hold them have 1,560,576 bits, because a tiling leaves words and columns unused (24 bits of every macro word of an exchange sub-bank), above that reading and below 1,572,864 (1.5 x 2^20), so the block would not meet the decimal reading if macro bits were counted. The array count includes the 512 last-use flags, which stay in flip-flops. |
 | Hold margin of the reduced layout | Hold is met at BC by 4.3 ps (7.0 ps in release 1.2), at the write data of an alpha window macro, which asks for 50 ps of hold (`make pnr-layout`). |
 | Deliberate test bugs of the exchange codes | Of the 19 rows drawn on the lines of the codes (m065 to m083), only m065 is control, because the release changed two control lines and both already held rows. The sign of `srg_xc_coder` has only m054, since the draw did not reach its `negative` line, and output connections of plain names (`prior_i`, `code_i`) have no operator. Faults applied by hand to copies of the tree (every instance of one kind on the other table, the sign forced to 0, set on index 0 or taken from bit 4) each fail a unit test and the top-level exchange code tests (`doc/verification.rst`, section Mutants). A negative zero changes no output of the block, so at the top level only the checkers `srg_xcode_chk` and `srg_xcode_ref_chk` catch it. |
-| Exchange code tests in coverage | Five of the six top-level exchange code tests (`xcode_ties`, `xcode_windows`, `xcode_cancel`, `xcode_pilot`, `xcode_abort`) run only in the simulator, to keep the Verilator build of the testbench small, so `make coverage` does not count them. Every exchange code cover point is hit without them. |
 | Names of the exchange codes | `srg_xc_coder` and `srg_xc_expander` use the prefix of the exchange contexts (`SRG_XC_*`), and some signals that hold codes keep names that say LLR (`SRG_XC_LLRS`, `BANK_LLRS`, `m_ext`). Renaming the modules changes the names in the netlists after the layout, so it was left out of this release. |
 | Gate-level exchange tests | The exchange checkers are not bound to the netlist, so `make gls-xcode` compares only the output bits and status words with the model. |
-| Waits of the top-level tests | `apb_access` waits on the bus without a limit of its own and relies on the PREADY limit of the access before it. `pilot_abort` does not check an exact abort count. The drain limit (280,000 cycles) lies above the cycle limit of most tests, so their watchdog ends a stuck drain first, naming the wait. |
+| Waits of the top-level tests | Every bounded wait of a top-level test, the two waits of each APB access included, ends in the cycle before the test's watchdog and fails naming the wait. The drain limit (280,000 cycles) stays above the cycle limit of most tests, so there the cycle limit bounds the drain. The estimate reads during a drain and the `STATUS` reads of `random` check their limit only between steps and can still reach the watchdog first, which names the wait. The APB limit (12,000 cycles) follows from the bound on a `PROF_VALID` write in `doc/interface.rst`, and the longest APB wait (49 cycles) was measured in six top-level tests only. The hand-driven APB accesses at reset release in `reset` and `pilot_reset` keep a 1,000-cycle loop of their own that reports and goes on. |
+| 8PSK reduced-state trellis | Not yet usable. The specification (`doc/algorithm.rst`, section 8PSK, and `doc/interface.rst`), the C model with its DPI layer, frame builder and command line, the floating-point reduced-state and full-state receivers, the tap sets `ftn080_psk8_m3` and `ftn080_psk8_m2`, and the 8PSK modes of `srg_bcjr_ctl` (with `srg_bcjr_psk8`), `srg_bmu`, `srg_acs_fwd`, `srg_acs_bwd`, `srg_llr` and `srg_cancel` are in main, each tested against the model or the specification in its own unit testbench (`acs-*`, `bmu-*`, `cancel-*`, `ctl-*`, `llr-*`). Still to come: the `MODULATION` field and its lock in `srg_regs`, the symbol count, length checks and partial last slot word in `srg_ingress`, the connection of the mode and of the 8PSK cancellation context in `srg_eq`, top-level 8PSK tests, the 8PSK throughput case, `make accuracy-8psk` to 100 frame errors, mutants, synthesis, layout, equivalence and gate-level runs. Until then `srg_eq` ties the mode to QPSK, so synthesis removes the 8PSK logic, and a write of `MODULATION` has no effect. |
+| Interfaces inside the equalizer | The 8PSK units were built side by side against one branch layout and tag layout, but they run together only in their unit testbenches, with stand-ins. Their hand-offs have bound checkers (`srg_bmu_chk`, `srg_cancel_step_chk`, `srg_llr_chk`, `srg_bcjr_psk8_chk` and the step checks of `srg_eq_chk`), and the first 8PSK run through `srg_eq` has still to show them. The branch metrics now take one more pipeline cycle in both modulations, and `srg_llr` gives an 8PSK step one cycle after a QPSK step. |
+| Last slot word of an 8PSK frame | `N` is a multiple of 32, so `S mod 16` is 0, 11 or 6 and the last slot word holds 16, 11 or 6 samples. The other counts from 1 to 15 cannot occur, and the pass control test covers these three. |
+| 8PSK spread proof at memory 1 | The task `modulo/spread_psk8_m1` did not decide in 1,800 s with any engine tried, so it is not a default task and `make formal` does not run it. `local_psk8_m1` proves the same bound. |
+| Timing of the 8PSK units | No full-size synthesis has run with the mode connected. A synthesis of `srg_cancel` alone with the chip's port budgets misses by 80.6 ps into its 8PSK sample register, from the context input through the shared multipliers, and `srg_llr` alone meets with +48.6 ps. The recursion loop with its three-way predecessor multiplexer is estimated at 20 to 24 gate levels, not measured. |
+| 8PSK test codes | `c192_z96` has codewords of weight 2, and in the model 20 of 60 8PSK frames of it at 14 dB decode to a wrong codeword, most reported as converged, so the frame test passes only on the frames it takes. `c1088_l32` (rate 0.94) fails in 8PSK with the extra taps of the QPSK test sets, in both models, because on a first pass the five cancelled taps act as noise. A short smoke of the accuracy harness on `r05_8192` at 3.70 dB gave 21 bit-exact frame errors against 7 floating-point errors in 120 frames, so that row may have little room under 0.2 dB. |
 | Time of CI | Three runs of `.ci/run` on this release, from clean clones on the same quiet 8-core machine, took 1,598, 1,652 and 1,879 s, so the half hour that CI aims at is not always kept. The longest steps are the two Verilator builds of the top-level testbench, one for the `-vl` tests of `make test` and one for `make coverage`, because every test is compiled into one coroutine (about 367,000 and 407,000 lines). The `-vl` tests of `make test` run five tests, so a build with only those tests compiled in would shorten `make test` the most. It was not done in this release. |
 
 ## Repository
