@@ -1644,33 +1644,31 @@ groups were sized from the lines that each test adds to the generated code,
 and make stops if a top-level test is in no group or in two. The runs of all
 four builds are merged into one report, as those of the unit builds are.
 
-The figures below come from ``make coverage`` in a run of ``.ci/run`` on the
-release 1.3 tree, from a clean clone with the default ``COV_JOBS=5
+The figures below come from ``make coverage`` in a run of ``.ci/run`` on
+main after release 1.3, from a clean clone with the default ``COV_JOBS=5
 COV_TB_JOBS=2``, beside ``make formal`` on a quiet 8-core machine.
 
 ==========================  ===============================================
 Figure                      ``make coverage``
 ==========================  ===============================================
-Lines                       2,008 of 2,008 (100.0 %)
-Branches                    844 of 844 (100.0 %)
-Excluded                    98 lines and 30 branch points, in 9 entries
+Lines                       2,287 of 2,287 (100.0 %)
+Branches                    1,151 of 1,151 (100.0 %)
+Excluded                    165 lines and 56 branch points, in 16 entries
 Cover points                106 of 107 hit, ``cov_est_hold_fill`` listed as
                             a known issue
-Runs                        61 runs of 17 testbench builds, all passed
-Wall time                   635 s
+Runs                        74 runs of 28 testbench builds, all passed
+Wall time                   405 s
 ==========================  ===============================================
 
-That run built the top-level testbench once, without the five exchange code
-tests ``xcode_ties``, ``xcode_windows``, ``xcode_cancel``, ``xcode_pilot``
-and ``xcode_abort``. It now has 66 runs of 20 builds, and the figures above
-have not been measured again since. Every exchange code cover point was hit
-without those five tests.
+The 8PSK lines of ``srg_bcjr_ctl``, ``srg_bcjr_psk8``, ``srg_bmu``,
+``srg_bmu_pipe``, ``srg_acs_fwd``, ``srg_acs_bwd``, ``srg_llr`` and
+``srg_cancel`` are counted from their unit testbenches alone, because the
+equalizer still ties the mode to QPSK. Every exchange code cover point was
+hit, now with all six exchange code tests in the run.
 
 The specification's threshold is 90 % of lines and of branches. Every one
-of the 66 exchange code points (``cov_xcode_*``) was hit. The line count
-rose from 2,007 to 2,008 when the formatter laid out ``srg_ileave.v``
-again, which counts 135 lines where it counted 134. In that run the build
-of the top-level testbench was the longest step, and every top-level run
+of the 66 exchange code points (``cov_xcode_*``) was hit. In the run of
+release 1.3 the single build of the top-level testbench was the longest step, and every top-level run
 waited for it. Nearly all of it was the compile of the testbench's
 coroutine, which Verilator wrote as one function in a file of about 407,000
 lines, so more jobs did not shorten it. With all six exchange code tests,

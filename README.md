@@ -117,17 +117,19 @@ the review of the plan.
 
 ## Measured results
 
-Every figure below comes from the RTL of this release, measured by the make
-target in the last column.
+Every figure below comes from the RTL of release 1.3, measured by the make
+target in the last column, except the rows of the throughput cases, coverage,
+mutants and proofs, which were measured again on main after 1.3 (see the
+release notes).
 
 | Figure | Specification | Measured | Target |
 |---|---|---|---|
 | Input rate, throughput case | one sample per 3.2 cycles | one per 3.19992 cycles | `make test-tb-throughput` |
-| Equalizer pass, N = 10,240 | at most 4,096 cycles | 3,111 | `make test-tb-throughput` |
+| Equalizer pass, N = 10,240 | at most 4,096 cycles | 3,112 | `make test-tb-throughput` |
 | Decoder pass, N = 10,240 (first, middle, final) | at most 4,096 cycles | 2,164, 2,746, 3,651 | `make test-tb-throughput` |
-| Last sample to status word | at most 4.8 N = 49,152 cycles | 27,200 (2.66 N) | `make test-tb-throughput` |
-| Throughput case with cancellation (`ftn050_m3`) | as above | one per 3.19990 cycles, equalizer pass 3,111, decoder passes 2,164, 2,746, 3,651, status within 27,200 (2.66 N) | `make test-tb-cancel_throughput` |
-| Throughput case with an M = 8 preamble (`ftn070_m3`, mode 3) | as above | one per 3.19992 cycles, equalizer pass 3,111, decoder passes 2,164, 2,746, 3,651, status within 27,636 (2.70 N) | `make test-tb-pilot_throughput` |
+| Last sample to status word | at most 4.8 N = 49,152 cycles | 27,202 (2.66 N) | `make test-tb-throughput` |
+| Throughput case with cancellation (`ftn050_m3`) | as above | one per 3.19990 cycles, equalizer pass 3,112, decoder passes 2,164, 2,746, 3,651, status within 27,202 (2.66 N) | `make test-tb-cancel_throughput` |
+| Throughput case with an M = 8 preamble (`ftn070_m3`, mode 3) | as above | one per 3.19992 cycles, equalizer pass 3,112, decoder passes 2,164, 2,746, 3,651, status within 27,638 (2.70 N) | `make test-tb-pilot_throughput` |
 | Input rate at N = 16,384, 4 by 2 iterations, 12 frames | one sample per 3.2 cycles | one per 3.199997 cycles after the first four frames, with the input stalled 5,520 cycles in every second frame (see Known issues) | `make test-tb-throughput-n16384` |
 | Decoder busy share at N = 16,384 | | 96.1 % after the first four frames | `make test-tb-throughput-n16384` |
 | Loss of the bit-exact model at FER 1e-2, `t10240`, `ftn080_m3` | at most 0.2 dB | 0.052 dB (95% interval 0.038 to 0.068) | `make accuracy` |
@@ -144,10 +146,10 @@ target in the last column.
 | Loss of tap estimation against the profile's taps, bit-exact, `r05_8192`, `ftn050_m3`, same frames | | 0.314 dB (95% interval 0.289 to 0.346), 100 frame errors at every bracketing point | `make accuracy-estimate` |
 | Loss of the bit-exact model with a preamble of M = 2, against the floating-point model at M = 8, `r05_8192`, `ftn050_m3` | | 1.179 dB (95% interval 1.083 to 1.227), 100 frame errors at every bracketing point | `make accuracy-estimate` |
 | SRAM at N = 16,384 | at most 1.5 Mbit | 1,439,424 bits (release 1.2: 1,472,192) | `make sram` |
-| Line and branch coverage | at least 90% | 100% of 2,008 lines, 100% of 844 branches | `make coverage` |
+| Line and branch coverage | at least 90% | 100% of 2,287 lines, 100% of 1,151 branches | `make coverage` |
 | Cover points | every point of the test plan | 106 of 107, every one of the 66 exchange code points included; `cov_est_hold_fill` cannot be reached and is listed in `dv/known_issues.txt` | `make coverage` |
 | Deliberate test bugs (mutants) | 30 drawn, at most 2 waived, later draws only add | 83 rows: 76 killed, 6 proved equivalent, 1 waived | `make mutants` |
-| Proofs | decided, depth stated | all tasks pass (methods in the verification guide) | `make formal` |
+| Proofs | decided, depth stated | every default task passes (methods in the verification guide); `modulo/spread_psk8_m1` is undecided and not a default task (Known issues) | `make formal` |
 | Synthesis, full size, slow corner | 320 MHz | +19.2 ps by the layout estimate (decoder read address), -124.4 ps worst slack before repair (mask pins of the profile RAM, see Known issues) | `make synth` |
 | Cells, full size | least area | 340,898 cells (39,061 registers), 99,417 um2 with macros (release 1.2: 344,947 cells, 99,913 um2) | `make synth` |
 | Layout of the reduced build, WC and BC | no negative setup or hold slack, no router fault | setup +680.8 and +962.3 ps, hold +15.0 and +4.3 ps, 0 faults, every net routed, 536 hold cells | `make pnr-layout` |
