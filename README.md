@@ -88,9 +88,10 @@ make lint test elab mutants && make -j2 coverage formal
 ```
 
 Coverage and the proofs run side by side, because neither needs the other's
-results and each leaves cores free while its longest job runs alone. From a
-clean clone on a quiet 8-core machine, three runs of `.ci/run` on this
-release took 1,598, 1,652 and 1,879 s (see Known issues).
+results and each leaves cores free while its longest job runs alone. From
+clean clones with an empty `HOME` on a quiet 8-core machine (Intel Xeon at
+2.60 GHz, 23 GiB), three runs of `.ci/run` on main on 21 December 2026 took
+897, 915 and 803 s, against 1,598 to 1,879 s for release 1.3.
 
 | Target | What it does |
 |---|---|
@@ -475,7 +476,7 @@ Other open items:
 | 8PSK spread proof at memory 1 | The task `modulo/spread_psk8_m1` did not decide in 1,800 s with any engine tried, so it is not a default task and `make formal` does not run it. `local_psk8_m1` proves the same bound. |
 | Timing of the 8PSK units | No full-size synthesis has run with the mode connected. A synthesis of `srg_cancel` alone with the chip's port budgets misses by 80.6 ps into its 8PSK sample register, from the context input through the shared multipliers, and `srg_llr` alone meets with +48.6 ps. The recursion loop with its three-way predecessor multiplexer is estimated at 20 to 24 gate levels, not measured. |
 | 8PSK test codes | `c192_z96` has codewords of weight 2, and in the model 20 of 60 8PSK frames of it at 14 dB decode to a wrong codeword, most reported as converged, so the frame test passes only on the frames it takes. `c1088_l32` (rate 0.94) fails in 8PSK with the extra taps of the QPSK test sets, in both models, because on a first pass the five cancelled taps act as noise. A short smoke of the accuracy harness on `r05_8192` at 3.70 dB gave 21 bit-exact frame errors against 7 floating-point errors in 120 frames, so that row may have little room under 0.2 dB. |
-| Time of CI | Three runs of `.ci/run` on this release, from clean clones on the same quiet 8-core machine, took 1,598, 1,652 and 1,879 s, so the half hour that CI aims at is not always kept. The longest steps are the two Verilator builds of the top-level testbench, one for the `-vl` tests of `make test` and one for `make coverage`, because every test is compiled into one coroutine (about 367,000 and 407,000 lines). The `-vl` tests of `make test` run five tests, so a build with only those tests compiled in would shorten `make test` the most. It was not done in this release. |
+| Time of CI | Three runs of `.ci/run` on main, from clean clones with an empty `HOME` on a quiet 8-core machine on 21 December 2026, took 897, 915 and 803 s, within the half hour. An earlier run on the same tree took 941 s and failed, because two coverage exclusions still named the lines that the 8PSK branch metrics had moved. No run on a 2-core machine was made. The job counts drop to two coverage jobs and two proof tasks below eight cores, and the five Verilator tests of `make test` built and passed on two cores in 129 s, so a 2-core run is expected to take two to three times as long, within CI's limit, but that is not measured. |
 
 ## Repository
 
