@@ -59,14 +59,17 @@ module srg_eq (
     wire [                  1:0] llr_valid;
     wire [         2*WORD_W-1:0] llr_word;
     wire [              2*4-1:0] llr_offset;
-    wire [  2*`SRG_EQ_EXT_W-1:0] llr_ext;
+    wire [          2*EXT_W-1:0] llr_ext;
 
-    // Tie the third code of each engine to zero until srg_llr returns three codes a step
+    // Modulation of the pass, QPSK until the MODULATION field reaches the equalizer
+    wire                         psk8;
+
+    assign psk8 = `SRG_MOD_QPSK;
 
     srg_bcjr_ctl u_ctl (
         .clk           (clk),
         .rst_n         (rst_n),
-        .psk8          (1'b0),
+        .psk8          (psk8),
         .eq_start      (eq_start),
         .eq_first_pass (eq_first_pass),
         .eq_abort      (eq_abort),
@@ -104,7 +107,7 @@ module srg_eq (
                 .clk        (clk),
                 .rst_n      (rst_n),
                 .table_start(table_start),
-                .psk8       (1'b0),
+                .psk8       (psk8),
                 .extra      (eq_extra),
                 .main_tap   (eq_taps[2*`SRG_ISI_MEM*`SRG_TAP_W+:2*`SRG_TAP_W]),
                 .s_sample   (stream_sample[k*SAMPLE_W+:SAMPLE_W]),
@@ -124,7 +127,7 @@ module srg_eq (
         .rst_n      (rst_n),
         .table_start(table_start),
         .table_done (table_done),
-        .psk8       (1'b0),
+        .psk8       (psk8),
         .sigma      (eq_desc[`SRG_DESC_SCALE]),
         .taps       (eq_taps),
         .s_sample   (cancel_sample),
@@ -151,7 +154,7 @@ module srg_eq (
         .clk     (clk),
         .rst_n   (rst_n),
         .clear   (fwd_clear),
-        .psk8    (1'b0),
+        .psk8    (psk8),
         .s_valid (metric_tag[0*TAG_W+`SRG_EQ_TAG_VALID]),
         .s_half  (metric_tag[0*TAG_W+`SRG_EQ_TAG_HALF]),
         .s_window(metric_tag[0*TAG_W+`SRG_EQ_TAG_WINDOW]),
@@ -167,7 +170,7 @@ module srg_eq (
     srg_acs_bwd u_bwd0 (
         .clk     (clk),
         .rst_n   (rst_n),
-        .psk8    (1'b0),
+        .psk8    (psk8),
         .s_tag   (metric_tag[1*TAG_W+:TAG_W]),
         .s_gamma (metric_gamma[1*GAMMA_W+:GAMMA_W]),
         .rd_en   (alpha0_rd_en),
@@ -185,7 +188,7 @@ module srg_eq (
     srg_llr u_llr0 (
         .clk     (clk),
         .rst_n   (rst_n),
-        .psk8    (1'b0),
+        .psk8    (psk8),
         .s_valid (beta0_valid),
         .s_window(beta0_window),
         .s_half  (beta0_half),
@@ -198,7 +201,7 @@ module srg_eq (
         .m_valid (llr_valid[0]),
         .m_word  (llr_word[0*WORD_W+:WORD_W]),
         .m_offset(llr_offset[0*4+:4]),
-        .m_ext   (llr_ext[0*`SRG_EQ_EXT_W+:`SRG_EQ_EXT_W])
+        .m_ext   (llr_ext[0*EXT_W+:EXT_W])
     );
 
     // Engine 1
@@ -218,7 +221,7 @@ module srg_eq (
         .clk     (clk),
         .rst_n   (rst_n),
         .clear   (fwd_clear),
-        .psk8    (1'b0),
+        .psk8    (psk8),
         .s_valid (metric_tag[2*TAG_W+`SRG_EQ_TAG_VALID]),
         .s_half  (metric_tag[2*TAG_W+`SRG_EQ_TAG_HALF]),
         .s_window(metric_tag[2*TAG_W+`SRG_EQ_TAG_WINDOW]),
@@ -234,7 +237,7 @@ module srg_eq (
     srg_acs_bwd u_bwd1 (
         .clk     (clk),
         .rst_n   (rst_n),
-        .psk8    (1'b0),
+        .psk8    (psk8),
         .s_tag   (metric_tag[3*TAG_W+:TAG_W]),
         .s_gamma (metric_gamma[3*GAMMA_W+:GAMMA_W]),
         .rd_en   (alpha1_rd_en),
@@ -252,7 +255,7 @@ module srg_eq (
     srg_llr u_llr1 (
         .clk     (clk),
         .rst_n   (rst_n),
-        .psk8    (1'b0),
+        .psk8    (psk8),
         .s_valid (beta1_valid),
         .s_window(beta1_window),
         .s_half  (beta1_half),
@@ -265,7 +268,7 @@ module srg_eq (
         .m_valid (llr_valid[1]),
         .m_word  (llr_word[1*WORD_W+:WORD_W]),
         .m_offset(llr_offset[1*4+:4]),
-        .m_ext   (llr_ext[1*`SRG_EQ_EXT_W+:`SRG_EQ_EXT_W])
+        .m_ext   (llr_ext[1*EXT_W+:EXT_W])
     );
 
 endmodule
