@@ -11,6 +11,7 @@ module srg_eq (
     input  wire                    eq_ctx,
     input  wire                    eq_first_pass,
     input  wire                    eq_abort,
+    input  wire                    eq_psk8,
     output wire                    eq_done,
     output wire                    eq_busy,
     input  wire [ `SRG_DESC_W-1:0] eq_desc,
@@ -61,10 +62,10 @@ module srg_eq (
     wire [              2*4-1:0] llr_offset;
     wire [          2*EXT_W-1:0] llr_ext;
 
-    // Modulation of the pass, QPSK until the MODULATION field reaches the equalizer
+    // Modulation of the pass
     wire                         psk8;
 
-    assign psk8 = `SRG_MOD_QPSK;
+    assign psk8 = eq_psk8;
 
     srg_bcjr_ctl u_ctl (
         .clk           (clk),

@@ -451,6 +451,7 @@ module srg_top (
         .eq_ctx        (eq_ctx),
         .eq_first_pass (eq_first_pass),
         .eq_abort      (eq_abort),
+        .eq_psk8       (`SRG_MOD_QPSK),
         .eq_done       (eq_done),
         .eq_busy       (eq_busy),
         .eq_desc       (eq_desc),

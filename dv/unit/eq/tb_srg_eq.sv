@@ -81,6 +81,7 @@ module tb_srg_eq;
       .eq_ctx        (eq_ctx),
       .eq_first_pass (eq_first_pass),
       .eq_abort      (eq_abort),
+      .eq_psk8       (1'b0),
       .eq_done       (eq_done),
       .eq_busy       (eq_busy),
       .eq_desc       (eq_desc),
