@@ -91,69 +91,42 @@ module srg_acs_fwd (
     wire [ALPHA_W-1:0] alpha_step;
     wire [ALPHA_W-1:0] alpha_next;
 
-    wire               select_qpsk;
-    wire               select_first;
-    wire               select_last;
-
-    assign select_qpsk  = !psk8;
-    assign select_first = psk8 && !half_reg;
-    assign select_last  = psk8 && half_reg;
-
     generate
         for (s = 0; s < STATES; s = s + 1) begin : g_state
-            wire [4*SM_W-1:0] candidate;
-            wire [       3:0] order;
-            wire [  SM_W-1:0] best;
-
             if (s < PSK8_STATES) begin : g_psk8
-                reg  [SM_W-1:0] partial_reg;
-                wire [SM_W-1:0] folded;
+                wire [4*SM_W-1:0] source_qpsk;
+                wire [4*SM_W-1:0] source_first;
+                wire [4*SM_W-1:0] source_last;
+                wire [4*BM_W-1:0] gamma_first;
+                wire [4*BM_W-1:0] gamma_last;
 
+                // Wire the predecessors and branch positions of both cycles
                 for (j = 0; j < 4; j = j + 1) begin : g_candidate
-                    wire [SM_W-1:0] prev;
-                    wire [SM_W-1:0] prev_qpsk;
-                    wire [SM_W-1:0] prev_first;
-                    wire [SM_W-1:0] prev_last;
-                    wire [BM_W-1:0] gamma;
-
-                    // Select the source by mode and cycle
-                    assign prev_qpsk = alpha_reg[((s>>2)+QUARTER*j)*SM_W+:SM_W];
-                    assign prev_first = alpha_reg[((s>>3)+PSK8_ROW*j)*SM_W+:SM_W];
-                    assign prev_last = alpha_reg[((s>>3)+PSK8_ROW*(j+4))*SM_W+:SM_W];
-                    assign prev = ({SM_W{select_qpsk}} & prev_qpsk)
-                                | ({SM_W{select_first}} & prev_first)
-                                | ({SM_W{select_last}} & prev_last);
-
-                    assign gamma = select_last ? s_gamma[((s^HALF_TURN)+STATES*j)*BM_W+:BM_W]
-                                               : s_gamma[(s+STATES*j)*BM_W+:BM_W];
-
-                    assign candidate[j*SM_W+:SM_W] = prev + {{(SM_W - BM_W) {1'b0}}, gamma};
+                    assign source_qpsk[j*SM_W+:SM_W] = alpha_reg[((s>>2)+QUARTER*j)*SM_W+:SM_W];
+                    assign source_first[j*SM_W+:SM_W] = alpha_reg[((s>>3)+PSK8_ROW*j)*SM_W+:SM_W];
+                    assign source_last[j*SM_W+:SM_W] = alpha_reg[((s>>3)+PSK8_ROW*(j+4))*SM_W+:SM_W];
+                    assign gamma_first[j*BM_W+:BM_W] = s_gamma[(s+STATES*j)*BM_W+:BM_W];
+                    assign gamma_last[j*BM_W+:BM_W] = s_gamma[((s^HALF_TURN)+STATES*j)*BM_W+:BM_W];
                 end
 
-                srg_acs_pick u_pick (
-                    .candidate(candidate),
-                    .pick     (order),
-                    .best     (best)
+                srg_acs_psk8_state u_state (
+                    .clk         (clk),
+                    .psk8        (psk8),
+                    .half        (half_reg),
+                    .fold_first  (fold_first),
+                    .source_qpsk (source_qpsk),
+                    .source_first(source_first),
+                    .source_last (source_last),
+                    .gamma_first (gamma_first),
+                    .gamma_last  (gamma_last),
+                    .metric      (alpha_reg[s*SM_W+:SM_W]),
+                    .metric_step (alpha_step[s*SM_W+:SM_W])
                 );
-
-                srg_acs_fold u_fold (
-                    .partial  (partial_reg),
-                    .candidate(candidate),
-                    .order    (order),
-                    .best     (folded)
-                );
-
-                // Keep the best of the first cycle
-                always @(posedge clk) begin
-                    if (fold_first) begin
-                        partial_reg <= best;
-                    end
-                end
-
-                // Update the metric after the second cycle only
-                assign alpha_step[s*SM_W+:SM_W] = !psk8 ? best
-                                                : (half_reg ? folded : alpha_reg[s*SM_W+:SM_W]);
             end else begin : g_qpsk
+                wire [4*SM_W-1:0] candidate;
+                wire [       3:0] order;
+                wire [  SM_W-1:0] best;
+
                 for (j = 0; j < 4; j = j + 1) begin : g_candidate
                     wire [SM_W-1:0] prev;
                     wire [BM_W-1:0] gamma;

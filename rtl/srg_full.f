@@ -16,6 +16,7 @@ rtl/srg_acs_fwd.v
 rtl/srg_acs_bwd.v
 rtl/srg_acs_pick.v
 rtl/srg_acs_fold.v
+rtl/srg_acs_psk8_state.v
 rtl/srg_llr.v
 rtl/srg_llr_ext.v
 rtl/srg_xc_coder.v

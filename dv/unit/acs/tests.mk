@@ -2,8 +2,8 @@
 
 ACS_SEED     ?= 1
 ACS_BUILD    := build/unit/acs
-ACS_TB_FILES := rtl/srg_ram_sim.f +incdir+dv/checkers dv/checkers/srg_chk_pkg.sv dv/checkers/srg_eq_chk.sv rtl/srg_acs_pick.v rtl/srg_acs_fold.v rtl/srg_acs_fwd.v \
-                rtl/srg_acs_bwd.v dv/unit/acs/tb_srg_acs.sv
+ACS_TB_FILES := rtl/srg_ram_sim.f +incdir+dv/checkers dv/checkers/srg_chk_pkg.sv dv/checkers/srg_eq_chk.sv rtl/srg_acs_pick.v rtl/srg_acs_fold.v \
+                rtl/srg_acs_psk8_state.v rtl/srg_acs_fwd.v rtl/srg_acs_bwd.v dv/unit/acs/tb_srg_acs.sv
 ACS_REDUCED  := +define+SRG_REDUCED
 
 TESTS += acs-full-sim acs-full-vl acs-reduced-sim acs-reduced-vl

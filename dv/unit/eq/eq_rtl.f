@@ -3,6 +3,7 @@ rtl/srg_xc_coder.v
 rtl/srg_xc_expander.v
 rtl/srg_acs_pick.v
 rtl/srg_acs_fold.v
+rtl/srg_acs_psk8_state.v
 rtl/srg_cancel.v
 rtl/srg_bmu_pipe.v
 rtl/srg_bmu.v
