@@ -441,6 +441,17 @@ module srg_bmu_pipe #(
     // exactly when the ten low bits of x are zero.
     localparam SHIFT = `SRG_CORR_SHIFT;
 
+    function [TERM_W-1:0] negated_term;
+        input [CORR_W-1:0] value;
+        reg [TERM_W-1:0] high;
+        reg              exact;
+        begin
+            high = value[CORR_W-1:SHIFT];
+            exact = (value[SHIFT-1:0] == {SHIFT{1'b0}});
+            negated_term = ~(high -{{(TERM_W - 1) {1'b0}}, exact});
+        end
+    endfunction
+
     wire [     TAPS*4*TERM_W-1:0] term;
     wire [PSK8_TAPS*8*TERM_W-1:0] term8;
     wire [PSK8_TAPS*2*CORR_W-1:0] corr_odd;
@@ -453,22 +464,14 @@ module srg_bmu_pipe #(
         for (k = 0; k < TAPS; k = k + 1) begin : g_term
             wire [CORR_W-1:0] sum;
             wire [CORR_W-1:0] difference;
-            wire [TERM_W-1:0] sum_high;
-            wire [TERM_W-1:0] difference_high;
-            wire              sum_exact;
-            wire              difference_exact;
 
             assign sum = corr_even_reg[(2*k+0)*CORR_W+:CORR_W];
             assign difference = corr_even_reg[(2*k+1)*CORR_W+:CORR_W];
-            assign sum_high = sum[CORR_W-1:SHIFT];
-            assign difference_high = difference[CORR_W-1:SHIFT];
-            assign sum_exact = (sum[SHIFT-1:0] == {SHIFT{1'b0}});
-            assign difference_exact = (difference[SHIFT-1:0] == {SHIFT{1'b0}});
 
-            assign term[(4*k+0)*TERM_W+:TERM_W] = sum_high;
-            assign term[(4*k+1)*TERM_W+:TERM_W] = ~(difference_high - {{(TERM_W - 1) {1'b0}}, difference_exact});
-            assign term[(4*k+2)*TERM_W+:TERM_W] = difference_high;
-            assign term[(4*k+3)*TERM_W+:TERM_W] = ~(sum_high -{{(TERM_W - 1) {1'b0}}, sum_exact});
+            assign term[(4*k+0)*TERM_W+:TERM_W] = sum[CORR_W-1:SHIFT];
+            assign term[(4*k+1)*TERM_W+:TERM_W] = negated_term(difference);
+            assign term[(4*k+2)*TERM_W+:TERM_W] = difference[CORR_W-1:SHIFT];
+            assign term[(4*k+3)*TERM_W+:TERM_W] = negated_term(sum);
 
             // Order the 8PSK terms by symbol, u = 2m + parity for the QPSK point m
             //
@@ -481,17 +484,13 @@ module srg_bmu_pipe #(
                 wire [TERM_W-1:0] odd_difference_high;
                 wire [TERM_W-1:0] odd_sum_low;
                 wire [TERM_W-1:0] odd_difference_low;
-                wire              odd_sum_exact;
-                wire              odd_difference_exact;
 
                 assign odd_sum = corr_odd[(2*k+0)*CORR_W+:CORR_W];
                 assign odd_difference = corr_odd[(2*k+1)*CORR_W+:CORR_W];
                 assign odd_sum_high = odd_sum[CORR_W-1:SHIFT];
                 assign odd_difference_high = odd_difference[CORR_W-1:SHIFT];
-                assign odd_sum_exact = (odd_sum[SHIFT-1:0] == {SHIFT{1'b0}});
-                assign odd_difference_exact = (odd_difference[SHIFT-1:0] == {SHIFT{1'b0}});
-                assign odd_sum_low = ~(odd_sum_high -{{(TERM_W - 1) {1'b0}}, odd_sum_exact});
-                assign odd_difference_low = ~(odd_difference_high - {{(TERM_W - 1) {1'b0}}, odd_difference_exact});
+                assign odd_sum_low = negated_term(odd_sum);
+                assign odd_difference_low = negated_term(odd_difference);
 
                 assign term8[(8*k+0)*TERM_W+:TERM_W] = half ? term[(4*k+3)*TERM_W+:TERM_W] : term[(4*k+0)*TERM_W+:TERM_W];
                 assign term8[(8*k+1)*TERM_W+:TERM_W] = half ? odd_sum_low : odd_sum_high;
