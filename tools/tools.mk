@@ -108,6 +108,13 @@ SYN_THREADS     ?= $(shell nproc)
 # unit. Empty flattens the whole design.
 SYN_KEEP        ?=
 
+# A script of further path reports, sourced after the standard ones. Empty
+# runs none.
+SYN_PATHS       ?=
+
+# Path groups of the recursion step, for the synthesis of the recursions alone
+SYN_ACS_PATHS   := $(TOOLS_DIR)/acs_paths.tcl
+
 # $(call syn_run,FILELIST,TOP,SDC,MACROS,BUILDDIR)
 #
 # FILELIST takes sources and .f lists, MACROS the names of the macros whose
@@ -118,7 +125,7 @@ syn_run = mkdir -p $(5) && \
 	SYN_TOP='$(2)' SYN_FILES='$(1)' SYN_SDC='$(3)' \
 	SYN_LIBS='$(SYN_CELL_LIBS) $(foreach macro,$(4),$(SYN_LIB_DIR)/$(macro).lib)' \
 	SYN_DONT_USE='$(SYN_DONT_USE)' SYN_THREADS='$(SYN_THREADS)' SYN_OUT='$(5)' \
-	SYN_STAGES='$(SYN_STAGES)' SYN_KEEP='$(SYN_KEEP)' \
+	SYN_STAGES='$(SYN_STAGES)' SYN_KEEP='$(SYN_KEEP)' SYN_PATHS='$(SYN_PATHS)' \
 	$(SYNTH) $(TOOLS_DIR)/synth.tcl > $(5)/synth.log 2>&1; \
 	status=$$?; tail -n 40 $(5)/synth.log; exit $$status
 
