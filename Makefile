@@ -38,6 +38,7 @@ help:
 	@echo "  elab      synthesis lint of $(TOP) with chip rules, no latches"
 	@echo "  mutants   run the enabled rows of dv/mutants/mutants.tsv"
 	@echo "  synth     full-size synthesis at the slow corner, reports in build/synth"
+	@echo "  synth-acs the recursions alone at full size with the mode as an input, paths in build/synth_acs"
 	@echo "  pnr       reduced build through the layout flow (syn/config.mk) and the"
 	@echo "            equivalence check of the routed netlist, results in build/pnr"
 	@echo "  pnr-eq    equivalence of the synthesized netlist with the RTL and of the"
@@ -141,6 +142,23 @@ elab:
 # Synthesis, not run in CI
 synth:
 	$(call syn_run,$(FULL_LIST),$(TOP),syn/srg.sdc,$(RAM_MACROS),build/synth)
+
+# Synthesis of the recursions alone, not run in CI
+#
+# Each recursion is synthesized alone at the full size, with the mode as a
+# real input and the port budgets of the chip, and the paths of its step go
+# to build/synth_acs/UNIT/paths_summary.txt.
+ACS_SYN_DIR := build/synth_acs
+
+.PHONY: synth-acs synth-acs-fwd synth-acs-bwd
+
+synth-acs: synth-acs-fwd synth-acs-bwd
+
+synth-acs-fwd synth-acs-bwd: SYN_PATHS = $(SYN_ACS_PATHS)
+synth-acs-fwd synth-acs-bwd: synth-acs-%:
+	$(call syn_run,$(FULL_LIST),srg_acs_$*,syn/srg.sdc,$(RAM_MACROS),$(ACS_SYN_DIR)/$*)
+	@echo "synth-acs-$*: paths of the recursion step"
+	@cat $(ACS_SYN_DIR)/$*/paths_summary.txt
 
 # Layout of the reduced build, not run in CI
 #
