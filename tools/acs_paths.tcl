@@ -20,9 +20,10 @@ if {[llength $metric_ends] == 0 || [llength $partial_ends] == 0} {
 
 # Report one group and keep its first endpoint line
 #
-# A group whose starts match nothing is listed as such, because the select
-# registers exist only in some versions of the RTL. A report without an
-# endpoint line is an error, so no group passes unread.
+# A group whose starts match nothing, or that has no path to its ends, is
+# listed as such, because the mode reaches the metric registers only in
+# some versions of the RTL. Any other report without an endpoint line is an
+# error, so no group passes unread.
 proc path_group {name starts ends} {
     global out
     if {[llength $starts] == 0} {
@@ -44,6 +45,13 @@ proc path_group {name starts ends} {
     set report [open $out/paths.txt a]
     puts $report "Group $name\n$text"
     close $report
+    if {[string equal -nocase [string trim $text] "no path is found"]} {
+        puts "acs_paths.tcl: $name: no path"
+        set handle [open $out/paths_summary.txt a]
+        puts $handle "$name: no path"
+        close $handle
+        return
+    }
     if {![regexp -line {^Endpoint (\S+), slack (\S+)$} $text -> end slack]} {
         error "acs_paths.tcl: $name: no endpoint with a slack in $file"
     }
