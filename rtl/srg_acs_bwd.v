@@ -71,11 +71,32 @@ module srg_acs_bwd (
         prior2_reg <= s_tag[`SRG_EQ_TAG_PRIOR2_LSB+:CODE_W];
     end
 
+    // Decode the mode with the cycle of each step
+    //
+    // The selects are registered beside the half flag, so the mode input
+    // stays out of the recursion loop. The mode must therefore be steady
+    // from the cycle that brings a step's valid.
+    reg select_qpsk_reg;
+    reg select_first_reg;
+    reg select_last_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            select_qpsk_reg  <= 1'b1;
+            select_first_reg <= 1'b0;
+            select_last_reg  <= 1'b0;
+        end else begin
+            select_qpsk_reg  <= !psk8;
+            select_first_reg <= psk8 && !s_tag[`SRG_EQ_TAG_HALF];
+            select_last_reg  <= psk8 && s_tag[`SRG_EQ_TAG_HALF];
+        end
+    end
+
     wire step;
     wire fold_first;
 
     assign step       = step_reg;
-    assign fold_first = step_reg && psk8 && !half_reg;
+    assign fold_first = step_reg && select_first_reg;
 
     // Add, compare and select
     //
@@ -108,8 +129,9 @@ module srg_acs_bwd (
 
                 srg_acs_psk8_state u_state (
                     .clk         (clk),
-                    .psk8        (psk8),
-                    .half        (half_reg),
+                    .select_qpsk (select_qpsk_reg),
+                    .select_first(select_first_reg),
+                    .select_last (select_last_reg),
                     .fold_first  (fold_first),
                     .source_qpsk (source_qpsk),
                     .source_first(source_first),
@@ -141,7 +163,7 @@ module srg_acs_bwd (
                 );
 
                 // Hold the states that 8PSK leaves unused
-                assign beta_step[s*SM_W+:SM_W] = psk8 ? beta_reg[s*SM_W+:SM_W] : best;
+                assign beta_step[s*SM_W+:SM_W] = select_qpsk_reg ? best : beta_reg[s*SM_W+:SM_W];
             end
         end
     endgenerate

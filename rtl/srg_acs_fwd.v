@@ -60,6 +60,27 @@ module srg_acs_fwd (
         end
     end
 
+    // Decode the mode with the cycle of each step
+    //
+    // The selects are registered beside the half flag, so the mode input
+    // stays out of the recursion loop. The mode must therefore be steady
+    // from the cycle that brings a step's valid.
+    reg select_qpsk_reg;
+    reg select_first_reg;
+    reg select_last_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            select_qpsk_reg  <= 1'b1;
+            select_first_reg <= 1'b0;
+            select_last_reg  <= 1'b0;
+        end else begin
+            select_qpsk_reg  <= !psk8;
+            select_first_reg <= psk8 && !s_half;
+            select_last_reg  <= psk8 && s_half;
+        end
+    end
+
     wire              step;
     wire              fold_first;
     wire              store;
@@ -67,7 +88,7 @@ module srg_acs_fwd (
     wire [ADDR_W-1:0] store_addr;
 
     assign step       = step_reg;
-    assign fold_first = step_reg && psk8 && !half_reg;
+    assign fold_first = step_reg && select_first_reg;
 
     // Store once an 8PSK step, in its first cycle
     //
@@ -111,8 +132,9 @@ module srg_acs_fwd (
 
                 srg_acs_psk8_state u_state (
                     .clk         (clk),
-                    .psk8        (psk8),
-                    .half        (half_reg),
+                    .select_qpsk (select_qpsk_reg),
+                    .select_first(select_first_reg),
+                    .select_last (select_last_reg),
                     .fold_first  (fold_first),
                     .source_qpsk (source_qpsk),
                     .source_first(source_first),
@@ -144,7 +166,7 @@ module srg_acs_fwd (
                 );
 
                 // Hold the states that 8PSK leaves unused
-                assign alpha_step[s*SM_W+:SM_W] = psk8 ? alpha_reg[s*SM_W+:SM_W] : best;
+                assign alpha_step[s*SM_W+:SM_W] = select_qpsk_reg ? best : alpha_reg[s*SM_W+:SM_W];
             end
         end
     endgenerate

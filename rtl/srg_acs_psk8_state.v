@@ -5,8 +5,9 @@
 module srg_acs_psk8_state (
     input wire clk,
 
-    input wire psk8,
-    input wire half,
+    input wire select_qpsk,
+    input wire select_first,
+    input wire select_last,
     input wire fold_first,
 
     input wire [4*`SRG_SM_W-1:0] source_qpsk,
@@ -23,14 +24,6 @@ module srg_acs_psk8_state (
     localparam BM_W = `SRG_BM_W;
 
     genvar j;
-
-    wire select_qpsk;
-    wire select_first;
-    wire select_last;
-
-    assign select_qpsk  = !psk8;
-    assign select_first = psk8 && !half;
-    assign select_last  = psk8 && half;
 
     wire [4*SM_W-1:0] candidate;
     wire [       3:0] order;
@@ -75,6 +68,6 @@ module srg_acs_psk8_state (
     end
 
     // Update the metric after the second cycle only
-    assign metric_step = !psk8 ? best : (half ? folded : metric);
+    assign metric_step = select_qpsk ? best : (select_last ? folded : metric);
 
 endmodule
