@@ -1274,9 +1274,11 @@ Proof       Property                                          Method
             recursion for memory 1 and 2, the RTL's
             compare-and-select picks the true minimum,
             the 8PSK five-way select and both cycles of
-            the 8PSK fold at memory 1 and 2, the 8PSK
-            spread bound at memory 1 and 2 (single
-            state and row form)
+            the 8PSK fold at memory 1 and 2, both
+            cycles of the recursions' 8PSK state
+            (``srg_acs_psk8_state``) at memory 1 and 2,
+            the 8PSK spread bound at memory 1 and 2
+            (single state and row form)
 ``flow``    Each admitted tag leaves once, in admission       k-induction, depth 3,
             order, slot and context ownership, estimates      PDR for ingress alone,
             only for slots still in ingress, wait bound of    covers to depth 12 to 72

@@ -31,6 +31,14 @@
 # free branch metrics. The partial and the result are the true minima modulo
 # 2^SM_W, and the select takes the partial on ties.
 #
+# state_psk8_m1, state_psk8_m2: both cycles of back-to-back 8PSK steps
+# through srg_acs_psk8_state, the state that both recursions instantiate,
+# with its candidate selects, partial register and update select, on sources
+# within the 8PSK spread and free branch metrics. The ports that a cycle
+# does not select carry free values. The first cycle holds the metric, the
+# partial is the true minimum of the first four candidates, and the second
+# cycle gives the true minimum of all eight, each modulo 2^SM_W.
+#
 # spread_psk8_m1: the radix-8 recursion of 8PSK memory 1 from equal metrics
 # with free branch metrics. The spread stays at most 511 and the candidates
 # of a state lie within 2 x 511 of their minimum.
@@ -60,6 +68,8 @@ step_m2 : default
 select_psk8 : default
 fold_psk8_m1 : default
 fold_psk8_m2 : default
+state_psk8_m1 : default
+state_psk8_m2 : default
 spread_psk8_m1
 local_psk8_m1 : default
 local_psk8_m2 : default
@@ -91,6 +101,10 @@ fold_psk8_m1: read_slang srg_acs_pick.v srg_acs_fold.v srg_modulo_fold.sv --top 
 fold_psk8_m1: prep -top srg_modulo_fold
 fold_psk8_m2: read_slang srg_acs_pick.v srg_acs_fold.v srg_modulo_fold.sv --top srg_modulo_fold -G Memory=2
 fold_psk8_m2: prep -top srg_modulo_fold
+state_psk8_m1: read_slang srg_acs_pick.v srg_acs_fold.v srg_acs_psk8_state.v srg_modulo_state.sv --top srg_modulo_state -G Memory=1
+state_psk8_m1: prep -top srg_modulo_state
+state_psk8_m2: read_slang srg_acs_pick.v srg_acs_fold.v srg_acs_psk8_state.v srg_modulo_state.sv --top srg_modulo_state -G Memory=2
+state_psk8_m2: prep -top srg_modulo_state
 spread_psk8_m1: read_slang srg_modulo_spread8.sv --top srg_modulo_spread8 -G Memory=1
 spread_psk8_m1: prep -top srg_modulo_spread8
 local_psk8_m1: read_slang srg_modulo_local.sv --top srg_modulo_local -G Memory=1 -G Radix=8
@@ -104,6 +118,7 @@ row_psk8_m2: prep -top srg_modulo_row
 srg_defs.vh ../../../rtl/srg_defs.vh
 srg_acs_pick.v ../../../rtl/srg_acs_pick.v
 srg_acs_fold.v ../../../rtl/srg_acs_fold.v
+srg_acs_psk8_state.v ../../../rtl/srg_acs_psk8_state.v
 srg_modulo_compare.sv
 srg_modulo_spread.sv
 srg_modulo_local.sv
@@ -111,4 +126,5 @@ srg_modulo_row.sv
 srg_modulo_step.sv
 srg_modulo_select.sv
 srg_modulo_fold.sv
+srg_modulo_state.sv
 srg_modulo_spread8.sv
