@@ -258,6 +258,8 @@ endmodule
 // An 8PSK step is cycle 0 then cycle 1 with the valid in both, and the mode
 // holds across it. A QPSK step has no cycle 1. A clear in the cycle that
 // forms the partial would leave cycle 1 with a partial of the old metrics.
+// The recursions register their mode selects a cycle ahead, so the mode must
+// also hold from the cycle before each step cycle.
 module srg_eq_fold_chk (
     input wire clk,
     input wire rst_n,
@@ -282,6 +284,10 @@ module srg_eq_fold_chk (
   fold_qpsk :
   assert property (@(posedge clk) disable iff (!rst_n) !psk8 && step |-> !half)
   else `SRG_CHK_FAIL("QPSK step marked as cycle 1")
+
+  fold_mode :
+  assert property (@(posedge clk) disable iff (!rst_n) step |-> psk8 == $past(psk8))
+  else `SRG_CHK_FAIL("mode changed in the cycle before a step cycle")
 
 endmodule
 
