@@ -815,9 +815,14 @@ width), and ``make formal-modulo`` must cover the 8PSK mode and the
 five-way select.
 
 The predecessor wiring gains a mode multiplexer inside the recursion loop.
-If that does not meet 320 MHz at the full size, the wiring is changed, for
-example by rotating the state registers by the half-turn in the second
-cycle, and never the clock.
+Its selects are decoded from ``psk8`` and the half flag of the step and
+registered beside the half flag, so the mode input drives three registers
+and no path of the loop. ``psk8`` must therefore be steady from the cycle
+that brings a step's valid into the recursion, one cycle before the step is
+taken. Synthesized alone with the port budgets of the chip, both recursions
+then meet 320 MHz (``make synth-acs``, README, Known issues). When the mode
+input drove the multiplexer directly, the backward recursion missed by
+55.7 ps before repair.
 
 ``srg_llr`` takes the backward stream's branch metrics, whose cycle 0 holds
 the newest symbols 0 to 3 (``Q > 0``) and cycle 1 the symbols 4 to 7. Its

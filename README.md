@@ -107,6 +107,7 @@ clean clones with an empty `HOME` on a quiet 8-core machine (Intel Xeon at
 | `make accuracy-estimate` | The same with pilot-aided tap estimation in mode 3 on `ftn050_m3`, the loss against the profile's taps and the loss with a preamble of M = 2 |
 | `make accuracy-8psk` | The bit-exact 8PSK model against the floating-point reduced-state model on `ftn080_psk8_m3`, and the floating-point reduced-state receiver against a full-state one |
 | `make synth` | Full-size synthesis at the slow corner |
+| `make synth-acs` | The recursions `srg_acs_fwd` and `srg_acs_bwd` synthesized alone at full size with the mode as an input, and the paths of their step |
 | `make pnr` | Reduced build through synthesis, place and route, and the equivalence check (`make pnr-synth`, `make pnr-layout`, `make pnr-eq`) |
 | `make gls-smoke`, `gls-reset`, `gls-short`, `gls-pilot_modes`, `gls-random` | Top-level tests on the synthesized netlist of the reduced build |
 | `make gls-xcode_saturated`, `gls-xcode_ties`, `gls-xcode_windows`, `gls-xcode_cancel`, `gls-xcode_pilot`, `gls-xcode_abort` | The exchange code tests on the same netlist, and `make gls-xcode` runs all six |
@@ -262,6 +263,14 @@ These changes are in main but not in a release.
   `rst_n` to `s_apb_pslverr`), the decoder's read address by 80.0 ps. Before
   repair the mask pins of the profile RAM macros still miss by 124.7 ps. The
   layout, equivalence and gate-level runs were not repeated on this tree.
+- Recursions. Both recursions instantiate one 8PSK state,
+  `srg_acs_psk8_state`, and register their mode and cycle selects beside the
+  half flag, so the mode input no longer runs through the recursion loop.
+  `psk8` must therefore be steady from the cycle that brings a step's valid,
+  which the checker `srg_eq_fold_chk` asserts. Synthesized alone with the
+  chip's port budgets (`make synth-acs`), both recursions meet 320 MHz, where
+  the backward recursion had missed by 55.7 ps (Known issues, Timing of the
+  8PSK units). QPSK is unchanged cycle for cycle.
 
 ### 1.3
 
@@ -474,7 +483,7 @@ Other open items:
 | Interfaces inside the equalizer | The 8PSK units were built side by side against one branch layout and tag layout, but they run together only in their unit testbenches, with stand-ins. Their hand-offs have bound checkers (`srg_bmu_chk`, `srg_cancel_step_chk`, `srg_llr_chk`, `srg_bcjr_psk8_chk` and the step checks of `srg_eq_chk`), and the first 8PSK run through `srg_eq` has still to show them. The branch metrics now take one more pipeline cycle in both modulations, and `srg_llr` gives an 8PSK step one cycle after a QPSK step. |
 | Last slot word of an 8PSK frame | `N` is a multiple of 32, so `S mod 16` is 0, 11 or 6 and the last slot word holds 16, 11 or 6 samples. The other counts from 1 to 15 cannot occur, and the pass control test covers these three. |
 | 8PSK spread proof at memory 1 | The task `modulo/spread_psk8_m1` did not decide in 1,800 s with any engine tried, so it is not a default task and `make formal` does not run it. `local_psk8_m1` proves the same bound. |
-| Timing of the 8PSK units | No full-size synthesis has run with the mode connected. A synthesis of `srg_cancel` alone with the chip's port budgets misses by 80.6 ps into its 8PSK sample register, from the context input through the shared multipliers, and `srg_llr` alone meets with +48.6 ps. The recursion loop with its three-way predecessor multiplexer is estimated at 20 to 24 gate levels, not measured. |
+| Timing of the 8PSK units | No full-size synthesis has run with the mode connected. A synthesis of `srg_cancel` alone with the chip's port budgets misses by 80.6 ps into its 8PSK sample register, from the context input through the shared multipliers, and `srg_llr` alone meets with +48.6 ps. `make synth-acs` synthesizes `srg_acs_fwd` and `srg_acs_bwd` alone in the same way. When `psk8` drove the predecessor multiplexers directly, the backward recursion missed by 55.7 ps before repair (+1.2 ps by the layout estimate), from `psk8` through the multiplexer, the add and the compares into `beta_reg`, and the forward recursion met by 56.6 ps. The recursions now register the decoded selects, and both meet. Forward and backward, before repair, the paths from the select registers into the metric registers have +920.1 and +918.0 ps (+449.6 and +477.3 ps by the layout estimate, the worst register paths of both units), the loop from the metric registers +1,226.4 and +1,293.0 ps, and the five-way select from the partial registers +2,006.5 and +2,025.2 ps. The worst path before repair is +516.1 ps forward, from `psk8` to the alpha RAM address through the store enable, and +595.3 ps backward, from the branch metric input. |
 | 8PSK test codes | `c192_z96` has codewords of weight 2, and in the model 20 of 60 8PSK frames of it at 14 dB decode to a wrong codeword, most reported as converged, so the frame test passes only on the frames it takes. `c1088_l32` (rate 0.94) fails in 8PSK with the extra taps of the QPSK test sets, in both models, because on a first pass the five cancelled taps act as noise. A short smoke of the accuracy harness on `r05_8192` at 3.70 dB gave 21 bit-exact frame errors against 7 floating-point errors in 120 frames, so that row may have little room under 0.2 dB. |
 | Time of CI | Three runs of `.ci/run` on main, from clean clones with an empty `HOME` on a quiet 8-core machine on 21 December 2026, took 897, 915 and 803 s, within the half hour. An earlier run on the same tree took 941 s and failed, because two coverage exclusions still named the lines that the 8PSK branch metrics had moved. No run on a 2-core machine was made. The job counts drop to two coverage jobs and two proof tasks below eight cores, and the five Verilator tests of `make test` built and passed on two cores in 129 s, so a 2-core run is expected to take two to three times as long, within CI's limit, but that is not measured. |
 
