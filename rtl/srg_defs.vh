@@ -66,9 +66,10 @@
 `define SRG_PILOT_LEN_W      8
 `define SRG_EST_TAPS         (`SRG_TAPS + `SRG_EXTRA_TAPS)
 `define SRG_EST_ACC_W        17
-`define SRG_EST_CTRL_W       4
+`define SRG_EST_CTRL_W       5
 `define SRG_EST_MODE         1:0
 `define SRG_EST_PERIODS      3:2
+`define SRG_EST_MOD          4
 `define SRG_EST_OFF          2'd0
 `define SRG_EST_PUBLISH      2'd1
 `define SRG_EST_MAIN         2'd2
@@ -215,7 +216,8 @@
 `define SRG_REG_CODE_ENT     13'h400
 `define SRG_ID_VALUE         32'h5352_4701
 
-// ISI_EST register fields (PERIODS at [5:4] on the bus, [3:2] in the packed control)
+// ISI_EST register fields (PERIODS at [5:4] on the bus, [3:2] in the packed control,
+// MODULATION at 8 on the bus, 4 in the packed control)
 `define SRG_ISI_EST_MODE     1:0
 `define SRG_ISI_EST_PERIODS  5:4
 `define SRG_ISI_EST_MOD      8

@@ -78,6 +78,7 @@ module srg_regs_est #(
             if (write_done & hit_isi_est) begin
                 isi_est_reg[est_sel][`SRG_EST_MODE]    <= write_data[`SRG_ISI_EST_MODE];
                 isi_est_reg[est_sel][`SRG_EST_PERIODS] <= write_data[`SRG_ISI_EST_PERIODS];
+                isi_est_reg[est_sel][`SRG_EST_MOD]     <= write_data[`SRG_ISI_EST_MOD];
             end
             if (write_done & hit_pilot_seq) begin
                 pilot_seq_reg <= write_data;
@@ -138,6 +139,7 @@ module srg_regs_est #(
         if (hit_isi_est) begin
             read_word[`SRG_ISI_EST_MODE]    = isi_est_reg[est_sel][`SRG_EST_MODE];
             read_word[`SRG_ISI_EST_PERIODS] = isi_est_reg[est_sel][`SRG_EST_PERIODS];
+            read_word[`SRG_ISI_EST_MOD]     = isi_est_reg[est_sel][`SRG_EST_MOD];
         end
         if (hit_pilot_seq) begin
             read_word = pilot_seq_reg;

@@ -49,6 +49,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_ingress.v" -match "*'s_axis_desc_tda
 lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_ingress.v" -match "*'desc_words'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_ingress.v" -match "*'desc_nent'*"
 
+// The preamble reads only ESTIMATE and PERIODS of the estimation control, since the pilot path does not depend on the modulation
+lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_preamble.v" -match "*'head_ctrl'*"
+
 // The reduced build snapshots only taps 0 to 2
 lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_ingress.v" -match "*'desc_taps'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_loop.v" -match "*'desc'*"

@@ -28,7 +28,7 @@ module flow_formal (
     input wire                      ctrl_abort,
     input wire [3:0]                code_valid,
     input wire [3:0]                isi_valid,
-    input wire [15:0]               isi_est_flat,
+    input wire [4*`SRG_EST_CTRL_W-1:0] isi_est_flat,
     input wire [`SRG_TAPS*16-1:0]   est_taps,
     input wire [`SRG_EXTRA_W-1:0]   est_extra,
     input wire                      env_eq_done,
@@ -601,7 +601,7 @@ module flow_formal (
     always @(*) begin
         if (started) begin
             assume (env_sym_valid && !env_reset && !ctrl_abort && env_bits_ready && env_stat_ready);
-            assume (ctrl_enable && !ctrl_flush && code_valid == 4'hf && isi_valid == 4'hf && isi_est_flat == 16'd0);
+            assume (ctrl_enable && !ctrl_flush && code_valid == 4'hf && isi_valid == 4'hf && isi_est_flat == '0);
             assume (env_sym_last == (cover_samples == COVER_SAMPLES - 1));
         end
     end

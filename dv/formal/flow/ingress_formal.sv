@@ -16,7 +16,7 @@ module ingress_formal (
     input wire                   ctrl_abort,
     input wire [3:0]             code_valid,
     input wire [3:0]             isi_valid,
-    input wire [15:0]            isi_est_flat,
+    input wire [4*`SRG_EST_CTRL_W-1:0] isi_est_flat,
     input wire [31:0]            pilot_seq_cfg,
     input wire [`SRG_TAPS*16-1:0] est_taps,
     input wire [`SRG_EXTRA_W-1:0] est_extra,
@@ -249,11 +249,11 @@ module ingress_formal (
     wire [SLOT_W-1:0]        head_slot;
     wire                     head_store;
     wire [1:0]               owed_tail;
-    wire [3:0]               desc_est;
+    wire [`SRG_EST_CTRL_W-1:0] desc_est;
     wire                     head_pilot;
     wire [7:0]               pilot_end;
 
-    assign desc_est   = isi_est_flat[desc_isi*4+:4];
+    assign desc_est   = isi_est_flat[desc_isi*`SRG_EST_CTRL_W+:`SRG_EST_CTRL_W];
     assign head_pilot = head_store & (owed_mode[owed_rd] != 2'd0) & ~pilot_done;
     assign pilot_end  = 8'd7 + (8'd16 << owed_periods[owed_rd]);
 

@@ -45,6 +45,7 @@ BITS = [
     ("SRG_IRQ_REJECT", "SRG_IRQ_REJECT"),
     ("SRG_IRQ_EMPTY", "SRG_IRQ_EMPTY"),
     ("SRG_EST_INFO_SAT", "SRG_EST_INFO_SAT"),
+    ("SRG_ISI_EST_MOD", "SRG_ISI_EST_MOD"),
 ]
 
 OFFSETS = ["ID", "CTRL", "STATUS", "IRQ_STATUS", "IRQ_ENABLE", "PROF_VALID", "CHECK_ERR",
@@ -60,6 +61,8 @@ CHECKS = ["ZDIV", "NB", "MB", "NMAX", "NENT", "ILV", "SCALE", "COL", "SHIFT", "R
 RESULTS = ["DECODED", "BAD_CODE", "BAD_ISI", "SHORT", "LONG", "ABORTED"]
 
 ESTIMATE_MODES = ["OFF", "PUBLISH", "MAIN", "ALL"]
+
+MODULATIONS = ["QPSK", "8PSK"]
 
 
 def parse_defs(path):
@@ -185,6 +188,9 @@ def main():
     for name in ESTIMATE_MODES:
         expected["SRG_EST_" + name] = verilog_number(defs["SRG_EST_" + name])
         names.append(("SRG_EST_" + name, "SRG_EST_" + name))
+    for name in MODULATIONS:
+        expected["SRG_MOD_" + name] = verilog_number(defs["SRG_MOD_" + name])
+        names.append(("SRG_MOD_" + name, "SRG_MOD_" + name))
     for name in ("M1", "M2", "M4"):
         expected["SRG_ILV_" + name] = verilog_number(defs["SRG_ILV_" + name])
         names.append(("SRG_ILV_" + name, "SRG_ILV_" + name))

@@ -722,15 +722,19 @@ module tb_regs;
         return word;
     endfunction
 
-    function automatic logic [31:0] est_ctrl_word(input int mode, input int periods);
+    // ISI_EST as the map defines it: ESTIMATE [1:0], PERIODS [5:4], MODULATION [8]
+    function automatic logic [31:0] est_ctrl_word(input int mode, input int periods, input bit psk8 = 1'b0);
         logic [31:0] word = '0;
         word[1:0] = 2'(mode);
         word[5:4] = 2'(periods);
+        word[8]   = psk8;
         return word;
     endfunction
 
-    function automatic logic [3:0] est_ctrl_flat(input int mode, input int periods);
-        return {2'(periods), 2'(mode)};
+    // The packed control: ESTIMATE [1:0], PERIODS [3:2], MODULATION [4]
+    function automatic logic [`SRG_EST_CTRL_W-1:0] est_ctrl_flat(input int mode, input int periods,
+                                                                 input bit psk8 = 1'b0);
+        return {psk8, 2'(periods), 2'(mode)};
     endfunction
 
     // Register words of an estimate as the map defines them
@@ -789,15 +793,17 @@ module tb_regs;
         check(isi_est_flat === '0, "estimation controls output after reset");
         check(pilot_seq_cfg === PILOT_SEQ_RESET, "pilot sequence output after reset");
 
-        // ISI_EST of invalid profiles is plain storage, reserved bits read 0
+        // ISI_EST of invalid profiles is plain storage, reserved bits read 0.
+        // The all-ones reserved pattern sets MODULATION (bit 8) too.
         for (int q = 0; q < 4; q++) begin
-            expect_write(`SRG_REG_ISI_EST + 13'(4 * q), 32'hffff_ffcc | est_ctrl_word(q, 3 - q), 1'b0,
+            expect_write(`SRG_REG_ISI_EST + 13'(4 * q), 32'hffff_fecc | est_ctrl_word(q, 3 - q, 1'b1), 1'b0,
                          "ISI_EST write");
         end
         for (int q = 0; q < 4; q++) begin
-            expect_read(`SRG_REG_ISI_EST + 13'(4 * q), est_ctrl_word(q, 3 - q), "ISI_EST readback");
-            check(isi_est_flat[4*q+:4] === est_ctrl_flat(q, 3 - q), $sformatf(
-                  "estimation control output of profile %0d is 0x%01h", q, isi_est_flat[4*q+:4]));
+            expect_read(`SRG_REG_ISI_EST + 13'(4 * q), est_ctrl_word(q, 3 - q, 1'b1), "ISI_EST readback");
+            check(isi_est_flat[`SRG_EST_CTRL_W*q+:`SRG_EST_CTRL_W] === est_ctrl_flat(q, 3 - q, 1'b1), $sformatf(
+                  "estimation control output of profile %0d is 0x%02h", q,
+                  isi_est_flat[`SRG_EST_CTRL_W*q+:`SRG_EST_CTRL_W]));
         end
         apb(1'b1, `SRG_REG_ISI_EST, est_ctrl_word(0, 0), data, err, waits);
         check(!err && waits == 0, $sformatf("ISI_EST write err %0d with %0d wait states", err, waits));
@@ -813,9 +819,9 @@ module tb_regs;
         end
         expect_read(`SRG_REG_ISI_EST, 32'd0, "ISI_EST of valid profile 0 kept");
         expect_read(`SRG_REG_ISI_EST + 13'd4, est_ctrl_word(3, 2), "ISI_EST of invalid profile 1");
-        expect_read(`SRG_REG_ISI_EST + 13'd8, est_ctrl_word(2, 1), "ISI_EST of valid profile 2 kept");
+        expect_read(`SRG_REG_ISI_EST + 13'd8, est_ctrl_word(2, 1, 1'b1), "ISI_EST of valid profile 2 kept");
         expect_read(`SRG_REG_ISI_EST + 13'd12, est_ctrl_word(3, 2), "ISI_EST of invalid profile 3");
-        check(isi_est_flat === {est_ctrl_flat(3, 2), est_ctrl_flat(2, 1), est_ctrl_flat(3, 2), 4'd0},
+        check(isi_est_flat === {est_ctrl_flat(3, 2), est_ctrl_flat(2, 1, 1'b1), est_ctrl_flat(3, 2), est_ctrl_flat(0, 0)},
               "estimation controls output after refused writes");
 
         // PILOT_SEQ takes any value at any time, with no wait state
