@@ -119,7 +119,10 @@ while the slot is in use. Reserved descriptor bits read as zero, and
 ``slot_taps_flat`` carries only the taps of the build (tap ``k`` I in bits
 ``[16k+7:16k]`` and Q in ``[16k+15:16k+8]``). ``slot_extra_flat`` carries the four
 extra taps in both builds, extra tap ``j`` (tap ``L+1+j``) in the same
-layout.
+layout. Bit ``s`` of ``slot_psk8_flat`` is the ``MODULATION`` of slot
+``s``'s ISI profile snapshot (1 for 8PSK), copied at acceptance and reset to
+QPSK, and ``srg_top`` drives ``eq_psk8`` of ``srg_eq`` with the bit of
+``eq_slot``.
 
 ``in_admit`` and ``ev_admit`` pulse in the cycle of the descriptor
 handshake. A rejection for an invalid profile follows one or more cycles

@@ -39,6 +39,7 @@ module srg_ingress (
     output wire [  `SRG_SLOTS*`SRG_HDR_W-1:0] slot_hdr_flat,
     output wire [ `SRG_SLOTS*`SRG_TAPS_W-1:0] slot_taps_flat,
     output wire [`SRG_SLOTS*`SRG_EXTRA_W-1:0] slot_extra_flat,
+    output wire [             `SRG_SLOTS-1:0] slot_psk8_flat,
 
     output wire                      in_admit_valid,
     output wire [`SRG_SLOT_ID_W-1:0] in_admit_slot,
@@ -211,6 +212,7 @@ module srg_ingress (
     reg  [    EXTRA_W-1:0] snap_extra_reg       [      0:SLOTS-1];
     reg  [     CTRL_W-1:0] snap_est_reg         [      0:SLOTS-1];
     reg  [      SEQ_W-1:0] snap_seq_reg         [      0:SLOTS-1];
+    reg  [      SLOTS-1:0] snap_psk8_reg;
 
     // Descriptor acceptance
     wire                   alloc_busy;
@@ -615,6 +617,18 @@ module srg_ingress (
             snap_extra_reg[est_slot] <= est_extra;
         end
     end
+
+    // Modulation snapshot, reset to QPSK so that the equalizer's mode input
+    // is known before the first frame
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            snap_psk8_reg <= {SLOTS{`SRG_MOD_QPSK}};
+        end else if (desc_fire) begin
+            snap_psk8_reg[alloc_reg] <= desc_est[`SRG_EST_MOD];
+        end
+    end
+
+    assign slot_psk8_flat = snap_psk8_reg;
 
     generate
         for (s = 0; s < SLOTS; s = s + 1) begin : g_snap

@@ -113,6 +113,7 @@ module srg_top (
     wire [  `SRG_SLOTS*`SRG_HDR_W-1:0] slot_hdr_flat;
     wire [ `SRG_SLOTS*`SRG_TAPS_W-1:0] slot_taps_flat;
     wire [`SRG_SLOTS*`SRG_EXTRA_W-1:0] slot_extra_flat;
+    wire [             `SRG_SLOTS-1:0] slot_psk8_flat;
 
     // Frame hand-offs
     wire                               in_admit_valid;
@@ -213,12 +214,14 @@ module srg_top (
     wire [             `SRG_HDR_W-1:0] eq_hdr;
     wire [            `SRG_TAPS_W-1:0] eq_taps;
     wire [           `SRG_EXTRA_W-1:0] eq_extra;
+    wire                               eq_psk8;
     wire [             `SRG_HDR_W-1:0] dec_hdr;
 
     assign eq_desc  = slot_desc_flat[slot_entry(eq_slot)*`SRG_DESC_W+:`SRG_DESC_W];
     assign eq_hdr   = slot_hdr_flat[slot_entry(eq_slot)*`SRG_HDR_W+:`SRG_HDR_W];
     assign eq_taps  = slot_taps_flat[slot_entry(eq_slot)*`SRG_TAPS_W+:`SRG_TAPS_W];
     assign eq_extra = slot_extra_flat[slot_entry(eq_slot)*`SRG_EXTRA_W+:`SRG_EXTRA_W];
+    assign eq_psk8  = slot_psk8_flat[slot_entry(eq_slot)];
     assign dec_hdr  = slot_hdr_flat[slot_entry(dec_slot)*`SRG_HDR_W+:`SRG_HDR_W];
 
     srg_regs u_regs (
@@ -296,6 +299,7 @@ module srg_top (
         .slot_hdr_flat     (slot_hdr_flat),
         .slot_taps_flat    (slot_taps_flat),
         .slot_extra_flat   (slot_extra_flat),
+        .slot_psk8_flat    (slot_psk8_flat),
         .in_admit_valid    (in_admit_valid),
         .in_admit_slot     (in_admit_slot),
         .in_fill_valid     (in_fill_valid),
@@ -451,7 +455,7 @@ module srg_top (
         .eq_ctx        (eq_ctx),
         .eq_first_pass (eq_first_pass),
         .eq_abort      (eq_abort),
-        .eq_psk8       (`SRG_MOD_QPSK),
+        .eq_psk8       (eq_psk8),
         .eq_done       (eq_done),
         .eq_busy       (eq_busy),
         .eq_desc       (eq_desc),

@@ -71,6 +71,7 @@ module tb_flow;
     logic [SLOTS*`SRG_HDR_W-1:0]       slot_hdr_flat;
     logic [SLOTS*`SRG_TAPS_W-1:0]      slot_taps_flat;
     logic [SLOTS*`SRG_EXTRA_W-1:0]     slot_extra_flat;
+    logic [SLOTS-1:0]                  slot_psk8_flat;
 
     logic                              in_admit_valid;
     logic [`SRG_SLOT_ID_W-1:0]         in_admit_slot;
@@ -184,6 +185,7 @@ module tb_flow;
         .slot_hdr_flat     (slot_hdr_flat),
         .slot_taps_flat    (slot_taps_flat),
         .slot_extra_flat   (slot_extra_flat),
+        .slot_psk8_flat    (slot_psk8_flat),
         .in_admit_valid    (in_admit_valid),
         .in_admit_slot     (in_admit_slot),
         .in_fill_valid     (in_fill_valid),
