@@ -480,6 +480,9 @@ are therefore those of the QPSK step, and each step is written once.
 ``fwd_clear`` and the first-step tag clear the metrics as in QPSK. The
 backward clear must come in a cycle-0 tag, so that it replaces the result
 of cycle 1 of the window's first symbol.
+``srg_bcjr_psk8`` holds ``FIRST`` in both cycles of a step, so ``srg_eq``
+clears that bit in the backward streams' tags when ``HALF`` is set, between
+``srg_bmu`` and ``srg_acs_bwd``. A QPSK tag never has ``HALF`` set.
 
 Interference cancellation
 -------------------------
@@ -568,9 +571,26 @@ context pair that a stream uses equals the pass-start codes of its symbol.
 8PSK stream schedule
 --------------------
 
-When the input ``psk8`` is high at ``eq_start``, ``srg_bcjr_ctl`` hands the
-pass to ``srg_bcjr_psk8`` and selects its outputs. ``psk8`` must stay steady
-for the pass. QPSK passes take the schedule above unchanged.
+When ``eq_psk8`` is high at ``eq_start``, ``srg_bcjr_ctl`` hands the pass to
+``srg_bcjr_psk8`` and selects its outputs. QPSK passes take the schedule
+above unchanged, cycle for cycle.
+
+The mode of a pass is held in one register of ``srg_eq`` (``psk8_reg``),
+which drives both schedules and every unit of the equalizer. It loads
+``eq_psk8`` in every cycle in which both schedules are idle. ``srg_loop``
+changes ``eq_slot`` in the cycle of ``eq_start``, so ``eq_psk8`` is valid only
+from that cycle. The start is therefore routed by ``eq_psk8`` itself (the
+``start_psk8`` input of ``srg_bcjr_ctl``), and the register holds the same
+value from the first busy cycle until ``eq_done`` or ``eq_abort``, whatever
+``eq_psk8`` does meanwhile. In the start cycle the register still holds the
+previous mode, so ``table_start`` is taken from either schedule. No other
+output of a schedule is active in that cycle.
+
+An abort also resets ``srg_cancel``, ``srg_bmu``, the recursions and
+``srg_llr`` for one cycle (``unit_rst_n``), which drops the steps still in
+their pipelines. A pass of the other mode may start in the next cycle, and
+the units must not see the mode change with a step inside them. The steps
+that are dropped belong to the aborted pass, whose results are discarded.
 
 An 8PSK frame of ``N`` coded bits has ``S = ((N + 2) * 43691) >> 17``
 symbols, computed from ``NB * ZDIV`` two cycles after the start. The windows,

@@ -420,7 +420,12 @@ Tests                   What they check
                         contexts, same-word read and write
 ``eq-*``                Equalizer passes against the model's ``srg_eq_pass``: short,
                         partial, odd and largest frames, later passes with a-priori LLRs,
-                        rails at scale 255, clean frames, abort, both ISI memories
+                        rails at scale 255, clean frames, abort, both ISI memories. 8PSK
+                        passes against ``srg_eq_pass_bits``: one and two windows, short
+                        last windows (``N`` = 416 and 4,640), ``S mod 16`` of 0, 6 and
+                        11, ``N mod 3`` of 0, 1 and 2, with and without extra taps,
+                        first and later passes, and QPSK passes started in the cycle
+                        after an 8PSK abort or ``eq_done``
 ``acs-*``               Forward and backward recursions in QPSK and in the 8PSK two-cycle
                         step against the one-step definitions in true arithmetic (all
                         eight candidates in 8PSK), compared modulo 2^12 after every cycle,
@@ -779,6 +784,25 @@ fails. The unit testbenches that bind checkers
 (``tb_dec``, ``tb_srg_eq``, ``tb_ileave``, ``tb_regs`` and ``tb_flow``) read
 the same count and print their pass line only when it is zero.
 
+8PSK passes of the equalizer
+----------------------------
+
+The ``eq-*`` tests also run ``srg_eq`` in 8PSK against the model's
+``srg_eq_pass_bits``, through the DPI functions ``eq_dpi_frame8`` and
+``eq_dpi_run8``. A frame of ``N`` coded bits gets random taps and samples,
+and a later pass gets random a-priori codes, half of them small when the
+extra taps are drawn. The testbench compares all ``N`` written codes with
+the model, and every code of ``m_context8`` in a valid step with the
+pass-start word of its symbol (zero before the frame and on a first pass).
+Each word of the frame must be written once and no word outside it, and no
+word may be read after the pass wrote it. ``eq_psk8`` is high in the start
+cycle and random after it, and the mode register must stay high until the
+pass ends. An abort case fails if the pass ends before its abort. The QPSK
+passes that start in the cycle after an 8PSK abort or ``eq_done`` are
+compared with the model like every other QPSK pass. ``N`` = 4,640 and
+16,384 run only at full size, because the reduced build takes at most
+2,048 bits.
+
 8PSK steps of the LLR unit
 --------------------------
 
@@ -795,8 +819,8 @@ Assertion                   Fails when
 ``a_mode_steady``           ``psk8`` changes while a step is in the unit
 ==========================  ========================================================
 
-The equalizer still ties ``psk8`` low, so only the ``llr-*`` tests reach the
-first two.
+The ``eq-*`` tests reach the first two through ``srg_eq``. The top level
+still ties ``eq_psk8`` low, so its tests do not.
 
 Interference cancellation
 -------------------------

@@ -8,11 +8,13 @@ module srg_bcjr_ctl (
     input wire rst_n,
 
     input  wire                      psk8,
+    input  wire                      start_psk8,
     input  wire                      eq_start,
     input  wire                      eq_first_pass,
     input  wire                      eq_abort,
     output wire                      eq_done,
     output wire                      eq_busy,
+    output wire                      idle,
     input  wire [  `SRG_EQ_NB_W-1:0] hdr_nb,
     input  wire [`SRG_EQ_ZDIV_W-1:0] hdr_zdiv,
 
@@ -148,7 +150,7 @@ module srg_bcjr_ctl (
         state_next = state_reg;
         case (state_reg)
             STATE_IDLE: begin
-                if (eq_start && !psk8) begin
+                if (eq_start && !start_psk8) begin
                     state_next = STATE_TABLE;
                 end
             end
@@ -173,7 +175,7 @@ module srg_bcjr_ctl (
         end
     end
 
-    assign qpsk_table_start = start && !eq_abort;
+    assign qpsk_table_start = start && !start_psk8 && !eq_abort;
     assign qpsk_fwd_clear = (state_reg == STATE_TABLE) && table_done;
 
     // Step the phase and cycle counters
@@ -631,7 +633,7 @@ module srg_bcjr_ctl (
     srg_bcjr_psk8 u_psk8 (
         .clk           (clk),
         .rst_n         (rst_n),
-        .eq_start      (eq_start && psk8),
+        .eq_start      (eq_start && start_psk8),
         .eq_first_pass (eq_first_pass),
         .eq_abort      (eq_abort),
         .eq_done       (psk8_done),
@@ -660,7 +662,10 @@ module srg_bcjr_ctl (
         .llr_ext       (llr_ext)
     );
 
-    // Select the schedule of the frame's modulation
+    // Select the schedule of the pass's modulation
+    //
+    // The mode register of srg_eq loads in the start cycle, so the energy
+    // table start of that cycle is taken from either schedule.
     assign eq_done        = psk8 ? psk8_done : qpsk_done;
     assign eq_busy        = psk8 ? psk8_busy : qpsk_busy;
     assign eq_sym_rd_en   = psk8 ? psk8_sym_rd_en : qpsk_sym_rd_en;
@@ -670,12 +675,13 @@ module srg_bcjr_ctl (
     assign xe_wr_en       = psk8 ? psk8_xe_wr_en : qpsk_xe_wr_en;
     assign xe_wr_addr     = psk8 ? psk8_xe_wr_addr : qpsk_xe_wr_addr;
     assign xe_wr_data     = psk8 ? psk8_xe_wr_data : qpsk_xe_wr_data;
-    assign table_start    = psk8 ? psk8_table_start : qpsk_table_start;
+    assign table_start    = psk8_table_start || qpsk_table_start;
     assign fwd_clear      = psk8 ? psk8_fwd_clear : qpsk_fwd_clear;
     assign m_sample       = psk8 ? psk8_sample : qpsk_sample;
     assign m_prior        = psk8 ? psk8_prior : qpsk_prior;
     assign m_tag          = psk8 ? psk8_tag : qpsk_tag;
     assign m_context      = psk8 ? {(STREAMS * CONTEXT_W) {1'b0}} : qpsk_context;
     assign m_context8     = psk8 ? psk8_context : {(STREAMS * CONTEXT8_W) {1'b0}};
+    assign idle           = !qpsk_busy && !psk8_busy;
 
 endmodule

@@ -41,41 +41,69 @@ module srg_eq (
     localparam STREAMS = `SRG_EQ_STREAMS;
     localparam SAMPLE_W = `SRG_EQ_SAMPLE_W;
     localparam CONTEXT_W = `SRG_EQ_CONTEXT_W;
+    localparam CONTEXT8_W = `SRG_EQ_CONTEXT8_W;
 
     genvar k;
 
     // Pass control and streams
-    wire                         table_start;
-    wire                         table_done;
-    wire                         fwd_clear;
-    wire [ STREAMS*SAMPLE_W-1:0] stream_sample;
-    wire [  STREAMS*PRIOR_W-1:0] stream_prior;
-    wire [    STREAMS*TAG_W-1:0] stream_tag;
-    wire [STREAMS*CONTEXT_W-1:0] stream_context;
-    wire [ STREAMS*SAMPLE_W-1:0] cancel_sample;
-    wire [  STREAMS*PRIOR_W-1:0] cancel_prior;
-    wire [    STREAMS*TAG_W-1:0] cancel_tag;
-    wire [    STREAMS*TAG_W-1:0] metric_tag;
-    wire [  STREAMS*GAMMA_W-1:0] metric_gamma;
-    wire [                  1:0] llr_valid;
-    wire [         2*WORD_W-1:0] llr_word;
-    wire [              2*4-1:0] llr_offset;
-    wire [          2*EXT_W-1:0] llr_ext;
+    wire                          table_start;
+    wire                          table_done;
+    wire                          fwd_clear;
+    wire [  STREAMS*SAMPLE_W-1:0] stream_sample;
+    wire [   STREAMS*PRIOR_W-1:0] stream_prior;
+    wire [     STREAMS*TAG_W-1:0] stream_tag;
+    wire [ STREAMS*CONTEXT_W-1:0] stream_context;
+    wire [STREAMS*CONTEXT8_W-1:0] stream_context8;
+    wire [  STREAMS*SAMPLE_W-1:0] cancel_sample;
+    wire [   STREAMS*PRIOR_W-1:0] cancel_prior;
+    wire [     STREAMS*TAG_W-1:0] cancel_tag;
+    wire [     STREAMS*TAG_W-1:0] metric_tag;
+    wire [   STREAMS*GAMMA_W-1:0] metric_gamma;
+    wire [                   1:0] llr_valid;
+    wire [          2*WORD_W-1:0] llr_word;
+    wire [               2*4-1:0] llr_offset;
+    wire [           2*EXT_W-1:0] llr_ext;
 
     // Modulation of the pass
-    wire                         psk8;
+    //
+    // srg_loop changes the slot with eq_start, so eq_psk8 is valid only from
+    // the start cycle. The register loads in every cycle in which both
+    // schedules are idle, the start cycle included, and the start itself is
+    // routed by eq_psk8. Every unit then sees the pass's mode from the first
+    // busy cycle until the pass ends.
+    wire                          idle;
+    wire                          psk8;
+    reg                           psk8_reg;
 
-    assign psk8 = eq_psk8;
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            psk8_reg <= `SRG_MOD_QPSK;
+        end else if (idle) begin
+            psk8_reg <= eq_psk8;
+        end
+    end
+
+    assign psk8 = psk8_reg;
+
+    // Reset the datapath units with an abort
+    //
+    // The steps still in flight are dropped, so a pass that starts in the
+    // next cycle may change the mode with no step of the old mode in a unit.
+    wire unit_rst_n;
+
+    assign unit_rst_n = rst_n && !eq_abort;
 
     srg_bcjr_ctl u_ctl (
         .clk           (clk),
         .rst_n         (rst_n),
         .psk8          (psk8),
+        .start_psk8    (eq_psk8),
         .eq_start      (eq_start),
         .eq_first_pass (eq_first_pass),
         .eq_abort      (eq_abort),
         .eq_done       (eq_done),
         .eq_busy       (eq_busy),
+        .idle          (idle),
         .hdr_nb        (eq_hdr[`SRG_HDR_NB]),
         .hdr_zdiv      (eq_hdr[`SRG_HDR_ZDIV]),
         .eq_sym_rd_en  (eq_sym_rd_en),
@@ -94,7 +122,7 @@ module srg_eq (
         .m_prior       (stream_prior),
         .m_tag         (stream_tag),
         .m_context     (stream_context),
-        .m_context8    (),
+        .m_context8    (stream_context8),
         .llr_valid     (llr_valid),
         .llr_word      (llr_word),
         .llr_offset    (llr_offset),
@@ -106,7 +134,7 @@ module srg_eq (
         for (k = 0; k < STREAMS; k = k + 1) begin : g_cancel
             srg_cancel u_cancel (
                 .clk        (clk),
-                .rst_n      (rst_n),
+                .rst_n      (unit_rst_n),
                 .table_start(table_start),
                 .psk8       (psk8),
                 .extra      (eq_extra),
@@ -115,7 +143,7 @@ module srg_eq (
                 .s_prior    (stream_prior[k*PRIOR_W+:PRIOR_W]),
                 .s_tag      (stream_tag[k*TAG_W+:TAG_W]),
                 .s_context  (stream_context[k*CONTEXT_W+:CONTEXT_W]),
-                .s_context8 ({`SRG_EQ_CONTEXT8_W{1'b0}}),
+                .s_context8 (stream_context8[k*CONTEXT8_W+:CONTEXT8_W]),
                 .m_sample   (cancel_sample[k*SAMPLE_W+:SAMPLE_W]),
                 .m_prior    (cancel_prior[k*PRIOR_W+:PRIOR_W]),
                 .m_tag      (cancel_tag[k*TAG_W+:TAG_W])
@@ -123,9 +151,28 @@ module srg_eq (
         end
     endgenerate
 
+    // Clear the backward metrics in cycle 0 of an 8PSK step only
+    //
+    // The 8PSK schedule holds FIRST in both cycles of a step, and srg_acs_bwd
+    // takes the clear from cycle 0. A QPSK tag never has HALF set.
+    wire [2*TAG_W-1:0] backward_tag;
+
+    generate
+        for (k = 0; k < 2; k = k + 1) begin : g_backward_tag
+            wire [TAG_W-1:0] tag;
+
+            assign tag = metric_tag[(2*k+1)*TAG_W+:TAG_W];
+            assign backward_tag[k*TAG_W+:TAG_W] = {
+                tag[TAG_W-1:`SRG_EQ_TAG_FIRST+1],
+                tag[`SRG_EQ_TAG_FIRST] && !tag[`SRG_EQ_TAG_HALF],
+                tag[`SRG_EQ_TAG_FIRST-1:0]
+            };
+        end
+    endgenerate
+
     srg_bmu u_bmu (
         .clk        (clk),
-        .rst_n      (rst_n),
+        .rst_n      (unit_rst_n),
         .table_start(table_start),
         .table_done (table_done),
         .psk8       (psk8),
@@ -153,7 +200,7 @@ module srg_eq (
 
     srg_acs_fwd u_fwd0 (
         .clk     (clk),
-        .rst_n   (rst_n),
+        .rst_n   (unit_rst_n),
         .clear   (fwd_clear),
         .psk8    (psk8),
         .s_valid (metric_tag[0*TAG_W+`SRG_EQ_TAG_VALID]),
@@ -170,9 +217,9 @@ module srg_eq (
 
     srg_acs_bwd u_bwd0 (
         .clk     (clk),
-        .rst_n   (rst_n),
+        .rst_n   (unit_rst_n),
         .psk8    (psk8),
-        .s_tag   (metric_tag[1*TAG_W+:TAG_W]),
+        .s_tag   (backward_tag[0*TAG_W+:TAG_W]),
         .s_gamma (metric_gamma[1*GAMMA_W+:GAMMA_W]),
         .rd_en   (alpha0_rd_en),
         .rd_bank (alpha0_rd_bank),
@@ -188,7 +235,7 @@ module srg_eq (
 
     srg_llr u_llr0 (
         .clk     (clk),
-        .rst_n   (rst_n),
+        .rst_n   (unit_rst_n),
         .psk8    (psk8),
         .s_valid (beta0_valid),
         .s_window(beta0_window),
@@ -220,7 +267,7 @@ module srg_eq (
 
     srg_acs_fwd u_fwd1 (
         .clk     (clk),
-        .rst_n   (rst_n),
+        .rst_n   (unit_rst_n),
         .clear   (fwd_clear),
         .psk8    (psk8),
         .s_valid (metric_tag[2*TAG_W+`SRG_EQ_TAG_VALID]),
@@ -237,9 +284,9 @@ module srg_eq (
 
     srg_acs_bwd u_bwd1 (
         .clk     (clk),
-        .rst_n   (rst_n),
+        .rst_n   (unit_rst_n),
         .psk8    (psk8),
-        .s_tag   (metric_tag[3*TAG_W+:TAG_W]),
+        .s_tag   (backward_tag[1*TAG_W+:TAG_W]),
         .s_gamma (metric_gamma[3*GAMMA_W+:GAMMA_W]),
         .rd_en   (alpha1_rd_en),
         .rd_bank (alpha1_rd_bank),
@@ -255,7 +302,7 @@ module srg_eq (
 
     srg_llr u_llr1 (
         .clk     (clk),
-        .rst_n   (rst_n),
+        .rst_n   (unit_rst_n),
         .psk8    (psk8),
         .s_valid (beta1_valid),
         .s_window(beta1_window),

@@ -10,13 +10,15 @@
 // the read data is the pass-start value. The shadow keeps that data word by
 // word, and every context pair that a stream uses must equal the shadow value
 // of its symbol. A symbol whose word the pass never read has no pass-start
-// value to compare with, and its use fails.
+// value to compare with, and its use fails. The pair context is QPSK only,
+// and the read and write rules hold in both modes.
 module srg_cancel_chk (
     input wire                                         clk,
     input wire                                         rst_n,
     input wire                                         eq_start,
     input wire                                         eq_first_pass,
     input wire                                         eq_busy,
+    input wire                                         psk8,
     input wire                                         xe_rd_en,
     input wire [                   `SRG_XC_ADDR_W-1:0] xe_rd_addr,
     input wire [                   `SRG_XC_DATA_W-1:0] xe_rd_data,
@@ -108,7 +110,7 @@ module srg_cancel_chk (
   for (genvar k = 0; k < Streams; k++) begin : g_stream
     wire  [    TagW-1:0] tag = m_tag[k*TagW+:TagW];
     wire  [ContextW-1:0] used = m_context[k*ContextW+:ContextW];
-    wire                 valid = tag[`SRG_EQ_TAG_VALID];
+    wire                 valid = tag[`SRG_EQ_TAG_VALID] && !psk8;
 
     int                  n;
     int                  missing;
@@ -162,6 +164,7 @@ bind srg_bcjr_ctl srg_cancel_chk u_cancel_chk (
     .eq_start     (eq_start),
     .eq_first_pass(eq_first_pass),
     .eq_busy      (eq_busy),
+    .psk8         (psk8),
     .xe_rd_en     (xe_rd_en),
     .xe_rd_addr   (xe_rd_addr),
     .xe_rd_data   (xe_rd_data),

@@ -12,6 +12,8 @@ module srg_eq_chk (
     input wire                      eq_abort,
     input wire                      eq_done,
     input wire                      eq_busy,
+    input wire                      psk8,
+    input wire                      start_psk8,
     input wire                      table_start,
     input wire                      eq_sym_rd_en,
     input wire                      xe_rd_en,
@@ -89,8 +91,18 @@ module srg_eq_chk (
   else `SRG_CHK_FAIL($sformatf("extrinsic word %h written with a negative zero code", $sampled(xe_wr_data)))
 
   one_writer :
-  assert property (@(posedge clk) disable iff (!rst_n) !(pending[0] && pending[1]))
+  assert property (@(posedge clk) disable iff (!rst_n) !psk8 |-> !(pending[0] && pending[1]))
   else `SRG_CHK_FAIL("both engines write an extrinsic word in one cycle")
+
+  // The mode is the start cycle's for the whole pass
+  mode_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eq_start && !eq_busy && !eq_abort |=> psk8 == $past(start_psk8))
+  else `SRG_CHK_FAIL("pass mode differs from eq_psk8 at its start")
+
+  mode_steady :
+  assert property (@(posedge clk) disable iff (!rst_n) eq_busy && !eq_done && !eq_abort |=> $stable(psk8))
+  else `SRG_CHK_FAIL("pass mode changed between the start and the end of a pass")
 
 endmodule
 
@@ -324,6 +336,8 @@ bind srg_bcjr_ctl srg_eq_chk u_eq_chk (
     .eq_abort     (eq_abort),
     .eq_done      (eq_done),
     .eq_busy      (eq_busy),
+    .psk8         (psk8),
+    .start_psk8   (start_psk8),
     .table_start  (table_start),
     .eq_sym_rd_en (eq_sym_rd_en),
     .xe_rd_en     (xe_rd_en),

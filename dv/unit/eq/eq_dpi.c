@@ -30,6 +30,7 @@ static struct {
     int isi_mem;
     int nmax;
     int nsym;
+    int nbits;
     int sigma;
     srg_isi_t isi;
     int8_t y[2 * EQ_DPI_SYMBOLS];
@@ -163,6 +164,53 @@ void eq_dpi_frame(int isi_mem, int nmax, int nsym, int sigma, int samples, int w
     }
 }
 
+/* Make an 8PSK frame of nbits coded bits: taps, extra taps, ceil(nbits / 3) samples and
+   nbits a-priori LLRs. The pads past nbits are left to the model. */
+void eq_dpi_frame8(int isi_mem, int nmax, int nbits, int sigma, int with_prior, int extra)
+{
+    int nsym = (nbits + 2) / 3;
+    int k;
+    int n;
+
+    if (nbits > nmax || nbits > SRG_MODEL_NMAX) {
+        fprintf(stderr, "eq_dpi: %d coded bits is above %d\n", nbits, nmax);
+        abort();
+    }
+    memset(&frame.isi, 0, sizeof frame.isi);
+    frame.isi.modulation = SRG_MOD_8PSK;
+    frame.isi_mem = isi_mem;
+    frame.nmax = nmax;
+    frame.nsym = nsym;
+    frame.nbits = nbits;
+    frame.sigma = sigma;
+
+    /* Draw the taps and the samples */
+    for (k = 0; k <= isi_mem; k++) {
+        frame.isi.hi[k] = (int8_t)random_range(-128, 127);
+        frame.isi.hq[k] = (int8_t)random_range(-128, 127);
+    }
+    for (n = 0; n < nsym; n++) {
+        frame.y[2 * n] = (int8_t)random_range(-128, 127);
+        frame.y[2 * n + 1] = (int8_t)random_range(-128, 127);
+    }
+    for (n = 0; n < nbits; n++)
+        set_prior(n, with_prior ? random_range(-31, 31) : 0);
+
+    /* Draw the extra taps, and give half the LLRs small magnitudes */
+    if (extra == EXTRA_NONE)
+        return;
+    for (k = 0; k < 4; k++) {
+        frame.isi.xi[k] = (int8_t)random_range(-48, 48);
+        frame.isi.xq[k] = (int8_t)random_range(-48, 48);
+    }
+    if (with_prior) {
+        for (n = 0; n < nbits; n++) {
+            if (random_range(0, 1))
+                set_prior(n, random_range(-9, 9));
+        }
+    }
+}
+
 /* Taps 0 and 1, or 2 and 3, as in the ISI_TAPS registers */
 int eq_dpi_taps_word(int high)
 {
@@ -225,6 +273,17 @@ void eq_dpi_run(int with_prior)
     build.nmax = frame.nmax;
     srg_eq_pass(&build, &frame.isi, frame.sigma, frame.nsym, frame.y,
                 with_prior ? frame.prior : NULL, frame.ext);
+}
+
+/* 8PSK pass of the model over the frame of eq_dpi_frame8 */
+void eq_dpi_run8(int with_prior)
+{
+    srg_build_t build;
+
+    build.isi_mem = frame.isi_mem;
+    build.nmax = frame.nmax;
+    srg_eq_pass_bits(&build, &frame.isi, frame.sigma, frame.nbits, frame.y,
+                     with_prior ? frame.prior : NULL, frame.ext, NULL);
 }
 
 int eq_dpi_ext(int j)

@@ -21,6 +21,10 @@ module tb_srg_eq;
   import "DPI-C" function int eq_dpi_ext(input int j);
   import "DPI-C" function int eq_dpi_ext_code(input int j);
   import "DPI-C" function int eq_dpi_random_code();
+  import "DPI-C" function void eq_dpi_frame8(input int isi_mem, input int nmax, input int nbits,
+                                             input int sigma, input int with_prior,
+                                             input int extra);
+  import "DPI-C" function void eq_dpi_run8(input int with_prior);
 
   localparam int IsiMem = `SRG_ISI_MEM;
   localparam int Nmax = `SRG_NMAX;
@@ -38,6 +42,9 @@ module tb_srg_eq;
   localparam int ContextW = `SRG_EQ_CONTEXT_W;
   localparam int Pairs = `SRG_EXTRA_TAPS;
   localparam int PairW = `SRG_EQ_PRIOR_W;
+  localparam int ExtW = `SRG_EQ_EXT_W;
+  localparam int Context8W = `SRG_EQ_CONTEXT8_W;
+  localparam int CancelSymbols = `SRG_PSK8_CANCEL_TAPS;
 
   localparam int SamplesRandom = 0;
   localparam int SamplesRails = 1;
@@ -58,6 +65,7 @@ module tb_srg_eq;
   logic                          eq_ctx = 1'b0;
   logic                          eq_first_pass = 1'b1;
   logic                          eq_abort = 1'b0;
+  logic                          eq_psk8 = 1'b0;
   wire                           eq_done;
   wire                           eq_busy;
   logic [`SRG_DESC_W-1:0]        eq_desc = '0;
@@ -81,7 +89,7 @@ module tb_srg_eq;
       .eq_ctx        (eq_ctx),
       .eq_first_pass (eq_first_pass),
       .eq_abort      (eq_abort),
-      .eq_psk8       (1'b0),
+      .eq_psk8       (eq_psk8),
       .eq_done       (eq_done),
       .eq_busy       (eq_busy),
       .eq_desc       (eq_desc),
@@ -174,7 +182,7 @@ module tb_srg_eq;
     for (int k = 0; k < Streams; k++) begin
       logic [TagW-1:0] tag;
       tag = dut.u_ctl.m_tag[k*TagW+:TagW];
-      if (rst_n && tag[`SRG_EQ_TAG_VALID]) begin
+      if (rst_n && tag[`SRG_EQ_TAG_VALID] && !dut.psk8) begin
         int n;
         n = int'(tag[`SRG_EQ_TAG_WORD_LSB+:`SRG_EQ_TAG_WORD_W]) * 16 + int'(tag[`SRG_EQ_TAG_OFFSET]);
         for (int j = 0; j < Pairs; j++) begin
@@ -191,6 +199,41 @@ module tb_srg_eq;
                      n, j, m, got, expected);
             end
             context_errors++;
+          end
+        end
+      end
+    end
+  end
+
+  // Check every 8PSK context code against the pass-start a-priori words
+  int context8_checked;
+  int context8_errors;
+
+  always @(posedge clk) begin
+    for (int k = 0; k < Streams; k++) begin
+      logic [TagW-1:0] tag;
+      tag = dut.u_ctl.m_tag[k*TagW+:TagW];
+      if (rst_n && tag[`SRG_EQ_TAG_VALID] && dut.psk8) begin
+        int n;
+        n = int'(tag[`SRG_EQ_TAG_WORD_LSB+:`SRG_EQ_TAG_WORD_W]) * 16 + int'(tag[`SRG_EQ_TAG_OFFSET]);
+        for (int j = 0; j < CancelSymbols; j++) begin
+          for (int i = 0; i < 3; i++) begin
+            int m;
+            int p;
+            logic [CodeW-1:0] expected;
+            logic [CodeW-1:0] got;
+            m = n - IsiMem - j;
+            p = 3 * m + i;
+            expected = (start_later && m >= 0) ? start_mem[p/32][CodeW*(p%32)+:CodeW] : '0;
+            got = dut.u_ctl.m_context8[k*Context8W+(3*j+i)*CodeW+:CodeW];
+            context8_checked++;
+            if (got !== expected) begin
+              if (context8_errors == 0) begin
+                $error("stream %0d symbol %0d: 8PSK context code %0d of symbol %0d is %h, pass start %h",
+                       k, n, i, m, got, expected);
+              end
+              context8_errors++;
+            end
           end
         end
       end
@@ -230,6 +273,7 @@ module tb_srg_eq;
   // The testbench drives and samples the ports at the falling edge, away
   // from the edge the unit and the checkers use.
   int extra_mode = ExtraNone;
+  bit start_at_once = 1'b0;
 
   task automatic run_pass(input string name, input int nsym, input int sigma, input int samples,
                           input bit later, input int abort_after);
@@ -273,7 +317,9 @@ module tb_srg_eq;
     context_errors = 0;
     limited_count = 0;
 
-    repeat (eq_dpi_random(1, 7)) @(negedge clk);
+    if (!start_at_once) repeat (eq_dpi_random(1, 7)) @(negedge clk);
+    start_at_once = 1'b0;
+    eq_psk8 = 1'b0;
     eq_desc = '0;
     eq_desc[`SRG_DESC_SCALE] = 8'(sigma);
     eq_hdr = '0;
@@ -403,6 +449,173 @@ module tb_srg_eq;
              context_checked, limited_count);
   endtask
 
+  // Run one 8PSK pass of nbits coded bits and compare every code with the model
+  //
+  // eq_psk8 is high in the start cycle and random after it, as a changing
+  // snapshot would be, and the pass must keep its mode. With then_qpsk set,
+  // the task returns at the negedge after its eq_done or eq_abort, so that
+  // the next pass starts in that cycle.
+  task automatic run_pass8(input string name, input int nbits, input int sigma, input bit later,
+                           input int abort_after, input bit then_qpsk);
+    int nsym;
+    int words;
+    int zdiv;
+    int nb;
+    int cycles;
+    int limit;
+    int mismatches;
+    bit done_seen;
+
+    nsym = (nbits + 2) / 3;
+    words = nbits / 32;
+    zdiv = 1;
+    while (words / zdiv > 127 || words % zdiv != 0) zdiv++;
+    nb = words / zdiv;
+    eq_dpi_frame8(IsiMem, Nmax, nbits, sigma, int'(later), extra_mode);
+
+    for (int w = 0; w < Words; w++) begin
+      for (int i = 0; i < 16; i++) begin
+        slot_mem[w][16*i+:16] = (16 * w + i < nsym) ? 16'(eq_dpi_sample(16 * w + i))
+                                                    : 16'(eq_dpi_random(0, 65535));
+      end
+      for (int r = 0; r < 32; r++) begin
+        if (later && w < words) xe_mem[w][CodeW*r+:CodeW] = CodeW'(eq_dpi_prior(32 * w + r));
+        else xe_mem[w][CodeW*r+:CodeW] = CodeW'(eq_dpi_random_code());
+      end
+      written[w] = 1'b0;
+      start_mem[w] = xe_mem[w];
+    end
+    start_later = later;
+    eq_dpi_run8(int'(later));
+
+    words_now = words;
+    write_count = 0;
+    read_after_write = 0;
+    double_write = 0;
+    write_outside = 0;
+    done_count = 0;
+    mismatches = 0;
+    context8_checked = 0;
+    context8_errors = 0;
+    limited_count = 0;
+
+    if (!start_at_once) repeat (eq_dpi_random(1, 7)) @(negedge clk);
+    start_at_once = 1'b0;
+    eq_desc = '0;
+    eq_desc[`SRG_DESC_SCALE] = 8'(sigma);
+    eq_hdr = '0;
+    eq_hdr[`SRG_HDR_NB] = 7'(nb);
+    eq_hdr[`SRG_HDR_ZDIV] = 4'(zdiv);
+    eq_taps = {32'(eq_dpi_taps_word(1)), 32'(eq_dpi_taps_word(0))};
+    eq_extra = {32'(eq_dpi_extra_word(1)), 32'(eq_dpi_extra_word(0))};
+    eq_first_pass = !later;
+    eq_ctx = 1'(eq_dpi_random(0, 1));
+    eq_psk8 = 1'b1;
+    eq_start = 1'b1;
+    @(negedge clk);
+    eq_start = 1'b0;
+
+    cycles = 1;
+    limit = 20 * nsym + 2000;
+    done_seen = 1'b0;
+    while (!done_seen && cycles < limit) begin
+      eq_psk8 = 1'(eq_dpi_random(0, 1));
+      if (!dut.psk8) begin
+        $error("%s: mode register low at cycle %0d of an 8PSK pass", name, cycles);
+        errors++;
+      end
+      if (abort_after >= 0 && cycles == abort_after) begin
+        eq_abort = 1'b1;
+        @(negedge clk);
+        eq_abort = 1'b0;
+        eq_psk8 = 1'b0;
+        if (eq_busy) begin
+          $error("%s: eq_busy still high after eq_abort", name);
+          errors++;
+        end
+        $display("tb_srg_eq: %s aborted after %0d cycles, unit idle", name, abort_after);
+        if (then_qpsk) begin
+          start_at_once = 1'b1;
+          return;
+        end
+        repeat (3 * nsym + 500) begin
+          if (eq_done) begin
+            $error("%s: eq_done after eq_abort", name);
+            errors++;
+          end
+          @(negedge clk);
+        end
+        return;
+      end
+      if (eq_done) done_seen = 1'b1;
+      else begin
+        @(negedge clk);
+        cycles++;
+      end
+    end
+    if (!done_seen) begin
+      $error("%s: no eq_done within %0d cycles", name, limit);
+      errors++;
+      eq_psk8 = 1'b0;
+      return;
+    end
+    if (abort_after >= 0) begin
+      $error("%s: the pass ended before its abort at cycle %0d", name, abort_after);
+      errors++;
+    end
+    @(negedge clk);
+    eq_psk8 = 1'b0;
+    if (eq_busy) begin
+      $error("%s: eq_busy high after eq_done", name);
+      errors++;
+    end
+    if (!then_qpsk) repeat (80) @(negedge clk);
+    if (done_count != 1) begin
+      $error("%s: %0d eq_done pulses", name, done_count);
+      errors++;
+    end
+    if (write_count != words || double_write != 0 || write_outside != 0) begin
+      $error("%s: %0d word writes for %0d words, %0d repeated, %0d outside the frame", name,
+             write_count, words, double_write, write_outside);
+      errors++;
+    end
+    if (read_after_write != 0) begin
+      $error("%s: %0d a-priori reads of words already written in the pass", name,
+             read_after_write);
+      errors++;
+    end
+
+    // Compare every code with the code of the model's LLR
+    for (int j = 0; j < nbits; j++) begin
+      int model;
+      int got;
+      model = eq_dpi_ext_code(j);
+      got = int'(xe_mem[j/32][CodeW*(j%32)+:CodeW]);
+      if (model != got) begin
+        if (mismatches == 0) begin
+          $error("%s: first mismatch at symbol %0d bit %0d: model LLR %0d code %h, DUT code %h",
+                 name, j / 3, j % 3, eq_dpi_ext(j), model, got);
+        end
+        mismatches++;
+      end
+    end
+    if (mismatches != 0) begin
+      $error("%s: %0d of %0d LLRs differ", name, mismatches, nbits);
+      errors++;
+    end
+    if (context8_errors != 0 || context8_checked < 2 * 3 * CancelSymbols * nsym) begin
+      $error("%s: %0d of %0d context codes differ from the pass start", name, context8_errors,
+             context8_checked);
+      errors++;
+    end
+    passes++;
+    $display("tb_srg_eq: %s 8PSK N=%0d S=%0d windows=%0d %s pass, %0d cycles, %0d mismatches",
+             name, nbits, nsym, (nsym + 127) / 128, later ? "later" : "first", cycles, mismatches);
+    $display("tb_srg_eq: %s %0d context codes checked, %0d limited samples", name,
+             context8_checked, limited_count);
+    if (then_qpsk) start_at_once = 1'b1;
+  endtask
+
   function automatic bit selected(input string test, input string name);
     return test == "all" || test == name;
   endfunction
@@ -520,6 +733,47 @@ module tb_srg_eq;
         errors++;
       end
       extra_mode = ExtraNone;
+    end
+
+    // 8PSK frames: one and two windows, short last windows, N mod 3 of 0, 1 and 2
+    if (selected(test, "psk8")) begin
+      run_pass8("psk8_one_window_384", 384, 120, 0, -1, 0);
+      run_pass8("psk8_one_window_256", 256, 90, 1, -1, 0);
+      run_pass8("psk8_two_windows_768", 768, 150, 1, -1, 0);
+      run_pass8("psk8_short_last_416", 416, 100, 0, -1, 0);
+      run_pass8("psk8_short_last_416_later", 416, 70, 1, -1, 0);
+      run_pass8("psk8_mod1_1312", 1312, 200, 1, -1, 0);
+      run_pass8("psk8_mod0_1536", 1536, 60, 0, -1, 0);
+      run_pass8("psk8_mod1_1024", 1024, 110, 1, -1, 0);
+      run_pass8("psk8_mod2_2048", 2048, 255, 1, -1, 0);
+      if (Nmax >= 4640) begin
+        run_pass8("psk8_short_last_4640", 4640, 130, 1, -1, 0);
+        run_pass8("psk8_short_last_4640_first", 4640, 90, 0, -1, 0);
+      end
+      if (Nmax >= 16384) run_pass8("psk8_largest_16384", 16384, 100, 1, -1, 0);
+    end
+
+    // 8PSK with the extra taps cancelled
+    if (selected(test, "psk8_cancel")) begin
+      extra_mode = ExtraRandom;
+      run_pass8("psk8_cancel_one_window_384", 384, 120, 1, -1, 0);
+      run_pass8("psk8_cancel_short_last_416", 416, 100, 1, -1, 0);
+      run_pass8("psk8_cancel_mod1_1312", 1312, 140, 1, -1, 0);
+      run_pass8("psk8_cancel_mod2_2048", 2048, 90, 1, -1, 0);
+      run_pass8("psk8_cancel_first_1536", 1536, 160, 0, -1, 0);
+      if (Nmax >= 4640) run_pass8("psk8_cancel_short_last_4640", 4640, 100, 1, -1, 0);
+      extra_mode = ExtraNone;
+    end
+
+    // Mode changes: QPSK at once after an 8PSK abort and after an 8PSK eq_done
+    if (selected(test, "psk8_switch")) begin
+      run_pass8("psk8_abort_1024", 1024, 100, 1, eq_dpi_random(2, 850), 1);
+      run_pass("qpsk_after_psk8_abort_1280", 640, 100, SamplesRandom, 1, -1);
+      run_pass8("psk8_before_qpsk_768", 768, 120, 1, -1, 1);
+      run_pass("qpsk_after_psk8_done_1024", 512, 90, SamplesRandom, 0, -1);
+      run_pass8("psk8_after_qpsk_416", 416, 100, 1, -1, 0);
+      run_pass8("psk8_abort_late_1312", 1312, 100, 1, eq_dpi_random(600, 900), 0);
+      run_pass8("psk8_after_abort_1312", 1312, 100, 1, -1, 0);
     end
 
     if (cycles_at_10240 >= 0) begin
