@@ -15,6 +15,8 @@ dv/checkers/srg_eq_chk.sv
 dv/checkers/srg_cancel_chk.sv
 dv/checkers/srg_llr_chk.sv
 dv/checkers/srg_cancel_step_chk.sv
+dv/checkers/srg_bmu_chk.sv
+dv/checkers/srg_bcjr_psk8_chk.sv
 dv/checkers/srg_est_chk.sv
 dv/tb/srg_tb_pkg.sv
 dv/tb/tb.sv
