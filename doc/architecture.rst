@@ -879,8 +879,10 @@ and the extra taps. Its context carries the three codes of each of symbols
 a constant table of 128 entries gives the magnitude of ``xsI`` from the
 level of code ``3m``, the level of code ``3m+2`` and the sign of code
 ``3m+2``. The same table gives the magnitude of ``xsQ`` from code ``3m+1``
-with the sign of code ``3m+2`` inverted. The signs of codes ``3m`` and
-``3m+1`` are then applied.
+with the sign of code ``3m+2`` inverted. The table holds each magnitude
+(0 to 21) as three radix-4 digits of -2 to 2, with weights 1, 4 and 16, and
+the signs of codes ``3m`` and ``3m+1`` are applied by flipping the sign of
+every digit.
 
 ===============  =====  =========================================================
 Port             Bits   Use in 8PSK
@@ -891,20 +893,18 @@ Port             Bits   Use in 8PSK
                         positions ``3i`` to ``3i+2``, 5 bits a code
 ===============  =====  =========================================================
 
-A step lasts two cycles, so three complex products serve the five taps. In
-the cycle that brings the first half of a step (``SRG_EQ_TAG_HALF`` 0), they
-take taps ``L+3`` and ``L+4`` with the soft symbols formed straight from the
-context, and their sum is held in ``partial_reg``. In the next cycle they
-take taps ``L`` to ``L+2`` with the soft symbols registered in the first
-cycle, and the sum, the held partial, the sample and the rounding term are
-added before the shift and the limit. Both cycles work from the first half's
-sample and context, so the second half's are not read. The cancelled sample
-is ready with the first half's tag, ``SRG_CANCEL_LAT`` (2) cycles after it,
-and ``sample8_reg`` holds it for the second half. The first cycle's path
-runs from the context input through the soft symbol table and a multiply
-into ``partial_reg``, which is longer than the table look-up that QPSK puts
-there. The products of 8PSK are multipliers of their own. The shift-and-add
-products of QPSK are not shared with them.
+A step lasts two cycles. In the cycle that brings the first half of a step
+(``SRG_EQ_TAG_HALF`` 0), the unit forms the digits of all ten soft values of
+the context and registers them in ``digits8_reg``, and the sample goes to
+``sample1_reg`` as in QPSK. In the next cycle each digit selects its tap
+shifted by the digit's weight, so the five complex products take no
+multiplier, and the 30 selected taps, the sample and the rounding term are
+added before the shift and the limit into ``sample8_reg``. Both cycles work
+from the first half's sample and context, so the second half's are not read.
+The cancelled sample is ready with the first half's tag, ``SRG_CANCEL_LAT``
+(2) cycles after it, and ``sample8_reg`` holds it for the second half. The
+context input reaches only the table and ``digits8_reg``, and the sum starts
+from registers. The 8PSK sum is not shared with the sum of QPSK.
 
 ``srg_cancel_step_chk`` checks that a first half is followed at once by its
 second half and that ``psk8`` holds while a step is in the unit. The

@@ -841,8 +841,8 @@ The same run then takes ``srg_cancel`` through 8PSK. Each step is driven as
 two cycles with ``SRG_EQ_TAG_HALF`` 0 and 1, and both output cycles must
 carry the same cancelled sample. The testbench forms that sample from the
 formula of :doc:`algorithm` (8PSK cancellation) with the soft symbols of the
-model's ``srg_dpi_psk8_soft``, and it compares the unit's soft symbols of
-each context with the same function. The second half carries the step's
+model's ``srg_dpi_psk8_soft``, and it compares the soft symbols that the
+unit's digits of each context stand for with the same function. The second half carries the step's
 sample and context, or random data that the unit must ignore. The 8PSK
 cases are every code in each of the 15 code positions on taps at the rails,
 pads (code index 15, sign 0) in the last one or two codes of a symbol, taps

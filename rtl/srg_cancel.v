@@ -50,14 +50,18 @@ module srg_cancel (
     localparam signed [SHIFTED_W-1:0] LIMIT_LOW = `SRG_SAMPLE_MIN;
     localparam HALF = `SRG_EQ_TAG_HALF;
     localparam SYMBOLS8 = `SRG_PSK8_CANCEL_TAPS;
-    localparam LANES = 3;
-    localparam FIRST8 = LANES;
-    localparam SOFT8_W = 6;
     localparam MAG8_W = 5;
     localparam TABLE8_W = 2 * LEVEL_W + 1;
     localparam SOFT8_SHIFT = `SRG_PSK8_SOFT_FRAC + `SRG_SOFT_FRAC;
     localparam SOFT8_HALF = 1 << (SOFT8_SHIFT - 1);
     localparam SOFT8_BASE = (1 << `SRG_SOFT_FRAC) * `SRG_PSK8_SOFT_C;
+    localparam DIGITS8 = 3;
+    localparam DIGIT_W = 3;
+    localparam DIGITS8_W = DIGITS8 * DIGIT_W;
+    localparam DIGIT_ONE = 0;
+    localparam DIGIT_TWO = 1;
+    localparam DIGIT_NEGATIVE = 2;
+    localparam PARTS8 = SYMBOLS8 * 2 * DIGITS8;
 
     // Soft value level of an a-priori magnitude
     //
@@ -139,6 +143,37 @@ module srg_cancel (
         SOFT8_BASE, `SRG_PSK8_SOFT_D
     );
 
+    // Radix-4 digits of the 8PSK soft magnitudes
+    //
+    // Digit i of an entry has the weight 4^i and the value -2 to 2, held as
+    // {negative, two, one}. Magnitudes stay below 32, so three digits hold
+    // each of them exactly.
+    function [(1<<TABLE8_W)*DIGITS8_W-1:0] psk8_digits;
+        input [(1<<TABLE8_W)*MAG8_W-1:0] magnitudes;
+        integer entry;
+        integer q;
+        reg [MAG8_W+1:0] bits;
+        reg [DIGIT_W-1:0] digit;
+        begin
+            psk8_digits = {((1 << TABLE8_W) * DIGITS8_W) {1'b0}};
+            for (entry = 0; entry < (1 << TABLE8_W); entry = entry + 1) begin
+                bits = {1'b0, magnitudes[entry*MAG8_W+:MAG8_W], 1'b0};
+                for (q = 0; q < DIGITS8; q = q + 1) begin
+                    case (bits[2*q+:3])
+                        3'b001, 3'b010: digit = 3'b001;
+                        3'b011:         digit = 3'b010;
+                        3'b100:         digit = 3'b110;
+                        3'b101, 3'b110: digit = 3'b101;
+                        default:        digit = 3'b000;
+                    endcase
+                    psk8_digits[(entry*DIGITS8+q)*DIGIT_W+:DIGIT_W] = digit;
+                end
+            end
+        end
+    endfunction
+
+    localparam [(1<<TABLE8_W)*DIGITS8_W-1:0] PSK8_DIGITS = psk8_digits(PSK8_MAGNITUDES);
+
     // Signed digits of a level
     //
     // Each soft value is a coarse digit (4, 8 or 16) plus or minus a fine
@@ -173,11 +208,23 @@ module srg_cancel (
         end
     endfunction
 
+    function [SUM_W-1:0] sum_parts8;
+        input [PARTS8*SUM_W-1:0] parts;
+        input [PARTS8-1:0] carries;
+        integer n;
+        begin
+            sum_parts8 = {SUM_W{1'b0}};
+            for (n = 0; n < PARTS8; n = n + 1) begin
+                sum_parts8 = sum_parts8 + parts[n*SUM_W+:SUM_W] + {{(SUM_W - 1) {1'b0}}, carries[n]};
+            end
+        end
+    endfunction
+
     genvar k;
     genvar c;
     genvar p;
     genvar m;
-    genvar b;
+    genvar i;
 
     // Capture the extra taps of the pass
     reg [`SRG_EXTRA_W-1:0] extra_reg;
@@ -231,48 +278,6 @@ module srg_cancel (
         end else begin
             valid1_reg <= s_tag[VALID];
         end
-    end
-
-    // 8PSK soft symbols of the context
-    //
-    // Symbol m of the context is symbol n-L-m. Its I value takes the
-    // magnitude of code 3m scaled by code 3m+2 and the sign of code 3m, its Q
-    // value likewise with code 3m+1 and the third bit negated.
-    wire [SYMBOLS8*2*SOFT8_W-1:0] soft8;
-
-    generate
-        for (m = 0; m < SYMBOLS8; m = m + 1) begin : g_soft8
-            wire [ CODE_W-1:0] third;
-            wire [LEVEL_W-1:0] third_level;
-
-            assign third = s_context8[(3*m+2)*CODE_W+:CODE_W];
-            assign third_level = INDEX_LEVELS[third[IDX_W-1:0]*LEVEL_W+:LEVEL_W];
-
-            for (c = 0; c < 2; c = c + 1) begin : g_axis
-                localparam [0:0] FLIP = (c == 1) ? 1'b1 : 1'b0;
-
-                wire [  CODE_W-1:0] code;
-                wire [ LEVEL_W-1:0] level;
-                wire [TABLE8_W-1:0] entry;
-                wire [  MAG8_W-1:0] magnitude;
-                wire [ SOFT8_W-1:0] magnitude_wide;
-
-                assign code = s_context8[(3*m+c)*CODE_W+:CODE_W];
-                assign level = INDEX_LEVELS[code[IDX_W-1:0]*LEVEL_W+:LEVEL_W];
-                assign entry = {level, third[`SRG_XCODE_SIGN] ^ FLIP, third_level};
-                assign magnitude = PSK8_MAGNITUDES[entry*MAG8_W+:MAG8_W];
-                assign magnitude_wide = {1'b0, magnitude};
-                assign soft8[(2*m+c)*SOFT8_W+:SOFT8_W] = code[`SRG_XCODE_SIGN] ? -magnitude_wide
-                                                                              : magnitude_wide;
-            end
-        end
-    endgenerate
-
-    // Keep the soft symbols of the second cycle
-    reg [LANES*2*SOFT8_W-1:0] soft8_reg;
-
-    always @(posedge clk) begin
-        soft8_reg <= soft8[0+:LANES*2*SOFT8_W];
     end
 
     // Stage 2: products, cancelled sample and limit
@@ -370,77 +375,120 @@ module srg_cancel (
         end
     end
 
-    // 8PSK products, five taps over the two cycles of a step
+    // 8PSK soft symbols of the context as digits
     //
-    // The three complex products take taps L+3 and L+4 in the cycle that
-    // brings the first half of a step, with the soft symbols straight from the
-    // context, and taps L to L+2 in the next cycle, from the registered soft
-    // symbols. Both halves are computed from the first half's sample and
-    // context, so the cancelled sample is ready with the first half's tag.
+    // Symbol m of the context is symbol n-L-m. Its I value takes the
+    // magnitude of code 3m scaled by code 3m+2 and the sign of code 3m, its Q
+    // value likewise with code 3m+1 and the third bit negated. The sign of the
+    // code flips the negative bit of every digit, so no negation follows the
+    // table.
+    wire [SYMBOLS8*2*DIGITS8_W-1:0] digits8;
+
+    generate
+        for (m = 0; m < SYMBOLS8; m = m + 1) begin : g_soft8
+            wire [ CODE_W-1:0] third;
+            wire [LEVEL_W-1:0] third_level;
+
+            assign third = s_context8[(3*m+2)*CODE_W+:CODE_W];
+            assign third_level = INDEX_LEVELS[third[IDX_W-1:0]*LEVEL_W+:LEVEL_W];
+
+            for (c = 0; c < 2; c = c + 1) begin : g_axis
+                localparam [0:0] FLIP = (c == 1) ? 1'b1 : 1'b0;
+
+                wire [   CODE_W-1:0] code;
+                wire [  LEVEL_W-1:0] level;
+                wire [ TABLE8_W-1:0] entry;
+                wire [DIGITS8_W-1:0] magnitude_digits;
+
+                assign code = s_context8[(3*m+c)*CODE_W+:CODE_W];
+                assign level = INDEX_LEVELS[code[IDX_W-1:0]*LEVEL_W+:LEVEL_W];
+                assign entry = {level, third[`SRG_XCODE_SIGN] ^ FLIP, third_level};
+                assign magnitude_digits = PSK8_DIGITS[entry*DIGITS8_W+:DIGITS8_W];
+
+                for (i = 0; i < DIGITS8; i = i + 1) begin : g_digit
+                    localparam AT = ((2 * m + c) * DIGITS8 + i) * DIGIT_W;
+
+                    assign digits8[AT+DIGIT_ONE] = magnitude_digits[i*DIGIT_W+DIGIT_ONE];
+                    assign digits8[AT+DIGIT_TWO] = magnitude_digits[i*DIGIT_W+DIGIT_TWO];
+                    assign digits8[AT+DIGIT_NEGATIVE] = magnitude_digits[i*DIGIT_W+DIGIT_NEGATIVE]
+                                                      ^ code[`SRG_XCODE_SIGN];
+                end
+            end
+        end
+    endgenerate
+
+    // Keep the digits and the sample of the first half
+    reg [SYMBOLS8*2*DIGITS8_W-1:0] digits8_reg;
+
+    always @(posedge clk) begin
+        digits8_reg <= digits8;
+    end
+
+    // 8PSK sum, cancelled sample and limit
+    //
+    // The first cycle of a step only reads the context, and the second cycle
+    // takes all five taps from the registered digits, so the context input
+    // reaches no adder. Component 0 (I) adds gQ xsQ and subtracts gI xsI,
+    // component 1 (Q) subtracts gI xsQ and gQ xsI, for each tap k = L+m
+    // and context symbol m. Product p takes tap component p and, for p = 1,
+    // the other soft axis, and each of its digits selects the tap shifted by
+    // the digit's weight.
     wire                            second;
     wire [2*TAPS*TAP_W+2*TAP_W-1:0] taps8;
-    wire [             2*SUM_W-1:0] bank;
-    reg  [             2*SUM_W-1:0] partial_reg;
+    wire [          2*SAMPLE_W-1:0] sample8_next;
+    wire [                     1:0] limit8_next;
 
     assign second = psk8 && valid1_reg && !tag1_reg[HALF-VALID-1];
     assign taps8  = {extra_reg, main_tap_reg};
 
     generate
-        for (b = 0; b < LANES; b = b + 1) begin : g_lane
-            localparam FIRST_TAP = FIRST8 + b;
-            localparam FIRST_USED = (FIRST_TAP < SYMBOLS8) ? 1 : 0;
-            localparam FIRST_INDEX = FIRST_USED ? FIRST_TAP : b;
-
-            wire signed [  TAP_W-1:0] tap_i;
-            wire signed [  TAP_W-1:0] tap_q;
-            wire signed [SOFT8_W-1:0] soft_i;
-            wire signed [SOFT8_W-1:0] soft_q;
-            wire signed [SOFT8_W-1:0] first_i;
-            wire signed [SOFT8_W-1:0] first_q;
-            wire signed [  SUM_W-1:0] product_i;
-            wire signed [  SUM_W-1:0] product_q;
-
-            // Select the tap and soft symbol of the cycle
-            assign first_i = FIRST_USED ? soft8[2*FIRST_INDEX*SOFT8_W+:SOFT8_W] : {SOFT8_W{1'b0}};
-            assign first_q = FIRST_USED ? soft8[(2*FIRST_INDEX+1)*SOFT8_W+:SOFT8_W] : {SOFT8_W{1'b0}};
-            assign soft_i = second ? soft8_reg[2*b*SOFT8_W+:SOFT8_W] : first_i;
-            assign soft_q = second ? soft8_reg[(2*b+1)*SOFT8_W+:SOFT8_W] : first_q;
-            assign tap_i = second ? taps8[2*b*TAP_W+:TAP_W] : taps8[2*FIRST_INDEX*TAP_W+:TAP_W];
-            assign tap_q = second ? taps8[(2*b+1)*TAP_W+:TAP_W] : taps8[(2*FIRST_INDEX+1)*TAP_W+:TAP_W];
-
-            // Multiply as complex numbers
-            assign product_i = tap_i * soft_i - tap_q * soft_q;
-            assign product_q = tap_i * soft_q + tap_q * soft_i;
-        end
-    endgenerate
-
-    assign bank[0+:SUM_W] = g_lane[0].product_i + g_lane[1].product_i + g_lane[2].product_i;
-    assign bank[SUM_W+:SUM_W] = g_lane[0].product_q + g_lane[1].product_q + g_lane[2].product_q;
-
-    // Hold the first cycle's sum for the second
-    always @(posedge clk) begin
-        if (!second) begin
-            partial_reg <= bank;
-        end
-    end
-
-    // Cancelled 8PSK sample and limit
-    wire [2*SAMPLE_W-1:0] sample8_next;
-    wire [           1:0] limit8_next;
-
-    generate
         for (c = 0; c < 2; c = c + 1) begin : g_component8
-            wire signed [ SAMPLE_W-1:0] y;
-            wire signed [    SUM_W-1:0] y_wide;
-            wire signed [    SUM_W-1:0] total;
-            wire signed [SHIFTED_W-1:0] shifted;
-            wire                        above;
-            wire                        below;
+            wire        [PARTS8*SUM_W-1:0] parts;
+            wire        [      PARTS8-1:0] carries;
+            wire signed [    SAMPLE_W-1:0] y;
+            wire signed [       SUM_W-1:0] y_wide;
+            wire signed [       SUM_W-1:0] total;
+            wire signed [   SHIFTED_W-1:0] shifted;
+            wire                           above;
+            wire                           below;
+
+            for (m = 0; m < SYMBOLS8; m = m + 1) begin : g_symbol
+                for (p = 0; p < 2; p = p + 1) begin : g_product
+                    localparam AXIS = 2 * m + ((p == 0) ? c : 1 - c);
+                    localparam [0:0] NEGATE = (p == 0 || c == 1) ? 1'b1 : 1'b0;
+
+                    wire [TAP_W-1:0] tap;
+                    wire [SUM_W-1:0] tap_wide;
+
+                    assign tap = taps8[(2*m+p)*TAP_W+:TAP_W];
+                    assign tap_wide = {{(SUM_W - TAP_W) {tap[TAP_W-1]}}, tap};
+
+                    for (i = 0; i < DIGITS8; i = i + 1) begin : g_digit
+                        localparam PART = (2 * m + p) * DIGITS8 + i;
+
+                        wire [DIGIT_W-1:0] digit;
+                        wire [  SUM_W-1:0] chosen;
+                        wire               negative;
+
+                        assign digit = digits8_reg[(AXIS*DIGITS8+i)*DIGIT_W+:DIGIT_W];
+
+                        // Select the tap at the digit's weight
+                        assign chosen = (digit[DIGIT_ONE] ? tap_wide << (2 * i) : {SUM_W{1'b0}})
+                                      | (digit[DIGIT_TWO] ? tap_wide << (2 * i + 1) : {SUM_W{1'b0}});
+
+                        // Negate as the inverse plus a carry
+                        assign negative = digit[DIGIT_NEGATIVE] ^ NEGATE;
+
+                        assign parts[PART*SUM_W+:SUM_W] = chosen ^ {SUM_W{negative}};
+                        assign carries[PART] = negative;
+                    end
+                end
+            end
 
             assign y = sample1_reg[c*SAMPLE_W+:SAMPLE_W];
             assign y_wide = {{(SUM_W - SAMPLE_W - SHIFT) {y[SAMPLE_W-1]}}, y, ROUND};
 
-            assign total = y_wide - partial_reg[c*SUM_W+:SUM_W] - bank[c*SUM_W+:SUM_W];
+            assign total = y_wide + sum_parts8(parts, carries);
             assign shifted = total[SUM_W-1:SHIFT];
             assign above = (shifted > LIMIT_HIGH);
             assign below = (shifted < LIMIT_LOW);

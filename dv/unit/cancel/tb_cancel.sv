@@ -47,6 +47,7 @@ module tb_cancel;
   localparam int LlrMax = `SRG_LLR_MAX;
   localparam int Context8W = `SRG_EQ_CONTEXT8_W;
   localparam int Symbols8 = `SRG_PSK8_CANCEL_TAPS;
+  localparam int Digits8 = 3;
   localparam int Half = `SRG_EQ_TAG_HALF;
   localparam int MainW = 2 * `SRG_TAP_W;
   localparam int PadCode = (1 << `SRG_XCODE_IDX_W) - 1;
@@ -232,6 +233,26 @@ module tb_cancel;
     end
   endtask
 
+  // Value of one axis of the unit's 8PSK soft symbols
+  //
+  // Each axis is held as three radix-4 digits of {negative, two, one}.
+  function automatic int soft8_value(input int axis);
+    int value;
+    int weight;
+    logic [2:0] digit;
+    value = 0;
+    weight = 1;
+    for (int i = 0; i < Digits8; i++) begin
+      digit = dut.digits8[(axis*Digits8+i)*3+:3];
+      if (digit[1:0] == 2'b11) begin
+        fail($sformatf("axis %0d digit %0d holds both one and two", axis, i));
+      end
+      value += (digit[2] ? -1 : 1) * (digit[1] ? 2 : int'(digit[0])) * weight;
+      weight *= 4;
+    end
+    return value;
+  endfunction
+
   // Compare the unit's soft symbols of the context driven last with the model's
   task automatic check_soft8();
     if (!soft_pending) return;
@@ -243,8 +264,8 @@ module tb_cancel;
       int unit_q;
       srg_dpi_psk8_soft(int'(code8(soft_context, m, 0)), int'(code8(soft_context, m, 1)),
                         int'(code8(soft_context, m, 2)), soft_i, soft_q);
-      unit_i = int'($signed(dut.soft8[2*m*6+:6]));
-      unit_q = int'($signed(dut.soft8[(2*m+1)*6+:6]));
+      unit_i = soft8_value(2 * m);
+      unit_q = soft8_value(2 * m + 1);
       if (unit_i != soft_i || unit_q != soft_q) begin
         fail($sformatf("symbol %0d of context %h: soft symbol (%0d, %0d), model (%0d, %0d)", m,
                        soft_context, unit_i, unit_q, soft_i, soft_q));

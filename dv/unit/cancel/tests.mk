@@ -42,3 +42,10 @@ test-cancel-reduced-vl: $(CANCEL_MODEL_OBJ)
 
 # Build the model object once, before the tests run in parallel
 TEST_PREP += $(CANCEL_MODEL_OBJ)
+
+# Synthesis of the unit alone at the slow corner with the chip's constraints,
+# so every port keeps the budget it has at the top
+.PHONY: synth-cancel
+
+synth-cancel:
+	$(call syn_run,+incdir+rtl rtl/srg_cancel.v,srg_cancel,syn/srg.sdc,,build/synth-cancel)
