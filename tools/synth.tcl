@@ -2,7 +2,8 @@
 #
 # Run as `gatesyn tools/synth.tcl`. The make function syn_run passes its
 # settings in the environment: SYN_TOP, SYN_FILES (sources and .f lists),
-# SYN_SDC, SYN_LIBS (macros last), SYN_DONT_USE, SYN_THREADS and SYN_OUT.
+# SYN_SDC, SYN_LIBS (macros last), SYN_DONT_USE, SYN_THREADS and SYN_OUT,
+# and SYN_KEEP, SYN_AREA_UNITS and SYN_PATH_GROUPS where they are set.
 # SYN_STAGES, where set, names a folder for the stage files that the
 # equivalence checker takes as hints.
 
@@ -96,6 +97,16 @@ if {[info exists env(SYN_KEEP)] && $env(SYN_KEEP) ne ""} {
     set_keep_hierarchy -in_place $env(SYN_KEEP)
 }
 
+# Keep the units of the area report
+#
+# SYN_AREA_UNITS lists modules that stay modules of their own while constants
+# still pass into them, so a tied input removes the same logic as in the flat
+# build. report_cell_usage then gives each of them its own cells, which
+# tools/syn_report.py adds up by unit.
+if {[info exists env(SYN_AREA_UNITS)] && $env(SYN_AREA_UNITS) ne ""} {
+    set_keep_hierarchy $env(SYN_AREA_UNITS)
+}
+
 # Read and constrain the design
 set options [list -top $top]
 foreach dir $includes {
@@ -152,4 +163,81 @@ foreach name [port_names [all_outputs]] {
     report_checks -to [get_ports $name] >> $out/ports.txt
 }
 write_netlist $out/$top.v
+
+# Worst path of each named group
+#
+# SYN_PATH_GROUPS names a file with one group a line: its name, then "from"
+# and "to", each with patterns of register or port names whose levels are
+# joined by dots. A dot also matches the slash at the border of a kept module.
+# Each group gets a section in paths.txt. A pattern that finds nothing is
+# written into its section, and tools/syn_report.py fails on it, as on a
+# section that is missing, cut short or without a path.
+proc group_objects {patterns} {
+    set objects {}
+    set missing {}
+    foreach pattern $patterns {
+        set found [get_cells -quiet [string map {. ?} $pattern]]
+        if {[llength $found] == 0} {
+            set found [get_ports -quiet $pattern]
+        }
+        if {[llength $found] == 0} {
+            lappend missing $pattern
+        }
+        foreach object $found {
+            lappend objects $object
+        }
+    }
+    return [list $objects $missing]
+}
+
+proc write_line {path text} {
+    set handle [open $path a]
+    puts $handle $text
+    close $handle
+}
+
+close [open $out/paths.txt w]
+if {[info exists env(SYN_PATH_GROUPS)] && $env(SYN_PATH_GROUPS) ne ""} {
+    set handle [open $env(SYN_PATH_GROUPS) r]
+    set text [read $handle]
+    close $handle
+    foreach line [split $text "\n"] {
+        regsub {#.*$} $line "" line
+        set words [regexp -all -inline {\S+} $line]
+        if {[llength $words] == 0} {
+            continue
+        }
+        set name [lindex $words 0]
+        set side ""
+        set patterns [dict create from {} to {}]
+        foreach word [lrange $words 1 end] {
+            if {$word eq "from" || $word eq "to"} {
+                set side $word
+            } elseif {$side eq ""} {
+                error "synth.tcl: group $name has the pattern $word before from or to"
+            } else {
+                dict lappend patterns $side $word
+            }
+        }
+        puts "synth.tcl: worst path of group $name"
+        write_line $out/paths.txt "=== group $name ==="
+        set options {}
+        set missing {}
+        foreach side {from to} {
+            if {[llength [dict get $patterns $side]] == 0} {
+                continue
+            }
+            lassign [group_objects [dict get $patterns $side]] objects unmatched
+            foreach pattern $unmatched {
+                lappend missing $pattern
+                write_line $out/paths.txt "no object matches $side pattern $pattern"
+            }
+            lappend options -$side $objects
+        }
+        if {[llength $missing] == 0} {
+            report_checks {*}$options -path_count 1 >> $out/paths.txt
+        }
+        write_line $out/paths.txt "=== end of group $name ==="
+    }
+}
 report_results

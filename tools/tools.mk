@@ -108,19 +108,33 @@ SYN_THREADS     ?= $(shell nproc)
 # unit. Empty flattens the whole design.
 SYN_KEEP        ?=
 
+# Units of the area report. They stay modules of their own, but constants
+# still pass into them, unlike under SYN_KEEP. Empty leaves them flattened.
+SYN_AREA_UNITS  ?=
+
+# File of named path groups, whose worst paths syn_run reports. Empty asks
+# for none.
+SYN_PATH_GROUPS ?=
+
 # $(call syn_run,FILELIST,TOP,SDC,MACROS,BUILDDIR)
 #
 # FILELIST takes sources and .f lists, MACROS the names of the macros whose
 # Liberty files are read. Reports and the netlist go to BUILDDIR. SYN_STAGES
 # names a folder for the stage files, the hints of the equivalence check.
+# tools/syn_report.py then writes the area of each kept unit to units.txt
+# and the worst path of the design and of each group to path_groups.txt, and
+# fails the run on a report or group section that is missing or unreadable.
 syn_run = mkdir -p $(5) && \
 	echo "syn_run: $(2) into $(5)" && \
 	SYN_TOP='$(2)' SYN_FILES='$(1)' SYN_SDC='$(3)' \
 	SYN_LIBS='$(SYN_CELL_LIBS) $(foreach macro,$(4),$(SYN_LIB_DIR)/$(macro).lib)' \
 	SYN_DONT_USE='$(SYN_DONT_USE)' SYN_THREADS='$(SYN_THREADS)' SYN_OUT='$(5)' \
-	SYN_STAGES='$(SYN_STAGES)' SYN_KEEP='$(SYN_KEEP)' \
+	SYN_STAGES='$(SYN_STAGES)' SYN_KEEP='$(SYN_KEEP)' SYN_AREA_UNITS='$(SYN_AREA_UNITS)' \
+	SYN_PATH_GROUPS='$(SYN_PATH_GROUPS)' \
 	$(SYNTH) $(TOOLS_DIR)/synth.tcl > $(5)/synth.log 2>&1; \
-	status=$$?; tail -n 40 $(5)/synth.log; exit $$status
+	status=$$?; tail -n 40 $(5)/synth.log; test $$status -eq 0 || exit $$status; \
+	python3 $(TOOLS_DIR)/syn_report.py $(5) --groups '$(SYN_PATH_GROUPS)' \
+	    --units '$(SYN_KEEP) $(SYN_AREA_UNITS)'
 
 # Equivalence check
 #
