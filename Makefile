@@ -139,6 +139,10 @@ elab:
 	@echo "elab: clean"
 
 # Synthesis, not run in CI
+#
+# The worst path of each group of syn/path_groups.txt is reported. Set
+# SYN_AREA_UNITS to the units whose area you want listed.
+synth: SYN_PATH_GROUPS = syn/path_groups.txt
 synth:
 	$(call syn_run,$(FULL_LIST),$(TOP),syn/srg.sdc,$(RAM_MACROS),build/synth)
 
