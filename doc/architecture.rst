@@ -119,7 +119,10 @@ while the slot is in use. Reserved descriptor bits read as zero, and
 ``slot_taps_flat`` carries only the taps of the build (tap ``k`` I in bits
 ``[16k+7:16k]`` and Q in ``[16k+15:16k+8]``). ``slot_extra_flat`` carries the four
 extra taps in both builds, extra tap ``j`` (tap ``L+1+j``) in the same
-layout.
+layout. Bit ``s`` of ``slot_psk8_flat`` is the ``MODULATION`` of slot
+``s``'s ISI profile snapshot (1 for 8PSK), copied at acceptance and reset to
+QPSK, and ``srg_top`` drives ``eq_psk8`` of ``srg_eq`` with the bit of
+``eq_slot``.
 
 ``in_admit`` and ``ev_admit`` pulse in the cycle of the descriptor
 handshake. A rejection for an invalid profile follows one or more cycles
@@ -480,6 +483,9 @@ are therefore those of the QPSK step, and each step is written once.
 ``fwd_clear`` and the first-step tag clear the metrics as in QPSK. The
 backward clear must come in a cycle-0 tag, so that it replaces the result
 of cycle 1 of the window's first symbol.
+``srg_bcjr_psk8`` holds ``FIRST`` in both cycles of a step, so ``srg_eq``
+clears that bit in the backward streams' tags when ``HALF`` is set, between
+``srg_bmu`` and ``srg_acs_bwd``. A QPSK tag never has ``HALF`` set.
 
 Interference cancellation
 -------------------------
@@ -568,9 +574,26 @@ context pair that a stream uses equals the pass-start codes of its symbol.
 8PSK stream schedule
 --------------------
 
-When the input ``psk8`` is high at ``eq_start``, ``srg_bcjr_ctl`` hands the
-pass to ``srg_bcjr_psk8`` and selects its outputs. ``psk8`` must stay steady
-for the pass. QPSK passes take the schedule above unchanged.
+When ``eq_psk8`` is high at ``eq_start``, ``srg_bcjr_ctl`` hands the pass to
+``srg_bcjr_psk8`` and selects its outputs. QPSK passes take the schedule
+above unchanged, cycle for cycle.
+
+The mode of a pass is held in one register of ``srg_eq`` (``psk8_reg``),
+which drives both schedules and every unit of the equalizer. It loads
+``eq_psk8`` in every cycle in which both schedules are idle. ``srg_loop``
+changes ``eq_slot`` in the cycle of ``eq_start``, so ``eq_psk8`` is valid only
+from that cycle. The start is therefore routed by ``eq_psk8`` itself (the
+``start_psk8`` input of ``srg_bcjr_ctl``), and the register holds the same
+value from the first busy cycle until ``eq_done`` or ``eq_abort``, whatever
+``eq_psk8`` does meanwhile. In the start cycle the register still holds the
+previous mode, so ``table_start`` is taken from either schedule. No other
+output of a schedule is active in that cycle.
+
+An abort also resets ``srg_cancel``, ``srg_bmu``, the recursions and
+``srg_llr`` for one cycle (``unit_rst_n``), which drops the steps still in
+their pipelines. A pass of the other mode may start in the next cycle, and
+the units must not see the mode change with a step inside them. The steps
+that are dropped belong to the aborted pass, whose results are discarded.
 
 An 8PSK frame of ``N`` coded bits has ``S = ((N + 2) * 43691) >> 17``
 symbols, computed from ``NB * ZDIV`` two cycles after the start. The windows,
@@ -884,8 +907,10 @@ and the extra taps. Its context carries the three codes of each of symbols
 a constant table of 128 entries gives the magnitude of ``xsI`` from the
 level of code ``3m``, the level of code ``3m+2`` and the sign of code
 ``3m+2``. The same table gives the magnitude of ``xsQ`` from code ``3m+1``
-with the sign of code ``3m+2`` inverted. The signs of codes ``3m`` and
-``3m+1`` are then applied.
+with the sign of code ``3m+2`` inverted. The table holds each magnitude
+(0 to 21) as three radix-4 digits of -2 to 2, with weights 1, 4 and 16, and
+the signs of codes ``3m`` and ``3m+1`` are applied by flipping the sign of
+every digit.
 
 ===============  =====  =========================================================
 Port             Bits   Use in 8PSK
@@ -896,20 +921,18 @@ Port             Bits   Use in 8PSK
                         positions ``3i`` to ``3i+2``, 5 bits a code
 ===============  =====  =========================================================
 
-A step lasts two cycles, so three complex products serve the five taps. In
-the cycle that brings the first half of a step (``SRG_EQ_TAG_HALF`` 0), they
-take taps ``L+3`` and ``L+4`` with the soft symbols formed straight from the
-context, and their sum is held in ``partial_reg``. In the next cycle they
-take taps ``L`` to ``L+2`` with the soft symbols registered in the first
-cycle, and the sum, the held partial, the sample and the rounding term are
-added before the shift and the limit. Both cycles work from the first half's
-sample and context, so the second half's are not read. The cancelled sample
-is ready with the first half's tag, ``SRG_CANCEL_LAT`` (2) cycles after it,
-and ``sample8_reg`` holds it for the second half. The first cycle's path
-runs from the context input through the soft symbol table and a multiply
-into ``partial_reg``, which is longer than the table look-up that QPSK puts
-there. The products of 8PSK are multipliers of their own. The shift-and-add
-products of QPSK are not shared with them.
+A step lasts two cycles. In the cycle that brings the first half of a step
+(``SRG_EQ_TAG_HALF`` 0), the unit forms the digits of all ten soft values of
+the context and registers them in ``digits8_reg``, and the sample goes to
+``sample1_reg`` as in QPSK. In the next cycle each digit selects its tap
+shifted by the digit's weight, so the five complex products take no
+multiplier, and the 30 selected taps, the sample and the rounding term are
+added before the shift and the limit into ``sample8_reg``. Both cycles work
+from the first half's sample and context, so the second half's are not read.
+The cancelled sample is ready with the first half's tag, ``SRG_CANCEL_LAT``
+(2) cycles after it, and ``sample8_reg`` holds it for the second half. The
+context input reaches only the table and ``digits8_reg``, and the sum starts
+from registers. The 8PSK sum is not shared with the sum of QPSK.
 
 ``srg_cancel_step_chk`` checks that a first half is followed at once by its
 second half and that ``psk8`` holds while a step is in the unit. The
