@@ -150,19 +150,17 @@ synth:
 # Synthesis of the recursions alone, not run in CI
 #
 # Each recursion is synthesized alone at the full size, with the mode as a
-# real input and the port budgets of the chip, and the paths of its step go
-# to build/synth_acs/UNIT/paths_summary.txt.
+# real input and the port budgets of the chip. The worst path of each group
+# of syn/acs_UNIT_paths.txt goes to build/synth_acs/UNIT/path_groups.txt.
 ACS_SYN_DIR := build/synth_acs
 
 .PHONY: synth-acs synth-acs-fwd synth-acs-bwd
 
 synth-acs: synth-acs-fwd synth-acs-bwd
 
-synth-acs-fwd synth-acs-bwd: SYN_PATHS = $(SYN_ACS_PATHS)
+synth-acs-fwd synth-acs-bwd: SYN_PATH_GROUPS = syn/acs_$*_paths.txt
 synth-acs-fwd synth-acs-bwd: synth-acs-%:
 	$(call syn_run,$(FULL_LIST),srg_acs_$*,syn/srg.sdc,$(RAM_MACROS),$(ACS_SYN_DIR)/$*)
-	@echo "synth-acs-$*: paths of the recursion step"
-	@cat $(ACS_SYN_DIR)/$*/paths_summary.txt
 
 # Layout of the reduced build, not run in CI
 #
