@@ -5,8 +5,7 @@
 # SYN_SDC, SYN_LIBS (macros last), SYN_DONT_USE, SYN_THREADS and SYN_OUT,
 # and SYN_KEEP, SYN_AREA_UNITS and SYN_PATH_GROUPS where they are set.
 # SYN_STAGES, where set, names a folder for the stage files that the
-# equivalence checker takes as hints, and SYN_PATHS a script of further path
-# reports.
+# equivalence checker takes as hints.
 
 # Expand a file list
 #
@@ -162,14 +161,6 @@ foreach name [port_names [all_inputs -no_clocks]] {
 foreach name [port_names [all_outputs]] {
     puts "synth.tcl: paths to $name"
     report_checks -to [get_ports $name] >> $out/ports.txt
-}
-
-# Further path reports
-#
-# SYN_PATHS, where set, names a script of more reports, run here with top and
-# out set, such as tools/acs_paths.tcl for the recursions.
-if {[info exists env(SYN_PATHS)] && $env(SYN_PATHS) ne ""} {
-    source $env(SYN_PATHS)
 }
 
 write_netlist $out/$top.v

@@ -108,13 +108,6 @@ SYN_THREADS     ?= $(shell nproc)
 # unit. Empty flattens the whole design.
 SYN_KEEP        ?=
 
-# A script of further path reports, sourced after the standard ones. Empty
-# runs none.
-SYN_PATHS       ?=
-
-# Path groups of the recursion step, for the synthesis of the recursions alone
-SYN_ACS_PATHS   := $(TOOLS_DIR)/acs_paths.tcl
-
 # Units of the area report. They stay modules of their own, but constants
 # still pass into them, unlike under SYN_KEEP. Empty leaves them flattened.
 SYN_AREA_UNITS  ?=
@@ -136,7 +129,7 @@ syn_run = mkdir -p $(5) && \
 	SYN_TOP='$(2)' SYN_FILES='$(1)' SYN_SDC='$(3)' \
 	SYN_LIBS='$(SYN_CELL_LIBS) $(foreach macro,$(4),$(SYN_LIB_DIR)/$(macro).lib)' \
 	SYN_DONT_USE='$(SYN_DONT_USE)' SYN_THREADS='$(SYN_THREADS)' SYN_OUT='$(5)' \
-	SYN_STAGES='$(SYN_STAGES)' SYN_KEEP='$(SYN_KEEP)' SYN_PATHS='$(SYN_PATHS)' \
+	SYN_STAGES='$(SYN_STAGES)' SYN_KEEP='$(SYN_KEEP)' \
 	SYN_AREA_UNITS='$(SYN_AREA_UNITS)' SYN_PATH_GROUPS='$(SYN_PATH_GROUPS)' \
 	$(SYNTH) $(TOOLS_DIR)/synth.tcl > $(5)/synth.log 2>&1; \
 	status=$$?; tail -n 40 $(5)/synth.log; test $$status -eq 0 || exit $$status; \
