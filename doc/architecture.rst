@@ -731,10 +731,11 @@ Unit                Change for 8PSK
 ``srg_regs``        Keeps ``MODULATION`` in bit 8 of each ``ISI_EST`` word,
                     under the valid-bit rule of the other profile fields.
 ``srg_ingress``     Copies ``MODULATION`` into the slot snapshot with the taps.
-                    Computes ``S`` at acceptance with a multiply by the
-                    constant 43,691 and a shift, counts the length checks
-                    against it, and writes the partial last slot word at
-                    ``tlast``.
+                    Computes ``S`` of an 8PSK frame after acceptance with a
+                    multiply by the constant 43,691 and a shift, in three
+                    pipeline stages that end before the frame's fourth data
+                    sample can arrive, counts the length checks against it,
+                    and writes the partial last slot word at ``tlast``.
 ``srg_bmu``         Computes the rotated taps and the 8PSK energy table at the
                     pass start. Each pipeline forms the 8PSK correlation terms
                     with 9-bit tap inputs and the second cycle of a step with

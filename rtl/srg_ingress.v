@@ -105,6 +105,12 @@ module srg_ingress (
     localparam ENT_W = `SRG_ENT_ADDR_W;
     localparam CTRL_W = `SRG_EST_CTRL_W;
     localparam SEQ_W = `SRG_PILOT_SEQ_W;
+    localparam IDX_W = ADDR_W + LANE_W;
+    localparam WORDS_W = 11;
+    localparam BITS_W = WORDS_W + 5;
+    localparam PRODUCT_W = BITS_W + 17;
+    localparam COUNT_W = PRODUCT_W - 17;
+    localparam PSK8_LAT = 3;
 
     `include "srg_slot_entry.vh"
 
@@ -213,6 +219,7 @@ module srg_ingress (
     reg  [     CTRL_W-1:0] snap_est_reg         [      0:SLOTS-1];
     reg  [      SEQ_W-1:0] snap_seq_reg         [      0:SLOTS-1];
     reg  [      SLOTS-1:0] snap_psk8_reg;
+    reg  [      IDX_W-1:0] psk8_last_reg        [      0:SLOTS-1];
 
     // Descriptor acceptance
     wire                   alloc_busy;
@@ -247,10 +254,15 @@ module srg_ingress (
     wire              sym_pilot;
     wire              sym_store;
     wire              frame_end;
+    wire              head_psk8;
+    wire              head_end_qpsk;
+    wire              head_end_psk8;
     wire              head_end;
 
     // The frame length comes from the header snapshot of the head slot, so
-    // the multiply sits behind registers and off the descriptor port.
+    // the multiply sits behind registers and off the descriptor port. A QPSK
+    // frame ends at sample S - 1 = 16 NB ZDIV - 1, an 8PSK frame at the
+    // sample that its slot's count register names (8PSK symbol count below).
     assign head_valid = (queue_count_reg != 0);
     assign head_slot = queue_slot_reg[slot_entry(queue_rd_reg)];
     assign head_nb = snap_hdr_reg[slot_entry(head_slot)][`SRG_HDR_NB];
@@ -263,7 +275,10 @@ module srg_ingress (
     assign sym_pilot = sym_head & head_pilot;
     assign sym_store = sym_head & ~head_pilot;
     assign frame_end = sym_fire & (drop_count_reg == 0) & s_axis_sym_tlast;
-    assign head_end          = ({{(11 - ADDR_W) {1'b0}}, head_word_reg} == head_words - 1'b1) & (&head_lane_reg);
+    assign head_end_qpsk = ({{(11 - ADDR_W) {1'b0}}, head_word_reg} == head_words - 1'b1) & (&head_lane_reg);
+    assign head_end_psk8 = ({head_word_reg, head_lane_reg} == psk8_last_reg[slot_entry(head_slot)]);
+    assign head_psk8 = snap_psk8_reg[slot_entry(head_slot)];
+    assign head_end = head_psk8 ? head_end_psk8 : head_end_qpsk;
 
     // Queue, slots and sample flow
     always @(*) begin
@@ -629,6 +644,63 @@ module srg_ingress (
     end
 
     assign slot_psk8_flat = snap_psk8_reg;
+
+    // 8PSK symbol count
+    //
+    // S = ceil(N / 3) is computed as ((N + 2) * 43691) >> 17, which holds for
+    // every N a multiple of 32 up to 16,384, in three stages after the
+    // acceptance of an 8PSK descriptor: the words NB x ZDIV from the header
+    // snapshot, the product by the constant, and the last sample S - 1 into
+    // the slot's count register. The stages keep the multiplies off the
+    // descriptor port and off the sample path. The register is ready from the
+    // fourth cycle after acceptance. Until then at most three data samples
+    // (0 to 2) of the frame have arrived, and the register holds all ones
+    // after reset or the last sample of an earlier 8PSK frame, at least 21
+    // since N is at least 64, so no early sample matches it.
+    reg  [ PSK8_LAT-1:0] psk8_pipe_valid_reg;
+    reg  [   SLOT_W-1:0] psk8_pipe_slot_reg  [0:PSK8_LAT-1];
+    reg  [  WORDS_W-1:0] psk8_words_reg;
+    reg  [  COUNT_W-1:0] psk8_count_reg;
+    wire [ `SRG_HDR_W-1:0] psk8_hdr;
+    wire [  WORDS_W-1:0] psk8_words;
+    wire [   BITS_W-1:0] psk8_bits;
+    wire [PRODUCT_W-1:0] psk8_product;
+    wire [  COUNT_W-1:0] psk8_last;
+
+    assign psk8_hdr = snap_hdr_reg[slot_entry(psk8_pipe_slot_reg[0])];
+    assign psk8_words = psk8_hdr[`SRG_HDR_NB] * psk8_hdr[`SRG_HDR_ZDIV];
+    assign psk8_bits = {psk8_words_reg, 5'd0} + {{(BITS_W - 2) {1'b0}}, 2'd2};
+    assign psk8_product = {{(PRODUCT_W - BITS_W) {1'b0}}, psk8_bits} * 17'd43691;
+    assign psk8_last = psk8_count_reg - 1'b1;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            psk8_pipe_valid_reg <= {PSK8_LAT{1'b0}};
+        end else begin
+            psk8_pipe_valid_reg <= {
+                psk8_pipe_valid_reg[PSK8_LAT-2:0], desc_fire & desc_est[`SRG_EST_MOD]
+            };
+        end
+    end
+
+    always @(posedge clk) begin
+        psk8_pipe_slot_reg[0] <= alloc_reg;
+        for (i = 1; i < PSK8_LAT; i = i + 1) begin
+            psk8_pipe_slot_reg[i] <= psk8_pipe_slot_reg[i-1];
+        end
+        psk8_words_reg <= psk8_words;
+        psk8_count_reg <= psk8_product[17+:COUNT_W];
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            for (i = 0; i < SLOTS; i = i + 1) begin
+                psk8_last_reg[i] <= {IDX_W{1'b1}};
+            end
+        end else if (psk8_pipe_valid_reg[PSK8_LAT-1]) begin
+            psk8_last_reg[slot_entry(psk8_pipe_slot_reg[PSK8_LAT-1])] <= psk8_last[IDX_W-1:0];
+        end
+    end
 
     generate
         for (s = 0; s < SLOTS; s = s + 1) begin : g_snap

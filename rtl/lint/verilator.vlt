@@ -66,6 +66,11 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_egress.v" -match "*'pend_k'*"
 // The symbol count of an 8PSK frame keeps only the bits of the product above the binary point
 lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_bcjr_psk8.v" -match "*'product'*"
 
+// The 8PSK symbol count of ingress reads only NB and ZDIV of the header, keeps only the bits of the product above the binary point, and keeps the last sample at the width of the sample index
+lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_ingress.v" -match "*'psk8_hdr'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_ingress.v" -match "*'psk8_product'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/srg_ingress.v" -match "*'psk8_last'*"
+
 // The 8PSK cancellation context waits for the 8PSK front end, which takes it
 lint_off -rule PINCONNECTEMPTY -file "*rtl/srg_eq.v" -match "*m_context8*"
 

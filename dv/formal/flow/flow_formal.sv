@@ -74,6 +74,15 @@ module flow_formal (
     assign isi_taps_flat = {4 * `SRG_TAPS_W{1'b0}};
     assign isi_extra_flat = {4 * `SRG_EXTRA_W{1'b0}};
 
+    // Every ISI profile selects QPSK, whose frames the harness counts. The
+    // ingress task proves the 8PSK frame lengths.
+    always @(*) begin
+        assume (isi_est_flat[0 * `SRG_EST_CTRL_W + `SRG_EST_MOD] == `SRG_MOD_QPSK);
+        assume (isi_est_flat[1 * `SRG_EST_CTRL_W + `SRG_EST_MOD] == `SRG_MOD_QPSK);
+        assume (isi_est_flat[2 * `SRG_EST_CTRL_W + `SRG_EST_MOD] == `SRG_MOD_QPSK);
+        assume (isi_est_flat[3 * `SRG_EST_CTRL_W + `SRG_EST_MOD] == `SRG_MOD_QPSK);
+    end
+
     // Number the descriptors in order, so the tag names the admission
     //
     // Ingress and egress carry the tag as opaque data, so a tag that counts
@@ -775,6 +784,7 @@ module flow_formal (
 
             // Ingress
             `FLOW_CHECK (u_ingress.alloc_reg == admit_ptr);
+            `FLOW_CHECK (u_ingress.snap_psk8_reg == 3'd0);
             `FLOW_CHECK (in_qcount <= 2'd3 && in_qrd <= 2'd2 && u_ingress.queue_wr_reg == wrap3({2'b00, in_qrd} + in_qcount));
             for (i = 0; i < 3; i = i + 1) begin
                 if (i < in_qcount) begin

@@ -26,6 +26,7 @@ module ingress_formal (
     localparam SLOTS   = `SRG_SLOTS;
     localparam SLOT_W  = `SRG_SLOT_ID_W;
     localparam FRAME_S = 32;
+    localparam FRAME_S8 = 22;
 
     // One reset cycle at the start
     reg  started = 1'b0;
@@ -37,7 +38,7 @@ module ingress_formal (
 
     assign rst_n = started;
 
-    // Smallest code in every profile: 32 samples, one entry
+    // Smallest code in every profile: 32 samples in QPSK, 22 in 8PSK, one entry
     localparam [31:0] HDR = {9'd1, 5'd16, 2'd0, 5'd1, 7'd2, 4'd1};
 
     wire [4*`SRG_HDR_W-1:0]  code_hdr_flat;
@@ -231,6 +232,7 @@ module ingress_formal (
     reg  [3:0]               owed_bad;
     reg  [1:0]               owed_mode[0:3];
     reg  [1:0]               owed_periods[0:3];
+    reg  [3:0]               owed_psk8;
     reg  [7:0]               pilot_count;
     reg                      pilot_done;
     reg                      hold;
@@ -252,10 +254,12 @@ module ingress_formal (
     wire [`SRG_EST_CTRL_W-1:0] desc_est;
     wire                     head_pilot;
     wire [7:0]               pilot_end;
+    wire [5:0]               frame_last;
 
     assign desc_est   = isi_est_flat[desc_isi*`SRG_EST_CTRL_W+:`SRG_EST_CTRL_W];
     assign head_pilot = head_store & (owed_mode[owed_rd] != 2'd0) & ~pilot_done;
     assign pilot_end  = 8'd7 + (8'd16 << owed_periods[owed_rd]);
+    assign frame_last = owed_psk8[owed_rd] ? 6'(FRAME_S8 - 1) : 6'(FRAME_S - 1);
 
     assign owed_tail  = owed_rd + owed_count[1:0];
 
@@ -336,8 +340,8 @@ module ingress_formal (
                         owed_count        <= owed_count - 1'b1;
                         sample_count      <= 6'd0;
                         pilot_done        <= 1'b0;
-                        wanted[head_slot] <= (sample_count == FRAME_S - 1) ? EXP_FILL : `SRG_RES_SHORT;
-                    end else if (sample_count == FRAME_S - 1) begin
+                        wanted[head_slot] <= (sample_count == frame_last) ? EXP_FILL : `SRG_RES_SHORT;
+                    end else if (sample_count == frame_last) begin
                         owed_long         <= 1'b1;
                         sample_count      <= 6'd0;
                         wanted[head_slot] <= `SRG_RES_LONG;
@@ -353,6 +357,7 @@ module ingress_formal (
                 owed_bad[owed_tail]             <= desc_bad;
                 owed_mode[owed_tail]            <= desc_est[1:0];
                 owed_periods[owed_tail]         <= desc_est[3:2];
+                owed_psk8[owed_tail]            <= desc_est[`SRG_EST_MOD];
                 owed_count                     <= owed_count + 1'b1 - (sym_fire && sym_tlast && drop_count == 0 && owed_count != 0);
                 if (desc_bad) begin
                     wanted[admit_ptr] <= ~code_valid[desc_code] ? `SRG_RES_BAD_CODE : `SRG_RES_BAD_ISI;
