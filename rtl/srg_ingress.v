@@ -355,6 +355,11 @@ module srg_ingress (
                 head_word_next = {ADDR_W{1'b0}};
                 head_lane_next = {LANE_W{1'b0}};
                 if (head_end) begin
+                    // Write the last word, which holds fewer than 16
+                    // samples when an 8PSK frame's S is not a multiple of
+                    // 16. A QPSK frame ends on lane 15, where the write is
+                    // already set.
+                    word_wr_next   = 1'b1;
                     fill_pend_next = 1'b1;
                     fill_slot_next = head_slot;
                 end else begin
@@ -448,11 +453,32 @@ module srg_ingress (
     end
 
     // Place a sample in the word
+    //
+    // The last sample of an 8PSK frame also clears the lanes above it, so the
+    // partial last word holds zeros after sample S - 1. The equalizer never
+    // reads them. The clear takes the 8PSK end alone, so a QPSK frame, which
+    // ends on lane 15, fills its words as before.
+    wire psk8_clear;
+
+    assign psk8_clear = sym_store & head_psk8 & head_end_psk8;
+
     always @(posedge clk) begin
-        if (sym_store) begin
-            word_reg[head_lane_reg*16+:16] <= s_axis_sym_tdata;
+        if (sym_store & (head_lane_reg == 0)) begin
+            word_reg[15:0] <= s_axis_sym_tdata;
         end
     end
+
+    generate
+        for (s = 1; s < `SRG_SYMS_PER_WORD; s = s + 1) begin : g_lane
+            always @(posedge clk) begin
+                if (sym_store & (head_lane_reg == s)) begin
+                    word_reg[s*16+:16] <= s_axis_sym_tdata;
+                end else if (psk8_clear & (head_lane_reg < s)) begin
+                    word_reg[s*16+:16] <= 16'd0;
+                end
+            end
+        end
+    endgenerate
 
     // Preamble of the head frame
     wire              hold_valid;
