@@ -46,7 +46,9 @@ Unit                Job
 ``srg_llr``         Branch sums, per-bit minimum trees, extrinsic output, its
                     a-priori expanders and its coders.
 ``srg_bcjr_ctl``    Splits a frame between the engines, fetches samples and
-                    a-priori codes, writes extrinsic codes.
+                    a-priori codes, writes extrinsic codes. The 8PSK schedule
+                    is ``srg_bcjr_psk8``, and the request and arrival delay
+                    lines of both are ``srg_delay``.
 ``srg_ileave``      Two exchange contexts of codes and the interleaver
                     addressing.
 ``srg_ldpc_dp``     Posterior memory, cyclic shifter, check-node units, message,
@@ -659,6 +661,40 @@ group, so engine 1's write-back cannot reach it. Codes of a pad word are
 copied as 15. The backward stream of a window takes the ``3(L+4)`` codes
 below the window's lowest group from a hand-off entry, written by the
 forward stream of the same engine when it loads the window's first group.
+
+Registers of both schedules
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Only one schedule runs at a time, so the registers that both need are held
+once in ``srg_bcjr_ctl``. ``srg_bcjr_psk8`` gives their loads and reads
+them back. Each load is asked by the running schedule only. The read
+requests of the pass's schedule are selected before the request stages.
+
+===========================================  =========  =======
+Register                                     Full size  Reduced
+===========================================  =========  =======
+Slot word of each stream (``word_reg``)      4 x 256    4 x 256
+Gather word of each engine (``gather_reg``)  2 x 160    2 x 160
+Pending flag and word address of each        2 x 10     2 x 7
+engine
+Frame words, first-pass flag and written     23         23
+count
+Read request stages (``u_sym_delay`` and     2 x 10     2 x 7
+``u_xe_delay``)
+===========================================  =========  =======
+
+These registers were held twice before, 1,407 flip-flops more at the full
+size and 1,395 at the reduced size, counted from the RTL. No synthesis has
+measured the change.
+
+The 8PSK schedule keeps the data of each completed word in its own
+``pending_data_reg`` (2 x 160). Its gather goes on with the next symbol
+while a word waits, and a symbol that straddles two words puts codes in both,
+so the written word differs from the gather word. QPSK writes the gather
+word in the cycle after its last pair and has no such register. The arrival
+delay lines stay apart too, because they carry different fields (5 bits in
+8PSK, the group information in QPSK). The a-priori words, the boundary copy
+and the hand-off entries of the two schedules are not shared.
 
 Registers and counters
 ----------------------

@@ -424,8 +424,9 @@ Tests                   What they check
                         passes against ``srg_eq_pass_bits``: one and two windows, short
                         last windows (``N`` = 416 and 4,640), ``S mod 16`` of 0, 6 and
                         11, ``N mod 3`` of 0, 1 and 2, with and without extra taps,
-                        first and later passes, and QPSK passes started in the cycle
-                        after an 8PSK abort or ``eq_done``
+                        first and later passes, QPSK passes started in the cycle
+                        after an 8PSK abort or ``eq_done``, and a QPSK start raised
+                        during an 8PSK pass, which must be ignored
 ``acs-*``               Forward and backward recursions in QPSK and in the 8PSK two-cycle
                         step against the one-step definitions in true arithmetic (all
                         eight candidates in 8PSK), compared modulo 2^12 after every cycle,

@@ -93,45 +93,65 @@ module srg_bcjr_ctl (
     genvar j;
 
     // QPSK schedule outputs
-    wire                         qpsk_done;
-    wire                         qpsk_busy;
-    wire                         qpsk_sym_rd_en;
-    wire [      SLOT_ADDR_W-1:0] qpsk_sym_rd_addr;
-    wire                         qpsk_xe_rd_en;
-    wire [           WORD_W-1:0] qpsk_xe_rd_addr;
-    wire                         qpsk_xe_wr_en;
-    wire [           WORD_W-1:0] qpsk_xe_wr_addr;
-    wire [             XC_W-1:0] qpsk_xe_wr_data;
-    wire                         qpsk_table_start;
-    wire                         qpsk_fwd_clear;
-    wire [ STREAMS*SAMPLE_W-1:0] qpsk_sample;
-    wire [  STREAMS*PRIOR_W-1:0] qpsk_prior;
-    wire [    STREAMS*TAG_W-1:0] qpsk_tag;
-    wire [STREAMS*CONTEXT_W-1:0] qpsk_context;
+    wire                          qpsk_done;
+    wire                          qpsk_busy;
+    wire                          qpsk_table_start;
+    wire                          qpsk_fwd_clear;
+    wire [  STREAMS*SAMPLE_W-1:0] qpsk_sample;
+    wire [   STREAMS*PRIOR_W-1:0] qpsk_prior;
+    wire [     STREAMS*TAG_W-1:0] qpsk_tag;
+    wire [ STREAMS*CONTEXT_W-1:0] qpsk_context;
+
+    // 8PSK schedule outputs
+    wire                          psk8_done;
+    wire                          psk8_busy;
+    wire [         SLOT_ADDR_W:0] psk8_sym_request;
+    wire [              WORD_W:0] psk8_xe_request;
+    wire [            2*XC_W-1:0] psk8_pending_data;
+    wire                          psk8_table_start;
+    wire                          psk8_fwd_clear;
+    wire [  STREAMS*SAMPLE_W-1:0] psk8_sample;
+    wire [   STREAMS*PRIOR_W-1:0] psk8_prior;
+    wire [     STREAMS*TAG_W-1:0] psk8_tag;
+    wire [STREAMS*CONTEXT8_W-1:0] psk8_context;
+    wire [           STREAMS-1:0] psk8_sample_load;
+    wire [                   1:0] psk8_gather_take;
+    wire [            2*XC_W-1:0] psk8_gather_next;
+    wire [                   1:0] psk8_pending_load;
+    wire [          2*WORD_W-1:0] psk8_pending_addr;
+
+    // Registers of both schedules
+    wire [    STREAMS*SLOT_W-1:0] slot_words;
+    wire [            2*XC_W-1:0] gather;
+    reg  [                   1:0] pending_reg;
+    reg  [          2*WORD_W-1:0] pending_word_reg;
+    wire [                   1:0] issue;
 
     // Pass state
-    reg  [          STATE_W-1:0] state_reg;
-    reg  [          STATE_W-1:0] state_next;
-    reg                          first_pass_reg;
-    reg  [          COUNT_W-1:0] words_reg;
-    reg  [            WIN_W-1:0] phase_reg;
-    reg  [          CYCLE_W-1:0] cycle_reg;
-    reg  [          COUNT_W-1:0] written_reg;
-    wire                         start;
-    wire                         running;
-    wire                         busy;
-    wire                         phase_end;
-    wire                         run_end;
-    wire [          COUNT_W-1:0] words_next;
-    wire [            WIN_W-1:0] phase_next;
-    wire [          CYCLE_W-1:0] cycle_next;
-    wire [          COUNT_W-1:0] written_next;
-    wire                         write_any;
+    reg  [           STATE_W-1:0] state_reg;
+    reg  [           STATE_W-1:0] state_next;
+    reg                           first_pass_reg;
+    reg  [           COUNT_W-1:0] words_reg;
+    reg  [             WIN_W-1:0] phase_reg;
+    reg  [           CYCLE_W-1:0] cycle_reg;
+    reg  [           COUNT_W-1:0] written_reg;
+    wire                          start;
+    wire                          pass_start;
+    wire                          qpsk_start;
+    wire                          running;
+    wire                          busy;
+    wire                          phase_end;
+    wire                          run_end;
+    wire [           COUNT_W-1:0] words_next;
+    wire [             WIN_W-1:0] phase_next;
+    wire [           CYCLE_W-1:0] cycle_next;
+    wire [           COUNT_W-1:0] written_next;
+    wire                          write_any;
 
     // Split the frame into windows
-    wire [            WIN_W-1:0] windows;
-    wire [            WIN_W-1:0] windows0;
-    wire [            WIN_W-1:0] windows1;
+    wire [             WIN_W-1:0] windows;
+    wire [             WIN_W-1:0] windows0;
+    wire [             WIN_W-1:0] windows1;
 
     assign words_next = hdr_nb * hdr_zdiv;
     assign windows = words_reg[COUNT_W-1:3] + {{(WIN_W - 1) {1'b0}}, |words_reg[2:0]};
@@ -139,6 +159,8 @@ module srg_bcjr_ctl (
     assign windows1 = windows - windows0;
 
     assign start = (state_reg == STATE_IDLE) && eq_start;
+    assign pass_start = idle && eq_start;
+    assign qpsk_start = start && !start_psk8 && !psk8_busy;
     assign running = (state_reg == STATE_RUN);
     assign busy = (state_reg != STATE_IDLE);
     assign phase_end = (cycle_reg == PERIOD - 1);
@@ -150,7 +172,7 @@ module srg_bcjr_ctl (
         state_next = state_reg;
         case (state_reg)
             STATE_IDLE: begin
-                if (eq_start && !start_psk8) begin
+                if (qpsk_start) begin
                     state_next = STATE_TABLE;
                 end
             end
@@ -175,7 +197,7 @@ module srg_bcjr_ctl (
         end
     end
 
-    assign qpsk_table_start = start && !start_psk8 && !eq_abort;
+    assign qpsk_table_start = qpsk_start && !eq_abort;
     assign qpsk_fwd_clear = (state_reg == STATE_TABLE) && table_done;
 
     // Step the phase and cycle counters
@@ -193,7 +215,7 @@ module srg_bcjr_ctl (
             state_reg <= state_next;
             phase_reg <= phase_next;
             cycle_reg <= cycle_next;
-            if (start) begin
+            if (pass_start) begin
                 first_pass_reg <= eq_first_pass;
                 words_reg      <= words_next;
             end
@@ -276,79 +298,67 @@ module srg_bcjr_ctl (
     // and a-priori words arrive in the same cycle.
     localparam REQUEST_W = 1 + WORD_W;
 
-    wire [         REQUEST_W-1:0] sym_request;
-    wire [         REQUEST_W-1:0] xe_request;
-    reg  [SYM_HOLD*REQUEST_W-1:0] sym_request_reg;
-    reg  [ XE_HOLD*REQUEST_W-1:0] xe_request_reg;
+    wire                 flush;
+    wire [REQUEST_W-1:0] qpsk_sym_request;
+    wire [REQUEST_W-1:0] qpsk_xe_request;
+    wire [REQUEST_W-1:0] sym_request;
+    wire [REQUEST_W-1:0] xe_request;
+    wire [REQUEST_W-1:0] sym_asked;
+    wire [REQUEST_W-1:0] xe_asked;
+    wire                 xe_fetch;
+    wire                 xe_extra;
 
-    wire                          xe_fetch;
-    wire                          xe_extra;
-
+    assign flush = !rst_n || eq_abort;
     assign xe_fetch = fetch_slot && !fetch_copy;
     assign xe_extra = extra_read && !fetch_lowest;
 
-    assign sym_request = {fetch_word[WORD_W-1:0], fetch_slot && fetch_valid};
-    assign xe_request = {
+    assign qpsk_sym_request = {fetch_word[WORD_W-1:0], fetch_slot && fetch_valid};
+    assign qpsk_xe_request = {
         fetch_word[WORD_W-1:0] - {{(WORD_W - 1) {1'b0}}, extra_read},
         (xe_fetch || xe_extra) && fetch_valid && !first_pass_reg
     };
-    generate
-        if (SYM_HOLD == 1) begin : g_sym_now
-            always @(posedge clk) begin
-                if (!rst_n || eq_abort) begin
-                    sym_request_reg <= {REQUEST_W{1'b0}};
-                end else begin
-                    sym_request_reg <= sym_request;
-                end
-            end
-        end else begin : g_sym_later
-            always @(posedge clk) begin
-                if (!rst_n || eq_abort) begin
-                    sym_request_reg <= {(SYM_HOLD * REQUEST_W) {1'b0}};
-                end else begin
-                    sym_request_reg <= {sym_request_reg[(SYM_HOLD-1)*REQUEST_W-1:0], sym_request};
-                end
-            end
-        end
 
-        if (XE_HOLD == 1) begin : g_xe_now
-            always @(posedge clk) begin
-                if (!rst_n || eq_abort) begin
-                    xe_request_reg <= {REQUEST_W{1'b0}};
-                end else begin
-                    xe_request_reg <= xe_request;
-                end
-            end
-        end else begin : g_xe_later
-            always @(posedge clk) begin
-                if (!rst_n || eq_abort) begin
-                    xe_request_reg <= {(XE_HOLD * REQUEST_W) {1'b0}};
-                end else begin
-                    xe_request_reg <= {xe_request_reg[(XE_HOLD-1)*REQUEST_W-1:0], xe_request};
-                end
-            end
-        end
-    endgenerate
+    // Take the requests of the pass's schedule
+    assign sym_request = psk8 ? psk8_sym_request : qpsk_sym_request;
+    assign xe_request = psk8 ? psk8_xe_request : qpsk_xe_request;
 
-    assign qpsk_sym_rd_en   = sym_request_reg[(SYM_HOLD-1)*REQUEST_W];
-    assign qpsk_sym_rd_addr = sym_request_reg[(SYM_HOLD-1)*REQUEST_W+1+:WORD_W];
-    assign qpsk_xe_rd_en    = xe_request_reg[(XE_HOLD-1)*REQUEST_W];
-    assign qpsk_xe_rd_addr  = xe_request_reg[(XE_HOLD-1)*REQUEST_W+1+:WORD_W];
+    srg_delay #(
+        .WIDTH(REQUEST_W),
+        .DEPTH(SYM_HOLD)
+    ) u_sym_delay (
+        .clk   (clk),
+        .clear (flush),
+        .s_data(sym_request),
+        .m_data(sym_asked)
+    );
+
+    srg_delay #(
+        .WIDTH(REQUEST_W),
+        .DEPTH(XE_HOLD)
+    ) u_xe_delay (
+        .clk   (clk),
+        .clear (flush),
+        .s_data(xe_request),
+        .m_data(xe_asked)
+    );
+
+    assign eq_sym_rd_en   = sym_asked[0];
+    assign eq_sym_rd_addr = sym_asked[1+:WORD_W];
+    assign xe_rd_en       = xe_asked[0];
+    assign xe_rd_addr     = xe_asked[1+:WORD_W];
 
     // Carry the group information to the cycle the data arrives
     localparam FETCH_W = 7 + INFO_W;
 
-    wire [            FETCH_W-1:0] fetch_info;
-    reg  [FETCH_DEPTH*FETCH_W-1:0] fetch_reg;
-    wire [FETCH_DEPTH*FETCH_W-1:0] fetch_next;
-    wire [            FETCH_W-1:0] arrive;
-    wire                           arrive_load;
-    wire [                    1:0] arrive_stream;
-    wire                           arrive_copy;
-    wire                           arrive_capture;
-    wire                           arrive_extra;
-    wire                           arrive_lowest;
-    wire [             INFO_W-1:0] arrive_info;
+    wire [FETCH_W-1:0] fetch_info;
+    wire [FETCH_W-1:0] arrive;
+    wire               arrive_load;
+    wire [        1:0] arrive_stream;
+    wire               arrive_copy;
+    wire               arrive_capture;
+    wire               arrive_extra;
+    wire               arrive_lowest;
+    wire [ INFO_W-1:0] arrive_info;
 
     assign fetch_info = {
         fetch_word[WORD_W-1:0],
@@ -364,17 +374,17 @@ module srg_bcjr_ctl (
         fetch_stream,
         fetch_slot
     };
-    assign fetch_next = {fetch_reg[(FETCH_DEPTH-1)*FETCH_W-1:0], fetch_info};
 
-    always @(posedge clk) begin
-        if (!rst_n || eq_abort) begin
-            fetch_reg <= {(FETCH_DEPTH * FETCH_W) {1'b0}};
-        end else begin
-            fetch_reg <= fetch_next;
-        end
-    end
+    srg_delay #(
+        .WIDTH(FETCH_W),
+        .DEPTH(FETCH_DEPTH)
+    ) u_fetch_delay (
+        .clk   (clk),
+        .clear (flush),
+        .s_data(fetch_info),
+        .m_data(arrive)
+    );
 
-    assign arrive         = fetch_reg[(FETCH_DEPTH-1)*FETCH_W+:FETCH_W];
     assign arrive_load    = arrive[0];
     assign arrive_stream  = arrive[2:1];
     assign arrive_copy    = arrive[3];
@@ -442,12 +452,20 @@ module srg_bcjr_ctl (
                 end
             end
 
+            // Load the slot word for either schedule, only the running one asks
+            always @(posedge clk) begin
+                if (load || psk8_sample_load[k]) begin
+                    word_reg <= eq_sym_rd_data;
+                end
+            end
+
             always @(posedge clk) begin
                 if (load) begin
-                    word_reg  <= eq_sym_rd_data;
                     prior_reg <= prior_word;
                 end
             end
+
+            assign slot_words[k*SLOT_W+:SLOT_W] = word_reg;
 
             // Pick the sample of this cycle, in reverse for the backward streams
             assign step = cycle_reg[3:0] - DELAY;
@@ -562,26 +580,55 @@ module srg_bcjr_ctl (
         handoff_reg <= handoff_next;
     end
 
+    // Replace one code pair of a word
+    function [XC_W-1:0] put_pair;
+        input [XC_W-1:0] data;
+        input [3:0] at;
+        input [PRIOR_W-1:0] pair;
+        reg [XC_W-1:0] result;
+        begin
+            result = data;
+            result[at*PRIOR_W+:PRIOR_W] = pair;
+            put_pair = result;
+        end
+    endfunction
+
     // Gather extrinsic codes into words and write them
-    wire [  2*XC_W-1:0] gather;
-    reg  [         1:0] pending_reg;
-    reg  [2*WORD_W-1:0] pending_word_reg;
+    //
+    // The gather words, pending flags and word addresses serve both
+    // schedules. The 8PSK schedule gives their loads and keeps the data of a
+    // word that waits for the port, because its gather goes on meanwhile.
+    assign issue[0] = pending_reg[0];
+    assign issue[1] = pending_reg[1] && !pending_reg[0];
 
     generate
         for (k = 0; k < 2; k = k + 1) begin : g_gather
             reg  [XC_W-1:0] gather_reg;
             wire            take;
             wire [     3:0] offset;
+            wire            word_end;
+            wire            word_load;
+            wire            pending_next;
 
-            assign take   = llr_valid[k] && (running || state_reg == STATE_DRAIN);
-            assign offset = llr_offset[k*4+:4];
+            assign take     = llr_valid[k] && (running || state_reg == STATE_DRAIN);
+            assign offset   = llr_offset[k*4+:4];
+            assign word_end = take && (offset == 4'd0);
 
             always @(posedge clk) begin
-                if (take) begin
-                    gather_reg[offset*PRIOR_W+:PRIOR_W] <= llr_ext[k*EXT_W+:PRIOR_W];
+                if (take || psk8_gather_take[k]) begin
+                    gather_reg <= psk8 ? psk8_gather_next[k*XC_W+:XC_W] :
+                        put_pair(gather_reg, offset, llr_ext[k*EXT_W+:PRIOR_W]);
                 end
-                if (take && offset == 4'd0) begin
-                    pending_word_reg[k*WORD_W+:WORD_W] <= llr_word[k*WORD_W+:WORD_W];
+            end
+
+            // Hold a word until it is written, 8PSK engine 1 may wait a cycle
+            assign word_load = psk8 ? psk8_pending_load[k] : word_end;
+            assign pending_next = psk8 ? psk8_pending_load[k] || (pending_reg[k] && !issue[k]) : word_end;
+
+            always @(posedge clk) begin
+                if (word_load) begin
+                    pending_word_reg[k*WORD_W+:WORD_W] <= psk8 ? psk8_pending_addr[k*WORD_W+:WORD_W]
+                                                               : llr_word[k*WORD_W+:WORD_W];
                 end
             end
 
@@ -589,7 +636,7 @@ module srg_bcjr_ctl (
                 if (!rst_n || eq_abort) begin
                     pending_reg[k] <= 1'b0;
                 end else begin
-                    pending_reg[k] <= take && (offset == 4'd0);
+                    pending_reg[k] <= pending_next;
                 end
             end
 
@@ -598,12 +645,13 @@ module srg_bcjr_ctl (
     endgenerate
 
     assign write_any = pending_reg[0] || pending_reg[1];
-    assign qpsk_xe_wr_en = write_any;
-    assign qpsk_xe_wr_addr = pending_reg[0] ? pending_word_reg[0 +: WORD_W] : pending_word_reg[WORD_W +: WORD_W];
-    assign qpsk_xe_wr_data = pending_reg[0] ? gather[0+:XC_W] : gather[XC_W+:XC_W];
+    assign xe_wr_en = write_any;
+    assign xe_wr_addr = issue[0] ? pending_word_reg[0+:WORD_W] : pending_word_reg[WORD_W+:WORD_W];
+    assign xe_wr_data = issue[0] ? (psk8 ? psk8_pending_data[0+:XC_W] : gather[0+:XC_W])
+                                 : (psk8 ? psk8_pending_data[XC_W+:XC_W] : gather[XC_W+:XC_W]);
 
-    // Count the written words
-    assign written_next = start ? {COUNT_W{1'b0}} : written_reg + write_any;
+    // Count the written words of either schedule
+    assign written_next = pass_start ? {COUNT_W{1'b0}} : written_reg + write_any;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -614,74 +662,53 @@ module srg_bcjr_ctl (
     end
 
     // 8PSK schedule
-    wire                          psk8_done;
-    wire                          psk8_busy;
-    wire                          psk8_sym_rd_en;
-    wire [       SLOT_ADDR_W-1:0] psk8_sym_rd_addr;
-    wire                          psk8_xe_rd_en;
-    wire [            WORD_W-1:0] psk8_xe_rd_addr;
-    wire                          psk8_xe_wr_en;
-    wire [            WORD_W-1:0] psk8_xe_wr_addr;
-    wire [              XC_W-1:0] psk8_xe_wr_data;
-    wire                          psk8_table_start;
-    wire                          psk8_fwd_clear;
-    wire [  STREAMS*SAMPLE_W-1:0] psk8_sample;
-    wire [   STREAMS*PRIOR_W-1:0] psk8_prior;
-    wire [     STREAMS*TAG_W-1:0] psk8_tag;
-    wire [STREAMS*CONTEXT8_W-1:0] psk8_context;
-
     srg_bcjr_psk8 u_psk8 (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .eq_start      (eq_start && start_psk8),
-        .eq_first_pass (eq_first_pass),
-        .eq_abort      (eq_abort),
-        .eq_done       (psk8_done),
-        .eq_busy       (psk8_busy),
-        .hdr_nb        (hdr_nb),
-        .hdr_zdiv      (hdr_zdiv),
-        .eq_sym_rd_en  (psk8_sym_rd_en),
-        .eq_sym_rd_addr(psk8_sym_rd_addr),
-        .eq_sym_rd_data(eq_sym_rd_data),
-        .xe_rd_en      (psk8_xe_rd_en),
-        .xe_rd_addr    (psk8_xe_rd_addr),
-        .xe_rd_data    (xe_rd_data),
-        .xe_wr_en      (psk8_xe_wr_en),
-        .xe_wr_addr    (psk8_xe_wr_addr),
-        .xe_wr_data    (psk8_xe_wr_data),
-        .table_start   (psk8_table_start),
-        .table_done    (table_done),
-        .fwd_clear     (psk8_fwd_clear),
-        .m_sample      (psk8_sample),
-        .m_prior       (psk8_prior),
-        .m_tag         (psk8_tag),
-        .m_context     (psk8_context),
-        .llr_valid     (llr_valid),
-        .llr_word      (llr_word),
-        .llr_offset    (llr_offset),
-        .llr_ext       (llr_ext)
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .eq_start    (pass_start && start_psk8),
+        .eq_abort    (eq_abort),
+        .eq_done     (psk8_done),
+        .eq_busy     (psk8_busy),
+        .first_pass  (first_pass_reg),
+        .words       (words_reg),
+        .written     (written_reg),
+        .sym_request (psk8_sym_request),
+        .xe_request  (psk8_xe_request),
+        .xe_rd_data  (xe_rd_data),
+        .table_start (psk8_table_start),
+        .table_done  (table_done),
+        .fwd_clear   (psk8_fwd_clear),
+        .m_sample    (psk8_sample),
+        .m_prior     (psk8_prior),
+        .m_tag       (psk8_tag),
+        .m_context   (psk8_context),
+        .sample_load (psk8_sample_load),
+        .sample_words(slot_words),
+        .llr_valid   (llr_valid),
+        .llr_word    (llr_word),
+        .llr_offset  (llr_offset),
+        .llr_ext     (llr_ext),
+        .gather_take (psk8_gather_take),
+        .gather_next (psk8_gather_next),
+        .gather      (gather),
+        .pending_load(psk8_pending_load),
+        .pending_addr(psk8_pending_addr),
+        .pending_data(psk8_pending_data)
     );
 
     // Select the schedule of the pass's modulation
     //
     // The mode register of srg_eq loads in the start cycle, so the energy
     // table start of that cycle is taken from either schedule.
-    assign eq_done        = psk8 ? psk8_done : qpsk_done;
-    assign eq_busy        = psk8 ? psk8_busy : qpsk_busy;
-    assign eq_sym_rd_en   = psk8 ? psk8_sym_rd_en : qpsk_sym_rd_en;
-    assign eq_sym_rd_addr = psk8 ? psk8_sym_rd_addr : qpsk_sym_rd_addr;
-    assign xe_rd_en       = psk8 ? psk8_xe_rd_en : qpsk_xe_rd_en;
-    assign xe_rd_addr     = psk8 ? psk8_xe_rd_addr : qpsk_xe_rd_addr;
-    assign xe_wr_en       = psk8 ? psk8_xe_wr_en : qpsk_xe_wr_en;
-    assign xe_wr_addr     = psk8 ? psk8_xe_wr_addr : qpsk_xe_wr_addr;
-    assign xe_wr_data     = psk8 ? psk8_xe_wr_data : qpsk_xe_wr_data;
-    assign table_start    = psk8_table_start || qpsk_table_start;
-    assign fwd_clear      = psk8 ? psk8_fwd_clear : qpsk_fwd_clear;
-    assign m_sample       = psk8 ? psk8_sample : qpsk_sample;
-    assign m_prior        = psk8 ? psk8_prior : qpsk_prior;
-    assign m_tag          = psk8 ? psk8_tag : qpsk_tag;
-    assign m_context      = psk8 ? {(STREAMS * CONTEXT_W) {1'b0}} : qpsk_context;
-    assign m_context8     = psk8 ? psk8_context : {(STREAMS * CONTEXT8_W) {1'b0}};
-    assign idle           = !qpsk_busy && !psk8_busy;
+    assign eq_done     = psk8 ? psk8_done : qpsk_done;
+    assign eq_busy     = psk8 ? psk8_busy : qpsk_busy;
+    assign table_start = psk8_table_start || qpsk_table_start;
+    assign fwd_clear   = psk8 ? psk8_fwd_clear : qpsk_fwd_clear;
+    assign m_sample    = psk8 ? psk8_sample : qpsk_sample;
+    assign m_prior     = psk8 ? psk8_prior : qpsk_prior;
+    assign m_tag       = psk8 ? psk8_tag : qpsk_tag;
+    assign m_context   = psk8 ? {(STREAMS * CONTEXT_W) {1'b0}} : qpsk_context;
+    assign m_context8  = psk8 ? psk8_context : {(STREAMS * CONTEXT8_W) {1'b0}};
+    assign idle        = !qpsk_busy && !psk8_busy;
 
 endmodule

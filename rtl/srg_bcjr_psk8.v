@@ -7,24 +7,18 @@ module srg_bcjr_psk8 (
     input wire clk,
     input wire rst_n,
 
-    input  wire                      eq_start,
-    input  wire                      eq_first_pass,
-    input  wire                      eq_abort,
-    output wire                      eq_done,
-    output wire                      eq_busy,
-    input  wire [  `SRG_EQ_NB_W-1:0] hdr_nb,
-    input  wire [`SRG_EQ_ZDIV_W-1:0] hdr_zdiv,
+    input  wire                                   eq_start,
+    input  wire                                   eq_abort,
+    output wire                                   eq_done,
+    output wire                                   eq_busy,
+    input  wire                                   first_pass,
+    input  wire [`SRG_EQ_NB_W+`SRG_EQ_ZDIV_W-1:0] words,
+    input  wire [`SRG_EQ_NB_W+`SRG_EQ_ZDIV_W-1:0] written,
 
-    output wire                        eq_sym_rd_en,
-    output wire [`SRG_SLOT_ADDR_W-1:0] eq_sym_rd_addr,
-    input  wire [`SRG_SLOT_DATA_W-1:0] eq_sym_rd_data,
+    output wire [`SRG_SLOT_ADDR_W:0] sym_request,
 
-    output wire                      xe_rd_en,
-    output wire [`SRG_XC_ADDR_W-1:0] xe_rd_addr,
+    output wire [  `SRG_XC_ADDR_W:0] xe_request,
     input  wire [`SRG_XC_DATA_W-1:0] xe_rd_data,
-    output wire                      xe_wr_en,
-    output wire [`SRG_XC_ADDR_W-1:0] xe_wr_addr,
-    output wire [`SRG_XC_DATA_W-1:0] xe_wr_data,
 
     output wire table_start,
     input  wire table_done,
@@ -34,11 +28,19 @@ module srg_bcjr_psk8 (
     output wire [                    `SRG_EQ_STREAMS*`SRG_EQ_PRIOR_W-1:0] m_prior,
     output wire [                      `SRG_EQ_STREAMS*`SRG_EQ_TAG_W-1:0] m_tag,
     output wire [`SRG_EQ_STREAMS*`SRG_PSK8_CANCEL_TAPS*`SRG_EQ_EXT_W-1:0] m_context,
+    output wire [                                    `SRG_EQ_STREAMS-1:0] sample_load,
+    input  wire [                   `SRG_EQ_STREAMS*`SRG_SLOT_DATA_W-1:0] sample_words,
 
-    input wire [                     1:0] llr_valid,
-    input wire [2*`SRG_EQ_TAG_WORD_W-1:0] llr_word,
-    input wire [                 2*4-1:0] llr_offset,
-    input wire [     2*`SRG_EQ_EXT_W-1:0] llr_ext
+    input  wire [                     1:0] llr_valid,
+    input  wire [2*`SRG_EQ_TAG_WORD_W-1:0] llr_word,
+    input  wire [                 2*4-1:0] llr_offset,
+    input  wire [     2*`SRG_EQ_EXT_W-1:0] llr_ext,
+    output wire [                     1:0] gather_take,
+    output wire [    2*`SRG_XC_DATA_W-1:0] gather_next,
+    input  wire [    2*`SRG_XC_DATA_W-1:0] gather,
+    output wire [                     1:0] pending_load,
+    output wire [2*`SRG_EQ_TAG_WORD_W-1:0] pending_addr,
+    output wire [    2*`SRG_XC_DATA_W-1:0] pending_data
 );
 
     localparam STREAMS = `SRG_EQ_STREAMS;
@@ -56,8 +58,6 @@ module srg_bcjr_psk8 (
     localparam XC_LAT = `SRG_XC_RD_LAT;
     localparam RD_LAT = (SLOT_LAT > XC_LAT) ? SLOT_LAT : XC_LAT;
     localparam FETCH_DEPTH = RD_LAT + 1;
-    localparam SYM_HOLD = 1 + RD_LAT - SLOT_LAT;
-    localparam XE_HOLD = 1 + RD_LAT - XC_LAT;
     localparam COUNT_W = `SRG_EQ_NB_W + `SRG_EQ_ZDIV_W;
     localparam BIT_W = COUNT_W + 5;
     localparam SYM_W = COUNT_W + 4;
@@ -106,15 +106,12 @@ module srg_bcjr_psk8 (
     // Pass state
     reg  [  STATE_W-1:0] state_reg;
     reg  [  STATE_W-1:0] state_next;
-    reg                  first_pass_reg;
-    reg  [  COUNT_W-1:0] words_reg;
     reg  [    SYM_W-1:0] symbols_reg;
     reg  [  GROUP_W-1:0] last_group_reg;
     reg  [          3:0] last_step_reg;
     reg  [    WIN_W-1:0] windows_reg;
     reg  [    WIN_W-1:0] phase_reg;
     reg  [  CYCLE_W-1:0] cycle_reg;
-    reg  [  COUNT_W-1:0] written_reg;
     wire                 start;
     wire                 running;
     wire                 busy;
@@ -129,13 +126,12 @@ module srg_bcjr_psk8 (
     wire [  GROUP_W-1:0] groups;
     wire [  CYCLE_W-1:0] cycle_next;
     wire [    WIN_W-1:0] phase_next;
-    wire                 write_any;
 
     // Count the symbols with a multiply by a constant
     //
     // ((N + 2) * 43691) >> 17 equals ceil(N / 3) for every N a multiple of 32
     // up to 16,384.
-    assign bits = {words_reg, 5'd0};
+    assign bits = {words, 5'd0};
     assign product = {{(PRODUCT_W - BIT_W) {1'b0}}, bits + {{(BIT_W - 2) {1'b0}}, 2'd2}} * 17'd43691;
     assign symbols_next = product[17+:SYM_W];
     assign last_symbol = symbols_reg - 1'b1;
@@ -150,7 +146,7 @@ module srg_bcjr_psk8 (
     assign busy = (state_reg != STATE_IDLE);
     assign phase_end = (cycle_reg == PERIOD - 1);
     assign run_end = running && (phase_reg == windows0 + 1'b1) && (cycle_reg == RUN_TAIL);
-    assign eq_done = (state_reg == STATE_DRAIN) && (written_reg == words_reg) && !eq_abort;
+    assign eq_done = (state_reg == STATE_DRAIN) && (written == words) && !eq_abort;
     assign eq_busy = busy;
 
     always @(*) begin
@@ -191,19 +187,13 @@ module srg_bcjr_psk8 (
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            state_reg      <= STATE_IDLE;
-            first_pass_reg <= 1'b0;
-            words_reg      <= {COUNT_W{1'b0}};
-            phase_reg      <= {WIN_W{1'b0}};
-            cycle_reg      <= {CYCLE_W{1'b0}};
+            state_reg <= STATE_IDLE;
+            phase_reg <= {WIN_W{1'b0}};
+            cycle_reg <= {CYCLE_W{1'b0}};
         end else begin
             state_reg <= state_next;
             phase_reg <= phase_next;
             cycle_reg <= cycle_next;
-            if (start) begin
-                first_pass_reg <= eq_first_pass;
-                words_reg      <= hdr_nb * hdr_zdiv;
-            end
         end
     end
 
@@ -286,7 +276,7 @@ module srg_bcjr_psk8 (
     assign word_low = {{(COUNT_W - GROUP_W) {1'b0}}, fetch_group} + fetch_group[GROUP_W-1:1];
     assign word_high = word_low + 1'b1;
     assign word_below = word_low[WORD_W-1:0] - 1'b1;
-    assign high_pad = (word_high >= words_reg);
+    assign high_pad = (word_high >= words);
 
     // Keep the codes of engine 1's first symbols for engine 0's last warm-up
     assign use_copy = fetch_backward && !fetch_engine && (slot == 4'd0)
@@ -313,20 +303,13 @@ module srg_bcjr_psk8 (
     assign fetch_info[INFO_ENTRY] = window_local[0];
     assign fetch_info[INFO_GROUP+:GROUP_W] = fetch_group;
 
-    // Register the read requests
-    //
-    // The port with the shorter read latency is asked later, so both words
-    // of a request arrive in the same cycle.
-    localparam SYM_REQUEST_W = 1 + SLOT_ADDR_W;
-    localparam XE_REQUEST_W = 1 + WORD_W;
+    // Form the read requests, srg_bcjr_ctl registers them
+    wire              sym_want;
+    wire              xe_want;
+    reg  [WORD_W-1:0] xe_word;
+    wire              flush;
 
-    wire                              sym_want;
-    wire                              xe_want;
-    reg  [                WORD_W-1:0] xe_word;
-    wire [         SYM_REQUEST_W-1:0] sym_request;
-    wire [          XE_REQUEST_W-1:0] xe_request;
-    reg  [SYM_HOLD*SYM_REQUEST_W-1:0] sym_request_reg;
-    reg  [  XE_HOLD*XE_REQUEST_W-1:0] xe_request_reg;
+    assign flush = !rst_n || eq_abort;
 
     always @(*) begin
         case (fetch_read)
@@ -341,79 +324,34 @@ module srg_bcjr_psk8 (
                                                  : (fetch_read == 2'd2) ? read_low : read_high);
 
     assign sym_request = {fetch_group[SLOT_ADDR_W-1:0], sym_want};
-    assign xe_request = {xe_word, xe_want && !first_pass_reg};
-
-    generate
-        if (SYM_HOLD == 1) begin : g_sym_now
-            always @(posedge clk) begin
-                if (!rst_n || eq_abort) begin
-                    sym_request_reg <= {SYM_REQUEST_W{1'b0}};
-                end else begin
-                    sym_request_reg <= sym_request;
-                end
-            end
-        end else begin : g_sym_later
-            always @(posedge clk) begin
-                if (!rst_n || eq_abort) begin
-                    sym_request_reg <= {(SYM_HOLD * SYM_REQUEST_W) {1'b0}};
-                end else begin
-                    sym_request_reg <= {
-                        sym_request_reg[(SYM_HOLD-1)*SYM_REQUEST_W-1:0], sym_request
-                    };
-                end
-            end
-        end
-
-        if (XE_HOLD == 1) begin : g_xe_now
-            always @(posedge clk) begin
-                if (!rst_n || eq_abort) begin
-                    xe_request_reg <= {XE_REQUEST_W{1'b0}};
-                end else begin
-                    xe_request_reg <= xe_request;
-                end
-            end
-        end else begin : g_xe_later
-            always @(posedge clk) begin
-                if (!rst_n || eq_abort) begin
-                    xe_request_reg <= {(XE_HOLD * XE_REQUEST_W) {1'b0}};
-                end else begin
-                    xe_request_reg <= {xe_request_reg[(XE_HOLD-1)*XE_REQUEST_W-1:0], xe_request};
-                end
-            end
-        end
-    endgenerate
-
-    assign eq_sym_rd_en   = sym_request_reg[(SYM_HOLD-1)*SYM_REQUEST_W];
-    assign eq_sym_rd_addr = sym_request_reg[(SYM_HOLD-1)*SYM_REQUEST_W+1+:SLOT_ADDR_W];
-    assign xe_rd_en       = xe_request_reg[(XE_HOLD-1)*XE_REQUEST_W];
-    assign xe_rd_addr     = xe_request_reg[(XE_HOLD-1)*XE_REQUEST_W+1+:WORD_W];
+    assign xe_request = {xe_word, xe_want && !first_pass};
 
     // Carry the stream and read number to the cycle the data arrives
     localparam FETCH_W = 5;
 
-    wire [            FETCH_W-1:0] fetch_tag;
-    reg  [FETCH_DEPTH*FETCH_W-1:0] fetch_reg;
-    wire [            FETCH_W-1:0] arrive;
-    wire                           arrive_load;
-    wire [                    1:0] arrive_stream;
-    wire [                    1:0] arrive_read;
-    wire [               XC_W-1:0] arrive_word;
+    wire [FETCH_W-1:0] fetch_tag;
+    wire [FETCH_W-1:0] arrive;
+    wire               arrive_load;
+    wire [        1:0] arrive_stream;
+    wire [        1:0] arrive_read;
+    wire [   XC_W-1:0] arrive_word;
 
     assign fetch_tag = {fetch_read, fetch_stream, fetch_active && group_ok};
 
-    always @(posedge clk) begin
-        if (!rst_n || eq_abort) begin
-            fetch_reg <= {(FETCH_DEPTH * FETCH_W) {1'b0}};
-        end else begin
-            fetch_reg <= {fetch_reg[(FETCH_DEPTH-1)*FETCH_W-1:0], fetch_tag};
-        end
-    end
+    srg_delay #(
+        .WIDTH(FETCH_W),
+        .DEPTH(FETCH_DEPTH)
+    ) u_fetch_delay (
+        .clk   (clk),
+        .clear (flush),
+        .s_data(fetch_tag),
+        .m_data(arrive)
+    );
 
-    assign arrive        = fetch_reg[(FETCH_DEPTH-1)*FETCH_W+:FETCH_W];
     assign arrive_load   = arrive[0];
     assign arrive_stream = arrive[2:1];
     assign arrive_read   = arrive[4:3];
-    assign arrive_word   = first_pass_reg ? {XC_W{1'b0}} : xe_rd_data;
+    assign arrive_word   = first_pass ? {XC_W{1'b0}} : xe_rd_data;
 
     // Boundary copy and hand-off
     reg  [ 3*XC_W/2-1:0] copy_reg;
@@ -434,7 +372,6 @@ module srg_bcjr_psk8 (
             reg  [   INFO_W-1:0] stage_info_reg;
             reg  [     XC_W-1:0] stage_low_reg;
             reg  [   INFO_W-1:0] info_reg;
-            reg  [   SLOT_W-1:0] sample_reg;
             reg  [     XC_W-1:0] low_reg;
             reg  [     XC_W-1:0] high_reg;
             reg  [  LOWER_W-1:0] lower_reg;
@@ -539,12 +476,14 @@ module srg_bcjr_psk8 (
                 end
             end
 
+            // The slot word register is srg_bcjr_ctl's, loaded with this take
+            assign sample_load[k] = take;
+
             always @(posedge clk) begin
                 if (take) begin
-                    sample_reg <= eq_sym_rd_data;
-                    low_reg    <= low_next;
-                    high_reg   <= high_next;
-                    lower_reg  <= lower_next;
+                    low_reg   <= low_next;
+                    high_reg  <= high_next;
+                    lower_reg <= lower_next;
                 end
             end
 
@@ -560,7 +499,7 @@ module srg_bcjr_psk8 (
             assign codes = buffer[base*CODE_W+LOWER_W+:EXT_W];
             assign step_valid = info_reg[INFO_VALID] && ((group != last_group_reg) || (step <= last_step_reg));
 
-            assign m_sample[k*SAMPLE_W+:SAMPLE_W] = sample_reg[step*SAMPLE_W+:SAMPLE_W];
+            assign m_sample[k*SAMPLE_W+:SAMPLE_W] = sample_words[k*SLOT_W+step*SAMPLE_W+:SAMPLE_W];
             assign m_prior[k*PRIOR_W+:PRIOR_W] = codes[0+:PRIOR_W];
 
             assign m_tag[k*TAG_W+`SRG_EQ_TAG_VALID] = step_valid;
@@ -611,19 +550,17 @@ module srg_bcjr_psk8 (
         end
     endfunction
 
-    // Gather extrinsic codes into words and write them
+    // Gather extrinsic codes into words
     //
     // Codes come back in descending symbol order within a window, so a word
     // is complete when the symbol holding its position 0 is in. A symbol at
-    // position 30 or 31 completes the word above and starts its own.
-    reg  [         1:0] pending_reg;
-    reg  [2*WORD_W-1:0] pending_word_reg;
-    reg  [  2*XC_W-1:0] pending_data_reg;
-    wire [         1:0] issue;
+    // position 30 or 31 completes the word above and starts its own. The
+    // gather words, pending flags and word addresses are srg_bcjr_ctl's.
+    reg [2*XC_W-1:0] pending_data_reg;
 
     generate
         for (k = 0; k < 2; k = k + 1) begin : g_gather
-            reg  [   XC_W-1:0] gather_reg;
+            wire [   XC_W-1:0] gather_word;
             wire               take;
             wire [  SYM_W-1:0] symbol;
             wire [  BIT_W-1:0] position;
@@ -640,6 +577,7 @@ module srg_bcjr_psk8 (
             wire [ CODE_W-1:0] code1;
             wire [ CODE_W-1:0] code2;
 
+            assign gather_word = gather[k*XC_W+:XC_W];
             assign take = llr_valid[k] && (running || state_reg == STATE_DRAIN);
             assign symbol = {
                 {(SYM_W - WORD_W - 4) {1'b0}}, llr_word[k*WORD_W+:WORD_W], llr_offset[k*4+:4]
@@ -649,7 +587,7 @@ module srg_bcjr_psk8 (
             assign word = position[5+:COUNT_W];
             assign straddle = (place >= 5'd30);
             assign complete_word = straddle ? word + 1'b1 : word;
-            assign complete = take && (straddle || place == 5'd0) && (complete_word < words_reg);
+            assign complete = take && (straddle || place == 5'd0) && (complete_word < words);
             assign place1 = place + 5'd1;
             assign place2 = place + 5'd2;
             assign code0 = llr_ext[k*EXT_W+:CODE_W];
@@ -657,54 +595,27 @@ module srg_bcjr_psk8 (
             assign code2 = llr_ext[k*EXT_W+2*CODE_W+:CODE_W];
 
             // Place the three codes, wrapping into the word above
-            assign merged = put(put(put(gather_reg, place, code0), place1, code1), place2, code2);
+            assign merged = put(put(put(gather_word, place, code0), place1, code1), place2, code2);
             assign wrapped = (place == 5'd31) ? put(
-                put(gather_reg, place1, code1), place2, code2
+                put(gather_word, place1, code1), place2, code2
             ) : put(
-                gather_reg, place2, code2
+                gather_word, place2, code2
             );
 
-            always @(posedge clk) begin
-                if (take) begin
-                    gather_reg <= merged;
-                end
-            end
+            assign gather_take[k] = take;
+            assign gather_next[k*XC_W+:XC_W] = merged;
+            assign pending_load[k] = complete;
+            assign pending_addr[k*WORD_W+:WORD_W] = complete_word[WORD_W-1:0];
 
-            always @(posedge clk) begin
-                if (!rst_n || eq_abort) begin
-                    pending_reg[k] <= 1'b0;
-                end else if (complete) begin
-                    pending_reg[k] <= 1'b1;
-                end else if (issue[k]) begin
-                    pending_reg[k] <= 1'b0;
-                end
-            end
-
+            // Keep the word, the gather goes on while it waits for the port
             always @(posedge clk) begin
                 if (complete) begin
-                    pending_word_reg[k*WORD_W+:WORD_W] <= complete_word[WORD_W-1:0];
-                    pending_data_reg[k*XC_W+:XC_W]     <= straddle ? wrapped : merged;
+                    pending_data_reg[k*XC_W+:XC_W] <= straddle ? wrapped : merged;
                 end
             end
         end
     endgenerate
 
-    // Write engine 0 first, engine 1 waits a cycle when both are ready
-    assign issue[0]   = pending_reg[0];
-    assign issue[1]   = pending_reg[1] && !pending_reg[0];
-
-    assign write_any  = issue[0] || issue[1];
-    assign xe_wr_en   = write_any;
-    assign xe_wr_addr = issue[0] ? pending_word_reg[0+:WORD_W] : pending_word_reg[WORD_W+:WORD_W];
-    assign xe_wr_data = issue[0] ? pending_data_reg[0+:XC_W] : pending_data_reg[XC_W+:XC_W];
-
-    // Count the written words
-    always @(posedge clk) begin
-        if (!rst_n || start) begin
-            written_reg <= {COUNT_W{1'b0}};
-        end else begin
-            written_reg <= written_reg + write_any;
-        end
-    end
+    assign pending_data = pending_data_reg;
 
 endmodule

@@ -20,6 +20,7 @@ rtl/srg_llr.v
 rtl/srg_llr_ext.v
 rtl/srg_xc_coder.v
 rtl/srg_xc_expander.v
+rtl/srg_delay.v
 rtl/srg_bcjr_psk8.v
 rtl/srg_bcjr_ctl.v
 rtl/srg_eq.v

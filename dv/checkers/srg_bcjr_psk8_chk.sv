@@ -15,15 +15,10 @@ module srg_bcjr_psk8_chk (
     input wire [            `SRG_SLOT_ADDR_W-1:0]  eq_sym_rd_addr,
     input wire                                     xe_rd_en,
     input wire [              `SRG_XC_ADDR_W-1:0]  xe_rd_addr,
-    input wire                                     xe_wr_en,
-    input wire [              `SRG_XC_ADDR_W-1:0]  xe_wr_addr,
     input wire [ `SRG_EQ_STREAMS*`SRG_EQ_TAG_W-1:0] m_tag,
     input wire [                              1:0] llr_valid,
     input wire [        2*`SRG_EQ_TAG_WORD_W-1:0]  llr_word,
-    input wire [                          2*4-1:0] llr_offset,
-    input wire [                              1:0] complete,
-    input wire [                              1:0] pending,
-    input wire [                              1:0] issue
+    input wire [                          2*4-1:0] llr_offset
 );
 
   localparam int Streams = `SRG_EQ_STREAMS;
@@ -38,10 +33,6 @@ module srg_bcjr_psk8_chk (
   a_read_in_frame :
   assert property (@(posedge clk) disable iff (!rst_n) busy && xe_rd_en |-> 32'(xe_rd_addr) < 32'(words))
   else `SRG_CHK_FAIL($sformatf("srg_bcjr_psk8_chk: exchange read of word %0d beyond the frame", xe_rd_addr))
-
-  a_write_in_frame :
-  assert property (@(posedge clk) disable iff (!rst_n) xe_wr_en |-> 32'(xe_wr_addr) < 32'(words))
-  else `SRG_CHK_FAIL($sformatf("srg_bcjr_psk8_chk: exchange write of word %0d beyond the frame", xe_wr_addr))
 
   genvar k;
   generate
@@ -79,11 +70,6 @@ module srg_bcjr_psk8_chk (
       assert property (@(posedge clk) disable iff (!rst_n)
           llr_valid[k] && last_valid_reg && (last_symbol_reg[6:0] != 7'd0) |-> symbol == last_symbol_reg - 1'b1)
       else `SRG_CHK_FAIL($sformatf("srg_bcjr_psk8_chk: engine %0d codes of symbol %0d after %0d", k, symbol, last_symbol_reg))
-
-      // A completed word never overwrites one still waiting for the port
-      a_pending_kept :
-      assert property (@(posedge clk) disable iff (!rst_n) complete[k] |-> !pending[k] || issue[k])
-      else `SRG_CHK_FAIL($sformatf("srg_bcjr_psk8_chk: engine %0d word completed while the last still waits", k))
     end
   endgenerate
 
@@ -94,19 +80,14 @@ bind srg_bcjr_psk8 srg_bcjr_psk8_chk u_psk8_chk (
     .rst_n         (rst_n),
     .busy          (busy),
     .eq_abort      (eq_abort),
-    .words         (words_reg),
+    .words         (words),
     .last_group    (last_group_reg),
-    .eq_sym_rd_en  (eq_sym_rd_en),
-    .eq_sym_rd_addr(eq_sym_rd_addr),
-    .xe_rd_en      (xe_rd_en),
-    .xe_rd_addr    (xe_rd_addr),
-    .xe_wr_en      (xe_wr_en),
-    .xe_wr_addr    (xe_wr_addr),
+    .eq_sym_rd_en  (sym_request[0]),
+    .eq_sym_rd_addr(sym_request[1+:`SRG_SLOT_ADDR_W]),
+    .xe_rd_en      (xe_request[0]),
+    .xe_rd_addr    (xe_request[1+:`SRG_XC_ADDR_W]),
     .m_tag         (m_tag),
     .llr_valid     (llr_valid),
     .llr_word      (llr_word),
-    .llr_offset    (llr_offset),
-    .complete      ({g_gather[1].complete, g_gather[0].complete}),
-    .pending       (pending_reg),
-    .issue         (issue)
+    .llr_offset    (llr_offset)
 );

@@ -18,8 +18,12 @@ module srg_eq_chk (
     input wire                      eq_sym_rd_en,
     input wire                      xe_rd_en,
     input wire                      xe_wr_en,
+    input wire [`SRG_XC_ADDR_W-1:0] xe_wr_addr,
     input wire [`SRG_XC_DATA_W-1:0] xe_wr_data,
-    input wire [               1:0] pending
+    input wire [`SRG_EQ_NB_W+`SRG_EQ_ZDIV_W-1:0] words,
+    input wire [               1:0] pending,
+    input wire [               1:0] issue,
+    input wire [               1:0] pending_load
 );
 
   localparam int CodeW = `SRG_XCODE_W;
@@ -86,6 +90,10 @@ module srg_eq_chk (
   assert property (@(posedge clk) disable iff (!rst_n) xe_wr_en |-> eq_busy)
   else `SRG_CHK_FAIL("exchange context write while idle")
 
+  write_in_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) xe_wr_en |-> 32'(xe_wr_addr) < 32'(words))
+  else `SRG_CHK_FAIL($sformatf("exchange write of word %0d beyond the frame", $sampled(xe_wr_addr)))
+
   no_negative_zero :
   assert property (@(posedge clk) disable iff (!rst_n) xe_wr_en |-> !negative_zero)
   else `SRG_CHK_FAIL($sformatf("extrinsic word %h written with a negative zero code", $sampled(xe_wr_data)))
@@ -93,6 +101,12 @@ module srg_eq_chk (
   one_writer :
   assert property (@(posedge clk) disable iff (!rst_n) !psk8 |-> !(pending[0] && pending[1]))
   else `SRG_CHK_FAIL("both engines write an extrinsic word in one cycle")
+
+  // An 8PSK word never overwrites one still waiting for the port
+  pending_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      psk8 |-> (!pending_load[0] || !pending[0] || issue[0]) && (!pending_load[1] || !pending[1] || issue[1]))
+  else `SRG_CHK_FAIL("8PSK word completed while the word before it still waits for the port")
 
   // The mode is the start cycle's for the whole pass
   mode_at_start :
@@ -342,8 +356,12 @@ bind srg_bcjr_ctl srg_eq_chk u_eq_chk (
     .eq_sym_rd_en (eq_sym_rd_en),
     .xe_rd_en     (xe_rd_en),
     .xe_wr_en     (xe_wr_en),
+    .xe_wr_addr   (xe_wr_addr),
     .xe_wr_data   (xe_wr_data),
-    .pending      (pending_reg)
+    .words        (words_reg),
+    .pending      (pending_reg),
+    .issue        (issue),
+    .pending_load (psk8_pending_load)
 );
 
 bind srg_bmu srg_eq_table_chk u_table_chk (

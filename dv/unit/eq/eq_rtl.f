@@ -10,6 +10,7 @@ rtl/srg_acs_fwd.v
 rtl/srg_acs_bwd.v
 rtl/srg_llr_ext.v
 rtl/srg_llr.v
+rtl/srg_delay.v
 rtl/srg_bcjr_psk8.v
 rtl/srg_bcjr_ctl.v
 rtl/srg_eq.v

@@ -547,6 +547,18 @@ module tb_srg_eq;
         end
         return;
       end
+      // Raise a QPSK start while the 8PSK pass runs, which the unit must ignore
+      if (cycles == busy_start_at && !eq_done) begin
+        $assertoff(0, dut.u_ctl.u_eq_chk.start_idle);
+        eq_psk8  = 1'b0;
+        eq_start = 1'b1;
+        @(negedge clk);
+        eq_start = 1'b0;
+        $asserton(0, dut.u_ctl.u_eq_chk.start_idle);
+        cycles++;
+        $display("tb_srg_eq: %s QPSK eq_start raised at cycle %0d of the pass", name, busy_start_at);
+        continue;
+      end
       if (eq_done) done_seen = 1'b1;
       else begin
         @(negedge clk);
@@ -774,6 +786,11 @@ module tb_srg_eq;
       run_pass8("psk8_after_qpsk_416", 416, 100, 1, -1, 0);
       run_pass8("psk8_abort_late_1312", 1312, 100, 1, eq_dpi_random(600, 900), 0);
       run_pass8("psk8_after_abort_1312", 1312, 100, 1, -1, 0);
+      busy_start_at = 3;
+      run_pass8("psk8_busy_start_table", 768, 100, 1, -1, 0);
+      busy_start_at = eq_dpi_random(100, 600);
+      run_pass8("psk8_busy_start_run", 1024, 100, 1, -1, 0);
+      busy_start_at = -1;
     end
 
     if (cycles_at_10240 >= 0) begin
