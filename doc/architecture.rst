@@ -684,8 +684,10 @@ Read request stages (``u_sym_delay`` and     2 x 10     2 x 7
 ===========================================  =========  =======
 
 These registers were held twice before, 1,407 flip-flops more at the full
-size and 1,395 at the reduced size, counted from the RTL. No synthesis has
-measured the change.
+size and 1,395 at the reduced size, counted from the RTL. ``make synth
+TOP=srg_bcjr_ctl`` of the unit alone, with both modes live, gives 6,814
+flip-flops and 4,103.2 um2, against 8,202 flip-flops and 4,767.3 um2 before
+the registers were shared. The reduced build was not synthesized.
 
 The 8PSK schedule keeps the data of each completed word in its own
 ``pending_data_reg`` (2 x 160). Its gather goes on with the next symbol
