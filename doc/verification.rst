@@ -1121,6 +1121,36 @@ two cycles after ``pilot_last``, and the fill of the same frame comes at
 least 32 data samples later. ``cov_est_hold_fill`` is therefore listed in
 ``dv/known_issues.txt``, and the fill arm of the hold runs in no simulation.
 
+8PSK modulation at ingress
+--------------------------
+
+``srg_regs_chk`` checks the lock of ``MODULATION`` in every ``ISI_EST``
+word: ``a_est_mod_refused`` fails when a write to ``ISI_EST`` of a valid
+profile completes without ``PSLVERR``, and ``a_est_mod_lock`` when such a
+write changes the profile's ``MODULATION``. ``a_est_ctrl_reset`` and
+``a_est_ctrl_write`` cover the field with the rest of the packed control.
+
+``srg_mod_chk`` (``dv/checkers/srg_mod_chk.sv``) is bound into
+``srg_ingress`` by the bind at the end of its file, so it runs in the flow
+testbench and in the top-level tests, which list the file. Its assertions
+are:
+
+=======================  ============================================================
+Assertion                Fails when
+=======================  ============================================================
+``a_mod_reset``          A slot's modulation snapshot is not QPSK after reset
+``a_mod_admit``          A slot's modulation snapshot differs from the
+                         ``MODULATION`` of the descriptor's ISI profile at
+                         acceptance
+``a_mod_steady``         A slot's modulation snapshot changes in any cycle other
+                         than the one after an acceptance into the slot
+``a_psk8_count_ready``   Data sample 3 or later of an 8PSK frame is stored while
+                         the symbol count of its slot is still in the pipeline
+``a_psk8_count``         The count register of the head slot differs, at such a
+                         sample, from ``S - 1 = ceil(N/3) - 1`` of the slot's
+                         header snapshot, computed in the checker by a division
+=======================  ============================================================
+
 Exchange codes
 --------------
 

@@ -60,6 +60,11 @@ module srg_regs_chk #(
     logic [`SRG_APB_ADDR_W-1:0] write_word;
 
     assign write_done = rst_n && psel && penable && pwrite && pready && !pslverr;
+
+    // Writes that complete, with or without error
+    logic write_end;
+
+    assign write_end = rst_n && psel && penable && pwrite && pready;
     assign write_word = {paddr[`SRG_APB_ADDR_W-1:2], 2'b00};
 
     // Values of the previous cycle
@@ -78,6 +83,7 @@ module srg_regs_chk #(
     logic [              3:0] prev_isi_valid;
     logic [4*`SRG_EXTRA_W-1:0] prev_isi_extra;
     logic                     prev_write_done;
+    logic                     prev_write_end;
     logic [`SRG_APB_ADDR_W-1:0] prev_write_word;
     logic [4*`SRG_EST_CTRL_W-1:0] prev_isi_est;
     logic [ `SRG_PILOT_SEQ_W-1:0] prev_pilot_seq;
@@ -107,6 +113,7 @@ module srg_regs_chk #(
         prev_isi_valid      <= isi_valid;
         prev_isi_extra      <= isi_extra;
         prev_write_done     <= write_done;
+        prev_write_end      <= write_end;
         prev_write_word     <= write_word;
         prev_isi_est        <= isi_est;
         prev_pilot_seq      <= pilot_seq;
@@ -233,6 +240,16 @@ module srg_regs_chk #(
         a_est_ctrl_write :
         assert property (@(posedge clk) (armed && isi_est[Lsb+:`SRG_EST_CTRL_W] != prev_isi_est[Lsb+:`SRG_EST_CTRL_W]) |-> (prev_write_done && prev_write_word == `SRG_REG_ISI_EST + 13'(4 * prof) && !prev_isi_valid[prof]))
         else `SRG_CHK_FAIL("assertion failed")
+
+        // MODULATION lock: a write to ISI_EST while the profile is valid
+        // returns PSLVERR and leaves MODULATION as it was
+        a_est_mod_refused :
+        assert property (@(posedge clk) (write_end && write_word == `SRG_REG_ISI_EST + 13'(4 * prof) && isi_valid[prof]) |-> pslverr)
+        else `SRG_CHK_FAIL($sformatf("regs: write to ISI_EST of valid profile %0d without PSLVERR", prof))
+
+        a_est_mod_lock :
+        assert property (@(posedge clk) (armed && prev_write_end && prev_write_word == `SRG_REG_ISI_EST + 13'(4 * prof) && prev_isi_valid[prof]) |-> (isi_est[Lsb+`SRG_EST_MOD] == prev_isi_est[Lsb+`SRG_EST_MOD]))
+        else `SRG_CHK_FAIL($sformatf("regs: MODULATION of valid profile %0d changed by a write", prof))
     end
 
     // The pilot sequence takes its reset value and changes only by a write

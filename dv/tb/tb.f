@@ -16,6 +16,7 @@ dv/checkers/srg_cancel_chk.sv
 dv/checkers/srg_llr_chk.sv
 dv/checkers/srg_cancel_step_chk.sv
 dv/checkers/srg_est_chk.sv
+dv/checkers/srg_mod_chk.sv
 dv/tb/srg_tb_pkg.sv
 dv/tb/tb.sv
 dv/tb/srg_tb_port_bind.sv
