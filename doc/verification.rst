@@ -457,7 +457,9 @@ Tests                   What they check
                         estimator stand-in (every mode and period count, ``tlast``
                         in the preamble, on the last pilot and on the first data
                         sample, a waiting descriptor that takes the slot of a
-                        rejected frame, back-to-back preambles)
+                        rejected frame, back-to-back preambles), and 8PSK frames
+                        (``S``, lengths ``S-1``, ``S`` and ``S+1`` with and without
+                        a preamble, partial last slot words)
 ``tb-*``                Whole block against the model through DPI-C, with random valid
                         gaps and backpressure on every stream (list below)
 ======================  =================================================================
@@ -1150,6 +1152,38 @@ Assertion                Fails when
                          sample, from ``S - 1 = ceil(N/3) - 1`` of the slot's
                          header snapshot, computed in the checker by a division
 =======================  ============================================================
+
+``regs-*`` writes ``MODULATION`` alone and beside the other fields of
+every profile, reads it back and from the packed control, makes two
+profiles valid, one with each modulation, and writes each with the other
+value, which must return ``PSLVERR`` and change no field while the invalid
+profiles take the write. Clearing the valid bits frees the field again, and
+a reset clears it.
+
+``flow-psk8``, ``flow-psk8-reduced`` and ``flow-vl-psk8`` run ingress with
+four codes whose 8PSK ``S`` is 22, 43, 32 and 374, so ``S mod 16`` is 6,
+11, 0 and 6, the three values that occur, and with one QPSK and three 8PSK
+ISI profiles, one without a preamble and two with one. Every code and
+profile is sent at ``P + S - 1``, ``P + S`` and ``P + S + 1`` samples, first
+with no gaps and then with gaps, then eight rounds of random controls,
+lengths, gaps and aborts, in which every other round also flips the
+``MODULATION`` of a profile under live frames. The testbench computes ``S``
+as ``ceil(N/3)`` by a division, expects result 3, a fill or result 4 by the
+length, and checks every slot word that the equalizer stand-in reads: the
+samples of the frame up to ``S - 1`` and zeros after it in the last word.
+The test fails unless fills of all three ``S mod 16`` values and short and
+long 8PSK frames with and without a preamble occur. The QPSK frames of the
+flow tests ``random``, ``preamble`` and ``abort`` and of the top-level tests
+``smoke``, ``reject``, ``pilot_slots``, ``abort`` and ``short`` were traced
+at the ingress outputs
+(every slot write with its data, admission, fill, rejection, pilot sample
+and ready) and match main cycle for cycle.
+
+With the snapshot written from the wrong bit for one slot, a deliberate
+design bug, ``flow-psk8`` fails on ``a_mod_admit``, and with the constant
+43,691 changed to 43,600 it fails on ``a_psk8_count``. With ``ISI_EST``
+writable while its profile is valid, ``regs-sim`` fails on
+``a_est_mod_refused`` and ``a_est_mod_lock``.
 
 Exchange codes
 --------------

@@ -356,7 +356,7 @@ module tb_flow;
     logic [`SRG_TAPS_W-1:0]  prof_taps[4];
     logic [`SRG_EXTRA_W-1:0] prof_extra[4];
     logic [`SRG_ENT_W-1:0]   prof_ent [4][MAX_ENT];
-    logic [3:0]              prof_est [4];
+    logic [`SRG_EST_CTRL_W-1:0] prof_est [4];
 
     always_comb begin
         for (int p = 0; p < 4; p++) begin
@@ -368,7 +368,7 @@ module tb_flow;
     end
 
     // Preamble length of an estimation control, 0 with estimation off
-    function automatic int pilot_len(logic [3:0] est);
+    function automatic int pilot_len(logic [`SRG_EST_CTRL_W-1:0] est);
         if (est[`SRG_EST_MODE] == `SRG_EST_OFF) begin
             return 0;
         end
@@ -433,7 +433,7 @@ module tb_flow;
     int          a_ready_at [MAX_FRAMES];
     bit          a_in_loop  [MAX_FRAMES];
     bit          a_filled   [MAX_FRAMES];
-    logic [3:0]  a_est      [MAX_FRAMES];
+    logic [`SRG_EST_CTRL_W-1:0] a_est [MAX_FRAMES];
 
     localparam int PH_NONE = 0;
     localparam int PH_EQ   = 1;
@@ -442,6 +442,10 @@ module tb_flow;
 
     int n_frames;
     int frame_base;
+    int flip_mod_pml;
+    int n_psk8_fill [16];
+    int n_psk8_short[2];
+    int n_psk8_long [2];
     int n_desc_sent;
     int n_samp_sent;
     int n_accepted;
@@ -457,8 +461,15 @@ module tb_flow;
     bit stat_hold;
     int slot_frame[SLOTS];
 
-    function automatic int frame_s(logic [31:0] hdr);
-        return hdr[`SRG_HDR_NB] * hdr[`SRG_HDR_ZDIV] * 16;
+    // Data samples S of a frame as the interface defines them: N/2 in QPSK,
+    // ceil(N/3) in 8PSK, from the header and the estimation control
+    function automatic int frame_s(logic [31:0] hdr, logic [`SRG_EST_CTRL_W-1:0] est);
+        int n;
+        n = hdr[`SRG_HDR_NB] * hdr[`SRG_HDR_ZDIV] * 32;
+        if (est[`SRG_EST_MOD] == `SRG_MOD_8PSK) begin
+            return (n + 2) / 3;
+        end
+        return n / 2;
     endfunction
 
     // Length modes
@@ -469,6 +480,8 @@ module tb_flow;
     localparam int LEN_PILOT = 4;
     localparam int LEN_LAST  = 5;
     localparam int LEN_DATA  = 6;
+    localparam int LEN_MINUS = 7;
+    localparam int LEN_PLUS  = 8;
 
     // Add a frame; its length follows the profile it names now
     task automatic add_frame(int code, int isi, int len_mode, int outer, int inner, int stop_pass, bit stop_prev, int stop_iter);
@@ -487,7 +500,7 @@ module tb_flow;
         f_unsat[f]     = $urandom_range(1, 8191);
         f_tag[f]       = mix(f + 32'h3000_0000)[15:0];
         f_pre[f]       = pilot_len(prof_est[isi]);
-        s              = f_pre[f] + frame_s(prof_hdr[code]);
+        s              = f_pre[f] + frame_s(prof_hdr[code], prof_est[isi]);
         case (len_mode)
             LEN_SHORT: f_len[f] = $urandom_range(1, s - 1);
             LEN_LONG:  f_len[f] = s + $urandom_range(1, 40);
@@ -495,6 +508,8 @@ module tb_flow;
             LEN_PILOT: f_len[f] = $urandom_range(1, f_pre[f] - 1);
             LEN_LAST:  f_len[f] = f_pre[f];
             LEN_DATA:  f_len[f] = f_pre[f] + 1;
+            LEN_MINUS: f_len[f] = s - 1;
+            LEN_PLUS:  f_len[f] = s + 1;
             default:   f_len[f] = s;
         endcase
     endtask
@@ -588,7 +603,7 @@ module tb_flow;
             for (int e = 0; e < MAX_ENT; e++) begin
                 a_ent[f][e] = prof_ent[code][e];
             end
-            s = pilot_len(a_est[f]) + frame_s(a_hdr[f]);
+            s = pilot_len(a_est[f]) + frame_s(a_hdr[f], a_est[f]);
             if (!code_valid[code]) begin
                 a_result[f] = 1;
             end else if (!isi_valid[isi]) begin
@@ -700,8 +715,11 @@ module tb_flow;
             // Check the returned sample words
             if (eq_ret_valid[2] && eq_running) begin
                 logic [255:0] want;
+                // Samples after S in the last word of an 8PSK frame are zero
                 for (int k = 0; k < 16; k++) begin
-                    want[16*k +: 16] = sample_of(eq_frame, eq_ret_addr[2] * 16 + k);
+                    int ix;
+                    ix = eq_ret_addr[2] * 16 + k;
+                    want[16*k +: 16] = (ix < frame_s(a_hdr[eq_frame], a_est[eq_frame])) ? sample_of(eq_frame, ix) : 16'd0;
                 end
                 check(eq_sym_rd_data == want, $sformatf("sample word %0d of frame %0d", eq_ret_addr[2], eq_frame));
             end
@@ -762,13 +780,14 @@ module tb_flow;
                 check(slot_taps_flat[eq_slot*64 +: 16*`SRG_TAPS] == a_taps[f][16*`SRG_TAPS-1:0], "taps snapshot");
                 check(slot_extra_flat[eq_slot*64 +: 64] == a_extra[f], "extra taps snapshot");
                 check(slot_desc_flat[eq_slot*64 +: 16] == f_tag[f], "descriptor snapshot");
+                check(slot_psk8_flat[eq_slot] == a_est[f][`SRG_EST_MOD], $sformatf("modulation snapshot of frame %0d", f));
                 a_phase[f]    = PH_NONE;
                 eq_frame      = f;
                 eq_running    = 1'b1;
                 eq_hold_slot  = eq_slot;
                 eq_hold_ctx   = eq_ctx;
                 eq_hold_first = eq_first_pass;
-                eq_words      = eq_first_pass ? frame_s(a_hdr[f]) / 16 : 0;
+                eq_words      = eq_first_pass ? (frame_s(a_hdr[f], a_est[f]) + 15) / 16 : 0;
                 eq_rd_ix      = 0;
                 eq_left       = $urandom_range(eq_min_delay, eq_max_delay);
                 eq_busy       <= 1'b1;
@@ -1588,6 +1607,85 @@ module tb_flow;
         check(n_pilot_last >= 40 && n_est_written >= 10 && n_rej_after_est >= 2, "too few preambles, estimate writes or held rejections");
     endtask
 
+    task automatic test_psk8();
+        int rem;
+        int want;
+        $display("psk8: S = ceil(N/3), lengths S-1, S and S+1 with and without a preamble, partial last words");
+        // S = 22, 43, 32 and 374: S mod 16 is 6, 11, 0 and 6
+        set_profile(0, 1, 2, 1, 4);
+        set_profile(1, 1, 4, 1, 8);
+        set_profile(2, 1, 3, 1, 8);
+        set_profile(3, 5, 7, 3, 30);
+        code_valid     = 4'hF;
+        isi_valid      = 4'hF;
+        prof_est[0]    = {`SRG_MOD_QPSK, 2'd0, `SRG_EST_OFF};
+        prof_est[1]    = {`SRG_MOD_8PSK, 2'd0, `SRG_EST_OFF};
+        prof_est[2]    = {`SRG_MOD_8PSK, 2'd0, `SRG_EST_MAIN};
+        prof_est[3]    = {`SRG_MOD_8PSK, 2'd1, `SRG_EST_PUBLISH};
+        for (int p = 0; p < 4; p++) begin
+            rem = frame_s(prof_hdr[p], prof_est[1]) % 16;
+            check(rem == (p == 2 ? 0 : (p == 1 ? 11 : 6)), $sformatf("8PSK S of code %0d is %0d", p, frame_s(prof_hdr[p], prof_est[1])));
+        end
+
+        // Every code and ISI profile at S - 1, S and S + 1, with no gaps and then with gaps
+        for (int pass = 0; pass < 2; pass++) begin
+            desc_gap_pct   = pass ? 30 : 0;
+            samp_gap_pct   = pass ? 30 : 0;
+            bits_stall_pct = pass ? 30 : 0;
+            stat_stall_pct = pass ? 30 : 0;
+            for (int code = 0; code < 4; code++) begin
+                for (int isi = 0; isi < 4; isi++) begin
+                    for (int len_mode = LEN_MINUS; len_mode <= LEN_PLUS; len_mode++) begin
+                        add_frame(code, isi, len_mode, 0, $urandom_range(0, 1), 0, 0, 1);
+                        want = pilot_len(prof_est[isi]) + frame_s(prof_hdr[code], prof_est[isi]);
+                        check(f_len[n_frames-1] == want + (len_mode == LEN_PLUS) - (len_mode == LEN_MINUS), "frame length plan");
+                    end
+                    add_frame(code, isi, LEN_EXACT, 0, 0, 0, 0, 1);
+                end
+            end
+            wait_drained(800000);
+            check_idle();
+        end
+
+        // Random controls, lengths, gaps, modulation changes under live frames and aborts
+        for (int round = 0; round < 8; round++) begin
+            for (int p = 0; p < 4; p++) begin
+                prof_est[p] = `SRG_EST_CTRL_W'($urandom);
+            end
+            isi_valid      = ($urandom_range(0, 3) == 0) ? 4'($urandom) : 4'hF;
+            desc_gap_pct   = $urandom_range(0, 60);
+            samp_gap_pct   = $urandom_range(0, 30);
+            bits_stall_pct = $urandom_range(0, 50);
+            stat_stall_pct = $urandom_range(0, 50);
+            flip_mod_pml   = (round % 2) ? 2 : 0;
+            for (int i = 0; i < 20; i++) begin
+                int isi;
+                int len_mode;
+                isi      = $urandom_range(0, 3);
+                len_mode = $urandom_range(0, 11);
+                if (len_mode > LEN_PLUS || (len_mode >= LEN_PILOT && len_mode <= LEN_DATA && pilot_len(prof_est[isi]) == 0)) begin
+                    len_mode = LEN_EXACT;
+                end
+                add_frame($urandom_range(0, 3), isi, len_mode, $urandom_range(0, 2), $urandom_range(0, 3), 0, 0, 1);
+            end
+            if ($urandom_range(0, 2) == 0) begin
+                wait_cycles($urandom_range(10, 3000));
+                pulse_abort();
+            end
+            wait_drained(800000);
+            flip_mod_pml = 0;
+            check_idle();
+        end
+        $display("psk8: 8PSK fills with S mod 16 of 0, 6 and 11: %0d, %0d, %0d; short and long without a preamble %0d, %0d, with one %0d, %0d",
+                 n_psk8_fill[0], n_psk8_fill[6], n_psk8_fill[11], n_psk8_short[0], n_psk8_long[0], n_psk8_short[1], n_psk8_long[1]);
+        check(n_psk8_fill[0] >= 4 && n_psk8_fill[6] >= 4 && n_psk8_fill[11] >= 4, "too few 8PSK fills of some S mod 16");
+        check(n_psk8_short[0] >= 4 && n_psk8_long[0] >= 4 && n_psk8_short[1] >= 4 && n_psk8_long[1] >= 4,
+              "too few 8PSK short or long frames with or without a preamble");
+        for (int r = 0; r < 16; r++) begin
+            check(r == 0 || r == 6 || r == 11 || n_psk8_fill[r] == 0, $sformatf("8PSK fill with S mod 16 = %0d", r));
+        end
+    endtask
+
     task automatic test_random();
         $display("random: profiles, lengths, stops, backpressure and aborts");
         for (int round = 0; round < 6; round++) begin
@@ -1655,7 +1753,8 @@ module tb_flow;
         n_rej_after_est = 0;
         est_last_cycle  = -10;
         est_last_slot   = -1;
-        prof_est       = '{default: 4'd0};
+        prof_est       = '{default: '0};
+        flip_mod_pml   = 0;
         default_profiles();
         restart_counts();
         rst_n = 1'b0;
@@ -1674,6 +1773,7 @@ module tb_flow;
             "flush":      test_flush();
             "reset":      test_reset();
             "preamble":   test_preamble();
+            "psk8":       test_psk8();
             "random":     test_random();
             default:      fail($sformatf("unknown test %s", test_name));
         endcase
@@ -1774,6 +1874,48 @@ module tb_flow;
             if (est_valid) begin
                 est_last_cycle = cycle;
                 est_last_slot  = est_slot;
+            end
+        end
+    end
+
+
+    // 8PSK frames that reach a fill or a short or long rejection, by S mod 16
+    // and by preamble
+    initial begin
+        n_psk8_fill  = '{default: 0};
+        n_psk8_short = '{default: 0};
+        n_psk8_long  = '{default: 0};
+    end
+
+    always @(posedge clk) begin
+        if (rst_n && in_fill_valid) begin
+            int f;
+            f = slot_frame[in_fill_slot];
+            if (a_est[f][`SRG_EST_MOD] == `SRG_MOD_8PSK) begin
+                n_psk8_fill[frame_s(a_hdr[f], a_est[f]) % 16]++;
+            end
+        end
+        if (rst_n && in_rej_valid) begin
+            int f;
+            f = slot_frame[in_rej_slot];
+            if (a_est[f][`SRG_EST_MOD] == `SRG_MOD_8PSK && in_rej_result == `SRG_RES_SHORT) begin
+                n_psk8_short[pilot_len(a_est[f]) != 0]++;
+            end
+            if (a_est[f][`SRG_EST_MOD] == `SRG_MOD_8PSK && in_rej_result == `SRG_RES_LONG) begin
+                n_psk8_long[pilot_len(a_est[f]) != 0]++;
+            end
+        end
+    end
+
+    // Modulation changes in the ISI profiles while frames are in flight, at
+    // flip_mod_pml per mille of the cycles. Off by default, so the other
+    // tests keep their random streams.
+    always @(posedge clk) begin
+        if (rst_n && flip_mod_pml != 0) begin
+            if ($urandom_range(0, 999) < flip_mod_pml) begin
+                int p;
+                p = $urandom_range(0, 3);
+                prof_est[p][`SRG_EST_MOD] <= ~prof_est[p][`SRG_EST_MOD];
             end
         end
     end

@@ -7,15 +7,15 @@
 FLOW_SEED      ?= 1
 FLOW_FILES     := dv/unit/flow/flow.f
 FLOW_VL_FLAGS  := -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC
-FLOW_SIM_TESTS := pairing reject snapshot loop copy abort abort_hold flush reset random preamble
-FLOW_VL_TESTS  := random abort reset preamble
+FLOW_SIM_TESTS := pairing reject snapshot loop copy abort abort_hold flush reset random preamble psk8
+FLOW_VL_TESTS  := random abort reset preamble psk8
 
 TESTS += $(addprefix flow-,$(subst _,-,$(FLOW_SIM_TESTS)))
-TESTS += flow-copy-reduced flow-random-reduced flow-preamble-reduced
+TESTS += flow-copy-reduced flow-random-reduced flow-preamble-reduced flow-psk8-reduced
 TESTS += $(addprefix flow-vl-,$(FLOW_VL_TESTS))
 
 .PHONY: $(addprefix test-flow-,$(subst _,-,$(FLOW_SIM_TESTS)))
-.PHONY: test-flow-copy-reduced test-flow-random-reduced test-flow-preamble-reduced
+.PHONY: test-flow-copy-reduced test-flow-random-reduced test-flow-preamble-reduced test-flow-psk8-reduced
 .PHONY: $(addprefix test-flow-vl-,$(FLOW_VL_TESTS))
 
 define flow_sim_rule
@@ -41,3 +41,6 @@ test-flow-random-reduced:
 
 test-flow-preamble-reduced:
 	$(call sim_run,+define+SRG_REDUCED $(FLOW_FILES),,tb_flow,$(FLOW_SEED),build/unit/flow/preamble_reduced,+test=preamble)
+
+test-flow-psk8-reduced:
+	$(call sim_run,+define+SRG_REDUCED $(FLOW_FILES),,tb_flow,$(FLOW_SEED),build/unit/flow/psk8_reduced,+test=psk8)

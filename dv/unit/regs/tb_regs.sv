@@ -823,6 +823,8 @@ module tb_regs;
         expect_read(`SRG_REG_ISI_EST + 13'd12, est_ctrl_word(3, 2), "ISI_EST of invalid profile 3");
         check(isi_est_flat === {est_ctrl_flat(3, 2), est_ctrl_flat(2, 1, 1'b1), est_ctrl_flat(3, 2), est_ctrl_flat(0, 0)},
               "estimation controls output after refused writes");
+        expect_write(`SRG_REG_PROF_VALID, 32'h0000, 1'b0, "ISI bits clear");
+        test_modulation();
 
         // PILOT_SEQ takes any value at any time, with no wait state
         seq = 32'h1b2d_3c4e;
@@ -922,10 +924,63 @@ module tb_regs;
         expect_read(`SRG_REG_EST_COUNT, 32'(published), "EST_COUNT does not wrap early");
     endtask
 
+    // MODULATION (ISI_EST bit 8, bit 4 of the packed control): plain storage
+    // alone and beside the other fields while the profile is invalid, locked
+    // in both values while it is valid, with PSLVERR and no field changed
+    task automatic test_modulation();
+        logic [31:0] word;
+        $display("tb_regs: MODULATION field");
+        for (int q = 0; q < 4; q++) begin
+            expect_write(`SRG_REG_ISI_EST + 13'(4 * q), 32'h0000_0100, 1'b0, "MODULATION alone");
+        end
+        for (int q = 0; q < 4; q++) begin
+            expect_read(`SRG_REG_ISI_EST + 13'(4 * q), 32'h0000_0100, "MODULATION alone read back");
+            check(isi_est_flat[`SRG_EST_CTRL_W*q+:`SRG_EST_CTRL_W] === est_ctrl_flat(0, 0, 1'b1),
+                  $sformatf("MODULATION alone of profile %0d in the packed control", q));
+            check(isi_est_flat[`SRG_EST_CTRL_W*q+`SRG_EST_MOD] === `SRG_MOD_8PSK,
+                  $sformatf("SRG_EST_MOD of profile %0d", q));
+        end
+        for (int q = 0; q < 4; q++) begin
+            expect_write(`SRG_REG_ISI_EST + 13'(4 * q), ~32'h0000_0100, 1'b0, "every bit but MODULATION");
+            expect_read(`SRG_REG_ISI_EST + 13'(4 * q), est_ctrl_word(3, 3, 1'b0), "MODULATION cleared beside the other fields");
+        end
+
+        // Profiles 0 and 1 hold QPSK, 2 and 3 hold 8PSK, then 1 and 2 are made
+        // valid and every profile is written with the other modulation
+        for (int q = 0; q < 4; q++) begin
+            expect_write(`SRG_REG_ISI_EST + 13'(4 * q), est_ctrl_word(q, q, q >= 2), 1'b0, "MODULATION before the lock");
+        end
+        expect_write(`SRG_REG_PROF_VALID, 32'h0600, 1'b0, "ISI 1 and 2 valid");
+        for (int q = 0; q < 4; q++) begin
+            word = est_ctrl_word(3 - q, 3 - q, q < 2);
+            expect_write(`SRG_REG_ISI_EST + 13'(4 * q), word, (q == 1 || q == 2), "MODULATION against the valid bit");
+        end
+        for (int q = 0; q < 4; q++) begin
+            if (q == 1 || q == 2) begin
+                expect_read(`SRG_REG_ISI_EST + 13'(4 * q), est_ctrl_word(q, q, q >= 2), "MODULATION of a valid profile kept");
+                check(isi_est_flat[`SRG_EST_CTRL_W*q+:`SRG_EST_CTRL_W] === est_ctrl_flat(q, q, q >= 2),
+                      $sformatf("packed control of valid profile %0d kept", q));
+            end else begin
+                expect_read(`SRG_REG_ISI_EST + 13'(4 * q), est_ctrl_word(3 - q, 3 - q, q < 2), "MODULATION of an invalid profile");
+                check(isi_est_flat[`SRG_EST_CTRL_W*q+:`SRG_EST_CTRL_W] === est_ctrl_flat(3 - q, 3 - q, q < 2),
+                      $sformatf("packed control of invalid profile %0d", q));
+            end
+        end
+
+        // Cleared valid bits free the field again
+        expect_write(`SRG_REG_PROF_VALID, 32'h0000, 1'b0, "ISI bits clear");
+        for (int q = 0; q < 4; q++) begin
+            expect_write(`SRG_REG_ISI_EST + 13'(4 * q), est_ctrl_word(0, 0, q == 1), 1'b0, "MODULATION after the lock");
+            expect_read(`SRG_REG_ISI_EST + 13'(4 * q), est_ctrl_word(0, 0, q == 1), "MODULATION after the lock read back");
+        end
+        check(isi_est_flat === {est_ctrl_flat(0, 0), est_ctrl_flat(0, 0), est_ctrl_flat(0, 0, 1'b1), est_ctrl_flat(0, 0)},
+              "packed controls after the lock");
+    endtask
+
     // Reset clears the estimation registers
     task automatic test_estimate_reset();
         $display("tb_regs: estimation registers over reset");
-        expect_write(`SRG_REG_ISI_EST + 13'd4, 32'h31, 1'b0, "ISI_EST before reset");
+        expect_write(`SRG_REG_ISI_EST + 13'd4, 32'h131, 1'b0, "ISI_EST with MODULATION before reset");
         expect_write(`SRG_REG_PILOT_SEQ, 32'h0123_4567, 1'b0, "PILOT_SEQ before reset");
         publish('1, '1, 1'b1, 16'h7777);
         expect_read(`SRG_REG_EST_INFO, 32'h0001_7777, "EST_INFO before reset");

@@ -472,7 +472,7 @@ Other open items:
 | Waits of the top-level tests | Every bounded wait of a top-level test, the two waits of each APB access included, ends in the cycle before the test's watchdog and fails naming the wait. The drain limit (280,000 cycles) stays above the cycle limit of most tests, so there the cycle limit bounds the drain. The estimate reads during a drain and the `STATUS` reads of `random` check their limit only between steps and can still reach the watchdog first, which names the wait. The APB limit (12,000 cycles) follows from the bound on a `PROF_VALID` write in `doc/interface.rst`, and the longest APB wait (49 cycles) was measured in six top-level tests only. The hand-driven APB accesses at reset release in `reset` and `pilot_reset` keep a 1,000-cycle loop of their own that reports and goes on. |
 | 8PSK reduced-state trellis | Not yet usable. The specification (`doc/algorithm.rst`, section 8PSK, and `doc/interface.rst`), the C model with its DPI layer, frame builder and command line, the floating-point reduced-state and full-state receivers, the tap sets `ftn080_psk8_m3` and `ftn080_psk8_m2`, and the 8PSK modes of `srg_bcjr_ctl` (with `srg_bcjr_psk8`), `srg_bmu`, `srg_acs_fwd`, `srg_acs_bwd`, `srg_llr` and `srg_cancel` are in main, each tested against the model or the specification in its own unit testbench (`acs-*`, `bmu-*`, `cancel-*`, `ctl-*`, `llr-*`). `srg_regs` keeps the `MODULATION` field under the valid-bit rule, `srg_ingress` copies it into the slot snapshot at acceptance, and `srg_top` drives the mode of `srg_eq` from the snapshot of the equalizer's slot, so synthesis keeps the 8PSK logic. `srg_ingress` counts `S = ceil(N/3)` data samples of an 8PSK frame in its length checks and writes its partial last slot word at `tlast`, with zeros after sample `S-1`. Still to come: the 8PSK cancellation context in `srg_eq`, top-level 8PSK tests, the 8PSK throughput case, `make accuracy-8psk` to 100 frame errors, mutants, synthesis, layout, equivalence and gate-level runs. |
 | Interfaces inside the equalizer | The 8PSK units were built side by side against one branch layout and tag layout, but they run together only in their unit testbenches, with stand-ins. Their hand-offs have bound checkers (`srg_bmu_chk`, `srg_cancel_step_chk`, `srg_llr_chk`, `srg_bcjr_psk8_chk` and the step checks of `srg_eq_chk`), and the first 8PSK run through `srg_eq` has still to show them. The branch metrics now take one more pipeline cycle in both modulations, and `srg_llr` gives an 8PSK step one cycle after a QPSK step. |
-| Last slot word of an 8PSK frame | `N` is a multiple of 32, so `S mod 16` is 0, 11 or 6 and the last slot word holds 16, 11 or 6 samples. The other counts from 1 to 15 cannot occur, and the pass control test covers these three. |
+| Last slot word of an 8PSK frame | `N` is a multiple of 32, so `S mod 16` is 0, 11 or 6 and the last slot word holds 16, 11 or 6 samples. The other counts from 1 to 15 cannot occur, and the pass control test and `flow-psk8`, which checks the zeros after sample `S-1` of the partial last word, cover these three. |
 | 8PSK spread proof at memory 1 | The task `modulo/spread_psk8_m1` did not decide in 1,800 s with any engine tried, so it is not a default task and `make formal` does not run it. `local_psk8_m1` proves the same bound. |
 | Timing of the 8PSK units | No full-size synthesis has run with the mode connected. A synthesis of `srg_cancel` alone with the chip's port budgets misses by 80.6 ps into its 8PSK sample register, from the context input through the shared multipliers, and `srg_llr` alone meets with +48.6 ps. The recursion loop with its three-way predecessor multiplexer is estimated at 20 to 24 gate levels, not measured. |
 | 8PSK test codes | `c192_z96` has codewords of weight 2, and in the model 20 of 60 8PSK frames of it at 14 dB decode to a wrong codeword, most reported as converged, so the frame test passes only on the frames it takes. `c1088_l32` (rate 0.94) fails in 8PSK with the extra taps of the QPSK test sets, in both models, because on a first pass the five cancelled taps act as noise. A short smoke of the accuracy harness on `r05_8192` at 3.70 dB gave 21 bit-exact frame errors against 7 floating-point errors in 120 frames, so that row may have little room under 0.2 dB. |
