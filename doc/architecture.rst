@@ -674,19 +674,23 @@ requests of the pass's schedule are selected before the request stages.
 Register                                     Full size  Reduced
 ===========================================  =========  =======
 Slot word of each stream (``word_reg``)      4 x 256    4 x 256
+A-priori word of each stream, the lower      4 x 160    4 x 160
+word of its pair in 8PSK (``prior_reg``)
 Gather word of each engine (``gather_reg``)  2 x 160    2 x 160
 Pending flag and word address of each        2 x 10     2 x 7
 engine
+Boundary copy (``copy_reg``), 32 codes in    240        240
+QPSK and 48 in 8PSK
 Frame words, first-pass flag and written     23         23
 count
 Read request stages (``u_sym_delay`` and     2 x 10     2 x 7
 ``u_xe_delay``)
 ===========================================  =========  =======
 
-These registers were held twice before, 1,407 flip-flops more at the full
-size and 1,395 at the reduced size, counted from the RTL. ``make synth
-TOP=srg_bcjr_ctl`` of the unit alone, with both modes live, gives 6,814
-flip-flops and 4,103.2 um2, against 8,202 flip-flops and 4,767.3 um2 before
+These registers were held twice before, 2,207 flip-flops more at the full
+size and 2,195 at the reduced size, counted from the RTL. ``make synth
+TOP=srg_bcjr_ctl`` of the unit alone, with both modes live, gives 6,014
+flip-flops and 3,798.9 um2, against 8,202 flip-flops and 4,767.3 um2 before
 the registers were shared. The reduced build was not synthesized.
 
 The 8PSK schedule keeps the data of each completed word in its own
@@ -695,8 +699,23 @@ while a word waits, and a symbol that straddles two words puts codes in both,
 so the written word differs from the gather word. QPSK writes the gather
 word in the cycle after its last pair and has no such register. The arrival
 delay lines stay apart too, because they carry different fields (5 bits in
-8PSK, the group information in QPSK). The a-priori words, the boundary copy
-and the hand-off entries of the two schedules are not shared.
+8PSK, the group information in QPSK). The registers below are not shared
+either. The hand-off entries serve the same purpose in both schedules, but
+with different layouts and write rules, and the others have no counterpart
+in the other schedule.
+
+===============================  ==========================  ============
+Register                         Schedule                    Full size
+===============================  ==========================  ============
+``high_reg`` of each stream      8PSK                        4 x 160
+``stage_low_reg``                8PSK                        4 x 160
+``lower_reg``, ``stage_lower``   8PSK                        4 x 105,
+                                                             3 x 105
+``handoff_reg``                  8PSK                        4 x 105
+``handoff_reg``                  QPSK                        4 x 70
+``history_reg``, ``lower_reg``,  QPSK                        2 x 70,
+``context_reg``                                              2 x 70, 2 x 40
+===============================  ==========================  ============
 
 Registers and counters
 ----------------------

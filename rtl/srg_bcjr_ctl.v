@@ -55,6 +55,7 @@ module srg_bcjr_ctl (
     localparam SLOT_ADDR_W = `SRG_SLOT_ADDR_W;
     localparam CONTEXT8_W = `SRG_PSK8_CANCEL_TAPS * `SRG_EQ_EXT_W;
     localparam SLOT_W = `SRG_SLOT_DATA_W;
+    localparam COPY_W = 3 * `SRG_XC_DATA_W / 2;
     localparam XC_W = `SRG_XC_DATA_W;
     localparam SLOT_LAT = `SRG_SLOT_RD_LAT;
     localparam XC_LAT = `SRG_XC_RD_LAT;
@@ -122,6 +123,10 @@ module srg_bcjr_ctl (
 
     // Registers of both schedules
     wire [    STREAMS*SLOT_W-1:0] slot_words;
+    wire [      STREAMS*XC_W-1:0] low_words;
+    wire [      STREAMS*XC_W-1:0] psk8_low_next;
+    wire                          psk8_copy_load;
+    wire [            COPY_W-1:0] psk8_copy_next;
     wire [            2*XC_W-1:0] gather;
     reg  [                   1:0] pending_reg;
     reg  [          2*WORD_W-1:0] pending_word_reg;
@@ -393,18 +398,17 @@ module srg_bcjr_ctl (
     assign arrive_lowest  = arrive[6];
     assign arrive_info    = arrive[FETCH_W-1:7];
 
-    // Copy of the boundary a-priori word
-    reg [XC_W-1:0] copy_reg;
+    // Copy of the boundary a-priori word, 48 codes of the 8PSK copy
+    reg  [COPY_W-1:0] copy_reg;
+    wire [  XC_W-1:0] prior_word;
 
     always @(posedge clk) begin
-        if (arrive_load && arrive_capture) begin
-            copy_reg <= xe_rd_data;
+        if ((arrive_load && arrive_capture) || psk8_copy_load) begin
+            copy_reg <= psk8 ? psk8_copy_next : {{(COPY_W - XC_W) {1'b0}}, xe_rd_data};
         end
     end
 
-    wire [XC_W-1:0] prior_word;
-
-    assign prior_word = first_pass_reg ? {XC_W{1'b0}} : (arrive_copy ? copy_reg : xe_rd_data);
+    assign prior_word = first_pass_reg ? {XC_W{1'b0}} : (arrive_copy ? copy_reg[0+:XC_W] : xe_rd_data);
 
     // Top pairs of the word below, the lower context of an extra read
     wire [LOWER_W-1:0] below_pairs;
@@ -459,13 +463,15 @@ module srg_bcjr_ctl (
                 end
             end
 
+            // The a-priori word is the 8PSK stream's lower word
             always @(posedge clk) begin
-                if (load) begin
-                    prior_reg <= prior_word;
+                if (load || psk8_sample_load[k]) begin
+                    prior_reg <= psk8 ? psk8_low_next[k*XC_W+:XC_W] : prior_word;
                 end
             end
 
             assign slot_words[k*SLOT_W+:SLOT_W] = word_reg;
+            assign low_words[k*XC_W+:XC_W] = prior_reg;
 
             // Pick the sample of this cycle, in reverse for the backward streams
             assign step = cycle_reg[3:0] - DELAY;
@@ -663,37 +669,42 @@ module srg_bcjr_ctl (
 
     // 8PSK schedule
     srg_bcjr_psk8 u_psk8 (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .eq_start    (pass_start && start_psk8),
-        .eq_abort    (eq_abort),
-        .eq_done     (psk8_done),
-        .eq_busy     (psk8_busy),
-        .first_pass  (first_pass_reg),
-        .words       (words_reg),
-        .written     (written_reg),
-        .sym_request (psk8_sym_request),
-        .xe_request  (psk8_xe_request),
-        .xe_rd_data  (xe_rd_data),
-        .table_start (psk8_table_start),
-        .table_done  (table_done),
-        .fwd_clear   (psk8_fwd_clear),
-        .m_sample    (psk8_sample),
-        .m_prior     (psk8_prior),
-        .m_tag       (psk8_tag),
-        .m_context   (psk8_context),
-        .sample_load (psk8_sample_load),
-        .sample_words(slot_words),
-        .llr_valid   (llr_valid),
-        .llr_word    (llr_word),
-        .llr_offset  (llr_offset),
-        .llr_ext     (llr_ext),
-        .gather_take (psk8_gather_take),
-        .gather_next (psk8_gather_next),
-        .gather      (gather),
-        .pending_load(psk8_pending_load),
-        .pending_addr(psk8_pending_addr),
-        .pending_data(psk8_pending_data)
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .eq_start      (pass_start && start_psk8),
+        .eq_abort      (eq_abort),
+        .eq_done       (psk8_done),
+        .eq_busy       (psk8_busy),
+        .first_pass    (first_pass_reg),
+        .words         (words_reg),
+        .written       (written_reg),
+        .sym_request   (psk8_sym_request),
+        .xe_request    (psk8_xe_request),
+        .xe_rd_data    (xe_rd_data),
+        .table_start   (psk8_table_start),
+        .table_done    (table_done),
+        .fwd_clear     (psk8_fwd_clear),
+        .m_sample      (psk8_sample),
+        .m_prior       (psk8_prior),
+        .m_tag         (psk8_tag),
+        .m_context     (psk8_context),
+        .sample_load   (psk8_sample_load),
+        .sample_words  (slot_words),
+        .low_next_words(psk8_low_next),
+        .low_words     (low_words),
+        .copy_load     (psk8_copy_load),
+        .copy_next     (psk8_copy_next),
+        .copy          (copy_reg),
+        .llr_valid     (llr_valid),
+        .llr_word      (llr_word),
+        .llr_offset    (llr_offset),
+        .llr_ext       (llr_ext),
+        .gather_take   (psk8_gather_take),
+        .gather_next   (psk8_gather_next),
+        .gather        (gather),
+        .pending_load  (psk8_pending_load),
+        .pending_addr  (psk8_pending_addr),
+        .pending_data  (psk8_pending_data)
     );
 
     // Select the schedule of the pass's modulation

@@ -30,6 +30,11 @@ module srg_bcjr_psk8 (
     output wire [`SRG_EQ_STREAMS*`SRG_PSK8_CANCEL_TAPS*`SRG_EQ_EXT_W-1:0] m_context,
     output wire [                                    `SRG_EQ_STREAMS-1:0] sample_load,
     input  wire [                   `SRG_EQ_STREAMS*`SRG_SLOT_DATA_W-1:0] sample_words,
+    output wire [                     `SRG_EQ_STREAMS*`SRG_XC_DATA_W-1:0] low_next_words,
+    input  wire [                     `SRG_EQ_STREAMS*`SRG_XC_DATA_W-1:0] low_words,
+    output wire                                                           copy_load,
+    output wire [                                 3*`SRG_XC_DATA_W/2-1:0] copy_next,
+    input  wire [                                 3*`SRG_XC_DATA_W/2-1:0] copy,
 
     input  wire [                     1:0] llr_valid,
     input  wire [2*`SRG_EQ_TAG_WORD_W-1:0] llr_word,
@@ -353,14 +358,11 @@ module srg_bcjr_psk8 (
     assign arrive_read   = arrive[4:3];
     assign arrive_word   = first_pass ? {XC_W{1'b0}} : xe_rd_data;
 
-    // Boundary copy and hand-off
-    reg  [ 3*XC_W/2-1:0] copy_reg;
+    // Boundary copy and hand-off, the copy register is srg_bcjr_ctl's
     reg  [4*LOWER_W-1:0] handoff_reg;
     wire [2*LOWER_W-1:0] handoff_data;
     wire [          1:0] handoff_write;
     wire [          1:0] handoff_entry;
-    wire [ 3*XC_W/2-1:0] capture_data;
-    wire                 capture_take;
 
     // Stream registers
     generate
@@ -372,7 +374,7 @@ module srg_bcjr_psk8 (
             reg  [   INFO_W-1:0] stage_info_reg;
             reg  [     XC_W-1:0] stage_low_reg;
             reg  [   INFO_W-1:0] info_reg;
-            reg  [     XC_W-1:0] low_reg;
+            wire [     XC_W-1:0] low_word;
             reg  [     XC_W-1:0] high_reg;
             reg  [  LOWER_W-1:0] lower_reg;
             wire [   INFO_W-1:0] info_next;
@@ -436,9 +438,9 @@ module srg_bcjr_psk8 (
 
                 assign handoff_pairs = handoff_reg[(2*ENGINE+stage_info_reg[INFO_ENTRY])*LOWER_W+:LOWER_W];
 
-                assign low_next = stage_info_reg[INFO_COPY] ? copy_reg[0+:XC_W] : stage_low_reg;
-                assign high_next = stage_info_reg[INFO_COPY] ? {PAD_WORD[XC_W/2+:XC_W/2], copy_reg[XC_W+:XC_W/2]}
-                                 : stage_info_reg[INFO_REUSE] ? low_reg
+                assign low_next = stage_info_reg[INFO_COPY] ? copy[0+:XC_W] : stage_low_reg;
+                assign high_next = stage_info_reg[INFO_COPY] ? {PAD_WORD[XC_W/2+:XC_W/2], copy[XC_W+:XC_W/2]}
+                                 : stage_info_reg[INFO_REUSE] ? low_word
                                  : stage_info_reg[INFO_HIGH_PAD] ? PAD_WORD : arrive_word;
                 assign lower_next = stage_info_reg[INFO_HANDOFF] ? handoff_pairs : stage_lower_reg;
             end else begin : g_up
@@ -448,7 +450,7 @@ module srg_bcjr_psk8 (
                 // Take the context below from the word under the new pair
                 if (ENGINE == 0) begin : g_first
                     assign lower_next = (stage_info_reg[INFO_GROUP+:GROUP_W] == {GROUP_W{1'b0}}) ? {LOWER_W{1'b0}}
-                                      : stage_info_reg[INFO_REUSE] ? low_reg[XC_W-LOWER_W+:LOWER_W]
+                                      : stage_info_reg[INFO_REUSE] ? low_word[XC_W-LOWER_W+:LOWER_W]
                                       : high_reg[XC_W-LOWER_W+:LOWER_W];
                 end else begin : g_warmup
 
@@ -461,7 +463,7 @@ module srg_bcjr_psk8 (
                     end
 
                     assign lower_next = stage_info_reg[INFO_LOWER] ? stage_lower_reg
-                                      : stage_info_reg[INFO_REUSE] ? low_reg[XC_W-LOWER_W+:LOWER_W]
+                                      : stage_info_reg[INFO_REUSE] ? low_word[XC_W-LOWER_W+:LOWER_W]
                                       : high_reg[XC_W-LOWER_W+:LOWER_W];
                 end
 
@@ -471,17 +473,18 @@ module srg_bcjr_psk8 (
                 assign handoff_data[ENGINE*LOWER_W+:LOWER_W] = lower_next;
 
                 if (ENGINE == 1) begin : g_capture
-                    assign capture_take = take && stage_info_reg[INFO_CAPTURE];
-                    assign capture_data = {high_next[0+:XC_W/2], low_next};
+                    assign copy_load = take && stage_info_reg[INFO_CAPTURE];
+                    assign copy_next = {high_next[0+:XC_W/2], low_next};
                 end
             end
 
-            // The slot word register is srg_bcjr_ctl's, loaded with this take
+            // The slot word and lower word registers are srg_bcjr_ctl's, loaded with this take
             assign sample_load[k] = take;
+            assign low_next_words[k*XC_W+:XC_W] = low_next;
+            assign low_word = low_words[k*XC_W+:XC_W];
 
             always @(posedge clk) begin
                 if (take) begin
-                    low_reg   <= low_next;
                     high_reg  <= high_next;
                     lower_reg <= lower_next;
                 end
@@ -494,7 +497,7 @@ module srg_bcjr_psk8 (
             assign base = {1'b0, step, 1'b0} + {2'b00, step} + {1'b0, group[0], 4'd0};
 
             // Pad the top, so every 6-bit start stays inside the buffer
-            assign buffer = {{(2 * CODE_W) {1'b0}}, high_reg, low_reg, lower_reg};
+            assign buffer = {{(2 * CODE_W) {1'b0}}, high_reg, low_word, lower_reg};
             assign history = buffer[base*CODE_W+:CONTEXT_W];
             assign codes = buffer[base*CODE_W+LOWER_W+:EXT_W];
             assign step_valid = info_reg[INFO_VALID] && ((group != last_group_reg) || (step <= last_step_reg));
@@ -530,12 +533,6 @@ module srg_bcjr_psk8 (
             end
         end
     endgenerate
-
-    always @(posedge clk) begin
-        if (capture_take) begin
-            copy_reg <= capture_data;
-        end
-    end
 
     // Replace one code of a word
     function [XC_W-1:0] put;
