@@ -681,16 +681,18 @@ Pending flag and word address of each        2 x 10     2 x 7
 engine
 Boundary copy (``copy_reg``), 32 codes in    240        240
 QPSK and 48 in 8PSK
+Hand-off entries (``handoff_reg``), L+4      4 x 105    4 x 90
+pairs in QPSK and 3(L+4) codes in 8PSK
 Frame words, first-pass flag and written     23         23
 count
 Read request stages (``u_sym_delay`` and     2 x 10     2 x 7
 ``u_xe_delay``)
 ===========================================  =========  =======
 
-These registers were held twice before, 2,207 flip-flops more at the full
-size and 2,195 at the reduced size, counted from the RTL. ``make synth
-TOP=srg_bcjr_ctl`` of the unit alone, with both modes live, gives 6,014
-flip-flops and 3,798.9 um2, against 8,202 flip-flops and 4,767.3 um2 before
+These registers were held twice before, 2,487 flip-flops more at the full
+size and 2,435 at the reduced size, counted from the RTL. ``make synth
+TOP=srg_bcjr_ctl`` of the unit alone, with both modes live, gives 5,734
+flip-flops and 3,687.1 um2, against 8,202 flip-flops and 4,767.3 um2 before
 the registers were shared. The reduced build was not synthesized.
 
 The 8PSK schedule keeps the data of each completed word in its own
@@ -699,10 +701,8 @@ while a word waits, and a symbol that straddles two words puts codes in both,
 so the written word differs from the gather word. QPSK writes the gather
 word in the cycle after its last pair and has no such register. The arrival
 delay lines stay apart too, because they carry different fields (5 bits in
-8PSK, the group information in QPSK). The registers below are not shared
-either. The hand-off entries serve the same purpose in both schedules, but
-with different layouts and write rules, and the others have no counterpart
-in the other schedule.
+8PSK, the group information in QPSK). The registers below have no
+counterpart in the other schedule and are not shared either.
 
 ===============================  ==========================  ============
 Register                         Schedule                    Full size
@@ -711,8 +711,6 @@ Register                         Schedule                    Full size
 ``stage_low_reg``                8PSK                        4 x 160
 ``lower_reg``, ``stage_lower``   8PSK                        4 x 105,
                                                              3 x 105
-``handoff_reg``                  8PSK                        4 x 105
-``handoff_reg``                  QPSK                        4 x 70
 ``history_reg``, ``lower_reg``,  QPSK                        2 x 70,
 ``context_reg``                                              2 x 70, 2 x 40
 ===============================  ==========================  ============

@@ -56,6 +56,7 @@ module srg_bcjr_ctl (
     localparam CONTEXT8_W = `SRG_PSK8_CANCEL_TAPS * `SRG_EQ_EXT_W;
     localparam SLOT_W = `SRG_SLOT_DATA_W;
     localparam COPY_W = 3 * `SRG_XC_DATA_W / 2;
+    localparam HANDOFF_W = 3 * (`SRG_ISI_MEM + `SRG_EXTRA_TAPS) * `SRG_XCODE_W;
     localparam XC_W = `SRG_XC_DATA_W;
     localparam SLOT_LAT = `SRG_SLOT_RD_LAT;
     localparam XC_LAT = `SRG_XC_RD_LAT;
@@ -120,13 +121,16 @@ module srg_bcjr_ctl (
     wire [            2*XC_W-1:0] psk8_gather_next;
     wire [                   1:0] psk8_pending_load;
     wire [          2*WORD_W-1:0] psk8_pending_addr;
+    wire [      STREAMS*XC_W-1:0] psk8_low_next;
+    wire                          psk8_copy_load;
+    wire [            COPY_W-1:0] psk8_copy_next;
+    wire [                   1:0] psk8_handoff_write;
+    wire [                   1:0] psk8_handoff_entry;
+    wire [       2*HANDOFF_W-1:0] psk8_handoff_data;
 
     // Registers of both schedules
     wire [    STREAMS*SLOT_W-1:0] slot_words;
     wire [      STREAMS*XC_W-1:0] low_words;
-    wire [      STREAMS*XC_W-1:0] psk8_low_next;
-    wire                          psk8_copy_load;
-    wire [            COPY_W-1:0] psk8_copy_next;
     wire [            2*XC_W-1:0] gather;
     reg  [                   1:0] pending_reg;
     reg  [          2*WORD_W-1:0] pending_word_reg;
@@ -422,10 +426,13 @@ module srg_bcjr_ctl (
     // of window p copies the entry in phase p + 1 with its lowest word, 11
     // cycles before the forward stream writes it again for window p + 2.
     // Engine 0's entry 0 stays zero for the frame's first window.
-    reg  [4*LOWER_W-1:0] handoff_reg;
-    wire [4*LOWER_W-1:0] handoff_next;
-    wire [          1:0] handoff_write;
-    wire [2*LOWER_W-1:0] handoff_data;
+    //
+    // The entries are 8PSK wide, 3(L+4) codes, and QPSK takes the low L+4
+    // pairs of each.
+    reg  [4*HANDOFF_W-1:0] handoff_reg;
+    wire [4*HANDOFF_W-1:0] handoff_next;
+    wire [            1:0] handoff_write;
+    wire [  2*LOWER_W-1:0] handoff_data;
 
     // Stream registers
     generate
@@ -531,8 +538,8 @@ module srg_bcjr_ctl (
                 wire [  PRIOR_W-1:0] reach_pair;
 
                 // Load the pairs below the word, from the hand-off for a lowest word
-                assign handoff_pairs = phase_reg[0] ? handoff_reg[2*ENGINE*LOWER_W+:LOWER_W]
-                                                    : handoff_reg[(2*ENGINE+1)*LOWER_W+:LOWER_W];
+                assign handoff_pairs = phase_reg[0] ? handoff_reg[2*ENGINE*HANDOFF_W+:LOWER_W]
+                                                    : handoff_reg[(2*ENGINE+1)*HANDOFF_W+:LOWER_W];
 
                 always @(posedge clk) begin
                     if (lower_load) begin
@@ -565,20 +572,24 @@ module srg_bcjr_ctl (
 
     // Rotate the hand-off entries, entry p of engine e at 2e+p
     //
-    // Only engine 0's entry 0 is read before the pass writes it, so only
-    // that entry is cleared at the start.
+    // Only engine 0's entry 0 is read before a QPSK pass writes it, so only
+    // that entry is cleared at the start. An 8PSK pass writes every entry
+    // before it reads it.
     generate
         for (k = 0; k < 4; k = k + 1) begin : g_handoff
             localparam [0:0] PARITY = (k % 2 == 1);
 
             wire write;
+            wire write8;
             wire clear;
 
             assign write = handoff_write[k/2] && (phase_reg[0] == PARITY);
-            assign clear = (k == 0) && start;
-            assign handoff_next[k*LOWER_W+:LOWER_W] = clear ? {LOWER_W{1'b0}}
-                                                    : write ? handoff_data[(k/2)*LOWER_W+:LOWER_W]
-                                                    : handoff_reg[k*LOWER_W+:LOWER_W];
+            assign write8 = psk8_handoff_write[k/2] && (psk8_handoff_entry[k/2] == PARITY);
+            assign clear = (k == 0) && qpsk_start;
+            assign handoff_next[k*HANDOFF_W+:HANDOFF_W] = clear ? {HANDOFF_W{1'b0}}
+                : write ? {{(HANDOFF_W - LOWER_W) {1'b0}}, handoff_data[(k/2)*LOWER_W+:LOWER_W]}
+                : write8 ? psk8_handoff_data[(k/2)*HANDOFF_W+:HANDOFF_W]
+                : handoff_reg[k*HANDOFF_W+:HANDOFF_W];
         end
     endgenerate
 
@@ -669,42 +680,46 @@ module srg_bcjr_ctl (
 
     // 8PSK schedule
     srg_bcjr_psk8 u_psk8 (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .eq_start      (pass_start && start_psk8),
-        .eq_abort      (eq_abort),
-        .eq_done       (psk8_done),
-        .eq_busy       (psk8_busy),
-        .first_pass    (first_pass_reg),
-        .words         (words_reg),
-        .written       (written_reg),
-        .sym_request   (psk8_sym_request),
-        .xe_request    (psk8_xe_request),
-        .xe_rd_data    (xe_rd_data),
-        .table_start   (psk8_table_start),
-        .table_done    (table_done),
-        .fwd_clear     (psk8_fwd_clear),
-        .m_sample      (psk8_sample),
-        .m_prior       (psk8_prior),
-        .m_tag         (psk8_tag),
-        .m_context     (psk8_context),
-        .sample_load   (psk8_sample_load),
-        .sample_words  (slot_words),
-        .low_next_words(psk8_low_next),
-        .low_words     (low_words),
-        .copy_load     (psk8_copy_load),
-        .copy_next     (psk8_copy_next),
-        .copy          (copy_reg),
-        .llr_valid     (llr_valid),
-        .llr_word      (llr_word),
-        .llr_offset    (llr_offset),
-        .llr_ext       (llr_ext),
-        .gather_take   (psk8_gather_take),
-        .gather_next   (psk8_gather_next),
-        .gather        (gather),
-        .pending_load  (psk8_pending_load),
-        .pending_addr  (psk8_pending_addr),
-        .pending_data  (psk8_pending_data)
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .eq_start       (pass_start && start_psk8),
+        .eq_abort       (eq_abort),
+        .eq_done        (psk8_done),
+        .eq_busy        (psk8_busy),
+        .first_pass     (first_pass_reg),
+        .words          (words_reg),
+        .written        (written_reg),
+        .sym_request    (psk8_sym_request),
+        .xe_request     (psk8_xe_request),
+        .xe_rd_data     (xe_rd_data),
+        .table_start    (psk8_table_start),
+        .table_done     (table_done),
+        .fwd_clear      (psk8_fwd_clear),
+        .m_sample       (psk8_sample),
+        .m_prior        (psk8_prior),
+        .m_tag          (psk8_tag),
+        .m_context      (psk8_context),
+        .sample_load    (psk8_sample_load),
+        .sample_words   (slot_words),
+        .low_next_words (psk8_low_next),
+        .low_words      (low_words),
+        .copy_load      (psk8_copy_load),
+        .copy_next      (psk8_copy_next),
+        .copy           (copy_reg),
+        .handoff_write  (psk8_handoff_write),
+        .handoff_entry  (psk8_handoff_entry),
+        .handoff_data   (psk8_handoff_data),
+        .handoff_entries(handoff_reg),
+        .llr_valid      (llr_valid),
+        .llr_word       (llr_word),
+        .llr_offset     (llr_offset),
+        .llr_ext        (llr_ext),
+        .gather_take    (psk8_gather_take),
+        .gather_next    (psk8_gather_next),
+        .gather         (gather),
+        .pending_load   (psk8_pending_load),
+        .pending_addr   (psk8_pending_addr),
+        .pending_data   (psk8_pending_data)
     );
 
     // Select the schedule of the pass's modulation

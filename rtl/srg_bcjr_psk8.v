@@ -35,6 +35,10 @@ module srg_bcjr_psk8 (
     output wire                                                           copy_load,
     output wire [                                 3*`SRG_XC_DATA_W/2-1:0] copy_next,
     input  wire [                                 3*`SRG_XC_DATA_W/2-1:0] copy,
+    output wire [                                                    1:0] handoff_write,
+    output wire [                                                    1:0] handoff_entry,
+    output wire [    2*3*(`SRG_ISI_MEM+`SRG_EXTRA_TAPS)*`SRG_XCODE_W-1:0] handoff_data,
+    input  wire [    4*3*(`SRG_ISI_MEM+`SRG_EXTRA_TAPS)*`SRG_XCODE_W-1:0] handoff_entries,
 
     input  wire [                     1:0] llr_valid,
     input  wire [2*`SRG_EQ_TAG_WORD_W-1:0] llr_word,
@@ -358,12 +362,6 @@ module srg_bcjr_psk8 (
     assign arrive_read   = arrive[4:3];
     assign arrive_word   = first_pass ? {XC_W{1'b0}} : xe_rd_data;
 
-    // Boundary copy and hand-off, the copy register is srg_bcjr_ctl's
-    reg  [4*LOWER_W-1:0] handoff_reg;
-    wire [2*LOWER_W-1:0] handoff_data;
-    wire [          1:0] handoff_write;
-    wire [          1:0] handoff_entry;
-
     // Stream registers
     generate
         for (k = 0; k < STREAMS; k = k + 1) begin : g_stream
@@ -436,7 +434,7 @@ module srg_bcjr_psk8 (
                     end
                 end
 
-                assign handoff_pairs = handoff_reg[(2*ENGINE+stage_info_reg[INFO_ENTRY])*LOWER_W+:LOWER_W];
+                assign handoff_pairs = handoff_entries[(2*ENGINE+stage_info_reg[INFO_ENTRY])*LOWER_W+:LOWER_W];
 
                 assign low_next = stage_info_reg[INFO_COPY] ? copy[0+:XC_W] : stage_low_reg;
                 assign high_next = stage_info_reg[INFO_COPY] ? {PAD_WORD[XC_W/2+:XC_W/2], copy[XC_W+:XC_W/2]}
@@ -519,17 +517,6 @@ module srg_bcjr_psk8 (
             // Put code i of symbol n-L-j at 3j+i
             for (i = 0; i < CANCEL_SYMBOLS; i = i + 1) begin : g_context
                 assign m_context[k*CONTEXT_W+3*i*CODE_W+:3*CODE_W] = history[3*(CANCEL_SYMBOLS-1-i)*CODE_W+:3*CODE_W];
-            end
-        end
-    endgenerate
-
-    // Keep two hand-off entries an engine, entry p mod 2 for local window p
-    generate
-        for (k = 0; k < 4; k = k + 1) begin : g_handoff
-            always @(posedge clk) begin
-                if (handoff_write[k/2] && (handoff_entry[k/2] == (k % 2 == 1))) begin
-                    handoff_reg[k*LOWER_W+:LOWER_W] <= handoff_data[(k/2)*LOWER_W+:LOWER_W];
-                end
             end
         end
     endgenerate

@@ -474,7 +474,7 @@ Other open items:
 | Interfaces inside the equalizer | The 8PSK units run together in `srg_eq` in the `eq-*` tests of both builds, with their hand-off checkers bound (`srg_bmu_chk`, `srg_cancel_step_chk`, `srg_llr_chk`, `srg_bcjr_psk8_chk` and the step checks of `srg_eq_chk`). Two hand-offs are made in `srg_eq`. It clears `FIRST` in cycle 1 of an 8PSK step before `srg_acs_bwd`, and an abort resets the datapath units for one cycle, so that a pass started in the next cycle can change the mode with no step of the old mode in a unit. The start of a pass is routed by `eq_psk8` itself, because `srg_loop` changes the slot in the cycle of `eq_start`, and the mode register holds that value from the first busy cycle (`doc/architecture.rst`, 8PSK stream schedule). The top-level tests still run QPSK only. |
 | Last slot word of an 8PSK frame | `N` is a multiple of 32, so `S mod 16` is 0, 11 or 6 and the last slot word holds 16, 11 or 6 samples. The other counts from 1 to 15 cannot occur, and the pass control test covers these three. |
 | 8PSK spread proof at memory 1 | The task `modulo/spread_psk8_m1` did not decide in 1,800 s with any engine tried, so it is not a default task and `make formal` does not run it. `local_psk8_m1` proves the same bound. |
-| Timing of the 8PSK units | No full-size synthesis has run with the mode connected. A synthesis of `srg_cancel` alone with the chip's port budgets misses by 80.6 ps into its 8PSK sample register, from the context input through the shared multipliers, and `srg_llr` alone meets with +48.6 ps. `make synth TOP=srg_bcjr_ctl` of the pass control alone, with both modes live and the shared registers, meets by 8.7 ps, from the port `llr_offset` (with its 30 % input budget) through the 8PSK word completion to `pending_word_reg`. The abort that `srg_eq` adds to the reset of its datapath units has not been through synthesis with the mode connected. The recursion loop with its three-way predecessor multiplexer is estimated at 20 to 24 gate levels, not measured. |
+| Timing of the 8PSK units | No full-size synthesis has run with the mode connected. A synthesis of `srg_cancel` alone with the chip's port budgets misses by 80.6 ps into its 8PSK sample register, from the context input through the shared multipliers, and `srg_llr` alone meets with +48.6 ps. `make synth TOP=srg_bcjr_ctl` of the pass control alone, with both modes live and the shared registers, meets by 63.1 ps, from the port `llr_offset` (with its 30 % input budget) through the 8PSK word completion to `pending_data_reg`, and its layout estimate by 3.9 ps (4.4 ps before the registers were shared), from the 8PSK cycle counter to the port `m_tag`. The abort that `srg_eq` adds to the reset of its datapath units has not been through synthesis with the mode connected. The recursion loop with its three-way predecessor multiplexer is estimated at 20 to 24 gate levels, not measured. |
 | 8PSK test codes | `c192_z96` has codewords of weight 2, and in the model 20 of 60 8PSK frames of it at 14 dB decode to a wrong codeword, most reported as converged, so the frame test passes only on the frames it takes. `c1088_l32` (rate 0.94) fails in 8PSK with the extra taps of the QPSK test sets, in both models, because on a first pass the five cancelled taps act as noise. A short smoke of the accuracy harness on `r05_8192` at 3.70 dB gave 21 bit-exact frame errors against 7 floating-point errors in 120 frames, so that row may have little room under 0.2 dB. |
 | Time of CI | Three runs of `.ci/run` on main, from clean clones with an empty `HOME` on a quiet 8-core machine on 21 December 2026, took 897, 915 and 803 s, within the half hour. An earlier run on the same tree took 941 s and failed, because two coverage exclusions still named the lines that the 8PSK branch metrics had moved. No run on a 2-core machine was made. The job counts drop to two coverage jobs and two proof tasks below eight cores, and the five Verilator tests of `make test` built and passed on two cores in 129 s, so a 2-core run is expected to take two to three times as long, within CI's limit, but that is not measured. |
 
