@@ -985,21 +985,29 @@ products of QPSK are not shared with them.
 second half and that ``psk8`` holds while a step is in the unit. The
 exchange hazard rule and its checkers stand, counted in symbols.
 
-==============================  ==================  ===========  ===========
-Register of ``srg_bcjr_ctl``    Contents in 8PSK    Full size    Reduced
-==============================  ==================  ===========  ===========
-``prior_reg`` (each stream)     Two words           320 (160)    320 (160)
-``copy_reg``                    48 codes            240 (160)    240 (160)
-``gather_reg``                  32 codes            160 (160)    160 (160)
-``handoff_reg``                 4 entries of L+4    4 x 105      4 x 90
-                                symbols             (4 x 70)     (4 x 60)
-``history_reg`` (forward)       L+4 symbols         105 (70)     90 (60)
-``lower_reg`` (backward)        L+4 symbols         105 (70)     90 (60)
-``context_reg`` (backward)      5 symbols           75 (40)      75 (40)
-==============================  ==================  ===========  ===========
+==================================  ==================  ===========  ===========
+Register                            Contents in 8PSK    Full size    Reduced
+==================================  ==================  ===========  ===========
+``prior_reg`` (each stream)         Lower word of the   160 (160)    160 (160)
+                                    pair
+``high_reg`` (each stream, 8PSK     Upper word of the   160 (-)      160 (-)
+schedule)                           pair
+``copy_reg``                        48 codes            240 (160)    240 (160)
+``gather_reg``                      32 codes            160 (160)    160 (160)
+``handoff_reg``                     4 entries of L+4    4 x 105      4 x 90
+                                    symbols             (4 x 70)     (4 x 60)
+``lower_reg`` (each stream, 8PSK    L+4 symbols         105 (-)      90 (-)
+schedule)
+``history_reg``, ``lower_reg``      -                   - (70)       - (60)
+(QPSK)
+``context_reg`` (backward, QPSK)    -                   - (40)       - (40)
+==================================  ==================  ===========  ===========
 
 The widths are in bits for each instance, with the QPSK width in
-parentheses. A register serves both modulations at the larger width.
+parentheses. A register with both widths serves both modulations at the
+larger width (8PSK stream schedule, Registers of both schedules). The 8PSK
+stream picks its cancellation context from its two words and ``lower_reg``,
+so it has no context register.
 
 Budgets
 ~~~~~~~
