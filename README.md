@@ -262,6 +262,13 @@ These changes are in main but not in a release.
   `rst_n` to `s_apb_pslverr`), the decoder's read address by 80.0 ps. Before
   repair the mask pins of the profile RAM macros still miss by 124.7 ps. The
   layout, equivalence and gate-level runs were not repeated on this tree.
+- 8PSK in the equalizer. `srg_eq` takes the mode of a pass from `eq_psk8`
+  into one register and runs its units together in 8PSK, with the 8PSK
+  cancellation context connected. The two pass schedules of
+  `srg_bcjr_ctl` share their word, gather, copy, hand-off and request
+  registers, and their delay lines are `srg_delay`. The `eq-*` tests run
+  8PSK passes against the model in both builds. `srg_top` still ties
+  `eq_psk8` to QPSK, and QPSK passes keep their cycle counts.
 
 ### 1.3
 
