@@ -189,14 +189,15 @@ def path_table(builddir, groups_file):
     rows = [("whole design",) + path_figures(timing.read_text().splitlines(), str(timing))]
 
     if groups_file:
-        text = (builddir / "paths.txt").read_text().splitlines() if (builddir / "paths.txt").exists() else None
-        if text is None:
-            raise ReportError(f"{builddir / 'paths.txt'} is missing")
+        source = builddir / "group_paths.txt"
+        if not source.exists():
+            raise ReportError(f"{source} is missing")
+        text = source.read_text().splitlines()
         for name in read_groups(groups_file):
             try:
                 first = text.index(f"=== group {name} ===")
             except ValueError:
-                errors.append(f"group {name}: no section in paths.txt")
+                errors.append(f"group {name}: no section in group_paths.txt")
                 continue
             try:
                 last = text.index(f"=== end of group {name} ===", first)

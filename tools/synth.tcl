@@ -179,7 +179,8 @@ write_netlist $out/$top.v
 # SYN_PATH_GROUPS names a file with one group a line: its name, then "from"
 # and "to", each with patterns of register or port names whose levels are
 # joined by dots. A dot also matches the slash at the border of a kept module.
-# Each group gets a section in paths.txt. A pattern that finds nothing is
+# Each group gets a section in group_paths.txt, apart from the paths.txt of
+# a SYN_PATHS script. A pattern that finds nothing is
 # written into its section, and tools/syn_report.py fails on it, as on a
 # section that is missing, cut short or without a path.
 proc group_objects {patterns} {
@@ -206,7 +207,7 @@ proc write_line {path text} {
     close $handle
 }
 
-close [open $out/paths.txt w]
+close [open $out/group_paths.txt w]
 if {[info exists env(SYN_PATH_GROUPS)] && $env(SYN_PATH_GROUPS) ne ""} {
     set handle [open $env(SYN_PATH_GROUPS) r]
     set text [read $handle]
@@ -230,7 +231,7 @@ if {[info exists env(SYN_PATH_GROUPS)] && $env(SYN_PATH_GROUPS) ne ""} {
             }
         }
         puts "synth.tcl: worst path of group $name"
-        write_line $out/paths.txt "=== group $name ==="
+        write_line $out/group_paths.txt "=== group $name ==="
         set options {}
         set missing {}
         foreach side {from to} {
@@ -240,14 +241,14 @@ if {[info exists env(SYN_PATH_GROUPS)] && $env(SYN_PATH_GROUPS) ne ""} {
             lassign [group_objects [dict get $patterns $side]] objects unmatched
             foreach pattern $unmatched {
                 lappend missing $pattern
-                write_line $out/paths.txt "no object matches $side pattern $pattern"
+                write_line $out/group_paths.txt "no object matches $side pattern $pattern"
             }
             lappend options -$side $objects
         }
         if {[llength $missing] == 0} {
-            report_checks {*}$options -path_count 1 >> $out/paths.txt
+            report_checks {*}$options -path_count 1 >> $out/group_paths.txt
         }
-        write_line $out/paths.txt "=== end of group $name ==="
+        write_line $out/group_paths.txt "=== end of group $name ==="
     }
 }
 report_results
