@@ -662,12 +662,9 @@ def write_results(opts, cases, groups, verdicts):
     lines.append("Each code runs with taps ``%s`` at %d outer by %d inner iterations with early "
                  "stop. Each point stops after %d frame errors or %d frames, counted in batch "
                  "order, so the tables depend neither on the number of jobs nor on how the run "
-                 "was split into resumed parts. %s"
-                 % (opts.isi, opts.outer, opts.inner, opts.errors, opts.max_batches * opts.batch,
-                    "The floating-point points were placed around FER 1e-2 from a short sweep of "
-                    "that model, and the points of the other models 0.05 dB beside them."
-                    if opts.psk8 else
-                    "The points were placed around FER 1e-2 from a short sweep of each model."))
+                 "was split into resumed parts. The points were placed around FER 1e-2 from a "
+                 "short sweep of each model."
+                 % (opts.isi, opts.outer, opts.inner, opts.errors, opts.max_batches * opts.batch))
     lines.append("")
     lines.append("Both models see frames from the same random stream. Frame ``i`` of a batch "
                  "seed draws its information bits, the %s symbols before the frame and its "

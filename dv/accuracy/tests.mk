@@ -56,16 +56,19 @@ ESTIMATE_POINTS_r05_8192 ?= float=4.00,4.10,4.20,4.30,4.40,4.50 fixed=4.10,4.20,
 # 8PSK run: the bit-exact model against the floating-point reduced-state
 # receiver on the 8PSK tap set, and on the first code the floating-point
 # full-state receiver (float-full=E,E), which is reported and not checked.
-# The points come from a sweep of the floating-point reduced-state receiver
-# of 60 to 90 frames a point (t10240 FER 0.09, 0.02 and 0.01 at 5.7, 5.8 and
-# 5.9 dB, r05_8192 0.12 at 3.5 dB and none in 60 at 4.0 dB). The bit-exact
-# and full-state points are set 0.05 dB above and below those, which no run
-# has checked yet.
+# Probes of 10 frame errors a point with the batch seeds of this run placed
+# the points. On t10240 the floating-point model had FER 1.85e-2 at 5.80 dB
+# and 5.8e-3 at 5.90 dB, and the bit-exact model 1.28e-2 at 5.90 dB. On
+# r05_8192 the FER of both models falls slowly, from 5.2e-2 at 3.70 dB to
+# 1.67e-2 at 4.10 dB in floating point and from 3.7e-2 at 4.00 dB to 1.85e-2
+# at 4.40 dB in the bit-exact model, so its points lie well above those of
+# the first sweep. The full-state points are those of the floating-point
+# model, so the two receivers decode the same frames.
 PSK8_CODES           ?= t10240 r05_8192
 PSK8_ISI             ?= ftn080_psk8_m3
-PSK8_POINTS_t10240   ?= float=5.80,5.90,5.95,6.00,6.10 fixed=5.85,5.95,6.00,6.05,6.15 \
-                        float-full=5.75,5.85,5.90,5.95,6.05
-PSK8_POINTS_r05_8192 ?= float=3.50,3.60,3.70,3.80,3.90 fixed=3.60,3.70,3.80,3.90,4.00
+PSK8_POINTS_t10240   ?= float=5.70,5.80,5.85,5.90 fixed=5.80,5.90,5.95,6.00 \
+                        float-full=5.70,5.80,5.85,5.90
+PSK8_POINTS_r05_8192 ?= float=4.10,4.20,4.30,4.40 fixed=4.40,4.50,4.60,4.70,4.80
 
 accuracy_vars = ACCURACY_CODES='$(ACCURACY_CODES)' \
     $(foreach code,$(ACCURACY_CODES),ACCURACY_POINTS_$(code)='$(ACCURACY_POINTS_$(code))') \
