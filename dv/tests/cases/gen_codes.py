@@ -324,6 +324,8 @@ def all_codes():
         ("c288_z96", 96, 3, 1, 1, 12, "two windows, last of 16"),
         ("c480_z160", 160, 3, 1, 1, 12, "two windows, last of 112"),
         ("c512_z128", 128, 4, 2, 2, 12, "two full windows"),
+        ("c416_z32", 32, 13, 4, 1, 12, "two windows, last of 80, in 8PSK last of 11"),
+        ("c4640_z160", 160, 29, 6, 1, 12, "19 windows, last of 16, in 8PSK 13 windows, last of 11"),
     ]
     for name, z, nb, mb, m, scale, note in small:
         kb = nb - mb
