@@ -687,6 +687,12 @@
   // named by SRG_TB_TEST_<name> and compiles faster. Any other test fails as
   // unknown.
 `ifndef SRG_TB_LISTED_TESTS
+`define SRG_TB_TEST_psk8_shapes
+`define SRG_TB_TEST_psk8_rails
+`define SRG_TB_TEST_psk8_cancel
+`define SRG_TB_TEST_psk8_pilot
+`define SRG_TB_TEST_psk8_n16384
+`define SRG_TB_TEST_psk8_throughput
 `define SRG_TB_TEST_smoke
 `define SRG_TB_TEST_main
 `define SRG_TB_TEST_reject
@@ -731,6 +737,24 @@
 
   task automatic run_test();
     case (test_name)
+`ifdef SRG_TB_TEST_psk8_shapes
+      "psk8_shapes": test_psk8_shapes();
+`endif
+`ifdef SRG_TB_TEST_psk8_rails
+      "psk8_rails": test_psk8_rails();
+`endif
+`ifdef SRG_TB_TEST_psk8_cancel
+      "psk8_cancel": test_psk8_cancel();
+`endif
+`ifdef SRG_TB_TEST_psk8_pilot
+      "psk8_pilot": test_psk8_pilot();
+`endif
+`ifdef SRG_TB_TEST_psk8_n16384
+      "psk8_n16384": test_psk8_n16384();
+`endif
+`ifdef SRG_TB_TEST_psk8_throughput
+      "psk8_throughput": test_psk8_throughput();
+`endif
 `ifdef SRG_TB_TEST_smoke
       "smoke": test_smoke();
 `endif

@@ -355,6 +355,7 @@ module tb;
   `include "srg_tb_random.svh"
   `include "srg_tb_cancel.svh"
   `include "srg_tb_pilot.svh"
+  `include "srg_tb_psk8.svh"
   `include "srg_tb_pilot_err.svh"
   `include "srg_tb_xcode.svh"
 

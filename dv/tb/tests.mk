@@ -252,6 +252,74 @@ $(foreach c,$(TB_RANDOM_CODES),\
     $(call tb_set,rndp_$(c)_low,$(c),ftn080_m3,3.5,214,4,--preamble 8) \
     $(call tb_set,rndp_$(c)_fail,$(c),ftn080_m3,-1,215,4,--preamble 8))
 
+# 8PSK tests
+#
+# The sets are built with --8psk, so a frame carries ceil(N/3) symbols with
+# its pad bits sent as zeros. The tap sets ftn080_psk8 and xtaps_psk8 give
+# the extra taps and tap L that the 8PSK mode cancels, and _m3 becomes _m2
+# on the reduced build, as for the other sets. c416_z32 fits that build too.
+TB_RED_CODES += c416_z32
+
+# Frame shapes: one and two windows, a last window of 11 symbols, every
+# count of samples in the last slot word (S mod 16 of 0, 6 and 11) and so
+# every N mod 3, and the largest N
+TB_PSK8_SHAPE_CODES := c288_z96 c256_z64 c416_z32 c512_z128 c576_z96 c640_z160 c1536_z256 c1792_z224 r05_2048
+$(foreach c,$(TB_PSK8_SHAPE_CODES),$(call tb_set,psh_$(c),$(c),ftn080_psk8_m3,6.5,801,2,--8psk))
+$(call tb_set,psh_c4640_z160,c4640_z160,ftn080_psk8_m3,6.5,802,2,--8psk)
+$(call tb_set,psh_n16384,n16384,ftn080_psk8_m3,7,803,1,--8psk)
+
+# Samples at the rails, decoded at noise scale 255
+$(call tb_set,prails8_r05_2048,r05_2048,ftn080_psk8_m3,6,811,2,--8psk --rails)
+$(call tb_set,prails8_c416_z32,c416_z32,ftn080_psk8_m3,6,812,2,--8psk --rails)
+
+# Cancellation on the hand-made set with strong extra taps and on ftn080_psk8,
+# at noise levels where the model runs every frame for three or more passes
+$(call tb_set,pcan_r05_2048,r05_2048,xtaps_psk8_m3,6,821,2,--8psk)
+$(call tb_set,pcan_c416_z32,c416_z32,xtaps_psk8_m3,8,822,2,--8psk)
+$(call tb_set,pcan_ftn_r05_2048,r05_2048,ftn080_psk8_m3,4,823,2,--8psk)
+
+# QPSK preambles ahead of 8PSK data, on the channel of xtaps_psk8
+$(call tb_set,ppil_r05_2048,r05_2048,xtaps_psk8_m3,6,831,4,--8psk --preamble 2)
+$(call tb_set,ppil_c416_z32,c416_z32,xtaps_psk8_m3,8,832,3,--8psk --preamble 8)
+$(call tb_set,ppil_c256_z64,c256_z64,xtaps_psk8_m3,8,833,3,--8psk --preamble 1)
+
+# Throughput case: frames at 2 dB, which the model never stops early at 4 by 2
+$(call tb_set,ptput8,t10240,ftn080_psk8_m3,2,841,8,--8psk)
+
+TB_PSK8_TESTS     := psk8_shapes psk8_rails psk8_cancel psk8_pilot psk8_n16384 psk8_throughput
+TB_PSK8_RED_TESTS := psk8_shapes psk8_rails psk8_cancel psk8_pilot
+
+TB_CYCLES_psk8_shapes     := 400000
+TB_CYCLES_psk8_rails      := 200000
+TB_CYCLES_psk8_cancel     := 300000
+TB_CYCLES_psk8_pilot      := 400000
+TB_CYCLES_psk8_n16384     := 250000
+TB_CYCLES_psk8_throughput := 1200000
+
+TB_TESTS     += $(TB_PSK8_TESTS)
+TB_RED_TESTS += $(TB_PSK8_RED_TESTS)
+TESTS        += $(addprefix tb-,$(TB_PSK8_TESTS)) $(addsuffix -reduced,$(addprefix tb-,$(TB_PSK8_RED_TESTS))) \
+    tb-psk8-vl tb-psk8-rails-vl
+
+.PHONY: $(addprefix test-tb-,$(TB_PSK8_TESTS)) $(addsuffix -reduced,$(addprefix test-tb-,$(TB_PSK8_RED_TESTS))) \
+    test-tb-psk8-vl test-tb-psk8-rails-vl
+
+# Verilator image of the 8PSK tests, in a build folder of its own
+TB_PSK8_VL_TESTS := psk8_shapes psk8_rails psk8_cancel
+TB_PSK8_VL_LOCK  = mkdir -p $(TB_DIR) && exec 8> $(TB_DIR)/vl_psk8.lock && flock 8
+TB_PSK8_VL_FILES := $(TB_FILES) $(call tb_listed,$(TB_PSK8_VL_TESTS))
+
+# $(call tb_psk8_vl,TARGET,TEST)
+define tb_psk8_vl
+test-$(1): tb-frames
+	@echo "$(1): running"
+	$$(TB_PSK8_VL_LOCK) && $$(call vl_run,$$(TB_PSK8_VL_FILES),$$(TB_CFILES),tb,$$(TB_SEED),$$(TB_DIR)/vl_psk8,$$(TB_VL_ARGS) \
+	    +test=$(2) +frames=$$(TB_FRAMES) +cases=$$(TB_CASES) +max_cycles=$$(TB_CYCLES_$(2)))
+endef
+
+$(eval $(call tb_psk8_vl,tb-psk8-vl,psk8_shapes))
+$(eval $(call tb_psk8_vl,tb-psk8-rails-vl,psk8_rails))
+
 tb-frames: $(TB_SETS) $(TB_FRAMES)/bad_codes.lst
 
 # One simulator run a test, with a watchdog limit of about four times the
