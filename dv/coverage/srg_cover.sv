@@ -633,3 +633,262 @@ bind srg_llr srg_cover_xcode #(
     .values({u_code_q.value, u_code_i.value}),
     .codes ({u_code_q.code, u_code_i.code})
 );
+
+// 8PSK cover points
+//
+// The modulation, header, descriptor, taps and samples of a pass are taken
+// at the ports of the equalizer. The window shape follows from N with the
+// rules of the algorithm specification, and the estimation mode of a frame
+// from the last preamble of its slot since admission.
+module srg_cover_psk8 (
+    input wire                          clk,
+    input wire                          rst_n,
+
+    input wire                          eq_start,
+    input wire                          eq_busy,
+    input wire                          eq_first_pass,
+    input wire [  `SRG_SLOT_ID_W-1:0]   eq_slot,
+    input wire                          eq_psk8,
+    input wire [     `SRG_DESC_W-1:0]   eq_desc,
+    input wire [      `SRG_HDR_W-1:0]   eq_hdr,
+    input wire [     `SRG_TAPS_W-1:0]   eq_taps,
+    input wire [    `SRG_EXTRA_W-1:0]   eq_extra,
+    input wire                          eq_sym_rd_en,
+    input wire [`SRG_SLOT_ADDR_W-1:0]   eq_sym_rd_addr,
+    input wire [`SRG_SLOT_DATA_W-1:0]   eq_sym_rd_data,
+
+    input wire                          in_admit_valid,
+    input wire [  `SRG_SLOT_ID_W-1:0]   in_admit_slot,
+    input wire                          pilot_valid,
+    input wire                          pilot_last,
+    input wire [                 1:0]   pilot_mode,
+    input wire [  `SRG_SLOT_ID_W-1:0]   pilot_slot,
+
+    input wire                          dec_start,
+    input wire                          dec_busy,
+    input wire                          dec_done,
+    input wire                          dec_stop,
+    input wire [  `SRG_SLOT_ID_W-1:0]   dec_slot
+);
+
+    localparam SLOTS    = `SRG_SLOTS;
+    localparam NSYM_W   = 16;
+    localparam SAMPLES  = `SRG_SLOT_DATA_W / 16;
+    localparam RD_LAT   = `SRG_SLOT_RD_LAT;
+    localparam ISI_MEM  = `SRG_ISI_MEM;
+
+    wire pass_start;
+
+    assign pass_start = eq_start && !eq_busy;
+
+    // Shape of the frame from N
+    wire [NSYM_W-1:0] n_bits;
+    wire [NSYM_W-1:0] symbols;
+    wire [NSYM_W-1:0] windows;
+    wire [NSYM_W-1:0] last_window;
+    wire [       3:0] tail;
+    wire [NSYM_W-1:0] pads;
+    wire [NSYM_W-1:0] last_word;
+    wire [NSYM_W-1:0] read_word;
+
+    assign n_bits      = eq_hdr[`SRG_HDR_NB] * eq_hdr[`SRG_HDR_ZDIV] * 32;
+    assign symbols     = (n_bits + 2) / 3;
+    assign windows     = (symbols + 127) / 128;
+    assign last_window = symbols - 128 * (windows - 1);
+    assign tail        = symbols[3:0];
+    assign pads        = (3 - n_bits % 3) % 3;
+    assign last_word   = (symbols - 1) / 16;
+    assign read_word   = {{(NSYM_W - `SRG_SLOT_ADDR_W) {1'b0}}, eq_sym_rd_addr};
+
+    // Find taps with I and Q both at an end of the range
+    reg     tap_high;
+    reg     tap_low;
+    integer tap;
+
+    always @(*) begin
+        tap_high = 1'b0;
+        tap_low  = 1'b0;
+        for (tap = 0; tap <= ISI_MEM; tap = tap + 1) begin
+            if ($signed(eq_taps[16*tap+:8]) == 127 && $signed(eq_taps[16*tap+8+:8]) == 127) begin
+                tap_high = 1'b1;
+            end
+            if ($signed(eq_taps[16*tap+:8]) <= -127 && $signed(eq_taps[16*tap+8+:8]) <= -127) begin
+                tap_low = 1'b1;
+            end
+        end
+    end
+
+    // Hold the pass parameters that the reads need
+    reg              pass_psk8_reg;
+    reg              scale_max_reg;
+    reg [NSYM_W-1:0] last_word_reg;
+    reg [       3:0] tail_reg;
+    reg [RD_LAT-1:0] read_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            pass_psk8_reg <= 1'b0;
+            scale_max_reg <= 1'b0;
+            last_word_reg <= {NSYM_W{1'b0}};
+            tail_reg      <= 4'd0;
+            read_reg      <= {RD_LAT{1'b0}};
+        end else begin
+            if (pass_start) begin
+                pass_psk8_reg <= eq_psk8;
+                scale_max_reg <= eq_desc[`SRG_DESC_SCALE] == 8'd255;
+                last_word_reg <= last_word;
+                tail_reg      <= tail;
+            end
+            read_reg <= {read_reg[RD_LAT-2:0], eq_sym_rd_en && eq_busy && pass_psk8_reg};
+        end
+    end
+
+    // Find samples at the rails in the read data
+    reg     rail_high;
+    reg     rail_low;
+    integer sample;
+
+    always @(*) begin
+        rail_high = 1'b0;
+        rail_low  = 1'b0;
+        for (sample = 0; sample < 2 * SAMPLES; sample = sample + 1) begin
+            if (eq_sym_rd_data[8*sample+:8] == 8'h7F) begin
+                rail_high = 1'b1;
+            end
+            if (eq_sym_rd_data[8*sample+:8] == 8'h80) begin
+                rail_low = 1'b1;
+            end
+        end
+    end
+
+    // Follow the preamble mode, the passes and the decoder turn of each slot
+    reg [      1:0] mode_reg   [0:SLOTS-1];
+    reg [      3:0] passes_reg [0:SLOTS-1];
+    reg [      3:0] outer_reg  [0:SLOTS-1];
+    reg [SLOTS-1:0] overtaken_reg;
+    reg             running_first_reg;
+    reg [`SRG_SLOT_ID_W-1:0] running_slot_reg;
+    integer         slot;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            overtaken_reg     <= {SLOTS{1'b0}};
+            running_first_reg <= 1'b0;
+            running_slot_reg  <= {`SRG_SLOT_ID_W{1'b0}};
+            for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+                mode_reg[slot]   <= 2'd0;
+                passes_reg[slot] <= 4'd0;
+                outer_reg[slot]  <= 4'd0;
+            end
+        end else begin
+            if (in_admit_valid) begin
+                mode_reg[in_admit_slot] <= 2'd0;
+            end
+            if (pilot_valid && pilot_last) begin
+                mode_reg[pilot_slot] <= pilot_mode;
+            end
+            if (pass_start) begin
+                running_first_reg  <= eq_first_pass && eq_psk8;
+                running_slot_reg   <= eq_slot;
+                outer_reg[eq_slot] <= {1'b0, eq_desc[`SRG_DESC_OUTER]} + 4'd1;
+                passes_reg[eq_slot] <= eq_first_pass ? 4'd1 : passes_reg[eq_slot] + 4'd1;
+                if (eq_first_pass && eq_psk8 && dec_busy && dec_slot != eq_slot) begin
+                    overtaken_reg[dec_slot] <= 1'b1;
+                end
+            end
+            if (dec_start && !dec_busy) begin
+                overtaken_reg[dec_slot] <= 1'b0;
+            end
+        end
+    end
+
+    wire turn_lost;
+
+    assign turn_lost = dec_done && !dec_stop && overtaken_reg[dec_slot] && eq_busy && running_first_reg &&
+                       running_slot_reg != dec_slot && passes_reg[dec_slot] < outer_reg[dec_slot];
+
+    // Frame shapes
+    cov_psk8_one_window: cover property (@(posedge clk) disable iff (!rst_n)
+        pass_start && eq_psk8 && windows == 1);
+    cov_psk8_two_windows: cover property (@(posedge clk) disable iff (!rst_n)
+        pass_start && eq_psk8 && windows == 2);
+    cov_psk8_odd_windows: cover property (@(posedge clk) disable iff (!rst_n)
+        pass_start && eq_psk8 && windows > 2 && windows[0]);
+    cov_psk8_last_window_11_of_two: cover property (@(posedge clk) disable iff (!rst_n)
+        pass_start && eq_psk8 && windows == 2 && last_window == 11);
+    cov_psk8_last_window_11_of_many: cover property (@(posedge clk) disable iff (!rst_n)
+        pass_start && eq_psk8 && windows > 2 && last_window == 11);
+    cov_psk8_n16384: cover property (@(posedge clk) disable iff (!rst_n)
+        pass_start && eq_psk8 && n_bits == 16384);
+    cov_psk8_pad_bits_0: cover property (@(posedge clk) disable iff (!rst_n)
+        pass_start && eq_psk8 && pads == 0);
+    cov_psk8_pad_bits_1: cover property (@(posedge clk) disable iff (!rst_n)
+        pass_start && eq_psk8 && pads == 1);
+    cov_psk8_pad_bits_2: cover property (@(posedge clk) disable iff (!rst_n)
+        pass_start && eq_psk8 && pads == 2);
+
+    // Reads of the last slot word with 16, 6 and 11 samples
+    cov_psk8_last_word_16: cover property (@(posedge clk) disable iff (!rst_n)
+        pass_psk8_reg && eq_busy && eq_sym_rd_en && read_word == last_word_reg && tail_reg == 0);
+    cov_psk8_last_word_6: cover property (@(posedge clk) disable iff (!rst_n)
+        pass_psk8_reg && eq_busy && eq_sym_rd_en && read_word == last_word_reg && tail_reg == 6);
+    cov_psk8_last_word_11: cover property (@(posedge clk) disable iff (!rst_n)
+        pass_psk8_reg && eq_busy && eq_sym_rd_en && read_word == last_word_reg && tail_reg == 11);
+
+    // Rails at noise scale 255 and taps at the ends of both axes
+    cov_psk8_rail_high_scale_255: cover property (@(posedge clk) disable iff (!rst_n)
+        read_reg[RD_LAT-1] && scale_max_reg && rail_high);
+    cov_psk8_rail_low_scale_255: cover property (@(posedge clk) disable iff (!rst_n)
+        read_reg[RD_LAT-1] && scale_max_reg && rail_low);
+    cov_psk8_tap_edge_high: cover property (@(posedge clk) disable iff (!rst_n)
+        pass_start && eq_psk8 && tap_high);
+    cov_psk8_tap_edge_low: cover property (@(posedge clk) disable iff (!rst_n)
+        pass_start && eq_psk8 && tap_low);
+
+    // Cancellation on a later pass
+    cov_psk8_cancel_extra: cover property (@(posedge clk) disable iff (!rst_n)
+        pass_start && eq_psk8 && !eq_first_pass && eq_extra != 0);
+    cov_psk8_cancel_tap_l_only: cover property (@(posedge clk) disable iff (!rst_n)
+        pass_start && eq_psk8 && !eq_first_pass && eq_extra == 0 && eq_taps[16*ISI_MEM+:16] != 0);
+
+    // Frames decoded after a preamble in each mode
+    cov_psk8_preamble_mode1: cover property (@(posedge clk) disable iff (!rst_n)
+        pass_start && eq_psk8 && eq_first_pass && mode_reg[eq_slot] == `SRG_EST_PUBLISH);
+    cov_psk8_preamble_mode2: cover property (@(posedge clk) disable iff (!rst_n)
+        pass_start && eq_psk8 && eq_first_pass && mode_reg[eq_slot] == `SRG_EST_MAIN);
+    cov_psk8_preamble_mode3: cover property (@(posedge clk) disable iff (!rst_n)
+        pass_start && eq_psk8 && eq_first_pass && mode_reg[eq_slot] == `SRG_EST_ALL);
+
+    // A frame that loses its equalizer turn to a newly filled 8PSK frame
+    cov_psk8_turn_lost: cover property (@(posedge clk) disable iff (!rst_n)
+        turn_lost);
+
+endmodule
+
+bind srg_top srg_cover_psk8 u_cover_psk8 (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .eq_start      (eq_start),
+    .eq_busy       (eq_busy),
+    .eq_first_pass (eq_first_pass),
+    .eq_slot       (eq_slot),
+    .eq_psk8       (u_eq.eq_psk8),
+    .eq_desc       (u_eq.eq_desc),
+    .eq_hdr        (u_eq.eq_hdr),
+    .eq_taps       (u_eq.eq_taps),
+    .eq_extra      (u_eq.eq_extra),
+    .eq_sym_rd_en  (u_eq.eq_sym_rd_en),
+    .eq_sym_rd_addr(u_eq.eq_sym_rd_addr),
+    .eq_sym_rd_data(u_eq.eq_sym_rd_data),
+    .in_admit_valid(in_admit_valid),
+    .in_admit_slot (in_admit_slot),
+    .pilot_valid   (pilot_valid),
+    .pilot_last    (pilot_last),
+    .pilot_mode    (pilot_mode),
+    .pilot_slot    (pilot_slot),
+    .dec_start     (dec_start),
+    .dec_busy      (dec_busy),
+    .dec_done      (dec_done),
+    .dec_stop      (dec_stop),
+    .dec_slot      (dec_slot)
+);
