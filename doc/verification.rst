@@ -779,6 +779,68 @@ fails. The unit testbenches that bind checkers
 (``tb_dec``, ``tb_srg_eq``, ``tb_ileave``, ``tb_regs`` and ``tb_flow``) read
 the same count and print their pass line only when it is zero.
 
+8PSK top-level tests
+--------------------
+
+The 8PSK tests send frames on ISI profiles whose ``ISI_EST`` has
+``MODULATION`` set, and the testbench gives the model each frame's
+modulation with ``srg_dpi_modulation``. The frame sets are built with the
+builder's ``--8psk``, so a frame carries ``ceil(N/3)`` data samples and its
+pad bits are sent as zeros. The testbench's length rules count those
+samples on an 8PSK profile. Each test checks every bits and status word
+against the model, and a converged frame's decisions against the profile's
+parity checks, as the other top-level tests do. The tests are in
+``dv/tb/srg_tb_psk8.svh`` and run on both builds, except where the table
+says.
+
+===================  ==================================================================
+Test                 Case
+===================  ==================================================================
+``psk8_shapes``      One and two windows, a last window of 11 symbols (``c416_z32``,
+                     and ``c4640_z160`` at full size), every count of samples in the
+                     last slot word and so every ``N mod 3``, odd window counts, and
+                     frames one sample short, one long and of the QPSK count
+``psk8_rails``       Builder frames at the rails at noise scale 255, and samples
+                     mostly at the rails through taps of 127+127j, -127-127j,
+                     -128-128j and the like, extra taps included
+``psk8_cancel``      Three or more outer passes on ``xtaps_psk8`` and
+                     ``ftn080_psk8``, and on extra taps at both ends of their range
+``psk8_pilot``       QPSK preambles of 1, 2 and 8 periods ahead of 8PSK data in
+                     modes 1, 2 and 3, with the estimate read after each frame
+``psk8_n16384``      Full build only: one ``n16384`` frame, 5,462 symbols in 43
+                     windows
+``psk8_throughput``  Full build only: the 8PSK throughput case, described below
+===================  ==================================================================
+
+``N`` is a multiple of 32, so ``S mod 16`` is 0, 6 or 11, and these go with
+``N mod 3`` of 0, 1 and 2. ``psk8_shapes`` checks this rule for every ``N``
+of the build and fails unless its codes give all three counts and every
+window shape of the table. ``psk8_cancel`` fails unless the model decodes
+some of its frames otherwise without their extra taps, and ``psk8_pilot``
+unless some mode 2 frame decodes otherwise in mode 1 and some mode 3 frame
+otherwise in mode 2.
+
+``make test-tb-psk8_throughput`` sends eight ``t10240`` frames at 4 outer
+by 2 inner iterations, which the model never stops early, from a source
+that offers one sample every 6.4 cycles and makes up a stall as the QPSK
+source does. The test fails when the source falls more than 64 samples
+behind its schedule, when an equalizer pass takes more than ``0.45 N``
+cycles or a decoder pass more than ``0.4 N``, or when a status word leaves
+more than ``4.25 N`` cycles after the frame's last sample. It times the
+passes as ``throughput`` does and prints the first, middle and final decoder
+passes apart. A frame loses its equalizer turn when it ends a decoder pass
+that is not its last while the equalizer runs the first pass of a frame that
+started during that decoder pass. The test counts these events and the
+wait of each, and it fails if none occurs, because the case of
+:doc:`architecture` (8PSK, Budgets) is then not reached.
+
+``tb-psk8-vl`` and ``tb-psk8-rails-vl`` run ``psk8_shapes`` and
+``psk8_rails`` in a Verilator image of their own (``build/tb/vl_psk8``),
+which compiles only the tests of ``TB_PSK8_VL_TESTS``. The full-build 8PSK
+tests form the fifth coverage build, ``COV_TB_GROUP_5``. The cover points of
+``srg_cover_psk8`` (``cov_psk8_*`` in ``dv/coverage/srg_cover.sv``) take the
+modulation, header, taps and samples of each pass at the equalizer's ports.
+
 8PSK steps of the LLR unit
 --------------------------
 
