@@ -86,12 +86,11 @@ COV_TB_GROUP_3 := random cancel_windows cancel_abort cancel_legacy pilot_back_to
     xcode_cancel
 COV_TB_GROUP_4 := rails cancel_profiles cancel_rails cancel_throughput pilot_modes pilot_cancel pilot_throughput \
     pilot_abort xcode_pilot xcode_abort
+COV_TB_NAMES  := $(TB_TESTS) random
 
 # The 8PSK tests of the full build compile in a build of their own
 COV_TB_GROUPS  += 5
 COV_TB_GROUP_5 := psk8_shapes psk8_rails psk8_cancel psk8_pilot psk8_n16384 psk8_throughput
-
-COV_TB_NAMES  := $(TB_TESTS) random
 
 cov_tb_build = $(addprefix tb,$(foreach group,$(COV_TB_GROUPS),$(if $(filter $(1),$(COV_TB_GROUP_$(group))),$(group))))
 
