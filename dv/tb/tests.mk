@@ -289,11 +289,12 @@ $(call tb_set,ptput8,t10240,ftn080_psk8_m3,2,841,8,--8psk)
 TB_PSK8_TESTS     := psk8_shapes psk8_rails psk8_cancel psk8_pilot psk8_n16384 psk8_throughput
 TB_PSK8_RED_TESTS := psk8_shapes psk8_rails psk8_cancel psk8_pilot
 
-TB_CYCLES_psk8_shapes     := 400000
-TB_CYCLES_psk8_rails      := 200000
-TB_CYCLES_psk8_cancel     := 300000
-TB_CYCLES_psk8_pilot      := 400000
-TB_CYCLES_psk8_n16384     := 250000
+# Watchdog limits of about four times the longest run on either build
+TB_CYCLES_psk8_shapes     := 240000
+TB_CYCLES_psk8_rails      := 180000
+TB_CYCLES_psk8_cancel     := 240000
+TB_CYCLES_psk8_pilot      := 420000
+TB_CYCLES_psk8_n16384     := 140000
 TB_CYCLES_psk8_throughput := 1200000
 
 TB_TESTS     += $(TB_PSK8_TESTS)
