@@ -840,6 +840,27 @@ started during that decoder pass. The test counts these events and the
 wait of each, and it fails if none occurs, because the case of
 :doc:`architecture` (8PSK, Budgets) is then not reached.
 
+A run on main after the 8PSK symbol count landed in ingress (commit 2d07869)
+gave the figures below. It took 207,462 cycles and 107 s of wall time, with
+one other simulation running beside it.
+
+==================================  =========================  ====================================
+Figure                              Specification              ``make test-tb-psk8_throughput``
+==================================  =========================  ====================================
+Input rate, whole run               one sample per 6.4 cycles  one sample per 6.39982 cycles
+Largest source backlog              at most 64 samples         0 samples, 1 cycle stalled
+Equalizer pass                      at most ``0.45 N``         4,413 cycles (``0.431 N``), every
+                                                               one of the 32 passes
+Decoder pass, first, middle, final  at most ``0.4 N``          2,164, 2,746 and 3,651 cycles
+Last sample to status word          at most ``4.25 N``         35,270 cycles (``3.44 N``), frame 1
+Equalizer turns lost                                           6, by frames 1 to 6, waits of 1,887
+                                                               to 3,111 cycles
+==================================  =========================  ====================================
+
+Every frame from the second to the seventh lost one turn to the frame after
+it, and each of them has the longest latency of the run. The eighth frame
+has no frame after it, and the first had the equalizer to itself.
+
 ``tb-psk8-vl`` and ``tb-psk8-rails-vl`` run ``psk8_shapes`` and
 ``psk8_rails`` in a Verilator image of their own (``build/tb/vl_psk8``),
 which compiles only the tests of ``TB_PSK8_VL_TESTS``. The full-build 8PSK

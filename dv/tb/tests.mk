@@ -295,7 +295,7 @@ TB_CYCLES_psk8_rails      := 180000
 TB_CYCLES_psk8_cancel     := 240000
 TB_CYCLES_psk8_pilot      := 420000
 TB_CYCLES_psk8_n16384     := 140000
-TB_CYCLES_psk8_throughput := 1200000
+TB_CYCLES_psk8_throughput := 850000
 
 TB_TESTS     += $(TB_PSK8_TESTS)
 TB_RED_TESTS += $(TB_PSK8_RED_TESTS)
