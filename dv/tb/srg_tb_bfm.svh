@@ -353,7 +353,7 @@
       return;
     end
     isi = isi_prof[q].copy();
-    isi.est = value & 32'h33;
+    isi.est = value & 32'h133;
     isi_prof[q] = isi;
     apb_check(est_ctrl_addr(q), isi.est, '1, $sformatf("ISI_EST[%0d]", q));
     $display("[%0d] ISI profile %0d ISI_EST %02h written, preamble of %0d samples", cycle, q, isi.est,

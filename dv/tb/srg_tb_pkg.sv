@@ -226,6 +226,14 @@ package srg_tb_pkg;
       return 1 << est[`SRG_ISI_EST_PERIODS];
     endfunction
 
+    // MODULATION, and the data samples S of a code in that modulation
+    function bit psk8();
+      return est[`SRG_ISI_EST_MOD];
+    endfunction
+    function int samples(srg_code code);
+      return psk8() ? (code.n() + 2) / 3 : code.samples();
+    endfunction
+
     // Preamble length P, zero with estimation off
     function int pilot_len();
       if (est_mode() == 0) return 0;
@@ -304,8 +312,8 @@ package srg_tb_pkg;
     function int rule_result(bit code_valid, bit isi_valid);
       if (!code_valid) return 1;
       if (!isi_valid) return 2;
-      if (sample.size() < pilot_len + code.samples()) return 3;
-      if (sample.size() > pilot_len + code.samples()) return 4;
+      if (sample.size() < pilot_len + isi.samples(code)) return 3;
+      if (sample.size() > pilot_len + isi.samples(code)) return 4;
       return 0;
     endfunction
 
@@ -332,6 +340,7 @@ package srg_tb_pkg;
       srg_dpi_extra_taps(int'(isi.extra_lo), int'(isi.extra_hi));
       srg_dpi_desc(longint'(desc));
       srg_dpi_est_ctrl(int'(isi.est), int'(seq));
+      srg_dpi_modulation(int'(isi.psk8()));
       given = exp_result == 0 ? sample.size() : pilot_len;
       for (int i = 0; i < given; i++) srg_dpi_sample(int'(sample[i]));
       if (srg_dpi_estimate() != int'(est_published))
