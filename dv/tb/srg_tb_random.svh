@@ -42,6 +42,17 @@
   int rnd_not_converged = 0;
   int rnd_est_modes[4];
 
+  // 8PSK draws, on with +random_psk8=1
+  //
+  // With them off the run draws exactly as before, so the QPSK seeds keep
+  // their traffic. An 8PSK frame comes from the rnd8 or rnd8p sets, built on
+  // the 8PSK tap set, which its profiles then most often hold.
+  bit rnd_psk8 = 0;
+  string rnd_psk8_isi = BUILD_ISI_MEM == 2 ? "ftn080_psk8_m2" : "ftn080_psk8_m3";
+  int rnd_psk8_sent = 0;
+  int rnd_psk8_decoded = 0;
+  int rnd_psk8_preambles = 0;
+
   // Fail a run in which no output moves for too long
   longint rnd_stall_limit = 200000;
   bit rnd_watch = 0;
@@ -80,10 +91,16 @@
     return slots[$urandom_range(slots.size() - 1)];
   endfunction
 
+  // Taps that the frame sets of a profile's modulation were built with
+  function automatic string rnd_matched_name(int q);
+    if (rnd_psk8 && isi_prof[q].psk8()) return rnd_psk8_isi;
+    return isi_name[0];
+  endfunction
+
   // Pick a valid ISI profile, most often one with the taps that the frame sets were built with
   function automatic int rnd_matched_isi();
     int slots[$];
-    for (int q = 0; q < 4; q++) if (isi_valid[q] && isi_prof[q].name == isi_name[0]) slots.push_back(q);
+    for (int q = 0; q < 4; q++) if (isi_valid[q] && isi_prof[q].name == rnd_matched_name(q)) slots.push_back(q);
     if (slots.size() == 0 || $urandom_range(99) < 30) return rnd_slot(isi_valid, 1);
     return slots[$urandom_range(slots.size() - 1)];
   endfunction
@@ -92,6 +109,7 @@
   function automatic void rnd_send(srg_frame frame);
     send_frame(frame);
     rnd_sent.push_back(frame);
+    if (frame.isi.psk8()) rnd_psk8_sent++;
   endfunction
 
   // Draw an ISI_EST value, estimation off in about half of the draws
@@ -99,6 +117,12 @@
     int mode;
     mode = $urandom_range(99) < 45 ? 0 : $urandom_range(1, 3);
     return est_value(mode, 1 << $urandom_range(3));
+  endfunction
+
+  // Draw MODULATION for a profile of the named taps, mostly 8PSK on the 8PSK taps
+  function automatic bit rnd_modulation(string name);
+    if (!rnd_psk8) return 0;
+    return $urandom_range(99) < (name == rnd_psk8_isi ? 85 : 25);
   endfunction
 
   // Make a decodable frame on the profiles in slots p and q
@@ -116,11 +140,11 @@
     if (outer == 0) outer = $urandom_range(1, 8);
     if (inner == 0) inner = $urandom_range(1, 4);
     if (isi_prof[q].pilot_len() == 0) begin
-      frame = file_frame({"rnd_", rnd_code_name[p], "_", level}, $urandom_range(RND_SET_FRAMES - 1), p, q, outer,
-                         inner);
+      frame = file_frame({isi_prof[q].psk8() ? "rnd8_" : "rnd_", rnd_code_name[p], "_", level},
+                         $urandom_range(RND_SET_FRAMES - 1), p, q, outer, inner);
     end else begin
-      frame = file_frame({"rndp_", rnd_code_name[p], "_", level}, $urandom_range(RND_SET_FRAMES - 1), p, q, outer,
-                         inner);
+      frame = file_frame({isi_prof[q].psk8() ? "rnd8p_" : "rndp_", rnd_code_name[p], "_", level},
+                         $urandom_range(RND_SET_FRAMES - 1), p, q, outer, inner);
       cut = `SRG_PILOT_PREFIX + 8 * `SRG_PILOT_PERIOD - isi_prof[q].pilot_len();
       frame.sample = frame.sample[cut:$];
       rnd_est_modes[isi_prof[q].est_mode()]++;
@@ -292,14 +316,22 @@
       rnd_send(frame);
       wait_admitted(frame, WAIT_ADMIT_CYCLES);
     end
-    name = isi_name[$urandom_range(3)];
+    if (rnd_psk8 && $urandom_range(3) == 0) name = rnd_psk8_isi;
+    else name = isi_name[$urandom_range(3)];
     isi = new(name);
     if (!isi.load({cases_dir, "/", name, ".isi"})) sb.fail($sformatf("cannot load ISI profile %s", name));
     apb_write(taps_addr(q, 0), isi.lo);
     apb_write(taps_addr(q, 1), isi.hi);
+
+    // Write the extra taps too, which only the 8PSK tap set has
+    if (rnd_psk8) begin
+      apb_write(extra_addr(q, 0), isi.extra_lo);
+      apb_write(extra_addr(q, 1), isi.extra_hi);
+    end
     isi.est = isi_prof[q].est;
     isi_prof[q] = isi;
-    write_est(q, rnd_est_value());
+    if (rnd_psk8) write_est(q, rnd_est_value() | (32'(rnd_modulation(name)) << `SRG_ISI_EST_MOD));
+    else write_est(q, rnd_est_value());
     if ($urandom_range(99) < 85 || $countones(isi_valid) == 0) begin
       apb_write(`SRG_REG_PROF_VALID, prof_valid_word() | (32'h100 << q));
       isi_valid[q] = 1'b1;
@@ -445,18 +477,29 @@
 
     void'($value$plusargs("random_frames=%d", rnd_frames_target));
     void'($value$plusargs("stall_limit=%d", rnd_stall_limit));
+    void'($value$plusargs("random_psk8=%d", rnd_psk8));
 
     // Load three codes and three ISI profiles, leaving slot 3 of each invalid
     rnd_codes.shuffle();
     setup_block(none, '{isi_name[0], isi_name[$urandom_range(3)], isi_name[$urandom_range(3)]});
 
-    // Turn estimation on in at least one ISI profile
+    // Put the 8PSK taps in one of the other profiles
+    if (rnd_psk8) load_isi($urandom_range(1, 2), rnd_psk8_isi);
+
+    // Turn estimation on in at least one ISI profile, and draw the modulation
     pilot_slot = $urandom_range(2);
     for (int q = 0; q < 3; q++) begin
       bit [31:0] value;
       value = rnd_est_value();
       if (q == pilot_slot && value[`SRG_ISI_EST_MODE] == 0) value[`SRG_ISI_EST_MODE] = 2'($urandom_range(1, 3));
-      if (value != 0) set_est(q, int'(value[`SRG_ISI_EST_MODE]), 1 << value[`SRG_ISI_EST_PERIODS]);
+      value[`SRG_ISI_EST_MOD] = rnd_modulation(isi_prof[q].name);
+      if (value[`SRG_ISI_EST_MOD]) begin
+        if (isi_valid[q]) invalidate_isi(q);
+        write_est(q, value);
+        validate_isi(q);
+      end else if (value != 0) begin
+        set_est(q, int'(value[`SRG_ISI_EST_MODE]), 1 << value[`SRG_ISI_EST_PERIODS]);
+      end
     end
     for (int p = 0; p < 3; p++) begin
       load_code(p, rnd_codes[p]);
@@ -514,6 +557,10 @@
     // Report what the seed exercised
     foreach (rnd_sent[i]) begin
       if (rnd_sent[i].exp_result != 0 || rnd_sent[i].bits_seen == 0) continue;
+      if (rnd_sent[i].isi.psk8()) begin
+        rnd_psk8_decoded++;
+        if (rnd_sent[i].pilot_len > 0) rnd_psk8_preambles++;
+      end
       if (rnd_sent[i].exp_stat[`SRG_STAT_CONVERGED]) rnd_stop_inner[rnd_sent[i].exp_stat[`SRG_STAT_INNER]]++;
       else rnd_not_converged++;
     end
@@ -529,4 +576,9 @@
       sb.fail($sformatf("only %0d frames sent, %0d wanted", rnd_sent.size(), rnd_frames_target));
     if (rnd_rewrites_in_flight == 0) sb.fail("no code profile was rewritten under a frame in flight");
     if (preambles.size() == 0) sb.fail("no preamble was completed");
+    if (rnd_psk8) begin
+      $display("random: %0d 8PSK frames sent, %0d of them decoded, %0d of those with a preamble", rnd_psk8_sent,
+               rnd_psk8_decoded, rnd_psk8_preambles);
+      if (rnd_psk8_decoded == 0) sb.fail("no 8PSK frame was decoded");
+    end
   endtask
