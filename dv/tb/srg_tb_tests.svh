@@ -730,6 +730,9 @@
 `endif
 
   task automatic run_test();
+    bit found;
+    run_psk8_mix_test(test_name, found);
+    if (found) return;
     case (test_name)
 `ifdef SRG_TB_TEST_smoke
       "smoke": test_smoke();

@@ -353,6 +353,7 @@ module tb;
   `include "srg_tb_bfm.svh"
   `include "srg_tb_tests.svh"
   `include "srg_tb_random.svh"
+  `include "srg_tb_psk8_mix.svh"
   `include "srg_tb_cancel.svh"
   `include "srg_tb_pilot.svh"
   `include "srg_tb_pilot_err.svh"

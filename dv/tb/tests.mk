@@ -390,6 +390,107 @@ test-tb-xcode-vl: tb-frames
 # Make the frame builder and the frames once, before the tests run in parallel
 TEST_PREP += tb-frames
 
+# 8PSK in mixed traffic
+#
+# These tests run QPSK and 8PSK frames side by side, on both builds. Sets
+# named mix8 are 8PSK frames (--8psk), on the 8PSK tap set or, with a tap
+# set named after the prefix, on another channel. Sets named mixq are QPSK.
+# The noisy sets never converge at 8 by 4 iterations in the model and the
+# clean ones converge on their first pass, which the tests check.
+TB_PSK8_MIX_TESTS := psk8_mix_profiles psk8_mix_switch psk8_mix_early psk8_mix_abort psk8_mix_reset
+TB_TESTS     += $(TB_PSK8_MIX_TESTS)
+TB_RED_TESTS += $(TB_PSK8_MIX_TESTS)
+
+TESTS += $(addprefix tb-,$(TB_PSK8_MIX_TESTS)) $(addsuffix -reduced,$(addprefix tb-,$(TB_PSK8_MIX_TESTS)))
+
+.PHONY: $(addprefix test-tb-,$(TB_PSK8_MIX_TESTS)) $(addsuffix -reduced,$(addprefix test-tb-,$(TB_PSK8_MIX_TESTS)))
+
+$(call tb_set,mix8_r05_2048,r05_2048,ftn080_psk8_m3,5,801,4,--8psk)
+$(call tb_set,mix8_c576_z96,c576_z96,ftn080_psk8_m3,5,802,3,--8psk)
+$(call tb_set,mix8_c640_z160,c640_z160,ftn080_psk8_m3,8,803,2,--8psk)
+$(call tb_set,mix8rot_c576_z96,c576_z96,ftn080_rot_m3,7,804,3,--8psk)
+$(call tb_set,mix8q_r05_2048,r05_2048,ftn080_m3,6,805,2,--8psk)
+$(call tb_set,mixq_c576_z96,c576_z96,ftn070_m3,4,806,3)
+$(call tb_set,mixq_r05_2048,r05_2048,ftn080_m3,3.5,807,3)
+$(call tb_set,mixq8_r05_2048,r05_2048,ftn080_psk8_m3,4,808,2)
+$(call tb_set,mix8_noisy_r05_2048,r05_2048,ftn080_psk8_m3,0,811,4,--8psk)
+$(call tb_set,mix8_noisy_c576_z96,c576_z96,ftn080_psk8_m3,0,812,2,--8psk)
+$(call tb_set,mix8_noisy_c1536_z256,c1536_z256,ftn080_psk8_m3,0,813,2,--8psk)
+$(call tb_set,mixq_noisy_c1536_z256,c1536_z256,ftn080_m3,0,814,2)
+$(call tb_set,mixq_noisy_c256_z64,c256_z64,ftn080_m3,0,815,2)
+$(call tb_set,mix8_clean_r05_2048,r05_2048,ftn080_psk8_m3,10,816,2,--8psk --clean)
+$(call tb_set,mixq_clean_r05_2048,r05_2048,ftn080_m3,10,817,2,--clean)
+$(call tb_set,mixq_c64_z32,c64_z32,ftn080_m3,4,818,4)
+$(call tb_set,mix8_c64_z32,c64_z32,ftn080_psk8_m3,8,819,2,--8psk)
+
+# The sets above come after the rule of tb-frames, so they are added to it here
+tb-frames: $(TB_SETS)
+
+TB_CYCLES_psk8_mix_profiles := 300000
+TB_CYCLES_psk8_mix_switch   := 300000
+TB_CYCLES_psk8_mix_early    := 300000
+TB_CYCLES_psk8_mix_abort    := 300000
+TB_CYCLES_psk8_mix_reset    := 200000
+
+$(foreach t,$(TB_PSK8_MIX_TESTS),$(eval $(call tb_test,$(t))))
+$(foreach t,$(TB_PSK8_MIX_TESTS),$(eval $(call tb_red_test,$(t))))
+
+$(addprefix test-tb-,$(TB_PSK8_MIX_TESTS)) $(addsuffix -reduced,$(addprefix test-tb-,$(TB_PSK8_MIX_TESTS))): \
+    SIM_RANDOM_INIT = $(TB_SIM_INIT)
+
+# The random regression with 8PSK profiles and frames, on seeds of its own so
+# that the QPSK seeds above keep their draws. The rnd8 sets mirror the rnd
+# sets with 8PSK noise levels, and rnd8p adds a preamble of eight periods.
+TB_RANDOM_PSK8_SEEDS     := 21 22
+TB_RANDOM_PSK8_RED_SEEDS := 21
+TB_CYCLES_random-psk8    := $(TB_CYCLES_random)
+
+$(foreach c,$(TB_RANDOM_CODES),\
+    $(call tb_set,rnd8_$(c)_clean,$(c),ftn080_psk8_m3,14,221,4,--8psk --clean) \
+    $(call tb_set,rnd8_$(c)_high,$(c),ftn080_psk8_m3,10,222,4,--8psk) \
+    $(call tb_set,rnd8_$(c)_mid,$(c),ftn080_psk8_m3,7,223,4,--8psk) \
+    $(call tb_set,rnd8_$(c)_low,$(c),ftn080_psk8_m3,5,224,4,--8psk) \
+    $(call tb_set,rnd8_$(c)_fail,$(c),ftn080_psk8_m3,0,225,4,--8psk))
+$(foreach c,$(TB_RANDOM_CODES),\
+    $(call tb_set,rnd8p_$(c)_clean,$(c),ftn080_psk8_m3,14,231,4,--8psk --clean --preamble 8) \
+    $(call tb_set,rnd8p_$(c)_high,$(c),ftn080_psk8_m3,10,232,4,--8psk --preamble 8) \
+    $(call tb_set,rnd8p_$(c)_mid,$(c),ftn080_psk8_m3,7,233,4,--8psk --preamble 8) \
+    $(call tb_set,rnd8p_$(c)_low,$(c),ftn080_psk8_m3,5,234,4,--8psk --preamble 8) \
+    $(call tb_set,rnd8p_$(c)_fail,$(c),ftn080_psk8_m3,0,235,4,--8psk --preamble 8))
+
+tb-frames: $(TB_SETS)
+
+TB_RANDOM_PSK8_RUNS := $(addprefix tb-random-psk8-,$(TB_RANDOM_PSK8_SEEDS)) \
+    $(addprefix tb-random-psk8-reduced-,$(TB_RANDOM_PSK8_RED_SEEDS))
+TESTS += $(TB_RANDOM_PSK8_RUNS)
+
+.PHONY: $(addprefix test-,$(TB_RANDOM_PSK8_RUNS))
+
+$(foreach s,$(TB_RANDOM_PSK8_SEEDS),$(eval $(call tb_random_test,psk8-$(s),$(TB_FILES),$(s))))
+$(foreach s,$(TB_RANDOM_PSK8_RED_SEEDS),$(eval $(call tb_random_test,psk8-reduced-$(s),$(TB_RED_FILES),$(s))))
+
+$(addprefix test-,$(TB_RANDOM_PSK8_RUNS)): SIM_RANDOM_INIT = $(TB_SIM_INIT)
+$(addprefix test-,$(TB_RANDOM_PSK8_RUNS)): tb_random_args += +random_psk8=1
+
+# One Verilator image of three of these tests, in a build folder of its own
+# under a lock, so its runs build it once
+TB_PSK8_MIX_VL_TESTS := psk8_mix_switch psk8_mix_abort psk8_mix_reset
+TB_PSK8_MIX_VL_DIR   := $(TB_DIR)/vl_psk8_mix
+TB_PSK8_MIX_VL_RUNS  := $(addprefix tb-,$(addsuffix -vl,$(subst _,-,$(TB_PSK8_MIX_VL_TESTS))))
+TESTS += $(TB_PSK8_MIX_VL_RUNS)
+
+.PHONY: $(addprefix test-,$(TB_PSK8_MIX_VL_RUNS))
+
+define tb_psk8_mix_vl
+test-tb-$(subst _,-,$(1))-vl: tb-frames
+	@echo "tb-$(subst _,-,$(1))-vl: running"
+	mkdir -p $(TB_PSK8_MIX_VL_DIR) && exec 9> $(TB_PSK8_MIX_VL_DIR).lock && flock 9 && \
+	    $$(call vl_run,$(TB_FILES) $(call tb_listed,$(TB_PSK8_MIX_VL_TESTS)),$(TB_CFILES),tb,$(TB_SEED),$(TB_PSK8_MIX_VL_DIR), \
+	    $(TB_VL_ARGS) +test=$(1) +frames=$(TB_FRAMES) +cases=$(TB_CASES) +max_cycles=$(TB_CYCLES_$(1)))
+endef
+
+$(foreach t,$(TB_PSK8_MIX_VL_TESTS),$(eval $(call tb_psk8_mix_vl,$(t))))
+
 # Start state and measurement runs
 #
 # test-tb-start-state runs the early and throughput tests from an x start and
