@@ -86,6 +86,11 @@ COV_TB_GROUP_3 := random cancel_windows cancel_abort cancel_legacy pilot_back_to
     xcode_cancel
 COV_TB_GROUP_4 := rails cancel_profiles cancel_rails cancel_throughput pilot_modes pilot_cancel pilot_throughput \
     pilot_abort xcode_pilot xcode_abort
+
+# The 8PSK mixed traffic tests build on their own
+COV_TB_GROUPS += psk8_mix
+COV_TB_GROUP_psk8_mix := $(TB_PSK8_MIX_TESTS)
+
 COV_TB_NAMES  := $(TB_TESTS) random
 
 cov_tb_build = $(addprefix tb,$(foreach group,$(COV_TB_GROUPS),$(if $(filter $(1),$(COV_TB_GROUP_$(group))),$(group))))
@@ -99,6 +104,9 @@ $(foreach test,$(TB_TESTS),$(eval $(call cov_test,tb-$(test)-vl,$(call cov_tb_bu
     +frames=$(COV_TB_FRAMES) +cases=$(TB_CASES) +max_cycles=$(TB_CYCLES_$(test)),TEST $(test) PASS,coverage-tb-frames)))
 $(eval $(call cov_test,tb-random-vl,$(call cov_tb_build,random),tb,$(TB_VL_ARGS) +test=random +frames=$(COV_TB_FRAMES) \
     +cases=$(TB_CASES) +max_cycles=$(TB_CYCLES_random) +random_frames=$(TB_RANDOM_FRAMES),TEST random PASS,coverage-tb-frames))
+$(eval $(call cov_test,tb-random-psk8-vl,$(call cov_tb_build,random),tb,$(TB_VL_ARGS) +test=random \
+    +frames=$(COV_TB_FRAMES) +cases=$(TB_CASES) +max_cycles=$(TB_CYCLES_random) +random_frames=$(TB_RANDOM_FRAMES) \
+    +random_psk8=1,TEST random PASS,coverage-tb-frames))
 
 # Decoder, with the cover points, whose exchange code points are bound into
 # srg_ldpc_dp
