@@ -473,6 +473,7 @@
     bit code_rewrite_done;
     int step;
     int pilot_slot;
+    int psk8_slot;
     string none[$];
 
     void'($value$plusargs("random_frames=%d", rnd_frames_target));
@@ -483,8 +484,12 @@
     rnd_codes.shuffle();
     setup_block(none, '{isi_name[0], isi_name[$urandom_range(3)], isi_name[$urandom_range(3)]});
 
-    // Put the 8PSK taps in one of the other profiles
-    if (rnd_psk8) load_isi($urandom_range(1, 2), rnd_psk8_isi);
+    // Put the 8PSK taps in one of the other profiles, which starts as 8PSK
+    psk8_slot = -1;
+    if (rnd_psk8) begin
+      psk8_slot = $urandom_range(1, 2);
+      load_isi(psk8_slot, rnd_psk8_isi);
+    end
 
     // Turn estimation on in at least one ISI profile, and draw the modulation
     pilot_slot = $urandom_range(2);
@@ -492,11 +497,12 @@
       bit [31:0] value;
       value = rnd_est_value();
       if (q == pilot_slot && value[`SRG_ISI_EST_MODE] == 0) value[`SRG_ISI_EST_MODE] = 2'($urandom_range(1, 3));
-      value[`SRG_ISI_EST_MOD] = rnd_modulation(isi_prof[q].name);
+      value[`SRG_ISI_EST_MOD] = q == psk8_slot ? 1'b1 : rnd_modulation(isi_prof[q].name);
       if (value[`SRG_ISI_EST_MOD]) begin
         if (isi_valid[q]) invalidate_isi(q);
         write_est(q, value);
         validate_isi(q);
+        $display("[%0d] ISI profile %0d (%s) is 8PSK", cycle, q, isi_prof[q].name);
       end else if (value != 0) begin
         set_est(q, int'(value[`SRG_ISI_EST_MODE]), 1 << value[`SRG_ISI_EST_PERIODS]);
       end
