@@ -15,6 +15,13 @@
   // Cycles from a frame's last sample until it surely left intake
   localparam longint MIX_FILL_LAG = 16;
 
+  // Cycles from eq_done to the next eq_start when a frame waits for the equalizer
+  //
+  // The loop starts the waiting frame's pass two cycles after eq_done, in
+  // QPSK traffic of this test's code on both builds too, so a start this
+  // close counts as back to back.
+  localparam longint MIX_BACK_TO_BACK = 2;
+
   // Log every equalizer pass and every decoder stop at the loop hand-offs
   //
   // A pass that an abort or a reset drops keeps a done cycle of -1.
@@ -40,8 +47,8 @@
     return mix_pass.size() != 0 && mix_pass[mix_pass.size()-1].done < 0;
   endfunction
 
-  function automatic string mix_mod_name(int modulation);
-    return modulation != 0 ? "8PSK" : "QPSK";
+  function automatic string mix_mod_name(bit psk8);
+    return psk8 ? "8PSK" : "QPSK";
   endfunction
 
   // Set MODULATION and the estimation fields of an ISI profile, which is valid afterwards
@@ -52,7 +59,7 @@
     if (isi_valid[q]) invalidate_isi(q);
     write_est(q, value);
     validate_isi(q);
-    $display("[%0d] ISI profile %0d (%s) set to %s", cycle, q, isi_prof[q].name, mix_mod_name(modulation));
+    $display("[%0d] ISI profile %0d (%s) set to %s", cycle, q, isi_prof[q].name, mix_mod_name(modulation[0]));
   endtask
 
   // Make a frame of a set, whose sample count must fit the profile's modulation
@@ -186,9 +193,9 @@
   // an 8PSK pass followed by a QPSK frame
   //
   // A frame's next equalizer pass must wait for its decoder pass, so a pass
-  // that starts in the cycle after the previous pass's done belongs to the
-  // other frame. With one frame of each modulation in the block, each such
-  // start is a change of modulation.
+  // that starts within MIX_BACK_TO_BACK cycles of the previous pass's done
+  // belongs to the other frame. With one frame of each modulation in the
+  // block, each such start is a change of modulation.
   task automatic test_psk8_mix_switch();
     srg_frame frame[2];
     srg_frame after;
@@ -197,43 +204,46 @@
     longint abort_cycle;
     longint qpsk_start;
 
-    setup_block('{"c1536_z256", "c64_z32"}, '{mix_qpsk_name, mix_psk8_name});
+    setup_block('{"c480_z160", "c64_z32", "c1536_z256"}, '{mix_qpsk_name, mix_psk8_name});
     mix_set_modulation(1, 1);
     set_traffic(0, 0, 0, 0);
     pass_trace = 1;
 
     // Run one frame of each modulation through every pass at one iteration a pass
+    //
+    // The code has few entries, so a decoder pass is shorter than an
+    // equalizer pass on both builds and each frame waits for the equalizer.
     first = mix_pass.size();
-    frame[0] = mix_frame("mix8_noisy_c1536_z256", 0, 0, 1, 8, 1);
-    frame[1] = mix_frame("mixq_noisy_c1536_z256", 0, 0, 0, 8, 1);
+    frame[0] = mix_frame("mix8_noisy_c480_z160", 0, 0, 1, 8, 1);
+    frame[1] = mix_frame("mixq_noisy_c480_z160", 0, 0, 0, 8, 1);
     foreach (frame[i]) begin
       mix_send(frame[i]);
       expect_no_stop(frame[i], "to keep both frames in the loop");
     end
     wait_done("one frame of each modulation");
 
-    // Count the starts in the cycle after the previous done
+    // Count the starts back to back with the previous done
     switches = 0;
     for (int i = first + 1; i < mix_pass.size(); i++) begin
       longint length;
       longint previous;
-      if (mix_pass[i].start != mix_pass[i-1].done + 1) continue;
+      if (mix_pass[i-1].done < 0 || mix_pass[i].start > mix_pass[i-1].done + MIX_BACK_TO_BACK) continue;
       switches++;
       length = mix_pass[i].done - mix_pass[i].start;
       previous = mix_pass[i-1].done - mix_pass[i-1].start;
-      $display("psk8_mix: pass %0d starts in the cycle after pass %0d ends, %0d cycles after %0d", i - first,
-               i - 1 - first, length, previous);
+      $display("psk8_mix: pass %0d starts %0d cycles after pass %0d ends, %0d cycles after %0d", i - first,
+               mix_pass[i].start - mix_pass[i-1].done, i - 1 - first, length, previous);
       if (length == previous) sb.fail($sformatf("passes %0d and %0d, of two modulations, both take %0d cycles",
                                               i - 1 - first, i - first, length));
     end
-    $display("psk8_mix: %0d of %0d equalizer passes started in the cycle after the other frame's pass", switches,
+    $display("psk8_mix: %0d of %0d equalizer passes started back to back with the other frame's pass", switches,
              mix_pass.size() - first);
     if (mix_pass.size() - first != 16) sb.fail($sformatf("%0d equalizer passes, expected 16", mix_pass.size() - first));
-    if (switches < 2) sb.fail("fewer than two back-to-back changes of modulation at the equalizer");
+    if (switches < 8) sb.fail("fewer than eight back-to-back changes of modulation at the equalizer");
 
     // Abort an 8PSK pass and let a QPSK frame in at once
     first = mix_pass.size();
-    frame[0] = mix_frame("mix8_noisy_c1536_z256", 1, 0, 1, 8, 4);
+    frame[0] = mix_frame("mix8_noisy_c1536_z256", 1, 2, 1, 8, 4);
     mix_send(frame[0]);
     expect_no_stop(frame[0], "to be in its pass at the abort");
     `TB_WAIT_UNTIL(mix_pass.size() > first && mix_pass_running() && cycle >= mix_pass[first].start + 100,
