@@ -214,6 +214,293 @@ bind srg_top srg_cover u_cover (
     .dec_stop_iter     (dec_stop_iter)
 );
 
+// Cover points of 8PSK in mixed traffic
+//
+// The modulation of each frame is followed from the ports. ISI_EST writes
+// that complete without PSLVERR give each profile its MODULATION, and the
+// descriptor's ISI field gives the frame the value of its profile at
+// acceptance. The modulation of an equalizer pass is known when every frame
+// in the loop has the same one, and also at a start one or two cycles after the
+// previous pass's done, which must belong to the other frame because a frame
+// runs a decoder pass between two equalizer passes. The loop makes that start
+// two cycles after eq_done at the earliest.
+module srg_cover_psk8_mix (
+    input wire                          clk,
+    input wire                          rst_n,
+
+    input wire                          s_axis_desc_tvalid,
+    input wire [                   1:0] desc_isi,
+    input wire                          s_axis_sym_tvalid,
+    input wire                          s_apb_psel,
+    input wire                          s_apb_penable,
+    input wire                          s_apb_pwrite,
+    input wire [   `SRG_APB_ADDR_W-1:0] s_apb_paddr,
+    input wire [                  31:0] s_apb_pwdata,
+    input wire                          s_apb_pready,
+    input wire                          s_apb_pslverr,
+
+    input wire                          ctrl_abort,
+    input wire [        `SRG_SLOTS-1:0] slots_busy,
+    input wire                          in_admit_valid,
+    input wire [    `SRG_SLOT_ID_W-1:0] in_admit_slot,
+    input wire                          in_fill_valid,
+    input wire [    `SRG_SLOT_ID_W-1:0] in_fill_slot,
+    input wire                          lp_done_valid,
+    input wire [    `SRG_SLOT_ID_W-1:0] lp_done_slot,
+    input wire                          lp_done_converged,
+    input wire [                   3:0] lp_done_outer,
+    input wire                          eq_start,
+    input wire                          eq_done
+);
+
+    localparam SLOTS = `SRG_SLOTS;
+    localparam SEQ_W = 8;
+    localparam [`SRG_APB_ADDR_W-1:0] EST_ADDR = `SRG_REG_ISI_EST;
+
+    // Decode ISI_EST writes at the APB port
+    wire       apb_done;
+    wire       est_write;
+    wire [1:0] est_profile;
+
+    assign apb_done    = s_apb_psel & s_apb_penable & s_apb_pready;
+    assign est_write   = apb_done && s_apb_pwrite && s_apb_paddr[`SRG_APB_ADDR_W-1:4] == EST_ADDR[`SRG_APB_ADDR_W-1:4];
+    assign est_profile = s_apb_paddr[3:2];
+
+    // Follow the profiles, the slots and the loop
+    reg [      3:0] mod_reg;
+    reg [      3:0] mode_nonzero_reg;
+    reg [SLOTS-1:0] slot_mod_reg;
+    reg [SLOTS-1:0] slot_est_reg;
+    reg [      1:0] slot_isi_reg     [0:SLOTS-1];
+    reg [SEQ_W-1:0] slot_seq_reg     [0:SLOTS-1];
+    reg [SEQ_W-1:0] admit_count_reg;
+    reg             admit_mod_reg;
+    reg             admitted_reg;
+    reg [SLOTS-1:0] in_loop_reg;
+
+    integer slot;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            mod_reg          <= 4'd0;
+            mode_nonzero_reg <= 4'd0;
+            slot_mod_reg     <= {SLOTS{1'b0}};
+            slot_est_reg     <= {SLOTS{1'b0}};
+            admit_count_reg  <= {SEQ_W{1'b0}};
+            admit_mod_reg    <= 1'b0;
+            admitted_reg     <= 1'b0;
+            in_loop_reg      <= {SLOTS{1'b0}};
+            for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+                slot_isi_reg[slot] <= 2'd0;
+                slot_seq_reg[slot] <= {SEQ_W{1'b0}};
+            end
+        end else begin
+            if (est_write && !s_apb_pslverr) begin
+                mod_reg[est_profile]          <= s_apb_pwdata[`SRG_ISI_EST_MOD];
+                mode_nonzero_reg[est_profile] <= |s_apb_pwdata[`SRG_ISI_EST_MODE];
+            end
+
+            if (in_admit_valid) begin
+                slot_mod_reg[in_admit_slot] <= mod_reg[desc_isi];
+                slot_est_reg[in_admit_slot] <= mode_nonzero_reg[desc_isi];
+                slot_isi_reg[in_admit_slot] <= desc_isi;
+                slot_seq_reg[in_admit_slot] <= admit_count_reg;
+                admit_count_reg             <= admit_count_reg + 1'b1;
+                admit_mod_reg               <= mod_reg[desc_isi];
+                admitted_reg                <= 1'b1;
+            end
+
+            if (ctrl_abort) begin
+                in_loop_reg <= {SLOTS{1'b0}};
+            end else begin
+                for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+                    if (in_fill_valid && in_fill_slot == slot[`SRG_SLOT_ID_W-1:0]) begin
+                        in_loop_reg[slot] <= 1'b1;
+                    end else if (lp_done_valid && lp_done_slot == slot[`SRG_SLOT_ID_W-1:0]) begin
+                        in_loop_reg[slot] <= 1'b0;
+                    end
+                end
+            end
+        end
+    end
+
+    // Modulations of the frames in the loop
+    wire [SLOTS-1:0] loop_psk8;
+    wire [SLOTS-1:0] loop_qpsk;
+    wire [      1:0] loop_frames;
+    wire             loop_mixed;
+
+    assign loop_psk8   = in_loop_reg & slot_mod_reg;
+    assign loop_qpsk   = in_loop_reg & ~slot_mod_reg;
+    assign loop_frames = {1'b0, in_loop_reg[0]} + {1'b0, in_loop_reg[1]} + {1'b0, in_loop_reg[2]};
+    assign loop_mixed  = |loop_psk8 && |loop_qpsk;
+
+    // Follow the modulation of the equalizer pass
+    reg pass_busy_reg;
+    reg pass_known_reg;
+    reg pass_psk8_reg;
+    reg [1:0] done_prev_reg;
+
+    wire start_known;
+    wire start_psk8;
+    wire start_switch;
+
+    assign start_switch = eq_start && |done_prev_reg && pass_known_reg && loop_mixed && loop_frames == 2'd2;
+    assign start_known  = start_switch || (in_loop_reg != {SLOTS{1'b0}} && !loop_mixed);
+    assign start_psk8   = start_switch ? !pass_psk8_reg : |loop_psk8;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            pass_busy_reg  <= 1'b0;
+            pass_known_reg <= 1'b0;
+            pass_psk8_reg  <= 1'b0;
+            done_prev_reg  <= 2'd0;
+        end else begin
+            done_prev_reg <= {done_prev_reg[0], eq_done};
+            if (ctrl_abort) begin
+                pass_busy_reg  <= 1'b0;
+                pass_known_reg <= 1'b0;
+            end else if (eq_start) begin
+                pass_busy_reg  <= 1'b1;
+                pass_known_reg <= start_known;
+                pass_psk8_reg  <= start_psk8;
+            end else if (eq_done) begin
+                pass_busy_reg <= 1'b0;
+            end
+        end
+    end
+
+    wire psk8_pass;
+
+    assign psk8_pass = pass_busy_reg && pass_known_reg && pass_psk8_reg;
+
+    // Note an abort of an 8PSK pass until the next pass starts
+    reg abort_psk8_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            abort_psk8_reg <= 1'b0;
+        end else if (ctrl_abort && psk8_pass) begin
+            abort_psk8_reg <= 1'b1;
+        end else if (eq_start) begin
+            abort_psk8_reg <= 1'b0;
+        end
+    end
+
+    // Note a reset that came in an 8PSK pass until the cycle after its end
+    //
+    // This register is not reset, because it must carry the state before the
+    // reset across it. Its value is unknown only until the first reset ends.
+    reg rst_prev_reg;
+    reg reset_psk8_reg;
+
+    always @(posedge clk) begin
+        rst_prev_reg <= rst_n;
+        if (!rst_n && rst_prev_reg) begin
+            reset_psk8_reg <= psk8_pass;
+        end else if (rst_n && rst_prev_reg) begin
+            reset_psk8_reg <= 1'b0;
+        end
+    end
+
+    // Find an older 8PSK frame in the loop when a frame ends
+    reg             older_psk8;
+    reg [SEQ_W-1:0] age;
+    integer         other;
+
+    always @(*) begin
+        older_psk8 = 1'b0;
+        age        = {SEQ_W{1'b0}};
+        for (other = 0; other < SLOTS; other = other + 1) begin
+            age = slot_seq_reg[lp_done_slot] - slot_seq_reg[other];
+            if (other[`SRG_SLOT_ID_W-1:0] != lp_done_slot && loop_psk8[other] && age != 0 && !age[SEQ_W-1]) begin
+                older_psk8 = 1'b1;
+            end
+        end
+    end
+
+    // Find a frame in flight on the profile of an ISI_EST write
+    reg profile_in_use;
+
+    always @(*) begin
+        profile_in_use = 1'b0;
+        for (other = 0; other < SLOTS; other = other + 1) begin
+            if (slots_busy[other] && slot_isi_reg[other] == est_profile) begin
+                profile_in_use = 1'b1;
+            end
+        end
+    end
+
+    // Mixed admissions and the APB lock
+    cov_psk8_mix_admit_to_psk8: cover property (@(posedge clk) disable iff (!rst_n)
+        in_admit_valid && admitted_reg && !admit_mod_reg && mod_reg[desc_isi]);
+    cov_psk8_mix_admit_to_qpsk: cover property (@(posedge clk) disable iff (!rst_n)
+        in_admit_valid && admitted_reg && admit_mod_reg && !mod_reg[desc_isi]);
+    cov_psk8_mix_mod_write_refused: cover property (@(posedge clk) disable iff (!rst_n)
+        est_write && s_apb_pslverr && profile_in_use &&
+        s_apb_pwdata[`SRG_ISI_EST_MOD] != mod_reg[est_profile]);
+    cov_psk8_mix_old_mod_kept: cover property (@(posedge clk) disable iff (!rst_n)
+        lp_done_valid && slot_mod_reg[lp_done_slot] != mod_reg[slot_isi_reg[lp_done_slot]]);
+
+    // Mode changes at the equalizer
+    cov_psk8_mix_switch_to_psk8: cover property (@(posedge clk) disable iff (!rst_n)
+        start_switch && !pass_psk8_reg);
+    cov_psk8_mix_switch_to_qpsk: cover property (@(posedge clk) disable iff (!rst_n)
+        start_switch && pass_psk8_reg);
+    cov_psk8_mix_abort_psk8_pass: cover property (@(posedge clk) disable iff (!rst_n)
+        ctrl_abort && psk8_pass);
+    cov_psk8_mix_qpsk_after_abort: cover property (@(posedge clk) disable iff (!rst_n)
+        eq_start && abort_psk8_reg && start_known && !start_psk8);
+
+    // Early stop behind an 8PSK frame, and an abort with both frames in flight
+    cov_psk8_mix_early_behind_psk8: cover property (@(posedge clk) disable iff (!rst_n)
+        lp_done_valid && lp_done_converged && lp_done_outer == 4'd1 && older_psk8);
+    cov_psk8_mix_abort_two_frames: cover property (@(posedge clk) disable iff (!rst_n)
+        ctrl_abort && psk8_pass && (slots_busy[0] + slots_busy[1] + slots_busy[2]) >= 2);
+    cov_psk8_mix_abort_mixed_loop: cover property (@(posedge clk) disable iff (!rst_n)
+        ctrl_abort && psk8_pass && |loop_qpsk);
+
+    // Reset in an 8PSK pass, with an access and a descriptor in the first cycle after it
+    cov_psk8_mix_reset_psk8_pass: cover property (@(posedge clk)
+        !rst_n && rst_prev_reg && psk8_pass);
+    cov_psk8_mix_offer_after_reset: cover property (@(posedge clk)
+        rst_n && !rst_prev_reg && reset_psk8_reg && s_apb_psel && s_axis_desc_tvalid);
+
+    // 8PSK frames of the random traffic
+    cov_psk8_mix_decoded_preamble: cover property (@(posedge clk) disable iff (!rst_n)
+        lp_done_valid && slot_mod_reg[lp_done_slot] && slot_est_reg[lp_done_slot]);
+    cov_psk8_mix_three_slots: cover property (@(posedge clk) disable iff (!rst_n)
+        &slots_busy && |(slots_busy & slot_mod_reg) && |(slots_busy & ~slot_mod_reg) && s_axis_sym_tvalid);
+
+endmodule
+
+bind srg_top srg_cover_psk8_mix u_cover_psk8_mix (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .s_axis_desc_tvalid(s_axis_desc_tvalid),
+    .desc_isi          (s_axis_desc_tdata[`SRG_DESC_ISI]),
+    .s_axis_sym_tvalid (s_axis_sym_tvalid),
+    .s_apb_psel        (s_apb_psel),
+    .s_apb_penable     (s_apb_penable),
+    .s_apb_pwrite      (s_apb_pwrite),
+    .s_apb_paddr       (s_apb_paddr),
+    .s_apb_pwdata      (s_apb_pwdata),
+    .s_apb_pready      (s_apb_pready),
+    .s_apb_pslverr     (s_apb_pslverr),
+    .ctrl_abort        (ctrl_abort),
+    .slots_busy        (slots_busy),
+    .in_admit_valid    (in_admit_valid),
+    .in_admit_slot     (in_admit_slot),
+    .in_fill_valid     (in_fill_valid),
+    .in_fill_slot      (in_fill_slot),
+    .lp_done_valid     (lp_done_valid),
+    .lp_done_slot      (lp_done_slot),
+    .lp_done_converged (lp_done_converged),
+    .lp_done_outer     (lp_done_outer),
+    .eq_start          (eq_start),
+    .eq_done           (eq_done)
+);
+
 // Cancellation cover points of the equalizer streams
 //
 // Streams 0 to 3 are engine 0 forward and backward, then engine 1 forward
