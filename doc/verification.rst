@@ -784,6 +784,97 @@ fails. The unit testbenches that bind checkers
 (``tb_dec``, ``tb_srg_eq``, ``tb_ileave``, ``tb_regs`` and ``tb_flow``) read
 the same count and print their pass line only when it is zero.
 
+8PSK in mixed traffic
+~~~~~~~~~~~~~~~~~~~~~
+
+These tests send QPSK and 8PSK frames through the block side by side, each
+frame on an ISI profile whose ``MODULATION`` selects its modulation. They run
+on both builds, on frame sets named ``mix8`` (8PSK, built with ``--8psk``) and
+``mixq`` (QPSK) in ``dv/tb/tests.mk``, and each one checks every bits and
+status word against the model and prints how many frames of each modulation
+it sent.
+
+======================  ============================================================
+Test                    Case
+======================  ============================================================
+``psk8_mix_profiles``   Frames of both modulations back to back over three codes and
+                        four profiles, writes to every ISI field of a profile in use
+                        refused with ``PSLVERR`` and no change, ``MODULATION``
+                        included, and two profiles turned to the other modulation
+                        under three admitted frames, two of which get their samples
+                        only after the change
+``psk8_mix_switch``     One frame of each modulation at 8 by 1 iterations, whose
+                        equalizer passes alternate back to back, then an abort 100
+                        cycles into an 8PSK pass followed by a QPSK frame
+``psk8_mix_early``      A QPSK frame and then an 8PSK frame that converge on their
+                        first pass behind an 8PSK frame that runs every outer pass
+``psk8_mix_abort``      Abort of two 8PSK frames in the loop with a QPSK frame
+                        filling, and of an 8PSK frame in its first pass with a
+                        filled QPSK frame behind it, each followed by frames of both
+                        modulations
+``psk8_mix_reset``      Reset 200 cycles into an 8PSK pass, with an APB write and a
+                        descriptor offered in the cycle in which ``rst_n`` rises,
+                        the registers that reset clears, then frames of both
+                        modulations
+======================  ============================================================
+
+A frame's next equalizer pass must wait for its own decoder pass, so a pass
+that starts right after the previous pass's ``eq_done`` belongs to the other
+frame. The loop makes that start two cycles after ``eq_done``, in QPSK too.
+``psk8_mix_switch`` runs ``c480_z160``, whose decoder passes are shorter than
+its equalizer passes on both builds, and fails unless at least eight passes
+start within two cycles of the previous ``eq_done``, each taking another
+number of cycles than the pass before it. ``psk8_mix_reset`` fails when
+``PREADY`` or a ``tready`` is high in the cycle in which ``rst_n`` rises or in
+the cycle after.
+
+With ``+random_psk8=1`` the random test also draws 8PSK. One profile starts
+with the tap set ``ftn080_psk8`` and ``MODULATION`` set, the other profiles
+and every ISI rewrite draw ``MODULATION`` (85 % on the 8PSK taps, 25 % on the
+others), and an 8PSK frame comes from the ``rnd8`` or ``rnd8p`` sets. Without
+the plusarg the test draws exactly as before, so the QPSK seeds keep their
+traffic. The 8PSK runs are ``tb-random-psk8-21``, ``tb-random-psk8-22`` and
+``tb-random-psk8-reduced-21``, and ``tb-random-psk8-vl`` in ``make coverage``.
+Such a run fails unless an 8PSK frame was decoded.
+
+``tb-psk8-mix-switch-vl``, ``tb-psk8-mix-abort-vl`` and
+``tb-psk8-mix-reset-vl`` run three of these tests from one Verilator image in
+``build/tb/vl_psk8_mix``.
+
+The cover points of these tests (``srg_cover_psk8_mix``) follow each frame's
+modulation from the ports. An ``ISI_EST`` write that completes without
+``PSLVERR`` sets its profile's ``MODULATION``, and a descriptor takes the
+value of the profile it names. The modulation of an equalizer pass is known
+when the frames in the loop share one, and at a back-to-back start it is the
+other one of the pass before.
+
+==================================  ================================================
+Cover point                         Case
+==================================  ================================================
+``cov_psk8_mix_admit_to_psk8``      An 8PSK frame admitted after a QPSK frame
+``cov_psk8_mix_admit_to_qpsk``      A QPSK frame admitted after an 8PSK frame
+``cov_psk8_mix_mod_write_refused``  A refused ``ISI_EST`` write that would change
+                                    ``MODULATION`` of a profile with a frame in a slot
+``cov_psk8_mix_old_mod_kept``       A frame ends whose profile now has the other
+                                    modulation
+``cov_psk8_mix_switch_to_psk8``     An 8PSK pass back to back with a QPSK pass
+``cov_psk8_mix_switch_to_qpsk``     A QPSK pass back to back with an 8PSK pass
+``cov_psk8_mix_abort_psk8_pass``    An abort in an 8PSK pass
+``cov_psk8_mix_qpsk_after_abort``   The first pass after that abort is a QPSK pass
+``cov_psk8_mix_early_behind_psk8``  A frame converges on its first pass with an
+                                    older 8PSK frame in the loop
+``cov_psk8_mix_abort_two_frames``   An abort in an 8PSK pass with two or more slots
+                                    in use
+``cov_psk8_mix_abort_mixed_loop``   An abort in an 8PSK pass with a QPSK frame in the
+                                    loop
+``cov_psk8_mix_reset_psk8_pass``    Reset in an 8PSK pass
+``cov_psk8_mix_offer_after_reset``  An APB access and a descriptor offered in the
+                                    cycle in which ``rst_n`` rises after that reset
+``cov_psk8_mix_decoded_preamble``   An 8PSK frame with a preamble ends in the loop
+``cov_psk8_mix_three_slots``        Three slots in use by both modulations while a
+                                    sample is offered
+==================================  ================================================
+
 8PSK passes of the equalizer
 ----------------------------
 
