@@ -427,11 +427,12 @@ $(call tb_set,mix8_c64_z32,c64_z32,ftn080_psk8_m3,8,819,2,--8psk)
 # The sets above come after the rule of tb-frames, so they are added to it here
 tb-frames: $(TB_SETS)
 
+# Watchdog limits of about four times the cycles of the longer build
 TB_CYCLES_psk8_mix_profiles := 300000
-TB_CYCLES_psk8_mix_switch   := 300000
-TB_CYCLES_psk8_mix_early    := 300000
-TB_CYCLES_psk8_mix_abort    := 300000
-TB_CYCLES_psk8_mix_reset    := 200000
+TB_CYCLES_psk8_mix_switch   := 40000
+TB_CYCLES_psk8_mix_early    := 350000
+TB_CYCLES_psk8_mix_abort    := 100000
+TB_CYCLES_psk8_mix_reset    := 110000
 
 $(foreach t,$(TB_PSK8_MIX_TESTS),$(eval $(call tb_test,$(t))))
 $(foreach t,$(TB_PSK8_MIX_TESTS),$(eval $(call tb_red_test,$(t))))
