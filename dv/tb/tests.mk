@@ -428,11 +428,11 @@ $(call tb_set,mix8_c64_z32,c64_z32,ftn080_psk8_m3,8,819,2,--8psk)
 tb-frames: $(TB_SETS)
 
 # Watchdog limits of about four times the cycles of the longer build
-TB_CYCLES_psk8_mix_profiles := 300000
+TB_CYCLES_psk8_mix_profiles := 230000
 TB_CYCLES_psk8_mix_switch   := 40000
 TB_CYCLES_psk8_mix_early    := 350000
-TB_CYCLES_psk8_mix_abort    := 100000
-TB_CYCLES_psk8_mix_reset    := 110000
+TB_CYCLES_psk8_mix_abort    := 80000
+TB_CYCLES_psk8_mix_reset    := 85000
 
 $(foreach t,$(TB_PSK8_MIX_TESTS),$(eval $(call tb_test,$(t))))
 $(foreach t,$(TB_PSK8_MIX_TESTS),$(eval $(call tb_red_test,$(t))))
