@@ -76,3 +76,18 @@ bind srg_pilot srg_pilot_chk u_pilot_chk (
     .pilot_tag    (pilot_tag),
     .est_valid    (est_valid)
 );
+
+bind srg_top srg_psk8_slot_chk u_psk8_slot_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .in_admit_valid   (in_admit_valid),
+    .in_admit_slot    (in_admit_slot),
+    .s_axis_desc_tdata(s_axis_desc_tdata),
+    .isi_est_flat     (isi_est_flat),
+    .slot_psk8_flat   (slot_psk8_flat),
+    .eg_release_valid (eg_release_valid),
+    .eg_release_slot  (eg_release_slot),
+    .eq_busy          (eq_busy),
+    .eq_slot          (eq_slot),
+    .pass_psk8        (u_eq.psk8_reg)
+);

@@ -17,6 +17,9 @@ dv/checkers/srg_llr_chk.sv
 dv/checkers/srg_cancel_step_chk.sv
 dv/checkers/srg_bmu_chk.sv
 dv/checkers/srg_bcjr_psk8_chk.sv
+dv/checkers/srg_psk8_select_chk.sv
+dv/checkers/srg_psk8_frame_chk.sv
+dv/checkers/srg_psk8_mode_chk.sv
 dv/checkers/srg_est_chk.sv
 dv/tb/srg_tb_pkg.sv
 dv/tb/tb.sv
@@ -24,3 +27,4 @@ dv/tb/srg_tb_port_bind.sv
 dv/tb/srg_tb_bind.sv
 dv/unit/flow/srg_top_flow_bind.sv
 dv/unit/dec/dec_bind.sv
+dv/unit/eq/eq_psk8_bind.sv

@@ -4,7 +4,9 @@ EQ_SEED        ?= 1
 EQ_BUILD       := build/eq
 EQ_TB_FILES    := rtl/srg_ram_sim.f dv/unit/eq/eq_rtl.f +incdir+dv/checkers dv/checkers/srg_chk_pkg.sv dv/checkers/srg_eq_chk.sv \
                   dv/checkers/srg_cancel_chk.sv dv/checkers/srg_cancel_step_chk.sv dv/checkers/srg_llr_chk.sv \
-                  dv/checkers/srg_bmu_chk.sv dv/checkers/srg_bcjr_psk8_chk.sv dv/unit/eq/tb_srg_eq.sv
+                  dv/checkers/srg_bmu_chk.sv dv/checkers/srg_bcjr_psk8_chk.sv dv/checkers/srg_psk8_select_chk.sv \
+                  dv/checkers/srg_psk8_frame_chk.sv dv/checkers/srg_psk8_mode_chk.sv dv/unit/eq/eq_psk8_bind.sv \
+                  dv/unit/eq/tb_srg_eq.sv
 EQ_REDUCED     := +define+SRG_REDUCED
 EQ_SIM_CFILES  := dv/unit/eq/eq_dpi.c dv/model/srg_model_eq.c dv/model/srg_model_xcode.c
 
