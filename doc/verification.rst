@@ -823,6 +823,117 @@ Assertion                   Fails when
 The ``eq-*`` tests reach the first two through ``srg_eq``. The top level
 still ties ``eq_psk8`` low, so its tests do not.
 
+8PSK checkers
+-------------
+
+Four checkers hold the 8PSK rules that the QPSK checkers gate off in 8PSK
+or check against the RTL's own frame size. ``srg_psk8_select_chk``,
+``srg_psk8_frame_chk`` and ``srg_psk8_pass_chk`` are bound by
+``dv/unit/eq/eq_psk8_bind.sv``, which the ``eq-*`` tests and the top-level
+testbench both read. ``srg_psk8_slot_chk`` is bound into ``srg_top`` by
+``dv/tb/srg_tb_bind.sv``. The files are ``dv/checkers/srg_psk8_select_chk.sv``,
+``dv/checkers/srg_psk8_frame_chk.sv`` and ``dv/checkers/srg_psk8_mode_chk.sv``.
+
+=====================  ========================  ====================================================
+Assertion              Checker, bound into       Fails when
+=====================  ========================  ====================================================
+``a_select_five``      ``srg_psk8_select_chk``,  A state metric after cycle 1 of an 8PSK step is not
+                       ``srg_acs_fwd`` and       the best, by the 12-bit wrapped compare, of the
+                       ``srg_acs_bwd``           partial and the four half-turned candidates
+``a_select_hold``                                The state metrics change at the end of cycle 0
+``a_select_gap``                                 The five candidates of a state lie more than
+                                                 ``(L8 + 1) x 511`` apart
+``a_slot_words``       ``srg_psk8_frame_chk``,   An 8PSK pass reads a slot word at or beyond
+                       ``srg_bcjr_ctl``          ``ceil(S/16)``
+``a_read_words``                                 An 8PSK pass reads an exchange word at or beyond
+                                                 ``N/32``
+``a_write_no_pad``                               An 8PSK pass writes a word that holds a position at
+                                                 or beyond ``N``, the pads ``N`` and ``N+1`` included
+``a_prior_known``                                A step uses a code whose word the pass did not read
+                                                 before it wrote the word
+``a_prior_start``                                The codes of bits ``3n`` to ``3n+2`` in the tag, or
+                                                 the pair on ``m_prior``, differ from the pass-start
+                                                 codes
+``a_context_start``                              A code of ``m_context8`` in the first cycle of a step
+                                                 differs from the pass-start code of its symbol
+``a_write_returned``                             An exchange word is written before ``srg_llr`` has
+                                                 returned all 32 of its codes in the pass
+``a_write_codes``                                A written word differs from the codes returned for
+                                                 its positions
+``a_pass_mode``        ``srg_psk8_pass_chk``,    From the first busy cycle through ``eq_done`` or
+                       ``srg_eq``                ``eq_abort``, the mode register or the mode input of
+                                                 any unit of the equalizer differs from ``eq_psk8``
+                                                 in the start cycle
+``a_mode_reset``       ``srg_psk8_slot_chk``,    A slot's modulation bit is not QPSK before the
+                       ``srg_top``               slot's first admission
+``a_mode_snapshot``                              While a slot is in use, its modulation bit differs
+                                                 from the ``MODULATION`` of its descriptor's ISI
+                                                 profile in the admission cycle
+``a_mode_of_pass``                               An equalizer pass runs in another mode than its
+                                                 slot's
+=====================  ========================  ====================================================
+
+The select checker forms every candidate of a step itself, from the metrics
+held in cycle 0 and the branch metrics of each cycle, placed as in the
+branch position table of :doc:`architecture` (8PSK, Branch positions). A
+partial kept wrongly therefore shows in the result of cycle 1. States above
+``SRG_PSK8_STATES`` must hold their values.
+
+The frame checker sizes the frame from ``NB`` and ``ZDIV`` at the pass start.
+Code ``i`` of symbol ``m`` is position ``3m+i`` in word ``(3m+i)/32``, so a
+symbol that straddles two words takes each code from its own word. The
+pass-start value of a word is the data of its first read in the pass, taken
+only when the pass had not written the word before that read. Pad positions
+read as index 15 with sign 0, symbols before the frame as zero and every
+other code of a first pass as zero. The prior codes are compared in both
+cycles of a step and the context in the first, the cycle that ``srg_cancel``
+reads. The comparison is made where the stream uses the codes, so it also
+covers the hand-off entries and the boundary copy.
+
+The QPSK checkers keep their share of these rules. The read rules of
+``srg_cancel_chk`` hold in both modes, ``mode_at_start`` and ``mode_steady``
+of ``srg_eq_chk`` check the mode register, ``a_est_ctrl_write`` of
+``srg_regs_chk`` covers ``MODULATION`` with the other bits of ``ISI_EST``,
+and in the top-level tests ``srg_ileave_chk`` bounds the exchange addresses
+of both modes by the header. The top-level tests send no 8PSK frame yet,
+so the select and frame checkers see 8PSK steps only in the ``eq-*`` tests.
+
+Each new assertion was seen to fail on a deliberate test bug, planted in a
+throwaway copy of the RTL under ``build/`` and run with ``make
+test-eq-reduced-sim`` or the top-level test named below. The copies are not
+kept in the repository.
+
+============================================================  ==================  ==============================================
+Deliberate test bug                                           Test                New assertions that failed
+============================================================  ==================  ==============================================
+``srg_acs_psk8_state`` takes the four-way best in cycle 1,    ``eq-reduced-sim``  ``a_select_five``
+without the partial
+``srg_acs_psk8_state`` loads the metrics in cycle 0           ``eq-reduced-sim``  ``a_select_hold``, ``a_select_five``
+``srg_acs_fold`` keeps the larger candidate                   ``eq-reduced-sim``  ``a_select_gap``, ``a_select_five``
+``srg_bcjr_psk8`` fetches one group past the frame            ``eq-reduced-sim``  ``a_slot_words``, ``a_read_words``,
+                                                                                  ``a_prior_start``, ``a_context_start``
+``srg_bcjr_psk8`` reads word ``N/32`` in place of pad codes   ``eq-reduced-sim``  ``a_read_words``, ``a_prior_start``
+``srg_bcjr_psk8`` writes word ``N/32``                        ``eq-reduced-sim``  ``a_write_no_pad``, ``a_write_returned``,
+                                                                                  ``a_write_codes``
+``srg_bcjr_psk8`` issues no exchange read                     ``eq-reduced-sim``  ``a_prior_known``, ``a_select_five``
+Pad code of index 14                                          ``eq-reduced-sim``  ``a_prior_start``
+Context symbols in reverse order                              ``eq-reduced-sim``  ``a_context_start``
+Engine 0's last warm-up reads the words engine 1 has          ``eq-reduced-sim``  ``a_prior_start``, ``a_context_start``
+written, in place of the boundary copy
+A word is written when position 1 is in, not position 0      ``eq-reduced-sim``  ``a_write_returned``
+Codes 1 and 2 swapped when a symbol wraps from position 31    ``eq-reduced-sim``  ``a_write_codes``
+``u_llr1`` takes its mode from ``eq_psk8``                    ``eq-reduced-sim``  ``a_pass_mode``, ``a_write_returned``,
+                                                                                  ``a_write_codes``
+``srg_ingress`` resets the snapshot to 8PSK                   ``tb-smoke``        ``a_mode_reset``
+``srg_ingress`` takes bit 0 of ``ISI_EST`` as the modulation  ``tb-pilot_modes``  ``a_mode_snapshot``
+``srg_top`` inverts the slot's bit into ``eq_psk8``           ``tb-smoke``        ``a_mode_of_pass``
+============================================================  ==================  ==============================================
+
+With the bug that issues no read, the branch metrics take unknown a-priori
+codes, so ``a_select_five`` also fails on unknown metrics. In the boundary
+copy case ``a_read_unwritten`` and ``a_reread_same`` of ``srg_cancel_chk``
+fail as well.
+
 Interference cancellation
 -------------------------
 
