@@ -956,7 +956,7 @@ Assertion               Fails when
 The pair context is QPSK only, so ``a_context_read`` and
 ``a_context_value`` are gated off in 8PSK, and the read and write rules hold
 in both modes. The 8PSK context codes are compared by the ``eq-*``
-testbench. The checker keeps the data of every exchange read of the pass, which is the
+testbench and by ``srg_psk8_frame_chk`` (8PSK checkers). The checker keeps the data of every exchange read of the pass, which is the
 pass-start word as long as ``a_read_unwritten`` holds. ``a_context_value``
 compares each pair of ``m_context`` in a cycle in which the stream's tag is
 valid with that data, and with zero for a symbol before the frame or on a
