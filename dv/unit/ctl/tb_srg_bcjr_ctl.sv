@@ -168,6 +168,8 @@ module tb_srg_bcjr_ctl;
     if (eq_busy && xe_rd_en && int'(xe_rd_addr) >= words)
       fail($sformatf("exchange read of word %0d beyond the frame's %0d", xe_rd_addr, words));
     if (eq_busy && xe_rd_en && first_pass) fail("exchange read on a first pass");
+    if (rst_n && !eq_busy && eq_sym_rd_en) fail($sformatf("slot read of word %0d outside a pass", eq_sym_rd_addr));
+    if (rst_n && !eq_busy && xe_rd_en) fail($sformatf("exchange read of word %0d outside a pass", xe_rd_addr));
     if (xe_wr_en) begin
       if (int'(xe_wr_addr) >= words) fail($sformatf("write of word %0d beyond the frame", xe_wr_addr));
       else written[xe_wr_addr]++;
