@@ -277,7 +277,7 @@ module srg_flow_chk (
 
 endmodule
 
-// Ingress queue bounds
+// Ingress queue bounds and known slot ends
 module srg_ingress_chk (
     input wire       clk,
     input wire       rst_n,
@@ -289,7 +289,8 @@ module srg_ingress_chk (
     input wire [2:0] rej_pend_reg,
     input wire       fill_pend_reg,
     input wire       desc_fire,
-    input wire       copy_active
+    input wire       copy_active,
+    input wire       psk8_last_parity
 );
 
     a_queue_bound :
@@ -307,6 +308,12 @@ module srg_ingress_chk (
     a_accept_no_copy :
     assert property (@(posedge clk) disable iff (!rst_n) desc_fire |-> !copy_active)
     else `SRG_CHK_FAIL("ingress: descriptor taken during a profile copy")
+
+    // Check the 8PSK last-sample registers as a parity, because the slots
+    // form an unpacked array that the binding cannot pass whole
+    a_psk8_last_known :
+    assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(psk8_last_parity))
+    else `SRG_CHK_FAIL("ingress: 8PSK last sample of a slot unknown after reset")
 
 endmodule
 

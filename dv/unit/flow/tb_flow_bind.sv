@@ -63,7 +63,8 @@ bind srg_ingress srg_ingress_chk u_ingress_chk (
     .rej_pend_reg   (rej_pend_reg),
     .fill_pend_reg  (fill_pend_reg),
     .desc_fire      (desc_fire),
-    .copy_active    (copy_active)
+    .copy_active    (copy_active),
+    .psk8_last_parity(^{psk8_last_reg[2], psk8_last_reg[1], psk8_last_reg[0]})
 );
 
 bind srg_loop srg_loop_chk u_loop_chk (
