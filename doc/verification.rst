@@ -1907,11 +1907,69 @@ above 15 and below -16, and ``dec-smoke-sim`` passes it. The sets of
 ``xcode_saturated``, ``xcode_ties`` and ``xcode_windows`` have no extra
 taps, so the levels of ``srg_cancel`` do not change their samples.
 
-Of the 83 rows, 76 are killed, 6 are proved equivalent and 1 is waived with
-its reason in the table. Two of the equivalent rows are ties in a minimum
-select (m020 and m027). The other four change what ``srg_cancel`` does with
-a magnitude that no entry of ``SRG_LAMBDA_D`` holds, or the clear of the
-level table that its fill then overwrites:
+A seventh draw (``--add 20 --since 32d79c8``) added 20 rows, m084 to m103,
+on the lines that are new or changed since release 1.3 for the 8PSK
+trellis. The release changed 128 control and 409 data lines that an
+operator fits, so the draw keeps the even split of 10 control and 10 data
+rows. It enabled ``srg_bcjr_psk8`` and ``srg_delay``, whose catching test is
+``ctl-full-sim`` (the pass control in 8PSK), and ``srg_acs_fold``, whose
+catching test is ``acs-full-sim`` and which has no row yet. The three rows of
+``srg_ingress`` name ``flow-psk8``, because ``flow-random`` sends QPSK frames
+only. The rows of the other units keep ``eq-full-sim``, which runs passes of
+both modes.
+
+Fifteen of the 20 rows were killed by their test at the first run. The
+other five were handled as the table gives:
+
+=====  ==========================================  ===========================================
+Row    Fault                                       Outcome
+=====  ==========================================  ===========================================
+m089   ``select_first_reg`` of ``srg_acs_bwd``     Waived. The select reaches the metrics only
+       reset to 1                                  in a cycle with ``step_reg`` set, and
+                                                   ``step_reg`` is reset with it.
+m090   ``psk8_pipe_valid_reg`` of ``srg_ingress``  Killed by ``flow-psk8`` with the new
+       reset to all ones                           assertion ``a_psk8_last_known``.
+m093   Alpha of a branch taken from state          Proved equivalent.
+       ``(b ^ 1) >> 2``
+m098   Candidates of the states that 8PSK leaves   Killed by ``acs-reduced-sim``.
+       unused, with the branch metric subtracted
+m101   Clear value of the one-stage delay line     Killed by ``ctl-full-sim`` with its new
+       set to all ones                             check of reads outside a pass.
+=====  ==========================================  ===========================================
+
+After a reset, m090 writes the sample count of the header of slot 0, which
+is unknown after power-on, into the slot's 8PSK last-sample register, which the original resets to all
+ones. The next 8PSK descriptor of the slot overwrites it before its fourth
+sample, so no output changes, and the assertion of ``srg_ingress_chk`` now
+requires the registers of all three slots to be known after reset. m093
+flips bit 0 of the branch number, which the shift by two drops. The line of
+m098 elaborates only in the reduced build, which has 16 QPSK states and 8
+8PSK states, whereas both trellises have 64 states at full size. m101 makes
+the pass control read word 511 of the slot and exchange memories after every
+reset and abort, while the unit is idle, and the unit test checked the read
+addresses only during a pass. The reset value of m089 cannot reach a
+register or port, because ``fold_first`` and the step result are gated by
+``step_reg``. eqy starts the registers that are left unmatched from
+independent values in gold and gate, so it does not prove the row, and the
+row holds the second and last waiver of the table.
+
+m009 was drawn on the clear of the symbol read request in ``srg_bcjr_ctl``
+(``if (!rst_n || eq_abort) begin`` in ``g_sym_now``). That request now runs
+through ``srg_delay``, whose clear is written ``if (clear) begin``, so the
+row now lands on the nearest line of the same text, the clear of
+``info_reg`` of each stream (line 459 of ``srg_bcjr_ctl.v``). With that
+clear inverted, ``eq-full-sim`` fails on the cycle limit of its passes and
+on ``eq_start`` while busy, so the row is still killed, but it no longer
+faults the read request.
+
+Of the 103 rows, 94 are killed, 7 are proved equivalent and 2 are waived
+with their reasons in the table (m019 and m089). The verdicts of m001 to
+m083, m009 aside, come from their last runs before the 8PSK work reached
+main, and these rows have not been run again on the current RTL. Three of
+the equivalent rows lie in ``srg_llr``: two ties in a minimum select (m020
+and m027) and the state index of m093. The other four change what
+``srg_cancel`` does with a magnitude that no entry of ``SRG_LAMBDA_D``
+holds, or the clear of the level table that its fill then overwrites:
 
 =====  ===============================================================
 Row    Fault that cannot reach the ports
