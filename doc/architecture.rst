@@ -677,19 +677,25 @@ requests of the pass's schedule are selected before the request stages.
 Register                                     Full size  Reduced
 ===========================================  =========  =======
 Slot word of each stream (``word_reg``)      4 x 256    4 x 256
+A-priori word of each stream, the lower      4 x 160    4 x 160
+word of its pair in 8PSK (``prior_reg``)
 Gather word of each engine (``gather_reg``)  2 x 160    2 x 160
 Pending flag and word address of each        2 x 10     2 x 7
 engine
+Boundary copy (``copy_reg``), 32 codes in    240        240
+QPSK and 48 in 8PSK
+Hand-off entries (``handoff_reg``), L+4      4 x 105    4 x 90
+pairs in QPSK and 3(L+4) codes in 8PSK
 Frame words, first-pass flag and written     23         23
 count
 Read request stages (``u_sym_delay`` and     2 x 10     2 x 7
 ``u_xe_delay``)
 ===========================================  =========  =======
 
-These registers were held twice before, 1,407 flip-flops more at the full
-size and 1,395 at the reduced size, counted from the RTL. ``make synth
-TOP=srg_bcjr_ctl`` of the unit alone, with both modes live, gives 6,814
-flip-flops and 4,103.2 um2, against 8,202 flip-flops and 4,767.3 um2 before
+These registers were held twice before, 2,487 flip-flops more at the full
+size and 2,435 at the reduced size, counted from the RTL. ``make synth
+TOP=srg_bcjr_ctl`` of the unit alone, with both modes live, gives 5,734
+flip-flops and 3,687.1 um2, against 8,202 flip-flops and 4,767.3 um2 before
 the registers were shared. The reduced build was not synthesized.
 
 The 8PSK schedule keeps the data of each completed word in its own
@@ -698,8 +704,19 @@ while a word waits, and a symbol that straddles two words puts codes in both,
 so the written word differs from the gather word. QPSK writes the gather
 word in the cycle after its last pair and has no such register. The arrival
 delay lines stay apart too, because they carry different fields (5 bits in
-8PSK, the group information in QPSK). The a-priori words, the boundary copy
-and the hand-off entries of the two schedules are not shared.
+8PSK, the group information in QPSK). The registers below have no
+counterpart in the other schedule and are not shared either.
+
+===============================  ==========================  ============
+Register                         Schedule                    Full size
+===============================  ==========================  ============
+``high_reg`` of each stream      8PSK                        4 x 160
+``stage_low_reg``                8PSK                        4 x 160
+``lower_reg``, ``stage_lower``   8PSK                        4 x 105,
+                                                             3 x 105
+``history_reg``, ``lower_reg``,  QPSK                        2 x 70,
+``context_reg``                                              2 x 70, 2 x 40
+===============================  ==========================  ============
 
 Registers and counters
 ----------------------
@@ -978,21 +995,29 @@ shared with the sum of QPSK.
 second half and that ``psk8`` holds while a step is in the unit. The
 exchange hazard rule and its checkers stand, counted in symbols.
 
-==============================  ==================  ===========  ===========
-Register of ``srg_bcjr_ctl``    Contents in 8PSK    Full size    Reduced
-==============================  ==================  ===========  ===========
-``prior_reg`` (each stream)     Two words           320 (160)    320 (160)
-``copy_reg``                    48 codes            240 (160)    240 (160)
-``gather_reg``                  32 codes            160 (160)    160 (160)
-``handoff_reg``                 4 entries of L+4    4 x 105      4 x 90
-                                symbols             (4 x 70)     (4 x 60)
-``history_reg`` (forward)       L+4 symbols         105 (70)     90 (60)
-``lower_reg`` (backward)        L+4 symbols         105 (70)     90 (60)
-``context_reg`` (backward)      5 symbols           75 (40)      75 (40)
-==============================  ==================  ===========  ===========
+==================================  ==================  ===========  ===========
+Register                            Contents in 8PSK    Full size    Reduced
+==================================  ==================  ===========  ===========
+``prior_reg`` (each stream)         Lower word of the   160 (160)    160 (160)
+                                    pair
+``high_reg`` (each stream, 8PSK     Upper word of the   160 (-)      160 (-)
+schedule)                           pair
+``copy_reg``                        48 codes            240 (160)    240 (160)
+``gather_reg``                      32 codes            160 (160)    160 (160)
+``handoff_reg``                     4 entries of L+4    4 x 105      4 x 90
+                                    symbols             (4 x 70)     (4 x 60)
+``lower_reg`` (each stream, 8PSK    L+4 symbols         105 (-)      90 (-)
+schedule)
+``history_reg``, ``lower_reg``      -                   - (70)       - (60)
+(QPSK)
+``context_reg`` (backward, QPSK)    -                   - (40)       - (40)
+==================================  ==================  ===========  ===========
 
 The widths are in bits for each instance, with the QPSK width in
-parentheses. A register serves both modulations at the larger width.
+parentheses. A register with both widths serves both modulations at the
+larger width (8PSK stream schedule, Registers of both schedules). The 8PSK
+stream picks its cancellation context from its two words and ``lower_reg``,
+so it has no context register.
 
 Budgets
 ~~~~~~~

@@ -463,7 +463,9 @@ Tests                   What they check
                         estimator stand-in (every mode and period count, ``tlast``
                         in the preamble, on the last pilot and on the first data
                         sample, a waiting descriptor that takes the slot of a
-                        rejected frame, back-to-back preambles)
+                        rejected frame, back-to-back preambles), and 8PSK frames
+                        (``S``, lengths ``S-1``, ``S`` and ``S+1`` with and without
+                        a preamble, partial last slot words)
 ``tb-*``                Whole block against the model through DPI-C, with random valid
                         gaps and backpressure on every stream (list below)
 ======================  =================================================================
@@ -785,6 +787,180 @@ fails. The unit testbenches that bind checkers
 (``tb_dec``, ``tb_srg_eq``, ``tb_ileave``, ``tb_regs`` and ``tb_flow``) read
 the same count and print their pass line only when it is zero.
 
+8PSK top-level tests
+--------------------
+
+The 8PSK tests send frames on ISI profiles whose ``ISI_EST`` has
+``MODULATION`` set, and the testbench gives the model each frame's
+modulation with ``srg_dpi_modulation``. The frame sets are built with the
+builder's ``--8psk``, so a frame carries ``ceil(N/3)`` data samples and its
+pad bits are sent as zeros. The testbench's length rules count those
+samples on an 8PSK profile. Each test checks every bits and status word
+against the model, and a converged frame's decisions against the profile's
+parity checks, as the other top-level tests do. The tests are in
+``dv/tb/srg_tb_psk8.svh`` and run on both builds, except where the table
+says.
+
+
+Test                 Case
+===================  ==================================================================
+``psk8_shapes``      One and two windows, a last window of 11 symbols (``c416_z32``,
+                     and ``c4640_z160`` at full size), every count of samples in the
+                     last slot word and so every ``N mod 3``, odd window counts, and
+                     frames one sample short, one long and of the QPSK count
+``psk8_rails``       Builder frames at the rails at noise scale 255, and samples
+                     mostly at the rails through taps of 127+127j, -127-127j,
+                     -128-128j and the like, extra taps included
+``psk8_cancel``      Three or more outer passes on ``xtaps_psk8`` and
+                     ``ftn080_psk8``, and on extra taps at both ends of their range
+``psk8_pilot``       QPSK preambles of 1, 2 and 8 periods ahead of 8PSK data in
+                     modes 1, 2 and 3, with the estimate read after each frame
+``psk8_n16384``      Full build only: one ``n16384`` frame, 5,462 symbols in 43
+                     windows
+``psk8_throughput``  Full build only: the 8PSK throughput case, described below
+===================  ==================================================================
+
+``N`` is a multiple of 32, so ``S mod 16`` is 0, 6 or 11, and these go with
+``N mod 3`` of 0, 1 and 2. ``psk8_shapes`` checks this rule for every ``N``
+of the build and fails unless its codes give all three counts and every
+window shape of the table. ``psk8_cancel`` fails unless the model decodes
+some of its frames otherwise without their extra taps, and ``psk8_pilot``
+unless some mode 2 frame decodes otherwise in mode 1 and some mode 3 frame
+otherwise in mode 2.
+
+``make test-tb-psk8_throughput`` sends eight ``t10240`` frames at 4 outer
+by 2 inner iterations, which the model never stops early, from a source
+that offers one sample every 6.4 cycles and makes up a stall as the QPSK
+source does. The test fails when the source falls more than 64 samples
+behind its schedule, when an equalizer pass takes more than ``0.45 N``
+cycles or a decoder pass more than ``0.4 N``, or when a status word leaves
+more than ``4.25 N`` cycles after the frame's last sample. It times the
+passes as ``throughput`` does and prints the first, middle and final decoder
+passes apart. A frame loses its equalizer turn when it ends a decoder pass
+that is not its last while the equalizer runs the first pass of a frame that
+started during that decoder pass. The test counts these events and the
+wait of each, and it fails if none occurs, because the case of
+:doc:`architecture` (8PSK, Budgets) is then not reached.
+
+A run on main after the 8PSK symbol count landed in ingress (commit 2d07869)
+gave the figures below. It took 207,462 cycles and 107 s of wall time, with
+one other simulation running beside it.
+
+==================================  =========================  ====================================
+Figure                              Specification              ``make test-tb-psk8_throughput``
+==================================  =========================  ====================================
+Input rate, whole run               one sample per 6.4 cycles  one sample per 6.39982 cycles
+Largest source backlog              at most 64 samples         0 samples, 1 cycle stalled
+Equalizer pass                      at most ``0.45 N``         4,413 cycles (``0.431 N``), every
+                                                               one of the 32 passes
+Decoder pass, first, middle, final  at most ``0.4 N``          2,164, 2,746 and 3,651 cycles
+Last sample to status word          at most ``4.25 N``         35,270 cycles (``3.44 N``), frame 1
+Equalizer turns lost                                           6, by frames 1 to 6, waits of 1,887
+                                                               to 3,111 cycles
+==================================  =========================  ====================================
+
+Every frame from the second to the seventh lost one turn to the frame after
+it, and each of them has the longest latency of the run. The eighth frame
+has no frame after it, and the first had the equalizer to itself.
+
+``tb-psk8-vl`` and ``tb-psk8-rails-vl`` run ``psk8_shapes`` and
+``psk8_rails`` in a Verilator image of their own (``build/tb/vl_psk8``),
+which compiles only the tests of ``TB_PSK8_VL_TESTS``. The full-build 8PSK
+tests form the fifth coverage build, ``COV_TB_GROUP_5``. The cover points of
+``srg_cover_psk8`` (``cov_psk8_*`` in ``dv/coverage/srg_cover.sv``) take the
+modulation, header, taps and samples of each pass at the equalizer's ports.
+=======
+8PSK in mixed traffic
+~~~~~~~~~~~~~~~~~~~~~
+
+These tests send QPSK and 8PSK frames through the block side by side, each
+frame on an ISI profile whose ``MODULATION`` selects its modulation. They run
+on both builds, on frame sets named ``mix8`` (8PSK, built with ``--8psk``) and
+``mixq`` (QPSK) in ``dv/tb/tests.mk``, and each one checks every bits and
+status word against the model and prints how many frames of each modulation
+it sent.
+
+======================  ============================================================
+Test                    Case
+======================  ============================================================
+``psk8_mix_profiles``   Frames of both modulations back to back over three codes and
+                        four profiles, writes to every ISI field of a profile in use
+                        refused with ``PSLVERR`` and no change, ``MODULATION``
+                        included, and two profiles turned to the other modulation
+                        under three admitted frames, two of which get their samples
+                        only after the change
+``psk8_mix_switch``     One frame of each modulation at 8 by 1 iterations, whose
+                        equalizer passes alternate back to back, then an abort 100
+                        cycles into an 8PSK pass followed by a QPSK frame
+``psk8_mix_early``      A QPSK frame and then an 8PSK frame that converge on their
+                        first pass behind an 8PSK frame that runs every outer pass
+``psk8_mix_abort``      Abort of two 8PSK frames in the loop with a QPSK frame
+                        filling, and of an 8PSK frame in its first pass with a
+                        filled QPSK frame behind it, each followed by frames of both
+                        modulations
+``psk8_mix_reset``      Reset 200 cycles into an 8PSK pass, with an APB write and a
+                        descriptor offered in the cycle in which ``rst_n`` rises,
+                        the registers that reset clears, then frames of both
+                        modulations
+======================  ============================================================
+
+A frame's next equalizer pass must wait for its own decoder pass, so a pass
+that starts right after the previous pass's ``eq_done`` belongs to the other
+frame. The loop makes that start two cycles after ``eq_done``, in QPSK too.
+``psk8_mix_switch`` runs ``c480_z160``, whose decoder passes are shorter than
+its equalizer passes on both builds, and fails unless at least eight passes
+start within two cycles of the previous ``eq_done``, each taking another
+number of cycles than the pass before it. ``psk8_mix_reset`` fails when
+``PREADY`` or a ``tready`` is high in the cycle in which ``rst_n`` rises or in
+the cycle after.
+
+With ``+random_psk8=1`` the random test also draws 8PSK. One profile starts
+with the tap set ``ftn080_psk8`` and ``MODULATION`` set, the other profiles
+and every ISI rewrite draw ``MODULATION`` (85 % on the 8PSK taps, 25 % on the
+others), and an 8PSK frame comes from the ``rnd8`` or ``rnd8p`` sets. Without
+the plusarg the test draws exactly as before, so the QPSK seeds keep their
+traffic. The 8PSK runs are ``tb-random-psk8-21``, ``tb-random-psk8-22`` and
+``tb-random-psk8-reduced-21``, and ``tb-random-psk8-vl`` in ``make coverage``.
+Such a run fails unless an 8PSK frame was decoded.
+
+``tb-psk8-mix-switch-vl``, ``tb-psk8-mix-abort-vl`` and
+``tb-psk8-mix-reset-vl`` run three of these tests from one Verilator image in
+``build/tb/vl_psk8_mix``.
+
+The cover points of these tests (``srg_cover_psk8_mix``) follow each frame's
+modulation from the ports. An ``ISI_EST`` write that completes without
+``PSLVERR`` sets its profile's ``MODULATION``, and a descriptor takes the
+value of the profile it names. The modulation of an equalizer pass is known
+when the frames in the loop share one, and at a back-to-back start it is the
+other one of the pass before.
+
+==================================  ================================================
+Cover point                         Case
+==================================  ================================================
+``cov_psk8_mix_admit_to_psk8``      An 8PSK frame admitted after a QPSK frame
+``cov_psk8_mix_admit_to_qpsk``      A QPSK frame admitted after an 8PSK frame
+``cov_psk8_mix_mod_write_refused``  A refused ``ISI_EST`` write that would change
+                                    ``MODULATION`` of a profile with a frame in a slot
+``cov_psk8_mix_old_mod_kept``       A frame ends whose profile now has the other
+                                    modulation
+``cov_psk8_mix_switch_to_psk8``     An 8PSK pass back to back with a QPSK pass
+``cov_psk8_mix_switch_to_qpsk``     A QPSK pass back to back with an 8PSK pass
+``cov_psk8_mix_abort_psk8_pass``    An abort in an 8PSK pass
+``cov_psk8_mix_qpsk_after_abort``   The first pass after that abort is a QPSK pass
+``cov_psk8_mix_early_behind_psk8``  A frame converges on its first pass with an
+                                    older 8PSK frame in the loop
+``cov_psk8_mix_abort_two_frames``   An abort in an 8PSK pass with two or more slots
+                                    in use
+``cov_psk8_mix_abort_mixed_loop``   An abort in an 8PSK pass with a QPSK frame in the
+                                    loop
+``cov_psk8_mix_reset_psk8_pass``    Reset in an 8PSK pass
+``cov_psk8_mix_offer_after_reset``  An APB access and a descriptor offered in the
+                                    cycle in which ``rst_n`` rises after that reset
+``cov_psk8_mix_decoded_preamble``   An 8PSK frame with a preamble ends in the loop
+``cov_psk8_mix_three_slots``        Three slots in use by both modulations while a
+                                    sample is offered
+==================================  ================================================
+
 8PSK passes of the equalizer
 ----------------------------
 
@@ -823,6 +999,117 @@ Assertion                   Fails when
 The ``eq-*`` tests reach the first two through ``srg_eq``. The top level
 still ties ``eq_psk8`` low, so its tests do not.
 
+8PSK checkers
+-------------
+
+Four checkers hold the 8PSK rules that the QPSK checkers gate off in 8PSK
+or check against the RTL's own frame size. ``srg_psk8_select_chk``,
+``srg_psk8_frame_chk`` and ``srg_psk8_pass_chk`` are bound by
+``dv/unit/eq/eq_psk8_bind.sv``, which the ``eq-*`` tests and the top-level
+testbench both read. ``srg_psk8_slot_chk`` is bound into ``srg_top`` by
+``dv/tb/srg_tb_bind.sv``. The files are ``dv/checkers/srg_psk8_select_chk.sv``,
+``dv/checkers/srg_psk8_frame_chk.sv`` and ``dv/checkers/srg_psk8_mode_chk.sv``.
+
+=====================  ========================  ====================================================
+Assertion              Checker, bound into       Fails when
+=====================  ========================  ====================================================
+``a_select_five``      ``srg_psk8_select_chk``,  A state metric after cycle 1 of an 8PSK step is not
+                       ``srg_acs_fwd`` and       the best, by the 12-bit wrapped compare, of the
+                       ``srg_acs_bwd``           partial and the four half-turned candidates
+``a_select_hold``                                The state metrics change at the end of cycle 0
+``a_select_gap``                                 The five candidates of a state lie more than
+                                                 ``(L8 + 1) x 511`` apart
+``a_slot_words``       ``srg_psk8_frame_chk``,   An 8PSK pass reads a slot word at or beyond
+                       ``srg_bcjr_ctl``          ``ceil(S/16)``
+``a_read_words``                                 An 8PSK pass reads an exchange word at or beyond
+                                                 ``N/32``
+``a_write_no_pad``                               An 8PSK pass writes a word that holds a position at
+                                                 or beyond ``N``, the pads ``N`` and ``N+1`` included
+``a_prior_known``                                A step uses a code whose word the pass did not read
+                                                 before it wrote the word
+``a_prior_start``                                The codes of bits ``3n`` to ``3n+2`` in the tag, or
+                                                 the pair on ``m_prior``, differ from the pass-start
+                                                 codes
+``a_context_start``                              A code of ``m_context8`` in the first cycle of a step
+                                                 differs from the pass-start code of its symbol
+``a_write_returned``                             An exchange word is written before ``srg_llr`` has
+                                                 returned all 32 of its codes in the pass
+``a_write_codes``                                A written word differs from the codes returned for
+                                                 its positions
+``a_pass_mode``        ``srg_psk8_pass_chk``,    From the first busy cycle through ``eq_done`` or
+                       ``srg_eq``                ``eq_abort``, the mode register or the mode input of
+                                                 any unit of the equalizer differs from ``eq_psk8``
+                                                 in the start cycle
+``a_mode_reset``       ``srg_psk8_slot_chk``,    A slot's modulation bit is not QPSK before the
+                       ``srg_top``               slot's first admission
+``a_mode_snapshot``                              While a slot is in use, its modulation bit differs
+                                                 from the ``MODULATION`` of its descriptor's ISI
+                                                 profile in the admission cycle
+``a_mode_of_pass``                               An equalizer pass runs in another mode than its
+                                                 slot's
+=====================  ========================  ====================================================
+
+The select checker forms every candidate of a step itself, from the metrics
+held in cycle 0 and the branch metrics of each cycle, placed as in the
+branch position table of :doc:`architecture` (8PSK, Branch positions). A
+partial kept wrongly therefore shows in the result of cycle 1. States above
+``SRG_PSK8_STATES`` must hold their values.
+
+The frame checker sizes the frame from ``NB`` and ``ZDIV`` at the pass start.
+Code ``i`` of symbol ``m`` is position ``3m+i`` in word ``(3m+i)/32``, so a
+symbol that straddles two words takes each code from its own word. The
+pass-start value of a word is the data of its first read in the pass, taken
+only when the pass had not written the word before that read. Pad positions
+read as index 15 with sign 0, symbols before the frame as zero and every
+other code of a first pass as zero. The prior codes are compared in both
+cycles of a step and the context in the first, the cycle that ``srg_cancel``
+reads. The comparison is made where the stream uses the codes, so it also
+covers the hand-off entries and the boundary copy.
+
+The QPSK checkers keep their share of these rules. The read rules of
+``srg_cancel_chk`` hold in both modes, ``mode_at_start`` and ``mode_steady``
+of ``srg_eq_chk`` check the mode register, ``a_est_ctrl_write`` of
+``srg_regs_chk`` covers ``MODULATION`` with the other bits of ``ISI_EST``,
+and in the top-level tests ``srg_ileave_chk`` bounds the exchange addresses
+of both modes by the header. The top-level tests send no 8PSK frame yet,
+so the select and frame checkers see 8PSK steps only in the ``eq-*`` tests.
+
+Each new assertion was seen to fail on a deliberate test bug, planted in a
+throwaway copy of the RTL under ``build/`` and run with ``make
+test-eq-reduced-sim`` or the top-level test named below. The copies are not
+kept in the repository.
+
+============================================================  ==================  ==============================================
+Deliberate test bug                                           Test                New assertions that failed
+============================================================  ==================  ==============================================
+``srg_acs_psk8_state`` takes the four-way best in cycle 1,    ``eq-reduced-sim``  ``a_select_five``
+without the partial
+``srg_acs_psk8_state`` loads the metrics in cycle 0           ``eq-reduced-sim``  ``a_select_hold``, ``a_select_five``
+``srg_acs_fold`` keeps the larger candidate                   ``eq-reduced-sim``  ``a_select_gap``, ``a_select_five``
+``srg_bcjr_psk8`` fetches one group past the frame            ``eq-reduced-sim``  ``a_slot_words``, ``a_read_words``,
+                                                                                  ``a_prior_start``, ``a_context_start``
+``srg_bcjr_psk8`` reads word ``N/32`` in place of pad codes   ``eq-reduced-sim``  ``a_read_words``, ``a_prior_start``
+``srg_bcjr_psk8`` writes word ``N/32``                        ``eq-reduced-sim``  ``a_write_no_pad``, ``a_write_returned``,
+                                                                                  ``a_write_codes``
+``srg_bcjr_psk8`` issues no exchange read                     ``eq-reduced-sim``  ``a_prior_known``, ``a_select_five``
+Pad code of index 14                                          ``eq-reduced-sim``  ``a_prior_start``
+Context symbols in reverse order                              ``eq-reduced-sim``  ``a_context_start``
+Engine 0's last warm-up reads the words engine 1 has          ``eq-reduced-sim``  ``a_prior_start``, ``a_context_start``
+written, in place of the boundary copy
+A word is written when position 1 is in, not position 0      ``eq-reduced-sim``  ``a_write_returned``
+Codes 1 and 2 swapped when a symbol wraps from position 31    ``eq-reduced-sim``  ``a_write_codes``
+``u_llr1`` takes its mode from ``eq_psk8``                    ``eq-reduced-sim``  ``a_pass_mode``, ``a_write_returned``,
+                                                                                  ``a_write_codes``
+``srg_ingress`` resets the snapshot to 8PSK                   ``tb-smoke``        ``a_mode_reset``
+``srg_ingress`` takes bit 0 of ``ISI_EST`` as the modulation  ``tb-pilot_modes``  ``a_mode_snapshot``
+``srg_top`` inverts the slot's bit into ``eq_psk8``           ``tb-smoke``        ``a_mode_of_pass``
+============================================================  ==================  ==============================================
+
+With the bug that issues no read, the branch metrics take unknown a-priori
+codes, so ``a_select_five`` also fails on unknown metrics. In the boundary
+copy case ``a_read_unwritten`` and ``a_reread_same`` of ``srg_cancel_chk``
+fail as well.
+
 Interference cancellation
 -------------------------
 
@@ -845,7 +1132,7 @@ Assertion               Fails when
 The pair context is QPSK only, so ``a_context_read`` and
 ``a_context_value`` are gated off in 8PSK, and the read and write rules hold
 in both modes. The 8PSK context codes are compared by the ``eq-*``
-testbench. The checker keeps the data of every exchange read of the pass, which is the
+testbench and by ``srg_psk8_frame_chk`` (8PSK checkers). The checker keeps the data of every exchange read of the pass, which is the
 pass-start word as long as ``a_read_unwritten`` holds. ``a_context_value``
 compares each pair of ``m_context`` in a cycle in which the stream's tag is
 valid with that data, and with zero for a symbol before the frame or on a
@@ -1148,6 +1435,68 @@ The hold cannot delay a fill in the block. An estimate is owed only in the
 two cycles after ``pilot_last``, and the fill of the same frame comes at
 least 32 data samples later. ``cov_est_hold_fill`` is therefore listed in
 ``dv/known_issues.txt``, and the fill arm of the hold runs in no simulation.
+
+8PSK modulation at ingress
+--------------------------
+
+``srg_regs_chk`` checks the lock of ``MODULATION`` in every ``ISI_EST``
+word: ``a_est_mod_refused`` fails when a write to ``ISI_EST`` of a valid
+profile completes without ``PSLVERR``, and ``a_est_mod_lock`` when such a
+write changes the profile's ``MODULATION``. ``a_est_ctrl_reset`` and
+``a_est_ctrl_write`` cover the field with the rest of the packed control.
+
+``srg_mod_chk`` (``dv/checkers/srg_mod_chk.sv``) is bound into
+``srg_ingress`` by the bind at the end of its file, so it runs in the flow
+testbench and in the top-level tests, which list the file. Its assertions
+are:
+
+=======================  ============================================================
+Assertion                Fails when
+=======================  ============================================================
+``a_mod_reset``          A slot's modulation snapshot is not QPSK after reset
+``a_mod_admit``          A slot's modulation snapshot differs from the
+                         ``MODULATION`` of the descriptor's ISI profile at
+                         acceptance
+``a_mod_steady``         A slot's modulation snapshot changes in any cycle other
+                         than the one after an acceptance into the slot
+``a_psk8_count_ready``   Data sample 3 or later of an 8PSK frame is stored while
+                         the symbol count of its slot is still in the pipeline
+``a_psk8_count``         The count register of the head slot differs, at such a
+                         sample, from ``S - 1 = ceil(N/3) - 1`` of the slot's
+                         header snapshot, computed in the checker by a division
+=======================  ============================================================
+
+``regs-*`` writes ``MODULATION`` alone and beside the other fields of
+every profile, reads it back and from the packed control, makes two
+profiles valid, one with each modulation, and writes each with the other
+value, which must return ``PSLVERR`` and change no field while the invalid
+profiles take the write. Clearing the valid bits frees the field again, and
+a reset clears it.
+
+``flow-psk8``, ``flow-psk8-reduced`` and ``flow-vl-psk8`` run ingress with
+four codes whose 8PSK ``S`` is 22, 43, 32 and 374, so ``S mod 16`` is 6,
+11, 0 and 6, the three values that occur, and with one QPSK and three 8PSK
+ISI profiles, one without a preamble and two with one. Every code and
+profile is sent at ``P + S - 1``, ``P + S`` and ``P + S + 1`` samples, first
+with no gaps and then with gaps, then eight rounds of random controls,
+lengths, gaps and aborts, in which every other round also flips the
+``MODULATION`` of a profile under live frames. The testbench computes ``S``
+as ``ceil(N/3)`` by a division, expects result 3, a fill or result 4 by the
+length, and checks every slot word that the equalizer stand-in reads: the
+samples of the frame up to ``S - 1`` and zeros after it in the last word.
+The test fails unless fills of all three ``S mod 16`` values and short and
+long 8PSK frames with and without a preamble occur. The QPSK frames of the
+flow tests ``random``, ``preamble`` and ``abort`` and of the top-level tests
+``smoke``, ``reject``, ``pilot_slots``, ``abort`` and ``short`` were traced
+at the ingress outputs
+(every slot write with its data, admission, fill, rejection, pilot sample
+and ready) and match main cycle for cycle.
+
+With the snapshot written from the wrong bit for one slot, a deliberate
+design bug, ``flow-psk8`` fails on ``a_mod_admit``, and with the constant
+43,691 changed to 43,600 it fails on ``a_psk8_count``. With ``ISI_EST``
+writable while its profile is valid, ``regs-sim`` fails on
+``a_est_mod_refused`` and ``a_est_mod_lock``.
 
 Exchange codes
 --------------

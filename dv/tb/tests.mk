@@ -252,6 +252,75 @@ $(foreach c,$(TB_RANDOM_CODES),\
     $(call tb_set,rndp_$(c)_low,$(c),ftn080_m3,3.5,214,4,--preamble 8) \
     $(call tb_set,rndp_$(c)_fail,$(c),ftn080_m3,-1,215,4,--preamble 8))
 
+# 8PSK tests
+#
+# The sets are built with --8psk, so a frame carries ceil(N/3) symbols with
+# its pad bits sent as zeros. The tap sets ftn080_psk8 and xtaps_psk8 give
+# the extra taps and tap L that the 8PSK mode cancels, and _m3 becomes _m2
+# on the reduced build, as for the other sets. c416_z32 fits that build too.
+TB_RED_CODES += c416_z32
+
+# Frame shapes: one and two windows, a last window of 11 symbols, every
+# count of samples in the last slot word (S mod 16 of 0, 6 and 11) and so
+# every N mod 3, and the largest N
+TB_PSK8_SHAPE_CODES := c288_z96 c256_z64 c416_z32 c512_z128 c576_z96 c640_z160 c1536_z256 c1792_z224 r05_2048
+$(foreach c,$(TB_PSK8_SHAPE_CODES),$(call tb_set,psh_$(c),$(c),ftn080_psk8_m3,6.5,801,2,--8psk))
+$(call tb_set,psh_c4640_z160,c4640_z160,ftn080_psk8_m3,6.5,802,2,--8psk)
+$(call tb_set,psh_n16384,n16384,ftn080_psk8_m3,7,803,1,--8psk)
+
+# Samples at the rails, decoded at noise scale 255
+$(call tb_set,prails8_r05_2048,r05_2048,ftn080_psk8_m3,6,811,2,--8psk --rails)
+$(call tb_set,prails8_c416_z32,c416_z32,ftn080_psk8_m3,6,812,2,--8psk --rails)
+
+# Cancellation on the hand-made set with strong extra taps and on ftn080_psk8,
+# at noise levels where the model runs every frame for three or more passes
+$(call tb_set,pcan_r05_2048,r05_2048,xtaps_psk8_m3,6,821,2,--8psk)
+$(call tb_set,pcan_c416_z32,c416_z32,xtaps_psk8_m3,8,822,2,--8psk)
+$(call tb_set,pcan_ftn_r05_2048,r05_2048,ftn080_psk8_m3,4,823,2,--8psk)
+
+# QPSK preambles ahead of 8PSK data, on the channel of xtaps_psk8
+$(call tb_set,ppil_r05_2048,r05_2048,xtaps_psk8_m3,6,831,4,--8psk --preamble 2)
+$(call tb_set,ppil_c416_z32,c416_z32,xtaps_psk8_m3,8,832,3,--8psk --preamble 8)
+$(call tb_set,ppil_c256_z64,c256_z64,xtaps_psk8_m3,8,833,3,--8psk --preamble 1)
+
+# Throughput case: frames at 2 dB, which the model never stops early at 4 by 2
+$(call tb_set,ptput8,t10240,ftn080_psk8_m3,2,841,8,--8psk)
+
+TB_PSK8_TESTS     := psk8_shapes psk8_rails psk8_cancel psk8_pilot psk8_n16384 psk8_throughput
+TB_PSK8_RED_TESTS := psk8_shapes psk8_rails psk8_cancel psk8_pilot
+
+# Watchdog limits of about four times the longest run on either build
+TB_CYCLES_psk8_shapes     := 240000
+TB_CYCLES_psk8_rails      := 180000
+TB_CYCLES_psk8_cancel     := 240000
+TB_CYCLES_psk8_pilot      := 420000
+TB_CYCLES_psk8_n16384     := 140000
+TB_CYCLES_psk8_throughput := 850000
+
+TB_TESTS     += $(TB_PSK8_TESTS)
+TB_RED_TESTS += $(TB_PSK8_RED_TESTS)
+TESTS        += $(addprefix tb-,$(TB_PSK8_TESTS)) $(addsuffix -reduced,$(addprefix tb-,$(TB_PSK8_RED_TESTS))) \
+    tb-psk8-vl tb-psk8-rails-vl
+
+.PHONY: $(addprefix test-tb-,$(TB_PSK8_TESTS)) $(addsuffix -reduced,$(addprefix test-tb-,$(TB_PSK8_RED_TESTS))) \
+    test-tb-psk8-vl test-tb-psk8-rails-vl
+
+# Verilator image of the 8PSK tests, in a build folder of its own
+TB_PSK8_VL_TESTS := psk8_shapes psk8_rails psk8_cancel
+TB_PSK8_VL_LOCK  = mkdir -p $(TB_DIR) && exec 8> $(TB_DIR)/vl_psk8.lock && flock 8
+TB_PSK8_VL_FILES := $(TB_FILES) $(call tb_listed,$(TB_PSK8_VL_TESTS))
+
+# $(call tb_psk8_vl,TARGET,TEST)
+define tb_psk8_vl
+test-$(1): tb-frames
+	@echo "$(1): running"
+	$$(TB_PSK8_VL_LOCK) && $$(call vl_run,$$(TB_PSK8_VL_FILES),$$(TB_CFILES),tb,$$(TB_SEED),$$(TB_DIR)/vl_psk8,$$(TB_VL_ARGS) \
+	    +test=$(2) +frames=$$(TB_FRAMES) +cases=$$(TB_CASES) +max_cycles=$$(TB_CYCLES_$(2)))
+endef
+
+$(eval $(call tb_psk8_vl,tb-psk8-vl,psk8_shapes))
+$(eval $(call tb_psk8_vl,tb-psk8-rails-vl,psk8_rails))
+
 tb-frames: $(TB_SETS) $(TB_FRAMES)/bad_codes.lst
 
 # One simulator run a test, with a watchdog limit of about four times the
@@ -389,6 +458,109 @@ test-tb-xcode-vl: tb-frames
 
 # Make the frame builder and the frames once, before the tests run in parallel
 TEST_PREP += tb-frames
+
+# 8PSK in mixed traffic
+#
+# These tests run QPSK and 8PSK frames side by side, on both builds. Sets
+# named mix8 are 8PSK frames (--8psk), on the 8PSK tap set or, with a tap
+# set named after the prefix, on another channel. Sets named mixq are QPSK.
+# The noisy sets never converge at 8 by 4 iterations in the model and the
+# clean ones converge on their first pass, which the tests check.
+TB_PSK8_MIX_TESTS := psk8_mix_profiles psk8_mix_switch psk8_mix_early psk8_mix_abort psk8_mix_reset
+TB_TESTS     += $(TB_PSK8_MIX_TESTS)
+TB_RED_TESTS += $(TB_PSK8_MIX_TESTS)
+
+TESTS += $(addprefix tb-,$(TB_PSK8_MIX_TESTS)) $(addsuffix -reduced,$(addprefix tb-,$(TB_PSK8_MIX_TESTS)))
+
+.PHONY: $(addprefix test-tb-,$(TB_PSK8_MIX_TESTS)) $(addsuffix -reduced,$(addprefix test-tb-,$(TB_PSK8_MIX_TESTS)))
+
+$(call tb_set,mix8_r05_2048,r05_2048,ftn080_psk8_m3,5,801,4,--8psk)
+$(call tb_set,mix8_c576_z96,c576_z96,ftn080_psk8_m3,5,802,3,--8psk)
+$(call tb_set,mix8_c640_z160,c640_z160,ftn080_psk8_m3,8,803,2,--8psk)
+$(call tb_set,mix8rot_c576_z96,c576_z96,ftn080_rot_m3,7,804,3,--8psk)
+$(call tb_set,mix8q_r05_2048,r05_2048,ftn080_m3,6,805,2,--8psk)
+$(call tb_set,mixq_c576_z96,c576_z96,ftn070_m3,4,806,3)
+$(call tb_set,mixq_r05_2048,r05_2048,ftn080_m3,3.5,807,3)
+$(call tb_set,mixq8_r05_2048,r05_2048,ftn080_psk8_m3,4,808,2)
+$(call tb_set,mix8_noisy_r05_2048,r05_2048,ftn080_psk8_m3,0,811,4,--8psk)
+$(call tb_set,mix8_noisy_c576_z96,c576_z96,ftn080_psk8_m3,0,812,2,--8psk)
+$(call tb_set,mix8_noisy_c1536_z256,c1536_z256,ftn080_psk8_m3,0,813,2,--8psk)
+$(call tb_set,mix8_noisy_c480_z160,c480_z160,ftn080_psk8_m3,0,814,2,--8psk)
+$(call tb_set,mixq_noisy_c480_z160,c480_z160,ftn080_m3,0,820,2)
+$(call tb_set,mixq_noisy_c256_z64,c256_z64,ftn080_m3,0,815,2)
+$(call tb_set,mix8_clean_r05_2048,r05_2048,ftn080_psk8_m3,10,816,2,--8psk --clean)
+$(call tb_set,mixq_clean_r05_2048,r05_2048,ftn080_m3,10,817,2,--clean)
+$(call tb_set,mixq_c64_z32,c64_z32,ftn080_m3,4,818,4)
+$(call tb_set,mix8_c64_z32,c64_z32,ftn080_psk8_m3,8,819,2,--8psk)
+
+# The sets above come after the rule of tb-frames, so they are added to it here
+tb-frames: $(TB_SETS)
+
+# Watchdog limits of about four times the cycles of the longer build
+TB_CYCLES_psk8_mix_profiles := 230000
+TB_CYCLES_psk8_mix_switch   := 40000
+TB_CYCLES_psk8_mix_early    := 350000
+TB_CYCLES_psk8_mix_abort    := 80000
+TB_CYCLES_psk8_mix_reset    := 85000
+
+$(foreach t,$(TB_PSK8_MIX_TESTS),$(eval $(call tb_test,$(t))))
+$(foreach t,$(TB_PSK8_MIX_TESTS),$(eval $(call tb_red_test,$(t))))
+
+$(addprefix test-tb-,$(TB_PSK8_MIX_TESTS)) $(addsuffix -reduced,$(addprefix test-tb-,$(TB_PSK8_MIX_TESTS))): \
+    SIM_RANDOM_INIT = $(TB_SIM_INIT)
+
+# The random regression with 8PSK profiles and frames, on seeds of its own so
+# that the QPSK seeds above keep their draws. The rnd8 sets mirror the rnd
+# sets with 8PSK noise levels, and rnd8p adds a preamble of eight periods.
+TB_RANDOM_PSK8_SEEDS     := 21 22
+TB_RANDOM_PSK8_RED_SEEDS := 21
+TB_CYCLES_random-psk8    := $(TB_CYCLES_random)
+
+$(foreach c,$(TB_RANDOM_CODES),\
+    $(call tb_set,rnd8_$(c)_clean,$(c),ftn080_psk8_m3,14,221,4,--8psk --clean) \
+    $(call tb_set,rnd8_$(c)_high,$(c),ftn080_psk8_m3,10,222,4,--8psk) \
+    $(call tb_set,rnd8_$(c)_mid,$(c),ftn080_psk8_m3,7,223,4,--8psk) \
+    $(call tb_set,rnd8_$(c)_low,$(c),ftn080_psk8_m3,5,224,4,--8psk) \
+    $(call tb_set,rnd8_$(c)_fail,$(c),ftn080_psk8_m3,0,225,4,--8psk))
+$(foreach c,$(TB_RANDOM_CODES),\
+    $(call tb_set,rnd8p_$(c)_clean,$(c),ftn080_psk8_m3,14,231,4,--8psk --clean --preamble 8) \
+    $(call tb_set,rnd8p_$(c)_high,$(c),ftn080_psk8_m3,10,232,4,--8psk --preamble 8) \
+    $(call tb_set,rnd8p_$(c)_mid,$(c),ftn080_psk8_m3,7,233,4,--8psk --preamble 8) \
+    $(call tb_set,rnd8p_$(c)_low,$(c),ftn080_psk8_m3,5,234,4,--8psk --preamble 8) \
+    $(call tb_set,rnd8p_$(c)_fail,$(c),ftn080_psk8_m3,0,235,4,--8psk --preamble 8))
+
+tb-frames: $(TB_SETS)
+
+TB_RANDOM_PSK8_RUNS := $(addprefix tb-random-psk8-,$(TB_RANDOM_PSK8_SEEDS)) \
+    $(addprefix tb-random-psk8-reduced-,$(TB_RANDOM_PSK8_RED_SEEDS))
+TESTS += $(TB_RANDOM_PSK8_RUNS)
+
+.PHONY: $(addprefix test-,$(TB_RANDOM_PSK8_RUNS))
+
+$(foreach s,$(TB_RANDOM_PSK8_SEEDS),$(eval $(call tb_random_test,psk8-$(s),$(TB_FILES),$(s))))
+$(foreach s,$(TB_RANDOM_PSK8_RED_SEEDS),$(eval $(call tb_random_test,psk8-reduced-$(s),$(TB_RED_FILES),$(s))))
+
+$(addprefix test-,$(TB_RANDOM_PSK8_RUNS)): SIM_RANDOM_INIT = $(TB_SIM_INIT)
+$(addprefix test-,$(TB_RANDOM_PSK8_RUNS)): tb_random_args += +random_psk8=1
+
+# One Verilator image of three of these tests, in a build folder of its own
+# under a lock, so its runs build it once
+TB_PSK8_MIX_VL_TESTS := psk8_mix_switch psk8_mix_abort psk8_mix_reset
+TB_PSK8_MIX_VL_DIR   := $(TB_DIR)/vl_psk8_mix
+TB_PSK8_MIX_VL_RUNS  := $(addprefix tb-,$(addsuffix -vl,$(subst _,-,$(TB_PSK8_MIX_VL_TESTS))))
+TESTS += $(TB_PSK8_MIX_VL_RUNS)
+
+.PHONY: $(addprefix test-,$(TB_PSK8_MIX_VL_RUNS))
+
+define tb_psk8_mix_vl
+test-tb-$(subst _,-,$(1))-vl: tb-frames
+	@echo "tb-$(subst _,-,$(1))-vl: running"
+	mkdir -p $(TB_PSK8_MIX_VL_DIR) && exec 9> $(TB_PSK8_MIX_VL_DIR).lock && flock 9 && \
+	    $$(call vl_run,$(TB_FILES) $(call tb_listed,$(TB_PSK8_MIX_VL_TESTS)),$(TB_CFILES),tb,$(TB_SEED),$(TB_PSK8_MIX_VL_DIR), \
+	    $(TB_VL_ARGS) +test=$(1) +frames=$(TB_FRAMES) +cases=$(TB_CASES) +max_cycles=$(TB_CYCLES_$(1)))
+endef
+
+$(foreach t,$(TB_PSK8_MIX_VL_TESTS),$(eval $(call tb_psk8_mix_vl,$(t))))
 
 # Start state and measurement runs
 #
