@@ -8,14 +8,14 @@
   //
   // Set A holds 127+127j, -127-127j, 127-127j and -128+127j, with extra taps
   // 127+127j, -128-128j, -127+127j and 127-128j. Set B holds -128-128j,
-  // 127+127j and -127-127j and no extra taps, so its cancelled tap L is
-  // -127-127j on the reduced build and zero at full size.
+  // 127+127j, -127-127j and -128-128j and no extra taps, so tap L alone is
+  // cancelled, -127-127j on the reduced build and -128-128j at full size.
   localparam bit [31:0] PSK8_EDGE_A_LO = 32'h8181_7F7F;
   localparam bit [31:0] PSK8_EDGE_A_HI = 32'h7F80_817F;
   localparam bit [31:0] PSK8_EDGE_A_EXTRA_LO = 32'h8080_7F7F;
   localparam bit [31:0] PSK8_EDGE_A_EXTRA_HI = 32'h807F_7F81;
   localparam bit [31:0] PSK8_EDGE_B_LO = 32'h7F7F_8080;
-  localparam bit [31:0] PSK8_EDGE_B_HI = 32'h0000_8181;
+  localparam bit [31:0] PSK8_EDGE_B_HI = 32'h8080_8181;
 
   int psk8_frames = 0;
   int psk8_passes = 0;
