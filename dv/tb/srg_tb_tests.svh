@@ -736,6 +736,9 @@
 `endif
 
   task automatic run_test();
+    bit found;
+    run_psk8_mix_test(test_name, found);
+    if (found) return;
     case (test_name)
 `ifdef SRG_TB_TEST_psk8_shapes
       "psk8_shapes": test_psk8_shapes();
