@@ -869,6 +869,10 @@ which compiles only the tests of ``TB_PSK8_VL_TESTS``. The full-build 8PSK
 tests form the fifth coverage build, ``COV_TB_GROUP_5``. The cover points of
 ``srg_cover_psk8`` (``cov_psk8_*`` in ``dv/coverage/srg_cover.sv``) take the
 modulation, header, taps and samples of each pass at the equalizer's ports.
+The six coverage runs of that build, run alone with their own build
+rather than in the whole of ``make coverage``, hit every ``cov_psk8`` point.
+The build took 228 s, and the runs 61 to 179 s each, except
+``tb-psk8_throughput-vl`` with 403 s.
 =======
 8PSK in mixed traffic
 ~~~~~~~~~~~~~~~~~~~~~
