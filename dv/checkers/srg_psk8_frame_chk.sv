@@ -25,7 +25,6 @@ module srg_psk8_frame_chk (
     input wire                                          rst_n,
     input wire                                          eq_start,
     input wire                                          eq_busy,
-    input wire                                          eq_abort,
     input wire                                          eq_first_pass,
     input wire                                          start_psk8,
     input wire [                     `SRG_EQ_NB_W-1:0] hdr_nb,

@@ -43,18 +43,18 @@ module srg_psk8_select_chk #(
   localparam int HalfTurn = half_turn();
 
   // Find the source state and branch position of candidate j of state s
-  function automatic int source_of(input int s, input int j, input int cycle);
+  function automatic int source_of(input int state, input int index, input int cycle);
     int symbol;
-    symbol = j + 4 * cycle;
-    if (Backward) return (8 * s + symbol) % Psk8States;
-    return (s >> 3) + Row * symbol;
+    symbol = index + 4 * cycle;
+    if (Backward) return (8 * state + symbol) % Psk8States;
+    return (state >> 3) + Row * symbol;
   endfunction
 
-  function automatic int position_of(input int s, input int j, input int cycle);
+  function automatic int position_of(input int state, input int index, input int cycle);
     int turned;
-    turned = cycle != 0 ? (s ^ HalfTurn) : s;
-    if (Backward) return 4 * turned + j;
-    return turned + States * j;
+    turned = cycle != 0 ? (state ^ HalfTurn) : state;
+    if (Backward) return 4 * turned + index;
+    return turned + States * index;
   endfunction
 
   wire first = step && psk8 && !half;

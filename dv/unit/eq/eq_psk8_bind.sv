@@ -35,7 +35,6 @@ bind srg_bcjr_ctl srg_psk8_frame_chk u_psk8_frame_chk (
     .rst_n         (rst_n),
     .eq_start      (eq_start),
     .eq_busy       (eq_busy),
-    .eq_abort      (eq_abort),
     .eq_first_pass (eq_first_pass),
     .start_psk8    (start_psk8),
     .hdr_nb        (hdr_nb),
