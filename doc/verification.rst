@@ -841,6 +841,8 @@ Assertion              Checker, bound into       Fails when
                        ``srg_acs_fwd`` and       the best, by the 12-bit wrapped compare, of the
                        ``srg_acs_bwd``           partial and the four half-turned candidates
 ``a_select_hold``                                The state metrics change at the end of cycle 0
+``a_select_spread``                              The metrics of the 8PSK states lie more than
+                                                 ``L8 x 511`` apart at the start of a step
 ``a_select_gap``                                 The five candidates of a state lie more than
                                                  ``(L8 + 1) x 511`` apart
 ``a_slot_words``       ``srg_psk8_frame_chk``,   An 8PSK pass reads a slot word at or beyond
@@ -909,7 +911,8 @@ Deliberate test bug                                           Test              
 ``srg_acs_psk8_state`` takes the four-way best in cycle 1,    ``eq-reduced-sim``  ``a_select_five``
 without the partial
 ``srg_acs_psk8_state`` loads the metrics in cycle 0           ``eq-reduced-sim``  ``a_select_hold``, ``a_select_five``
-``srg_acs_fold`` keeps the larger candidate                   ``eq-reduced-sim``  ``a_select_gap``, ``a_select_five``
+``srg_acs_fold`` keeps the larger candidate                   ``eq-reduced-sim``  ``a_select_gap``, ``a_select_spread``,
+                                                                                  ``a_select_five``
 ``srg_bcjr_psk8`` fetches one group past the frame            ``eq-reduced-sim``  ``a_slot_words``, ``a_read_words``,
                                                                                   ``a_prior_start``, ``a_context_start``
 ``srg_bcjr_psk8`` reads word ``N/32`` in place of pad codes   ``eq-reduced-sim``  ``a_read_words``, ``a_prior_start``

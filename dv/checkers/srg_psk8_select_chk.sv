@@ -30,6 +30,7 @@ module srg_psk8_select_chk #(
   localparam int Memory = `SRG_ISI_MEM - 1;
   localparam int Psk8States = 1 << (3 * Memory);
   localparam int Row = Psk8States / 8;
+  localparam int SpreadMax = Memory * `SRG_BM_MAX;
   localparam int GapMax = (Memory + 1) * `SRG_BM_MAX;
 
   // Turn every symbol of a state by four
@@ -79,6 +80,23 @@ module srg_psk8_select_chk #(
         if (j == 0 || below < 0) best_first[s] = candidate;
       end
     end
+  end
+
+  // Measure the spread of the 8PSK states against state 0
+  int spread;
+
+  always_comb begin
+    int lowest;
+    int highest;
+    lowest  = 0;
+    highest = 0;
+    for (int s = 1; s < Psk8States; s++) begin
+      logic signed [SmW-1:0] offset;
+      offset = metrics[s*SmW+:SmW] - metrics[0+:SmW];
+      if (int'(offset) < lowest) lowest = int'(offset);
+      if (int'(offset) > highest) highest = int'(offset);
+    end
+    spread = highest - lowest;
   end
 
   // Fold the partial with the four half-turned candidates of cycle 1
@@ -149,6 +167,10 @@ module srg_psk8_select_chk #(
   a_select_hold :
   assert property (@(posedge clk) disable iff (!rst_n) first && !clear |=> metrics === $past(metrics))
   else `SRG_CHK_FAIL("srg_psk8_select_chk: state metrics changed after cycle 0 of an 8PSK step")
+
+  a_select_spread :
+  assert property (@(posedge clk) disable iff (!rst_n) first |-> spread <= SpreadMax)
+  else `SRG_CHK_FAIL($sformatf("srg_psk8_select_chk: 8PSK state metrics %0d apart, above %0d", $sampled(spread), SpreadMax))
 
   a_select_gap :
   assert property (@(posedge clk) disable iff (!rst_n) last && open_reg |-> gap <= GapMax)
