@@ -21,6 +21,7 @@ dv/checkers/srg_psk8_select_chk.sv
 dv/checkers/srg_psk8_frame_chk.sv
 dv/checkers/srg_psk8_mode_chk.sv
 dv/checkers/srg_est_chk.sv
+dv/checkers/srg_mod_chk.sv
 dv/tb/srg_tb_pkg.sv
 dv/tb/tb.sv
 dv/tb/srg_tb_port_bind.sv
