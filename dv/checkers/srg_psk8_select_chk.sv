@@ -30,6 +30,7 @@ module srg_psk8_select_chk #(
   localparam int Memory = `SRG_ISI_MEM - 1;
   localparam int Psk8States = 1 << (3 * Memory);
   localparam int Row = Psk8States / 8;
+  localparam int SpreadMax = Memory * `SRG_BM_MAX;
   localparam int GapMax = (Memory + 1) * `SRG_BM_MAX;
 
   // Turn every symbol of a state by four
@@ -43,18 +44,18 @@ module srg_psk8_select_chk #(
   localparam int HalfTurn = half_turn();
 
   // Find the source state and branch position of candidate j of state s
-  function automatic int source_of(input int s, input int j, input int cycle);
+  function automatic int source_of(input int state, input int index, input int cycle);
     int symbol;
-    symbol = j + 4 * cycle;
-    if (Backward) return (8 * s + symbol) % Psk8States;
-    return (s >> 3) + Row * symbol;
+    symbol = index + 4 * cycle;
+    if (Backward) return (8 * state + symbol) % Psk8States;
+    return (state >> 3) + Row * symbol;
   endfunction
 
-  function automatic int position_of(input int s, input int j, input int cycle);
+  function automatic int position_of(input int state, input int index, input int cycle);
     int turned;
-    turned = cycle != 0 ? (s ^ HalfTurn) : s;
-    if (Backward) return 4 * turned + j;
-    return turned + States * j;
+    turned = cycle != 0 ? (state ^ HalfTurn) : state;
+    if (Backward) return 4 * turned + index;
+    return turned + States * index;
   endfunction
 
   wire first = step && psk8 && !half;
@@ -79,6 +80,23 @@ module srg_psk8_select_chk #(
         if (j == 0 || below < 0) best_first[s] = candidate;
       end
     end
+  end
+
+  // Measure the spread of the 8PSK states against state 0
+  int spread;
+
+  always_comb begin
+    int lowest;
+    int highest;
+    lowest  = 0;
+    highest = 0;
+    for (int s = 1; s < Psk8States; s++) begin
+      logic signed [SmW-1:0] offset;
+      offset = metrics[s*SmW+:SmW] - metrics[0+:SmW];
+      if (int'(offset) < lowest) lowest = int'(offset);
+      if (int'(offset) > highest) highest = int'(offset);
+    end
+    spread = highest - lowest;
   end
 
   // Fold the partial with the four half-turned candidates of cycle 1
@@ -149,6 +167,10 @@ module srg_psk8_select_chk #(
   a_select_hold :
   assert property (@(posedge clk) disable iff (!rst_n) first && !clear |=> metrics === $past(metrics))
   else `SRG_CHK_FAIL("srg_psk8_select_chk: state metrics changed after cycle 0 of an 8PSK step")
+
+  a_select_spread :
+  assert property (@(posedge clk) disable iff (!rst_n) first |-> spread <= SpreadMax)
+  else `SRG_CHK_FAIL($sformatf("srg_psk8_select_chk: 8PSK state metrics %0d apart, above %0d", $sampled(spread), SpreadMax))
 
   a_select_gap :
   assert property (@(posedge clk) disable iff (!rst_n) last && open_reg |-> gap <= GapMax)
