@@ -21,10 +21,11 @@ GLS_UNITS    ?= 1
 GLS_FILES     = dv/gls/gls.f $(RAM_MODEL_LIST)
 GLS_DEFINES   = $(if $(filter 1,$(GLS_UNITS)),+define+SRG_GLS_UNITS)
 GLS_XCODE_TESTS := xcode_saturated xcode_ties xcode_windows xcode_cancel xcode_pilot xcode_abort
-GLS_TESTS    := smoke reset short pilot_modes $(GLS_XCODE_TESTS)
+GLS_PSK8_TESTS  := psk8_shapes psk8_rails
+GLS_TESTS    := smoke reset short pilot_modes $(GLS_XCODE_TESTS) $(GLS_PSK8_TESTS)
 GLS_KNOWN_FILES := dv/gls/srg_gls_known_chk.sv dv/gls/srg_gls_known_bind.sv
 
-.PHONY: $(addprefix gls-,$(GLS_TESTS)) gls-known gls-random gls-xcode
+.PHONY: $(addprefix gls-,$(GLS_TESTS)) gls-known gls-random gls-xcode gls-psk8
 
 # Stage the netlist with its top renamed, for the shell of srg_top
 #
@@ -57,6 +58,9 @@ gls-random: tb-frames
 	@echo "gls-random: seed 11 on $(GLS_NETLIST)"
 	@$(call gls_stage,$(GLS_NETLIST),$(GLS_DIR)/random)
 	$(call gls_run,$(GLS_FILES) $(GLS_DEFINES) $(GLS_DIR)/random/netlist.v,$(TB_CFILES),tb,11,$(GLS_DIR)/random,$(tb_random_args))
+
+# Every 8PSK test of the netlist
+gls-psk8: $(addprefix gls-,$(GLS_PSK8_TESTS))
 
 # Every exchange code test
 gls-xcode: $(addprefix gls-,$(GLS_XCODE_TESTS))
