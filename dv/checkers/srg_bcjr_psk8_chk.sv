@@ -37,10 +37,15 @@ module srg_bcjr_psk8_chk (
   genvar k;
   generate
     for (k = 0; k < Streams; k++) begin : g_stream
-      // Two cycles a step, the half bit 0 then 1, unless an abort cuts the step
+      // Two cycles a step, the half bit 0 then 1
+      //
+      // An abort or reset in cycle 0 clears the group information at the
+      // next edge, so that step has no cycle 1. The drop is taken from the
+      // antecedent cycle, because disable iff reads its condition after the
+      // edge and so misses an abort pulse that ends with cycle 0.
       a_second_cycle :
-      assert property (@(posedge clk) disable iff (!rst_n || eq_abort)
-          m_tag[k*TagW+`SRG_EQ_TAG_VALID] && !m_tag[k*TagW+`SRG_EQ_TAG_HALF]
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rst_n && !eq_abort && m_tag[k*TagW+`SRG_EQ_TAG_VALID] && !m_tag[k*TagW+`SRG_EQ_TAG_HALF]
           |=> m_tag[k*TagW+`SRG_EQ_TAG_VALID] && m_tag[k*TagW+`SRG_EQ_TAG_HALF])
       else `SRG_CHK_FAIL($sformatf("srg_bcjr_psk8_chk: stream %0d step without its second cycle", k))
 

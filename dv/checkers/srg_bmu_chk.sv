@@ -7,7 +7,10 @@
 // Cycle order of a step
 //
 // A QPSK step is one cycle with the half bit clear. An 8PSK step is two
-// valid cycles back to back, the half bit clear and then set.
+// valid cycles back to back, the half bit clear and then set. The unit reset
+// of an abort drops a step whose cycle 0 arrives in the reset cycle, so such
+// a cycle 0 needs no cycle 1. The reset is read in that cycle, because
+// disable iff reads it after the edge.
 module srg_bmu_step_chk (
     input wire                     clk,
     input wire                     rst_n,
@@ -23,7 +26,7 @@ module srg_bmu_step_chk (
   else `SRG_CHK_FAIL("QPSK step with the half bit set")
 
   psk8_second_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) (valid && psk8 && !half) |=> (valid && half))
+  assert property (@(posedge clk) disable iff (!rst_n) (rst_n && valid && psk8 && !half) |=> (valid && half))
   else `SRG_CHK_FAIL("8PSK step without its second cycle")
 
   psk8_first_cycle :

@@ -9,7 +9,9 @@
 // The cancelled sample of an 8PSK step is formed from its first half and held
 // for its second, so each valid first half must be followed at once by the
 // valid second half of the same step, and the modulation must not change
-// while a step is in the unit.
+// while a step is in the unit. The unit reset of an abort drops a step whose
+// first half comes in the reset cycle, and the reset is read in that cycle,
+// because disable iff reads it after the edge.
 module srg_cancel_step_chk (
     input wire                     clk,
     input wire                     rst_n,
@@ -23,7 +25,7 @@ module srg_cancel_step_chk (
   wire half = s_tag[`SRG_EQ_TAG_HALF];
 
   a_second_follows :
-  assert property (@(posedge clk) disable iff (!rst_n) psk8 && valid && !half |=> valid && half)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && psk8 && valid && !half |=> valid && half)
   else `SRG_CHK_FAIL("8PSK first half not followed by its second half")
 
   a_first_precedes :

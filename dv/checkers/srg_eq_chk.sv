@@ -284,6 +284,8 @@ endmodule
 // An 8PSK step is cycle 0 then cycle 1 with the valid in both, and the mode
 // holds across it. A QPSK step has no cycle 1. A clear in the cycle that
 // forms the partial would leave cycle 1 with a partial of the old metrics.
+// The unit reset of an abort in cycle 0 drops cycle 1. That reset is read in
+// cycle 0 itself, because disable iff reads it after the edge.
 // The recursions register their mode selects a cycle ahead, so the mode must
 // also hold from the cycle before each step cycle.
 module srg_eq_fold_chk (
@@ -300,7 +302,7 @@ module srg_eq_fold_chk (
   else `SRG_CHK_FAIL("metrics cleared in cycle 0 of an 8PSK step")
 
   fold_pair :
-  assert property (@(posedge clk) disable iff (!rst_n) psk8 && step && !half |=> psk8 && step && half)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && psk8 && step && !half |=> psk8 && step && half)
   else `SRG_CHK_FAIL("8PSK cycle 0 not followed by its cycle 1")
 
   fold_order :
