@@ -597,6 +597,15 @@ their pipelines. A pass of the other mode may start in the next cycle, and
 the units must not see the mode change with a step inside them. The steps
 that are dropped belong to the aborted pass, whose results are discarded.
 
+An abort can come in cycle 0 of an 8PSK step at any unit, and that step then
+ends without its cycle 1. Only its valid bits are reset. The registers that
+it loaded in cycle 0 (``sample8_reg`` of ``srg_cancel``, the held sample and
+correlations of ``srg_bmu_pipe``, the partial metrics of the recursions and
+the held minima of ``srg_llr``) are loaded again by cycle 0 of every later
+step before they are read, so nothing of the cut step reaches the next pass.
+The step checkers therefore accept a cycle 0 without its cycle 1 exactly
+when the unit reset (``eq_abort`` at the schedule) is asserted in that cycle 0.
+
 An 8PSK frame of ``N`` coded bits has ``S = ((N + 2) * 43691) >> 17``
 symbols, computed from ``NB * ZDIV`` two cycles after the start. The windows,
 their split between the engines, the warm-ups and the banks follow the QPSK
@@ -991,7 +1000,8 @@ context input reaches only the table and ``digits8_reg``, and the sum starts
 from registers. The 8PSK sum is not shared with the sum of QPSK.
 
 ``srg_cancel_step_chk`` checks that a first half is followed at once by its
-second half and that ``psk8`` holds while a step is in the unit. The
+second half, unless the unit reset is asserted with the first half, and that
+``psk8`` holds while a step is in the unit. The
 exchange hazard rule and its checkers stand, counted in symbols.
 
 ==================================  ==================  ===========  ===========
