@@ -1110,6 +1110,44 @@ codes, so ``a_select_five`` also fails on unknown metrics. In the boundary
 copy case ``a_read_unwritten`` and ``a_reread_same`` of ``srg_cancel_chk``
 fail as well.
 
+8PSK step order and aborts
+--------------------------
+
+Four assertions require that cycle 0 of an 8PSK step is followed at once by
+its cycle 1. An abort in cycle 0 ends the step there (:doc:`architecture`,
+8PSK stream schedule), so each assertion lets a cycle 0 go without its cycle
+1 exactly when the drop of its own unit is asserted in that cycle 0.
+
+========================  ===========================  ============================================
+Assertion                 Checker, bound into          Drop term, read with cycle 0
+========================  ===========================  ============================================
+``a_second_cycle``        ``srg_bcjr_psk8_chk``,       ``eq_abort`` or ``rst_n`` low, which clear
+                          ``srg_bcjr_psk8``            the group information at the next edge
+``a_second_follows``      ``srg_cancel_step_chk``,     The unit's own reset (``unit_rst_n``)
+                          ``srg_cancel``
+``psk8_second_cycle``     ``srg_bmu_step_chk``,        The unit's own reset (``unit_rst_n``)
+                          ``srg_bmu_pipe``
+``fold_pair``             ``srg_eq_fold_chk``,         The unit's own reset (``unit_rst_n``)
+                          ``srg_acs_fwd``,
+                          ``srg_acs_bwd``
+========================  ===========================  ============================================
+
+The drop term is part of the antecedent, not of ``disable iff``. The
+simulator reads the condition of ``disable iff`` after the clock edge, so a
+one-cycle abort registered with cycle 0, as ``srg_loop`` drives it, was not
+seen there, and the 8PSK abort tests of the top level failed. In a small
+test of both simulators, Verilator disabled the same attempt. The unit
+testbenches drive ``eq_abort`` at the falling edge, where both simulators
+see it with cycle 0, so they did not show the difference.
+
+A deliberate test bug in a throwaway copy under ``build/`` drops cycle 1 of
+step 5 of every group in ``srg_bcjr_psk8``, with no abort. ``make
+test-eq-reduced-sim`` on that copy failed in its first 8PSK pass, before any
+8PSK abort of the test, with ``a_second_cycle`` (110 times),
+``a_second_follows`` (110), ``psk8_second_cycle`` (110) and ``fold_pair``
+(54 in the forward and 56 in the backward recursions), along with the
+output comparisons. The copy is not kept in the repository.
+
 Interference cancellation
 -------------------------
 
