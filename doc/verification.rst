@@ -1146,7 +1146,9 @@ test-eq-reduced-sim`` on that copy failed in its first 8PSK pass, before any
 8PSK abort of the test, with ``a_second_cycle`` (110 times),
 ``a_second_follows`` (110), ``psk8_second_cycle`` (110) and ``fold_pair``
 (54 in the forward and 56 in the backward recursions), along with the
-output comparisons. The copy is not kept in the repository.
+output comparisons. The Verilator image of ``make test-eq-reduced-vl`` on
+the same copy, run with ``+test=psk8``, which aborts no pass, failed the same
+four. The copy is not kept in the repository.
 
 Interference cancellation
 -------------------------
