@@ -1996,9 +1996,11 @@ the pass control read word 511 of the slot and exchange memories after every
 reset and abort, while the unit is idle, and the unit test checked the read
 addresses only during a pass. The reset value of m089 cannot reach a
 register or port, because ``fold_first`` and the step result are gated by
-``step_reg``. eqy starts the registers that are left unmatched from
-independent values in gold and gate, so it does not prove the row, and the
-row holds the second and last waiver of the table.
+``step_reg``. eqy cuts the unit at ``step_reg``, which also drives the
+output ``m_valid``, so every partition takes ``step_reg`` as a free input
+and none proves the row, also with ``select_first_reg`` and ``step_reg``
+left out of the match points. The row holds the second and last waiver of
+the table.
 
 m009 was drawn on the clear of the symbol read request in ``srg_bcjr_ctl``
 (``if (!rst_n || eq_abort) begin`` in ``g_sym_now``). That request now runs
