@@ -1042,13 +1042,9 @@ Assertion              Checker, bound into       Fails when
                        ``srg_eq``                ``eq_abort``, the mode register or the mode input of
                                                  any unit of the equalizer differs from ``eq_psk8``
                                                  in the start cycle
-``a_mode_reset``       ``srg_psk8_slot_chk``,    A slot's modulation bit is not QPSK before the
-                       ``srg_top``               slot's first admission
-``a_mode_snapshot``                              While a slot is in use, its modulation bit differs
-                                                 from the ``MODULATION`` of its descriptor's ISI
-                                                 profile in the admission cycle
-``a_mode_of_pass``                               An equalizer pass runs in another mode than its
-                                                 slot's
+``a_mode_of_pass``     ``srg_psk8_slot_chk``,    An equalizer pass runs in another mode than the
+                       ``srg_top``               ``MODULATION`` of its descriptor's ISI profile at
+                                                 admission
 =====================  ========================  ====================================================
 
 The select checker forms every candidate of a step itself, from the metrics
@@ -1070,11 +1066,12 @@ covers the hand-off entries and the boundary copy.
 
 The QPSK checkers keep their share of these rules. The read rules of
 ``srg_cancel_chk`` hold in both modes, ``mode_at_start`` and ``mode_steady``
-of ``srg_eq_chk`` check the mode register, ``a_est_ctrl_write`` of
-``srg_regs_chk`` covers ``MODULATION`` with the other bits of ``ISI_EST``,
-and in the top-level tests ``srg_ileave_chk`` bounds the exchange addresses
-of both modes by the header. The top-level tests send no 8PSK frame yet,
-so the select and frame checkers see 8PSK steps only in the ``eq-*`` tests.
+of ``srg_eq_chk`` check the mode register, ``srg_regs_chk`` and
+``srg_mod_chk`` hold the lock and the slot snapshot of ``MODULATION`` (8PSK
+modulation at ingress), and in the top-level tests ``srg_ileave_chk`` bounds
+the exchange addresses of both modes by the header. The top-level testbench
+binds the checkers of this section as well, so they also run on the 8PSK
+frames of the ``tb-psk8*`` tests.
 
 Each new assertion was seen to fail on a deliberate test bug, planted in a
 throwaway copy of the RTL under ``build/`` and run with ``make
@@ -1103,8 +1100,6 @@ A word is written when position 1 is in, not position 0      ``eq-reduced-sim`` 
 Codes 1 and 2 swapped when a symbol wraps from position 31    ``eq-reduced-sim``  ``a_write_codes``
 ``u_llr1`` takes its mode from ``eq_psk8``                    ``eq-reduced-sim``  ``a_pass_mode``, ``a_write_returned``,
                                                                                   ``a_write_codes``
-``srg_ingress`` resets the snapshot to 8PSK                   ``tb-smoke``        ``a_mode_reset``
-``srg_ingress`` takes bit 0 of ``ISI_EST`` as the modulation  ``tb-pilot_modes``  ``a_mode_snapshot``
 ``srg_top`` inverts the slot's bit into ``eq_psk8``           ``tb-smoke``        ``a_mode_of_pass``
 ============================================================  ==================  ==============================================
 

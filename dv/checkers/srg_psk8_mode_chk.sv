@@ -42,25 +42,23 @@ module srg_psk8_pass_chk #(
 
 endmodule
 
-// Modulation snapshot of the slots
+// Mode of the passes of a slot
 //
 // A slot takes the MODULATION bit of its descriptor's ISI profile in the cycle
-// of the descriptor handshake. The bit is QPSK after reset, holds the
-// admitted value from the cycle after admission through the cycle of its
-// release, and sets the mode of every equalizer pass of the slot's frame.
+// of the descriptor handshake. Every equalizer pass of the slot's frame must
+// run in that mode. srg_mod_chk holds the snapshot itself.
 module srg_psk8_slot_chk (
-    input wire                                  clk,
-    input wire                                  rst_n,
-    input wire                                  in_admit_valid,
-    input wire [            `SRG_SLOT_ID_W-1:0] in_admit_slot,
-    input wire [               `SRG_DESC_W-1:0] s_axis_desc_tdata,
-    input wire [       4*`SRG_EST_CTRL_W-1:0] isi_est_flat,
-    input wire [                `SRG_SLOTS-1:0] slot_psk8_flat,
-    input wire                                  eg_release_valid,
-    input wire [            `SRG_SLOT_ID_W-1:0] eg_release_slot,
-    input wire                                  eq_busy,
-    input wire [            `SRG_SLOT_ID_W-1:0] eq_slot,
-    input wire                                  pass_psk8
+    input wire                            clk,
+    input wire                            rst_n,
+    input wire                            in_admit_valid,
+    input wire [      `SRG_SLOT_ID_W-1:0] in_admit_slot,
+    input wire [         `SRG_DESC_W-1:0] s_axis_desc_tdata,
+    input wire [ 4*`SRG_EST_CTRL_W-1:0] isi_est_flat,
+    input wire                            eg_release_valid,
+    input wire [      `SRG_SLOT_ID_W-1:0] eg_release_slot,
+    input wire                            eq_busy,
+    input wire [      `SRG_SLOT_ID_W-1:0] eq_slot,
+    input wire                            pass_psk8
 );
 
   localparam int Slots = `SRG_SLOTS;
@@ -70,33 +68,19 @@ module srg_psk8_slot_chk (
   wire       admitted_mode = isi_est_flat[int'(profile)*CtrlW+`SRG_EST_MOD];
 
   logic [Slots-1:0] used_reg;
-  logic [Slots-1:0] seen_reg;
   logic [Slots-1:0] mode_reg;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       used_reg <= '0;
-      seen_reg <= '0;
       mode_reg <= '0;
     end else begin
       if (eg_release_valid && int'(eg_release_slot) < Slots) used_reg[eg_release_slot] <= 1'b0;
       if (in_admit_valid && int'(in_admit_slot) < Slots) begin
         used_reg[in_admit_slot] <= 1'b1;
-        seen_reg[in_admit_slot] <= 1'b1;
         mode_reg[in_admit_slot] <= admitted_mode;
       end
     end
-  end
-
-  for (genvar s = 0; s < Slots; s++) begin : g_slot
-    a_mode_reset :
-    assert property (@(posedge clk) disable iff (!rst_n) !seen_reg[s] |-> slot_psk8_flat[s] == `SRG_MOD_QPSK)
-    else `SRG_CHK_FAIL($sformatf("srg_psk8_slot_chk: slot %0d not QPSK before its first admission", s))
-
-    a_mode_snapshot :
-    assert property (@(posedge clk) disable iff (!rst_n) used_reg[s] |-> slot_psk8_flat[s] == mode_reg[s])
-    else `SRG_CHK_FAIL($sformatf("srg_psk8_slot_chk: slot %0d modulation %0d, its profile had %0d at admission",
-                                 s, $sampled(slot_psk8_flat[s]), $sampled(mode_reg[s])))
   end
 
   a_mode_of_pass :

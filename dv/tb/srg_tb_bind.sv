@@ -84,7 +84,6 @@ bind srg_top srg_psk8_slot_chk u_psk8_slot_chk (
     .in_admit_slot    (in_admit_slot),
     .s_axis_desc_tdata(s_axis_desc_tdata),
     .isi_est_flat     (isi_est_flat),
-    .slot_psk8_flat   (slot_psk8_flat),
     .eg_release_valid (eg_release_valid),
     .eg_release_slot  (eg_release_slot),
     .eq_busy          (eq_busy),
