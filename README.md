@@ -480,7 +480,7 @@ Other open items:
 | Names of the exchange codes | `srg_xc_coder` and `srg_xc_expander` use the prefix of the exchange contexts (`SRG_XC_*`), and some signals that hold codes keep names that say LLR (`SRG_XC_LLRS`, `BANK_LLRS`, `m_ext`). Renaming the modules changes the names in the netlists after the layout, so it was left out of this release. |
 | Gate-level exchange tests | The exchange checkers are not bound to the netlist, so `make gls-xcode` compares only the output bits and status words with the model. |
 | Waits of the top-level tests | Every bounded wait of a top-level test, the two waits of each APB access included, ends in the cycle before the test's watchdog and fails naming the wait. The drain limit (280,000 cycles) stays above the cycle limit of most tests, so there the cycle limit bounds the drain. The estimate reads during a drain and the `STATUS` reads of `random` check their limit only between steps and can still reach the watchdog first, which names the wait. The APB limit (12,000 cycles) follows from the bound on a `PROF_VALID` write in `doc/interface.rst`, and the longest APB wait (49 cycles) was measured in six top-level tests only. The hand-driven APB accesses at reset release in `reset` and `pilot_reset` keep a 1,000-cycle loop of their own that reports and goes on. |
-| 8PSK reduced-state trellis | Not yet usable. The specification (`doc/algorithm.rst`, section 8PSK, and `doc/interface.rst`), the C model with its DPI layer, frame builder and command line, the floating-point reduced-state and full-state receivers, the tap sets `ftn080_psk8_m3` and `ftn080_psk8_m2`, and the 8PSK modes of `srg_bcjr_ctl` (with `srg_bcjr_psk8`), `srg_bmu`, `srg_acs_fwd`, `srg_acs_bwd`, `srg_llr` and `srg_cancel` are in main, each tested against the model or the specification in its own unit testbench (`acs-*`, `bmu-*`, `cancel-*`, `ctl-*`, `llr-*`). `srg_regs` keeps the `MODULATION` field under the valid-bit rule, `srg_ingress` copies it into the slot snapshot at acceptance, and `srg_top` drives the mode input `eq_psk8` of `srg_eq` from the snapshot of the equalizer's slot. `srg_eq` takes the mode of a pass from that input and runs the units together in 8PSK, tested against the model's 8PSK pass in `eq-*`. Still to come: the symbol count, length checks and partial last slot word in `srg_ingress`, top-level 8PSK tests, the 8PSK throughput case, `make accuracy-8psk` to 100 frame errors, mutants, synthesis, layout, equivalence and gate-level runs. Until ingress counts `S = ceil(N/3)`, it expects `N/2` data samples of every frame, so an 8PSK frame of `S` samples is rejected with result 3. |
+| 8PSK reduced-state trellis | Not yet usable. The specification (`doc/algorithm.rst`, section 8PSK, and `doc/interface.rst`), the C model with its DPI layer, frame builder and command line, the floating-point reduced-state and full-state receivers, the tap sets `ftn080_psk8_m3` and `ftn080_psk8_m2`, and the 8PSK modes of `srg_bcjr_ctl` (with `srg_bcjr_psk8`), `srg_bmu`, `srg_acs_fwd`, `srg_acs_bwd`, `srg_llr` and `srg_cancel` are in main, each tested against the model or the specification in its own unit testbench (`acs-*`, `bmu-*`, `cancel-*`, `ctl-*`, `llr-*`). `srg_regs` keeps the `MODULATION` field under the valid-bit rule, `srg_ingress` copies it into the slot snapshot at acceptance, and `srg_top` drives the mode input `eq_psk8` of `srg_eq` from the snapshot of the equalizer's slot. `srg_eq` takes the mode of a pass from that input and runs the units together in 8PSK, tested against the model's 8PSK pass in `eq-*`. The top-level 8PSK tests (`psk8_*` in `doc/verification.rst`) pass on both builds where their codes fit, the 8PSK throughput case (`make test-tb-psk8_throughput`) included. Still to come: the symbol count, length checks and partial last slot word in `srg_ingress`, `make accuracy-8psk` to 100 frame errors, mutants, synthesis, layout, equivalence and gate-level runs. Until ingress counts `S = ceil(N/3)`, it expects `N/2` data samples of every frame, so an 8PSK frame of `S` samples is rejected with result 3. |
 | Interfaces inside the equalizer | The 8PSK units run together in `srg_eq` in the `eq-*` tests of both builds, with their hand-off checkers bound (`srg_bmu_chk`, `srg_cancel_step_chk`, `srg_llr_chk`, `srg_bcjr_psk8_chk` and the step checks of `srg_eq_chk`). Two hand-offs are made in `srg_eq`. It clears `FIRST` in cycle 1 of an 8PSK step before `srg_acs_bwd`, and an abort resets the datapath units for one cycle, so that a pass started in the next cycle can change the mode with no step of the old mode in a unit. The start of a pass is routed by `eq_psk8` itself, because `srg_loop` changes the slot in the cycle of `eq_start`, and the mode register holds that value from the first busy cycle (`doc/architecture.rst`, 8PSK stream schedule). The top-level tests still run QPSK only. |
 | Last slot word of an 8PSK frame | `N` is a multiple of 32, so `S mod 16` is 0, 11 or 6 and the last slot word holds 16, 11 or 6 samples. The other counts from 1 to 15 cannot occur, and the pass control test covers these three. |
 | 8PSK spread proof at memory 1 | The task `modulo/spread_psk8_m1` did not decide in 1,800 s with any engine tried, so it is not a default task and `make formal` does not run it. `local_psk8_m1` proves the same bound. |
