@@ -827,6 +827,9 @@ window shape of the table. ``psk8_cancel`` fails unless the model decodes
 some of its frames otherwise without their extra taps, and ``psk8_pilot``
 unless some mode 2 frame decodes otherwise in mode 1 and some mode 3 frame
 otherwise in mode 2.
+``make test-picks`` checks these settings and the outer passes that
+``psk8_cancel`` and ``psk8_throughput`` need with the model alone, and it
+decodes the sets built with ``--8psk`` as 8PSK.
 
 ``make test-tb-psk8_throughput`` sends eight ``t10240`` frames at 4 outer
 by 2 inner iterations, which the model never stops early, from a source

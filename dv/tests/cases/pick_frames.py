@@ -219,7 +219,7 @@ def all_picks():
                         Decode(i, 2, 2, "ftn070_m3", estimate_of=("perr_rot_p1", a, rot, est_ctrl(mode, 1))))],
              DIFFERS_EACH),
     ]
-    return picks + xcode_picks()
+    return picks + xcode_picks() + psk8_picks()
 
 
 # Outer passes and stops that the exchange code tests need of their sets
@@ -252,6 +252,34 @@ def xcode_picks():
     for code, est in pilot.items():
         picks.append(Pick("xcode_pilot", "xcode_pilot_" + code,
                           [Decode(i, 6, 2, "ftn050_m3", EXTRA_ZERO, est=est) for i in range(2)], at_least(4)))
+    return picks
+
+
+# Outer passes, stops and settings that change the outcome, which the 8PSK
+# tests of dv/tb/srg_tb_psk8.svh need of their sets. A set built with --8psk
+# is decoded as 8PSK.
+def psk8_picks():
+    x = "xtaps_psk8_m3"
+    plain = "ftn080_psk8_m3"
+    picks = [
+        Pick("psk8_cancel", "pcan_r05_2048",
+             [Decode(i, 4, 2, x) for i in range(2)] + [Decode(i, 4, 1, x, EXTRA_EDGE) for i in range(2)],
+             at_least(3)),
+        Pick("psk8_cancel", "pcan_c416_z32", [Decode(i, 4, 2, x) for i in range(2)], at_least(3)),
+        Pick("psk8_cancel", "pcan_ftn_r05_2048", [Decode(i, 4, 1 + i, plain) for i in range(2)], at_least(3)),
+        Pick("psk8_cancel", "pcan_r05_2048",
+             [d for i in range(2) for d in (Decode(i, 4, 2, x), Decode(i, 4, 2, x, EXTRA_ZERO))], DIFFERS_ONCE),
+        Pick("psk8_throughput", "ptput8", [Decode(i, 4, 2, plain) for i in range(8)], NEVER, (3,)),
+    ]
+
+    # Frames of profile 2 in modes 2 and 1, and of profile 3 in modes 3 and 2, as psk8_pilot sends them
+    groups = (("ppil_r05_2048", 2, (1,), (2,)), ("ppil_c416_z32", 8, (1,), (2,)), ("ppil_c256_z64", 1, (1,), (2,)))
+    main = [Decode(i, 4, 2, plain, x, est=est_ctrl(m, periods), set_name=name)
+            for name, periods, frames, _ in groups for i in frames for m in (2, 1)]
+    every = [Decode(i, 4, 2, plain, EXTRA_ZERO, est=est_ctrl(m, periods), set_name=name)
+             for name, periods, _, frames in groups for i in frames for m in (3, 2)]
+    picks += [Pick("psk8_pilot", "ppil_r05_2048", main, DIFFERS_ONCE),
+              Pick("psk8_pilot", "ppil_r05_2048", every, DIFFERS_ONCE)]
     return picks
 
 
@@ -319,13 +347,15 @@ class Model:
             handle.write("".join(word + "\n" for word in words))
         return path
 
-    def decode(self, code, isi, sym, sigma, outer, inner, mem, est, old, tag):
+    def decode(self, code, isi, sym, sigma, outer, inner, mem, est, old, tag, psk8=False):
         desc = ((inner - 1) << 36) | ((outer - 1) << 32) | (sigma << 24)
         out = os.path.join(self.work, f"out_{tag}")
         command = [self.cli, "--code", case(code, "code"), "--isi", isi, "--sym", sym, "--desc", f"{desc:016x}",
                    "--mem", str(mem), "--out", out]
         if est:
             command += ["--est", f"{est:02x}"]
+        if psk8:
+            command.append("--8psk")
         if old:
             command.append("--store-6bit")
         subprocess.run(command, check=True)
@@ -370,13 +400,13 @@ def run_decode(model, sets, set_name, mem, decode, seed, old, tag):
         source_prefix, source_sigma = model.build(source, sets[(source, mem)])
         source_result = model.decode(sets[(source, mem)]["code"], case(isi_for(source_isi, mem), "isi"),
                                      f"{source_prefix}_{frame}.sym", source_sigma, 2, 2, mem, source_est, old,
-                                     tag + "_source")
+                                     tag + "_source", "--8psk" in sets[(source, mem)]["options"])
         words[0:2] = source_result["est"][0:2]
         if source_est & 3 == 3:
             words[2:4] = source_result["est"][2:4]
     isi = model.isi_file(words, tag)
     return model.decode(spec["code"], isi, f"{prefix}_{decode.frame}.sym", decode.scale or sigma, decode.outer,
-                        decode.inner, mem, decode.est, old, tag)
+                        decode.inner, mem, decode.est, old, tag, "--8psk" in spec["options"])
 
 
 def summary(results):
