@@ -411,6 +411,9 @@
   longint psk8_dec_max[3] = '{0, 0, 0};
   bit psk8_turn_trace = 0;
 
+  // The gate-level shell of srg_top carries only the pass strobes, so the
+  // monitor is left out there, and psk8_throughput runs at the RTL only.
+`ifndef SRG_GLS
   function automatic bit [15:0] slot_tag(int slot);
     return u_dut.slot_desc_flat[slot*`SRG_DESC_W+:16];
   endfunction
@@ -462,6 +465,7 @@
       end
     end
   end
+`endif
 
   // 8PSK throughput case
   //
