@@ -846,8 +846,8 @@ wait of each, and it fails if none occurs, because the case of
 :doc:`architecture` (8PSK, Budgets) is then not reached.
 
 A run on main after the 8PSK symbol count landed in ingress (commit 2d07869)
-gave the figures below. It took 207,462 cycles and 107 s of wall time, with
-one other simulation running beside it.
+gave the figures below. It took 207,462 cycles, 44 s of wall time alone and
+78 to 107 s with one other simulation running beside it.
 
 ==================================  =========================  ====================================
 Figure                              Specification              ``make test-tb-psk8_throughput``
