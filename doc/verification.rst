@@ -827,6 +827,9 @@ window shape of the table. ``psk8_cancel`` fails unless the model decodes
 some of its frames otherwise without their extra taps, and ``psk8_pilot``
 unless some mode 2 frame decodes otherwise in mode 1 and some mode 3 frame
 otherwise in mode 2.
+``make test-picks`` checks these settings and the outer passes that
+``psk8_cancel`` and ``psk8_throughput`` need with the model alone, and it
+decodes the sets built with ``--8psk`` as 8PSK.
 
 ``make test-tb-psk8_throughput`` sends eight ``t10240`` frames at 4 outer
 by 2 inner iterations, which the model never stops early, from a source
@@ -843,8 +846,8 @@ wait of each, and it fails if none occurs, because the case of
 :doc:`architecture` (8PSK, Budgets) is then not reached.
 
 A run on main after the 8PSK symbol count landed in ingress (commit 2d07869)
-gave the figures below. It took 207,462 cycles and 107 s of wall time, with
-one other simulation running beside it.
+gave the figures below. It took 207,462 cycles, 44 s of wall time alone and
+78 to 107 s with one other simulation running beside it.
 
 ==================================  =========================  ====================================
 Figure                              Specification              ``make test-tb-psk8_throughput``
