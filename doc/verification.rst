@@ -1071,7 +1071,7 @@ cycles of a step and the context in the first, the cycle that ``srg_cancel``
 reads. The comparison is made where the stream uses the codes, so it also
 covers the hand-off entries and the boundary copy.
 
-The QPSK checkers keep their share of these rules. The read rules of
+The other checkers keep their share of these rules. The read rules of
 ``srg_cancel_chk`` hold in both modes, ``mode_at_start`` and ``mode_steady``
 of ``srg_eq_chk`` check the mode register, ``srg_regs_chk`` and
 ``srg_mod_chk`` hold the lock and the slot snapshot of ``MODULATION`` (8PSK
@@ -1088,8 +1088,7 @@ kept in the repository.
 ============================================================  ==================  ==============================================
 Deliberate test bug                                           Test                New assertions that failed
 ============================================================  ==================  ==============================================
-``srg_acs_psk8_state`` takes the four-way best in cycle 1,    ``eq-reduced-sim``  ``a_select_five``
-without the partial
+``srg_acs_psk8_state`` drops the partial in cycle 1           ``eq-reduced-sim``  ``a_select_five``
 ``srg_acs_psk8_state`` loads the metrics in cycle 0           ``eq-reduced-sim``  ``a_select_hold``, ``a_select_five``
 ``srg_acs_fold`` keeps the larger candidate                   ``eq-reduced-sim``  ``a_select_gap``, ``a_select_spread``,
                                                                                   ``a_select_five``
@@ -1101,9 +1100,8 @@ without the partial
 ``srg_bcjr_psk8`` issues no exchange read                     ``eq-reduced-sim``  ``a_prior_known``, ``a_select_five``
 Pad code of index 14                                          ``eq-reduced-sim``  ``a_prior_start``
 Context symbols in reverse order                              ``eq-reduced-sim``  ``a_context_start``
-Engine 0's last warm-up reads the words engine 1 has          ``eq-reduced-sim``  ``a_prior_start``, ``a_context_start``
-written, in place of the boundary copy
-A word is written when position 1 is in, not position 0      ``eq-reduced-sim``  ``a_write_returned``
+Engine 0's last warm-up rereads words that engine 1 wrote     ``eq-reduced-sim``  ``a_prior_start``, ``a_context_start``
+A word is written when position 1 is in, not position 0       ``eq-reduced-sim``  ``a_write_returned``
 Codes 1 and 2 swapped when a symbol wraps from position 31    ``eq-reduced-sim``  ``a_write_codes``
 ``u_llr1`` takes its mode from ``eq_psk8``                    ``eq-reduced-sim``  ``a_pass_mode``, ``a_write_returned``,
                                                                                   ``a_write_codes``
@@ -1111,8 +1109,8 @@ Codes 1 and 2 swapped when a symbol wraps from position 31    ``eq-reduced-sim``
 ============================================================  ==================  ==============================================
 
 With the bug that issues no read, the branch metrics take unknown a-priori
-codes, so ``a_select_five`` also fails on unknown metrics. In the boundary
-copy case ``a_read_unwritten`` and ``a_reread_same`` of ``srg_cancel_chk``
+codes, so ``a_select_five`` also fails on unknown metrics. When the warm-up
+rereads the words in place of the boundary copy, ``a_read_unwritten`` and ``a_reread_same`` of ``srg_cancel_chk``
 fail as well.
 
 8PSK step order and aborts
