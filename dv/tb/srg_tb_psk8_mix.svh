@@ -449,6 +449,39 @@
     mix_report();
   endtask
 
+  // Abort an 8PSK frame's first pass at two offsets one cycle apart
+  //
+  // A step takes two cycles and the pass schedule is the same in both rounds,
+  // so one of the two aborts comes in the first cycle of a step.
+  task automatic test_psk8_mix_abort_step();
+    srg_frame frame;
+    int first;
+
+    setup_block('{"c1536_z256", "c64_z32"}, '{mix_qpsk_name, mix_psk8_name});
+    mix_set_modulation(1, 1);
+    set_traffic(0, 0, 0, 0);
+    for (int round = 0; round < 2; round++) begin
+      longint offset;
+      first = mix_pass.size();
+      frame = mix_frame("mix8_noisy_c1536_z256", round, 0, 1, 8, 4);
+      mix_send(frame);
+      expect_no_stop(frame, "to be in its pass at the abort");
+      `TB_WAIT_UNTIL(mix_pass.size() > first && mix_pass_running() && cycle >= mix_pass[first].start + 100 + round,
+                     WAIT_SHORT_CYCLES, "the abort point in the 8PSK frame's first pass", traffic_state())
+      offset = cycle - mix_pass[first].start;
+      abort_frames();
+      $display("[%0d] abort %0d started %0d cycles into the 8PSK pass and completed %0d cycles into it", cycle, round,
+               offset, apb_done_cycle - mix_pass[first].start);
+      mix_send(mix_frame("mixq_c64_z32", round, 1, 0, 2, 2));
+      wait_done($sformatf("QPSK frame after abort %0d", round));
+      if (mix_pass[first].done >= 0) sb.fail($sformatf("the 8PSK pass of abort %0d sent eq_done", round));
+    end
+    wait_cycles(4);
+    check_counters();
+    if (sb.cnt_aborted != 2) sb.fail($sformatf("%0d frames aborted, expected 2", sb.cnt_aborted));
+    mix_report();
+  endtask
+
   // Run a test of this file, and tell whether the name is one of them
 `ifndef SRG_TB_LISTED_TESTS
 `define SRG_TB_TEST_psk8_mix_profiles
@@ -456,6 +489,7 @@
 `define SRG_TB_TEST_psk8_mix_early
 `define SRG_TB_TEST_psk8_mix_abort
 `define SRG_TB_TEST_psk8_mix_reset
+`define SRG_TB_TEST_psk8_mix_abort_step
 `endif
 
   task automatic run_psk8_mix_test(string name, output bit found);
@@ -475,6 +509,9 @@
 `endif
 `ifdef SRG_TB_TEST_psk8_mix_reset
       "psk8_mix_reset": test_psk8_mix_reset();
+`endif
+`ifdef SRG_TB_TEST_psk8_mix_abort_step
+      "psk8_mix_abort_step": test_psk8_mix_abort_step();
 `endif
       default: found = 0;
     endcase

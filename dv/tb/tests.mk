@@ -509,6 +509,21 @@ $(foreach t,$(TB_PSK8_MIX_TESTS),$(eval $(call tb_red_test,$(t))))
 $(addprefix test-tb-,$(TB_PSK8_MIX_TESTS)) $(addsuffix -reduced,$(addprefix test-tb-,$(TB_PSK8_MIX_TESTS))): \
     SIM_RANDOM_INIT = $(TB_SIM_INIT)
 
+# An abort in the first cycle of an 8PSK step, on both builds
+#
+# The test stands apart from TB_TESTS, so it adds no coverage run, because
+# its bound step checkers fail on every run while such an abort breaks them.
+TB_CYCLES_psk8_mix_abort_step := 40000
+
+TESTS += tb-psk8_mix_abort_step tb-psk8_mix_abort_step-reduced
+
+.PHONY: test-tb-psk8_mix_abort_step test-tb-psk8_mix_abort_step-reduced
+
+$(eval $(call tb_test,psk8_mix_abort_step))
+$(eval $(call tb_red_test,psk8_mix_abort_step))
+
+test-tb-psk8_mix_abort_step test-tb-psk8_mix_abort_step-reduced: SIM_RANDOM_INIT = $(TB_SIM_INIT)
+
 # The random regression with 8PSK profiles and frames, on seeds of its own so
 # that the QPSK seeds above keep their draws. The rnd8 sets mirror the rnd
 # sets with 8PSK noise levels, and rnd8p adds a preamble of eight periods.
