@@ -869,7 +869,7 @@ which compiles only the tests of ``TB_PSK8_VL_TESTS``. The full-build 8PSK
 tests form the fifth coverage build, ``COV_TB_GROUP_5``. The cover points of
 ``srg_cover_psk8`` (``cov_psk8_*`` in ``dv/coverage/srg_cover.sv``) take the
 modulation, header, taps and samples of each pass at the equalizer's ports.
-=======
+
 8PSK in mixed traffic
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -880,29 +880,32 @@ on both builds, on frame sets named ``mix8`` (8PSK, built with ``--8psk``) and
 status word against the model and prints how many frames of each modulation
 it sent.
 
-======================  ============================================================
-Test                    Case
-======================  ============================================================
-``psk8_mix_profiles``   Frames of both modulations back to back over three codes and
-                        four profiles, writes to every ISI field of a profile in use
-                        refused with ``PSLVERR`` and no change, ``MODULATION``
-                        included, and two profiles turned to the other modulation
-                        under three admitted frames, two of which get their samples
-                        only after the change
-``psk8_mix_switch``     One frame of each modulation at 8 by 1 iterations, whose
-                        equalizer passes alternate back to back, then an abort 100
-                        cycles into an 8PSK pass followed by a QPSK frame
-``psk8_mix_early``      A QPSK frame and then an 8PSK frame that converge on their
-                        first pass behind an 8PSK frame that runs every outer pass
-``psk8_mix_abort``      Abort of two 8PSK frames in the loop with a QPSK frame
-                        filling, and of an 8PSK frame in its first pass with a
-                        filled QPSK frame behind it, each followed by frames of both
-                        modulations
-``psk8_mix_reset``      Reset 200 cycles into an 8PSK pass, with an APB write and a
-                        descriptor offered in the cycle in which ``rst_n`` rises,
-                        the registers that reset clears, then frames of both
-                        modulations
-======================  ============================================================
+========================  ============================================================
+Test                      Case
+========================  ============================================================
+``psk8_mix_profiles``     Frames of both modulations back to back over three codes and
+                          four profiles, writes to every ISI field of a profile in use
+                          refused with ``PSLVERR`` and no change, ``MODULATION``
+                          included, and two profiles turned to the other modulation
+                          under three admitted frames, two of which get their samples
+                          only after the change
+``psk8_mix_switch``       One frame of each modulation at 8 by 1 iterations, whose
+                          equalizer passes alternate back to back, then an abort 100
+                          cycles into an 8PSK pass followed by a QPSK frame
+``psk8_mix_early``        A QPSK frame and then an 8PSK frame that converge on their
+                          first pass behind an 8PSK frame that runs every outer pass
+``psk8_mix_abort``        Abort of two 8PSK frames in the loop with a QPSK frame
+                          filling, and of an 8PSK frame in its first pass with a
+                          filled QPSK frame behind it, each followed by frames of both
+                          modulations
+``psk8_mix_reset``        Reset 200 cycles into an 8PSK pass, with an APB write and a
+                          descriptor offered in the cycle in which ``rst_n`` rises,
+                          the registers that reset clears, then frames of both
+                          modulations
+``psk8_mix_abort_step``   Aborts 100 and 101 cycles into an 8PSK frame's first pass,
+                          so that one of them comes in the first cycle of a step,
+                          each followed by a QPSK frame
+========================  ============================================================
 
 A frame's next equalizer pass must wait for its own decoder pass, so a pass
 that starts right after the previous pass's ``eq_done`` belongs to the other
@@ -922,6 +925,10 @@ the plusarg the test draws exactly as before, so the QPSK seeds keep their
 traffic. The 8PSK runs are ``tb-random-psk8-21``, ``tb-random-psk8-22`` and
 ``tb-random-psk8-reduced-21``, and ``tb-random-psk8-vl`` in ``make coverage``.
 Such a run fails unless an 8PSK frame was decoded.
+
+``psk8_mix_abort_step`` is not in ``TB_TESTS`` and has no coverage run,
+because its bound step checkers fail while an abort can end an 8PSK step
+after its first cycle (``dv/known_issues.txt``).
 
 ``tb-psk8-mix-switch-vl``, ``tb-psk8-mix-abort-vl`` and
 ``tb-psk8-mix-reset-vl`` run three of these tests from one Verilator image in
