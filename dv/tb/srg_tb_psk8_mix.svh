@@ -466,7 +466,7 @@
       frame = mix_frame("mix8_noisy_c1536_z256", round, 0, 1, 8, 4);
       mix_send(frame);
       expect_no_stop(frame, "to be in its pass at the abort");
-      `TB_WAIT_UNTIL(mix_pass.size() > first && mix_pass_running() && cycle >= mix_pass[first].start + 100 + round,
+      `TB_WAIT_UNTIL(mix_pass.size() > first && mix_pass_running() && cycle >= mix_pass[first].start + 100 + longint'(round),
                      WAIT_SHORT_CYCLES, "the abort point in the 8PSK frame's first pass", traffic_state())
       offset = cycle - mix_pass[first].start;
       abort_frames();
