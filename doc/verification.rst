@@ -933,10 +933,6 @@ traffic. The 8PSK runs are ``tb-random-psk8-21``, ``tb-random-psk8-22`` and
 ``tb-random-psk8-reduced-21``, and ``tb-random-psk8-vl`` in ``make coverage``.
 Such a run fails unless an 8PSK frame was decoded.
 
-``psk8_mix_abort_step`` is not in ``TB_TESTS`` and has no coverage run,
-because its bound step checkers fail while an abort can end an 8PSK step
-after its first cycle (``dv/known_issues.txt``).
-
 ``tb-psk8-mix-switch-vl``, ``tb-psk8-mix-abort-vl`` and
 ``tb-psk8-mix-reset-vl`` run three of these tests from one Verilator image in
 ``build/tb/vl_psk8_mix``.

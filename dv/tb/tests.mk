@@ -466,7 +466,8 @@ TEST_PREP += tb-frames
 # set named after the prefix, on another channel. Sets named mixq are QPSK.
 # The noisy sets never converge at 8 by 4 iterations in the model and the
 # clean ones converge on their first pass, which the tests check.
-TB_PSK8_MIX_TESTS := psk8_mix_profiles psk8_mix_switch psk8_mix_early psk8_mix_abort psk8_mix_reset
+TB_PSK8_MIX_TESTS := psk8_mix_profiles psk8_mix_switch psk8_mix_early psk8_mix_abort psk8_mix_reset \
+    psk8_mix_abort_step
 TB_TESTS     += $(TB_PSK8_MIX_TESTS)
 TB_RED_TESTS += $(TB_PSK8_MIX_TESTS)
 
@@ -502,27 +503,13 @@ TB_CYCLES_psk8_mix_switch   := 40000
 TB_CYCLES_psk8_mix_early    := 350000
 TB_CYCLES_psk8_mix_abort    := 80000
 TB_CYCLES_psk8_mix_reset    := 85000
+TB_CYCLES_psk8_mix_abort_step := 40000
 
 $(foreach t,$(TB_PSK8_MIX_TESTS),$(eval $(call tb_test,$(t))))
 $(foreach t,$(TB_PSK8_MIX_TESTS),$(eval $(call tb_red_test,$(t))))
 
 $(addprefix test-tb-,$(TB_PSK8_MIX_TESTS)) $(addsuffix -reduced,$(addprefix test-tb-,$(TB_PSK8_MIX_TESTS))): \
     SIM_RANDOM_INIT = $(TB_SIM_INIT)
-
-# An abort in the first cycle of an 8PSK step, on both builds
-#
-# The test stands apart from TB_TESTS, so it adds no coverage run, because
-# its bound step checkers fail on every run while such an abort breaks them.
-TB_CYCLES_psk8_mix_abort_step := 40000
-
-TESTS += tb-psk8_mix_abort_step tb-psk8_mix_abort_step-reduced
-
-.PHONY: test-tb-psk8_mix_abort_step test-tb-psk8_mix_abort_step-reduced
-
-$(eval $(call tb_test,psk8_mix_abort_step))
-$(eval $(call tb_red_test,psk8_mix_abort_step))
-
-test-tb-psk8_mix_abort_step test-tb-psk8_mix_abort_step-reduced: SIM_RANDOM_INIT = $(TB_SIM_INIT)
 
 # The random regression with 8PSK profiles and frames, on seeds of its own so
 # that the QPSK seeds above keep their draws. The rnd8 sets mirror the rnd
