@@ -876,7 +876,7 @@ The six coverage runs of that build, run alone with their own build
 rather than in the whole of ``make coverage``, hit every ``cov_psk8`` point.
 The build took 228 s, and the runs 61 to 179 s each, except
 ``tb-psk8_throughput-vl`` with 403 s.
-=======
+
 8PSK in mixed traffic
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -887,29 +887,32 @@ on both builds, on frame sets named ``mix8`` (8PSK, built with ``--8psk``) and
 status word against the model and prints how many frames of each modulation
 it sent.
 
-======================  ============================================================
-Test                    Case
-======================  ============================================================
-``psk8_mix_profiles``   Frames of both modulations back to back over three codes and
-                        four profiles, writes to every ISI field of a profile in use
-                        refused with ``PSLVERR`` and no change, ``MODULATION``
-                        included, and two profiles turned to the other modulation
-                        under three admitted frames, two of which get their samples
-                        only after the change
-``psk8_mix_switch``     One frame of each modulation at 8 by 1 iterations, whose
-                        equalizer passes alternate back to back, then an abort 100
-                        cycles into an 8PSK pass followed by a QPSK frame
-``psk8_mix_early``      A QPSK frame and then an 8PSK frame that converge on their
-                        first pass behind an 8PSK frame that runs every outer pass
-``psk8_mix_abort``      Abort of two 8PSK frames in the loop with a QPSK frame
-                        filling, and of an 8PSK frame in its first pass with a
-                        filled QPSK frame behind it, each followed by frames of both
-                        modulations
-``psk8_mix_reset``      Reset 200 cycles into an 8PSK pass, with an APB write and a
-                        descriptor offered in the cycle in which ``rst_n`` rises,
-                        the registers that reset clears, then frames of both
-                        modulations
-======================  ============================================================
+========================  ============================================================
+Test                      Case
+========================  ============================================================
+``psk8_mix_profiles``     Frames of both modulations back to back over three codes and
+                          four profiles, writes to every ISI field of a profile in use
+                          refused with ``PSLVERR`` and no change, ``MODULATION``
+                          included, and two profiles turned to the other modulation
+                          under three admitted frames, two of which get their samples
+                          only after the change
+``psk8_mix_switch``       One frame of each modulation at 8 by 1 iterations, whose
+                          equalizer passes alternate back to back, then an abort 100
+                          cycles into an 8PSK pass followed by a QPSK frame
+``psk8_mix_early``        A QPSK frame and then an 8PSK frame that converge on their
+                          first pass behind an 8PSK frame that runs every outer pass
+``psk8_mix_abort``        Abort of two 8PSK frames in the loop with a QPSK frame
+                          filling, and of an 8PSK frame in its first pass with a
+                          filled QPSK frame behind it, each followed by frames of both
+                          modulations
+``psk8_mix_reset``        Reset 200 cycles into an 8PSK pass, with an APB write and a
+                          descriptor offered in the cycle in which ``rst_n`` rises,
+                          the registers that reset clears, then frames of both
+                          modulations
+``psk8_mix_abort_step``   Aborts 100 and 101 cycles into an 8PSK frame's first pass,
+                          so that one of them comes in the first cycle of a step,
+                          each followed by a QPSK frame
+========================  ============================================================
 
 A frame's next equalizer pass must wait for its own decoder pass, so a pass
 that starts right after the previous pass's ``eq_done`` belongs to the other
