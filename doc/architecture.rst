@@ -978,18 +978,17 @@ Port             Bits   Use in 8PSK
 ===============  =====  =========================================================
 
 A step lasts two cycles. In the cycle that brings the first half of a step
-(``SRG_EQ_TAG_HALF`` 0), the unit registers the context in
-``context8_reg``, and the sample goes to ``sample1_reg`` as in QPSK. In the
-next cycle the table gives the digits of all ten soft values, each digit
-selects its tap shifted by the digit's weight, so the five complex products
-take no multiplier, and the 30 selected taps, the sample and the rounding
-term are added before the shift and the limit into ``sample8_reg``. Both
-cycles work from the first half's sample and context, so the second half's
-are not read. The cancelled sample is ready with the first half's tag,
-``SRG_CANCEL_LAT`` (2) cycles after it, and ``sample8_reg`` holds it for the
-second half. The context comes late in the cycle from the stream buffers of
-``srg_bcjr_psk8``, so it goes straight into a register. The 8PSK sum is not
-shared with the sum of QPSK.
+(``SRG_EQ_TAG_HALF`` 0), the unit forms the digits of all ten soft values of
+the context and registers them in ``digits8_reg``, and the sample goes to
+``sample1_reg`` as in QPSK. In the next cycle each digit selects its tap
+shifted by the digit's weight, so the five complex products take no
+multiplier, and the 30 selected taps, the sample and the rounding term are
+added before the shift and the limit into ``sample8_reg``. Both cycles work
+from the first half's sample and context, so the second half's are not read.
+The cancelled sample is ready with the first half's tag, ``SRG_CANCEL_LAT``
+(2) cycles after it, and ``sample8_reg`` holds it for the second half. The
+context input reaches only the table and ``digits8_reg``, and the sum starts
+from registers. The 8PSK sum is not shared with the sum of QPSK.
 
 ``srg_cancel_step_chk`` checks that a first half is followed at once by its
 second half and that ``psk8`` holds while a step is in the unit. The

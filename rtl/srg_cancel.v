@@ -375,16 +375,6 @@ module srg_cancel (
         end
     end
 
-    // Keep the context of the first half
-    //
-    // The context arrives late in the cycle from the stream buffers of the
-    // pass control, so it is registered before the soft symbol table.
-    reg [`SRG_EQ_CONTEXT8_W-1:0] context8_reg;
-
-    always @(posedge clk) begin
-        context8_reg <= s_context8;
-    end
-
     // 8PSK soft symbols of the context as digits
     //
     // Symbol m of the context is symbol n-L-m. Its I value takes the
@@ -399,7 +389,7 @@ module srg_cancel (
             wire [ CODE_W-1:0] third;
             wire [LEVEL_W-1:0] third_level;
 
-            assign third = context8_reg[(3*m+2)*CODE_W+:CODE_W];
+            assign third = s_context8[(3*m+2)*CODE_W+:CODE_W];
             assign third_level = INDEX_LEVELS[third[IDX_W-1:0]*LEVEL_W+:LEVEL_W];
 
             for (c = 0; c < 2; c = c + 1) begin : g_axis
@@ -410,7 +400,7 @@ module srg_cancel (
                 wire [ TABLE8_W-1:0] entry;
                 wire [DIGITS8_W-1:0] magnitude_digits;
 
-                assign code = context8_reg[(3*m+c)*CODE_W+:CODE_W];
+                assign code = s_context8[(3*m+c)*CODE_W+:CODE_W];
                 assign level = INDEX_LEVELS[code[IDX_W-1:0]*LEVEL_W+:LEVEL_W];
                 assign entry = {level, third[`SRG_XCODE_SIGN] ^ FLIP, third_level};
                 assign magnitude_digits = PSK8_DIGITS[entry*DIGITS8_W+:DIGITS8_W];
@@ -427,11 +417,18 @@ module srg_cancel (
         end
     endgenerate
 
+    // Keep the digits and the sample of the first half
+    reg [SYMBOLS8*2*DIGITS8_W-1:0] digits8_reg;
+
+    always @(posedge clk) begin
+        digits8_reg <= digits8;
+    end
+
     // 8PSK sum, cancelled sample and limit
     //
-    // The first cycle of a step only registers the context, and the second
-    // cycle takes all five taps with the digits of the registered context, so
-    // the context input reaches no logic. Component 0 (I) adds gQ xsQ and subtracts gI xsI,
+    // The first cycle of a step only reads the context, and the second cycle
+    // takes all five taps from the registered digits, so the context input
+    // reaches no adder. Component 0 (I) adds gQ xsQ and subtracts gI xsI,
     // component 1 (Q) subtracts gI xsQ and gQ xsI, for each tap k = L+m
     // and context symbol m. Product p takes tap component p and, for p = 1,
     // the other soft axis, and each of its digits selects the tap shifted by
@@ -473,7 +470,7 @@ module srg_cancel (
                         wire [  SUM_W-1:0] chosen;
                         wire               negative;
 
-                        assign digit = digits8[(AXIS*DIGITS8+i)*DIGIT_W+:DIGIT_W];
+                        assign digit = digits8_reg[(AXIS*DIGITS8+i)*DIGIT_W+:DIGIT_W];
 
                         // Select the tap at the digit's weight
                         assign chosen = (digit[DIGIT_ONE] ? tap_wide << (2 * i) : {SUM_W{1'b0}})
