@@ -484,7 +484,7 @@ Other open items:
 | Interfaces inside the equalizer | The 8PSK units run together in `srg_eq` in the `eq-*` tests of both builds, with their hand-off checkers bound (`srg_bmu_chk`, `srg_cancel_step_chk`, `srg_llr_chk`, `srg_bcjr_psk8_chk` and the step checks of `srg_eq_chk`). Two hand-offs are made in `srg_eq`. It clears `FIRST` in cycle 1 of an 8PSK step before `srg_acs_bwd`, and an abort resets the datapath units for one cycle, so that a pass started in the next cycle can change the mode with no step of the old mode in a unit. The start of a pass is routed by `eq_psk8` itself, because `srg_loop` changes the slot in the cycle of `eq_start`, and the mode register holds that value from the first busy cycle (`doc/architecture.rst`, 8PSK stream schedule). The top-level tests still run QPSK only. |
 | Last slot word of an 8PSK frame | `N` is a multiple of 32, so `S mod 16` is 0, 11 or 6 and the last slot word holds 16, 11 or 6 samples. The other counts from 1 to 15 cannot occur, and the pass control test covers these three. |
 | 8PSK spread proof at memory 1 | The task `modulo/spread_psk8_m1` did not decide in 1,800 s with any engine tried, so it is not a default task and `make formal` does not run it. `local_psk8_m1` proves the same bound. |
-| Timing of the 8PSK units | No full-size synthesis has run with the mode connected. A synthesis of `srg_cancel` alone with the chip's port budgets misses by 80.6 ps into its 8PSK sample register, from the context input through the shared multipliers, and `srg_llr` alone meets with +48.6 ps. `make synth-acs` synthesizes `srg_acs_fwd` and `srg_acs_bwd` alone in the same way. When `psk8` drove the predecessor multiplexers directly, the backward recursion missed by 55.7 ps before repair (+1.2 ps by the layout estimate), from `psk8` through the multiplexer, the add and the compares into `beta_reg`, and the forward recursion met by 56.6 ps. The recursions now register the decoded selects, and both meet. Forward and backward, before repair, the paths from the select registers into the metric registers have +920.1 and +918.0 ps (+449.6 and +477.3 ps by the layout estimate, the worst register paths of both units), the loop from the metric registers +1,226.4 and +1,293.0 ps, and the five-way select from the partial registers +2,006.5 and +2,025.2 ps. The worst path before repair is +516.1 ps forward, from `psk8` to the alpha RAM address through the store enable, and +595.3 ps backward, from the branch metric input. |
+| Timing of the 8PSK units | With the 8PSK units connected (commit 3e39b2c), full-size synthesis meets the layout estimate by 2 ps, on the path from the mode register of `srg_eq` into the branch metric products, which meets by +51.7 ps before repair. Before repair only the 60 mask pins of the profile RAM miss, by up to 130.0 ps, as in release 1.3. Every 8PSK path group of `syn/path_groups.txt` meets, the recursion loop by +1,128.5 ps in 26 levels (`make synth`). `srg_cancel` alone meets with +821.2 ps (`make synth-cancel`), where its shared multipliers had missed by 80.6 ps, and `srg_llr` alone meets with +48.6 ps. With the units kept apart (`SYN_AREA_UNITS`), the forward bank select into the LLR trees misses by 520.2 ps and the mode register into the branch metric products by 172.7 ps, so both rely on optimization across unit ports. The 8PSK tree has 473,216 cells and 115,806.3 um2 flat, 16.5 % more area than release 1.3 (`syn/README.rst`, section 8PSK mode). |
 | 8PSK test codes | `c192_z96` has codewords of weight 2, and in the model 20 of 60 8PSK frames of it at 14 dB decode to a wrong codeword, most reported as converged, so the frame test passes only on the frames it takes. `c1088_l32` (rate 0.94) fails in 8PSK with the extra taps of the QPSK test sets, in both models, because on a first pass the five cancelled taps act as noise. A short smoke of the accuracy harness on `r05_8192` at 3.70 dB gave 21 bit-exact frame errors against 7 floating-point errors in 120 frames, so that row may have little room under 0.2 dB. |
 | Time of CI | Three runs of `.ci/run` on main, from clean clones with an empty `HOME` on a quiet 8-core machine on 21 December 2026, took 897, 915 and 803 s, within the half hour. An earlier run on the same tree took 941 s and failed, because two coverage exclusions still named the lines that the 8PSK branch metrics had moved. No run on a 2-core machine was made. The job counts drop to two coverage jobs and two proof tasks below eight cores, and the five Verilator tests of `make test` built and passed on two cores in 129 s, so a 2-core run is expected to take two to three times as long, within CI's limit, but that is not measured. |
 
