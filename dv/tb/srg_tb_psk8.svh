@@ -8,14 +8,14 @@
   //
   // Set A holds 127+127j, -127-127j, 127-127j and -128+127j, with extra taps
   // 127+127j, -128-128j, -127+127j and 127-128j. Set B holds -128-128j,
-  // 127+127j and -127-127j and no extra taps, so its cancelled tap L is
-  // -127-127j on the reduced build and zero at full size.
+  // 127+127j, -127-127j and -128-128j and no extra taps, so tap L alone is
+  // cancelled, -127-127j on the reduced build and -128-128j at full size.
   localparam bit [31:0] PSK8_EDGE_A_LO = 32'h8181_7F7F;
   localparam bit [31:0] PSK8_EDGE_A_HI = 32'h7F80_817F;
   localparam bit [31:0] PSK8_EDGE_A_EXTRA_LO = 32'h8080_7F7F;
   localparam bit [31:0] PSK8_EDGE_A_EXTRA_HI = 32'h807F_7F81;
   localparam bit [31:0] PSK8_EDGE_B_LO = 32'h7F7F_8080;
-  localparam bit [31:0] PSK8_EDGE_B_HI = 32'h0000_8181;
+  localparam bit [31:0] PSK8_EDGE_B_HI = 32'h8080_8181;
 
   int psk8_frames = 0;
   int psk8_passes = 0;
@@ -411,6 +411,9 @@
   longint psk8_dec_max[3] = '{0, 0, 0};
   bit psk8_turn_trace = 0;
 
+  // The gate-level shell of srg_top carries only the pass strobes, so the
+  // monitor is left out there, and psk8_throughput runs at the RTL only.
+`ifndef SRG_GLS
   function automatic bit [15:0] slot_tag(int slot);
     return u_dut.slot_desc_flat[slot*`SRG_DESC_W+:16];
   endfunction
@@ -462,6 +465,7 @@
       end
     end
   end
+`endif
 
   // 8PSK throughput case
   //
