@@ -417,7 +417,7 @@ module srg_cancel (
         end
     endgenerate
 
-    // Keep the digits and the sample of the first half
+    // Keep the digits of the first half
     reg [SYMBOLS8*2*DIGITS8_W-1:0] digits8_reg;
 
     always @(posedge clk) begin
