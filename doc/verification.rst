@@ -906,6 +906,10 @@ Test                    Case
                         descriptor offered in the cycle in which ``rst_n`` rises,
                         the registers that reset clears, then frames of both
                         modulations
+``psk8_abort_sweep``    32 aborts of single noisy frames, 8PSK and QPSK in turn, in
+                        the first, second or third pass and in steps of 37 cycles
+                        into it, up to 555 cycles in 8PSK and 259 in QPSK, then
+                        frames of both modulations
 ======================  ============================================================
 
 A frame's next equalizer pass must wait for its own decoder pass, so a pass
@@ -927,9 +931,9 @@ traffic. The 8PSK runs are ``tb-random-psk8-21``, ``tb-random-psk8-22`` and
 ``tb-random-psk8-reduced-21``, and ``tb-random-psk8-vl`` in ``make coverage``.
 Such a run fails unless an 8PSK frame was decoded.
 
-``tb-psk8-mix-switch-vl``, ``tb-psk8-mix-abort-vl`` and
-``tb-psk8-mix-reset-vl`` run three of these tests from one Verilator image in
-``build/tb/vl_psk8_mix``.
+``tb-psk8-mix-switch-vl``, ``tb-psk8-mix-abort-vl``,
+``tb-psk8-mix-reset-vl`` and ``tb-psk8-abort-sweep-vl`` run four of these
+tests from one Verilator image in ``build/tb/vl_psk8_mix``.
 
 The cover points of these tests (``srg_cover_psk8_mix``) follow each frame's
 modulation from the ports. An ``ISI_EST`` write that completes without

@@ -362,6 +362,56 @@
     mix_report();
   endtask
 
+  // Abort 8PSK and QPSK passes at a sweep of cycles into the pass, then decode again
+  //
+  // The offset grows by 37 cycles every second round, so the aborts of each
+  // modulation fall on both cycles of an 8PSK step and reach the backward
+  // recursions and the LLR units. A QPSK pass of c256_z64 can end before 300
+  // cycles, so its offset wraps after 259. The pass cut is the first, second
+  // or third of its frame in turn.
+  task automatic test_psk8_abort_sweep();
+    localparam int Rounds = 32;
+    srg_frame frame;
+    int first;
+    int pass;
+    int offset;
+
+    setup_block('{"r05_2048", "c576_z96", "c64_z32", "c256_z64"}, '{mix_psk8_name, mix_qpsk_name});
+    mix_set_modulation(0, 1);
+    set_traffic(10, 0, 0, 0);
+
+    for (int round = 0; round < Rounds; round++) begin
+      // Send one noisy frame, 8PSK and QPSK in turn
+      first = mix_pass.size();
+      if (round % 2 == 0) frame = mix_frame("mix8_noisy_c576_z96", (round / 2) % 2, 1, 0, 8, 4);
+      else frame = mix_frame("mixq_noisy_c256_z64", (round / 2) % 2, 3, 1, 8, 4);
+      mix_send(frame);
+      expect_no_stop(frame, "to be in the loop at its abort");
+      pass = round % 3;
+      offset = round % 2 == 0 ? 37 * (round / 2) : 37 * ((round / 2) % 8);
+
+      // Abort at the chosen cycle of the chosen pass
+      `TB_WAIT_UNTIL(mix_pass.size() >= first + pass + 1 && mix_pass_running()
+                     && cycle >= mix_pass[mix_pass.size()-1].start + offset, WAIT_PASS_CYCLES,
+                     $sformatf("pass %0d of round %0d running for %0d cycles", pass, round, offset),
+                     $sformatf("%0d passes, %s, %s", mix_pass.size() - first, frame_state(frame), traffic_state()))
+      $display("[%0d] round %0d: abort of a %s frame in pass %0d, %0d cycles after its start", cycle, round,
+               mix_mod_name(frame.isi.psk8()), pass, cycle - mix_pass[mix_pass.size()-1].start);
+      abort_frames();
+      wait_done($sformatf("abort of round %0d", round));
+    end
+
+    // Decode frames of both modulations after the aborts
+    mix_send(mix_frame("mix8_c576_z96", 0, 1, 0, 4, 2));
+    mix_send(mix_frame("mixq_c64_z32", 0, 2, 1, 2, 2));
+    mix_send(mix_frame("mix8_c64_z32", 1, 2, 0, 2, 2));
+    wait_done("decode after the sweep");
+    wait_cycles(4);
+    check_counters();
+    if (sb.cnt_aborted != Rounds) sb.fail($sformatf("%0d frames aborted, expected %0d", sb.cnt_aborted, Rounds));
+    mix_report();
+  endtask
+
   // Reset in an 8PSK pass, with an APB access and a descriptor offered in the
   // first cycle after reset, then frames of both modulations
   task automatic test_psk8_mix_reset();
@@ -456,6 +506,7 @@
 `define SRG_TB_TEST_psk8_mix_early
 `define SRG_TB_TEST_psk8_mix_abort
 `define SRG_TB_TEST_psk8_mix_reset
+`define SRG_TB_TEST_psk8_abort_sweep
 `endif
 
   task automatic run_psk8_mix_test(string name, output bit found);
@@ -475,6 +526,9 @@
 `endif
 `ifdef SRG_TB_TEST_psk8_mix_reset
       "psk8_mix_reset": test_psk8_mix_reset();
+`endif
+`ifdef SRG_TB_TEST_psk8_abort_sweep
+      "psk8_abort_sweep": test_psk8_abort_sweep();
 `endif
       default: found = 0;
     endcase

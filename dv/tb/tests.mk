@@ -466,7 +466,8 @@ TEST_PREP += tb-frames
 # set named after the prefix, on another channel. Sets named mixq are QPSK.
 # The noisy sets never converge at 8 by 4 iterations in the model and the
 # clean ones converge on their first pass, which the tests check.
-TB_PSK8_MIX_TESTS := psk8_mix_profiles psk8_mix_switch psk8_mix_early psk8_mix_abort psk8_mix_reset
+TB_PSK8_MIX_TESTS := psk8_mix_profiles psk8_mix_switch psk8_mix_early psk8_mix_abort psk8_mix_reset \
+    psk8_abort_sweep
 TB_TESTS     += $(TB_PSK8_MIX_TESTS)
 TB_RED_TESTS += $(TB_PSK8_MIX_TESTS)
 
@@ -502,6 +503,7 @@ TB_CYCLES_psk8_mix_switch   := 40000
 TB_CYCLES_psk8_mix_early    := 350000
 TB_CYCLES_psk8_mix_abort    := 80000
 TB_CYCLES_psk8_mix_reset    := 85000
+TB_CYCLES_psk8_abort_sweep  := 200000
 
 $(foreach t,$(TB_PSK8_MIX_TESTS),$(eval $(call tb_test,$(t))))
 $(foreach t,$(TB_PSK8_MIX_TESTS),$(eval $(call tb_red_test,$(t))))
@@ -543,9 +545,9 @@ $(foreach s,$(TB_RANDOM_PSK8_RED_SEEDS),$(eval $(call tb_random_test,psk8-reduce
 $(addprefix test-,$(TB_RANDOM_PSK8_RUNS)): SIM_RANDOM_INIT = $(TB_SIM_INIT)
 $(addprefix test-,$(TB_RANDOM_PSK8_RUNS)): tb_random_args += +random_psk8=1
 
-# One Verilator image of three of these tests, in a build folder of its own
+# One Verilator image of four of these tests, in a build folder of its own
 # under a lock, so its runs build it once
-TB_PSK8_MIX_VL_TESTS := psk8_mix_switch psk8_mix_abort psk8_mix_reset
+TB_PSK8_MIX_VL_TESTS := psk8_mix_switch psk8_mix_abort psk8_mix_reset psk8_abort_sweep
 TB_PSK8_MIX_VL_DIR   := $(TB_DIR)/vl_psk8_mix
 TB_PSK8_MIX_VL_RUNS  := $(addprefix tb-,$(addsuffix -vl,$(subst _,-,$(TB_PSK8_MIX_VL_TESTS))))
 TESTS += $(TB_PSK8_MIX_VL_RUNS)
