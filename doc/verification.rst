@@ -1161,6 +1161,56 @@ output comparisons. The Verilator image of ``make test-eq-reduced-vl`` on
 the same copy, run with ``+test=psk8``, which aborts no pass, failed the same
 four. The copy is not kept in the repository.
 
+The other assertions of these checkers that look at more than one cycle do
+not need the drop term. You can check each against the rule that the unit
+reset of an abort in cycle A acts at the edge that ends cycle A, so every
+value sampled in cycle A or before it is the value of the running pass. The
+assertions that read one cycle of the unit's own signals are not listed.
+
+=============================================  ==========================  ==============================================
+Assertions                                     Checkers                    Why an abort in the antecedent cycle is safe
+=============================================  ==========================  ==============================================
+``a_first_cycle``, ``psk8_first_cycle``,       ``srg_bcjr_psk8_chk``,      The consequent is in the antecedent cycle or
+``a_first_precedes``, ``a_mode_steady``,       ``srg_bmu_step_chk``,       the one before it (``$past``, ``$stable``),
+``fold_order``, ``fold_mode``,                 ``srg_cancel_step_chk``,    which the reset has not yet reached
+``store_order``, ``ext_range``, ``busy_rise``  ``srg_llr_step_chk``,
+                                               ``srg_eq_*_chk``
+``busy_after_start``, ``mode_at_start``,       ``srg_eq_chk``              The antecedent already requires
+``mode_steady``                                                            ``!eq_abort``
+``done_pulse``, ``idle_after_done``,           ``srg_eq_chk``              ``abort_no_done`` keeps ``eq_done`` out of
+``idle_after_abort``                                                       the abort cycle, and an abort only lowers
+                                                                           ``eq_busy``
+``a_select_hold``                              ``srg_psk8_select_chk``     The metric registers have no reset, and
+                                                                           cycle 0 holds them, so the metrics of the
+                                                                           next cycle follow from cycle 0 alone
+``a_second_after_first``,                      ``srg_llr_step_chk``,       The checker's own registers clear on the
+``a_first_after_second``, ``a_select_five``,   ``srg_psk8_select_chk``,    unit's ``rst_n``, on ``eq_abort`` or on a
+``a_select_gap``, ``bank_swap``,               ``srg_eq_*_chk``,           low ``busy`` in a clocked block, which
+``bank_hold``, ``table_run``,                  ``srg_bcjr_psk8_chk``,      reads it at the same edge as the unit
+``a_descending``, ``a_pass_mode``              ``srg_psk8_pass_chk``
+Every assertion                                ``srg_cancel_chk``,         The state is kept per pass and cleared at the
+                                               ``srg_psk8_frame_chk``      next pass start, and every assertion is
+                                                                           checked in one cycle
+=============================================  ==========================  ==============================================
+
+``psk8_abort_sweep`` (section "8PSK in mixed traffic") puts the
+aborts where these antecedents are. A throwaway probe under ``build/``, not
+kept in the repository, counted the cycles in which the unit reset of an
+abort met them in ``make test-tb-psk8_abort_sweep`` and
+``make test-tb-psk8_abort_sweep-reduced``. Both runs passed with no assertion
+failure.
+
+=========================================================  ==========  =============
+Antecedent met by the abort                                Full build  Reduced build
+=========================================================  ==========  =============
+8PSK cycle 0 without a clear, forward recursions           6           6
+8PSK cycle 0 without a clear, backward recursions          5           4
+8PSK cycle 0 entering an LLR unit                          5           4
+8PSK cycle 1 entering an LLR unit                          4           3
+A step held in a cancellation front end                    35          26
+``eq_done`` or ``eq_start`` in the abort cycle             0           0
+=========================================================  ==========  =============
+
 Interference cancellation
 -------------------------
 
