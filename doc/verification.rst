@@ -1204,10 +1204,10 @@ failure.
 Antecedent met by the abort                                Full build  Reduced build
 =========================================================  ==========  =============
 8PSK cycle 0 without a clear, forward recursions           6           6
-8PSK cycle 0 without a clear, backward recursions          5           4
-8PSK cycle 0 entering an LLR unit                          5           4
-8PSK cycle 1 entering an LLR unit                          4           3
-A step held in a cancellation front end                    35          26
+8PSK cycle 0 without a clear, backward recursions          4           5
+8PSK cycle 0 entering an LLR unit                          4           5
+8PSK cycle 1 entering an LLR unit                          3           4
+A step held in a cancellation front end                    26          35
 ``eq_done`` or ``eq_start`` in the abort cycle             0           0
 =========================================================  ==========  =============
 
