@@ -392,7 +392,7 @@
 
       // Abort at the chosen cycle of the chosen pass
       `TB_WAIT_UNTIL(mix_pass.size() >= first + pass + 1 && mix_pass_running()
-                     && cycle >= mix_pass[mix_pass.size()-1].start + offset, WAIT_PASS_CYCLES,
+                     && cycle >= mix_pass[mix_pass.size()-1].start + longint'(offset), WAIT_PASS_CYCLES,
                      $sformatf("pass %0d of round %0d running for %0d cycles", pass, round, offset),
                      $sformatf("%0d passes, %s, %s", mix_pass.size() - first, frame_state(frame), traffic_state()))
       $display("[%0d] round %0d: abort of a %s frame in pass %0d, %0d cycles after its start", cycle, round,
