@@ -1211,6 +1211,13 @@ A step held in a cancellation front end                    26          35
 ``eq_done`` or ``eq_start`` in the abort cycle             0           0
 =========================================================  ==========  =============
 
+The test also shows the gap that the drop term closes. With the four
+step-order assertions put back in a throwaway copy under ``build/`` to their
+form without it, the reduced build of ``psk8_abort_sweep`` failed with 46
+assertion failures and no other error: ``a_second_cycle`` (12),
+``a_second_follows`` (12), ``psk8_second_cycle`` (11) and ``fold_pair``
+(11).
+
 Interference cancellation
 -------------------------
 
