@@ -827,6 +827,9 @@ window shape of the table. ``psk8_cancel`` fails unless the model decodes
 some of its frames otherwise without their extra taps, and ``psk8_pilot``
 unless some mode 2 frame decodes otherwise in mode 1 and some mode 3 frame
 otherwise in mode 2.
+``make test-picks`` checks these settings and the outer passes that
+``psk8_cancel`` and ``psk8_throughput`` need with the model alone, and it
+decodes the sets built with ``--8psk`` as 8PSK.
 
 ``make test-tb-psk8_throughput`` sends eight ``t10240`` frames at 4 outer
 by 2 inner iterations, which the model never stops early, from a source
@@ -843,8 +846,8 @@ wait of each, and it fails if none occurs, because the case of
 :doc:`architecture` (8PSK, Budgets) is then not reached.
 
 A run on main after the 8PSK symbol count landed in ingress (commit 2d07869)
-gave the figures below. It took 207,462 cycles and 107 s of wall time, with
-one other simulation running beside it.
+gave the figures below. It took 207,462 cycles, 44 s of wall time alone and
+78 to 107 s with one other simulation running beside it.
 
 ==================================  =========================  ====================================
 Figure                              Specification              ``make test-tb-psk8_throughput``
@@ -873,7 +876,7 @@ The six coverage runs of that build, run alone with their own build
 rather than in the whole of ``make coverage``, hit every ``cov_psk8`` point.
 The build took 228 s, and the runs 61 to 179 s each, except
 ``tb-psk8_throughput-vl`` with 403 s.
-=======
+
 8PSK in mixed traffic
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -884,7 +887,6 @@ on both builds, on frame sets named ``mix8`` (8PSK, built with ``--8psk``) and
 status word against the model and prints how many frames of each modulation
 it sent.
 
-======================  ============================================================
 Test                    Case
 ======================  ============================================================
 ``psk8_mix_profiles``   Frames of both modulations back to back over three codes and
@@ -911,6 +913,37 @@ Test                    Case
                         into it, up to 555 cycles in 8PSK and 259 in QPSK, then
                         frames of both modulations
 ======================  ============================================================
+=======
+========================  ============================================================
+Test                      Case
+========================  ============================================================
+``psk8_mix_profiles``     Frames of both modulations back to back over three codes and
+                          four profiles, writes to every ISI field of a profile in use
+                          refused with ``PSLVERR`` and no change, ``MODULATION``
+                          included, and two profiles turned to the other modulation
+                          under three admitted frames, two of which get their samples
+                          only after the change
+``psk8_mix_switch``       One frame of each modulation at 8 by 1 iterations, whose
+                          equalizer passes alternate back to back, then an abort 100
+                          cycles into an 8PSK pass followed by a QPSK frame
+``psk8_mix_early``        A QPSK frame and then an 8PSK frame that converge on their
+                          first pass behind an 8PSK frame that runs every outer pass
+``psk8_mix_abort``        Abort of two 8PSK frames in the loop with a QPSK frame
+                          filling, and of an 8PSK frame in its first pass with a
+                          filled QPSK frame behind it, each followed by frames of both
+                          modulations
+``psk8_mix_reset``        Reset 200 cycles into an 8PSK pass, with an APB write and a
+                          descriptor offered in the cycle in which ``rst_n`` rises,
+                          the registers that reset clears, then frames of both
+                          modulations
+``psk8_mix_abort_step``   Aborts 100 and 101 cycles into an 8PSK frame's first pass,
+                          so that one of them comes in the first cycle of a step,
+                          each followed by a QPSK frame
+``psk8_abort_sweep``      32 aborts of single noisy frames, 8PSK and QPSK in turn, in
+                          the first, second or third pass and in steps of 37 cycles
+                          into it, up to 555 cycles in 8PSK and 259 in QPSK, then
+                          frames of both modulations
+========================  ============================================================
 
 A frame's next equalizer pass must wait for its own decoder pass, so a pass
 that starts right after the previous pass's ``eq_done`` belongs to the other
@@ -1050,13 +1083,9 @@ Assertion              Checker, bound into       Fails when
                        ``srg_eq``                ``eq_abort``, the mode register or the mode input of
                                                  any unit of the equalizer differs from ``eq_psk8``
                                                  in the start cycle
-``a_mode_reset``       ``srg_psk8_slot_chk``,    A slot's modulation bit is not QPSK before the
-                       ``srg_top``               slot's first admission
-``a_mode_snapshot``                              While a slot is in use, its modulation bit differs
-                                                 from the ``MODULATION`` of its descriptor's ISI
-                                                 profile in the admission cycle
-``a_mode_of_pass``                               An equalizer pass runs in another mode than its
-                                                 slot's
+``a_mode_of_pass``     ``srg_psk8_slot_chk``,    An equalizer pass runs in another mode than the
+                       ``srg_top``               ``MODULATION`` of its descriptor's ISI profile at
+                                                 admission
 =====================  ========================  ====================================================
 
 The select checker forms every candidate of a step itself, from the metrics
@@ -1076,13 +1105,14 @@ cycles of a step and the context in the first, the cycle that ``srg_cancel``
 reads. The comparison is made where the stream uses the codes, so it also
 covers the hand-off entries and the boundary copy.
 
-The QPSK checkers keep their share of these rules. The read rules of
+The other checkers keep their share of these rules. The read rules of
 ``srg_cancel_chk`` hold in both modes, ``mode_at_start`` and ``mode_steady``
-of ``srg_eq_chk`` check the mode register, ``a_est_ctrl_write`` of
-``srg_regs_chk`` covers ``MODULATION`` with the other bits of ``ISI_EST``,
-and in the top-level tests ``srg_ileave_chk`` bounds the exchange addresses
-of both modes by the header. The top-level tests send no 8PSK frame yet,
-so the select and frame checkers see 8PSK steps only in the ``eq-*`` tests.
+of ``srg_eq_chk`` check the mode register, ``srg_regs_chk`` and
+``srg_mod_chk`` hold the lock and the slot snapshot of ``MODULATION`` (8PSK
+modulation at ingress), and in the top-level tests ``srg_ileave_chk`` bounds
+the exchange addresses of both modes by the header. The top-level testbench
+binds the checkers of this section as well, so they also run on the 8PSK
+frames of the ``tb-psk8*`` tests.
 
 Each new assertion was seen to fail on a deliberate test bug, planted in a
 throwaway copy of the RTL under ``build/`` and run with ``make
@@ -1092,8 +1122,7 @@ kept in the repository.
 ============================================================  ==================  ==============================================
 Deliberate test bug                                           Test                New assertions that failed
 ============================================================  ==================  ==============================================
-``srg_acs_psk8_state`` takes the four-way best in cycle 1,    ``eq-reduced-sim``  ``a_select_five``
-without the partial
+``srg_acs_psk8_state`` drops the partial in cycle 1           ``eq-reduced-sim``  ``a_select_five``
 ``srg_acs_psk8_state`` loads the metrics in cycle 0           ``eq-reduced-sim``  ``a_select_hold``, ``a_select_five``
 ``srg_acs_fold`` keeps the larger candidate                   ``eq-reduced-sim``  ``a_select_gap``, ``a_select_spread``,
                                                                                   ``a_select_five``
@@ -1105,20 +1134,17 @@ without the partial
 ``srg_bcjr_psk8`` issues no exchange read                     ``eq-reduced-sim``  ``a_prior_known``, ``a_select_five``
 Pad code of index 14                                          ``eq-reduced-sim``  ``a_prior_start``
 Context symbols in reverse order                              ``eq-reduced-sim``  ``a_context_start``
-Engine 0's last warm-up reads the words engine 1 has          ``eq-reduced-sim``  ``a_prior_start``, ``a_context_start``
-written, in place of the boundary copy
-A word is written when position 1 is in, not position 0      ``eq-reduced-sim``  ``a_write_returned``
+Engine 0's last warm-up rereads words that engine 1 wrote     ``eq-reduced-sim``  ``a_prior_start``, ``a_context_start``
+A word is written when position 1 is in, not position 0       ``eq-reduced-sim``  ``a_write_returned``
 Codes 1 and 2 swapped when a symbol wraps from position 31    ``eq-reduced-sim``  ``a_write_codes``
 ``u_llr1`` takes its mode from ``eq_psk8``                    ``eq-reduced-sim``  ``a_pass_mode``, ``a_write_returned``,
                                                                                   ``a_write_codes``
-``srg_ingress`` resets the snapshot to 8PSK                   ``tb-smoke``        ``a_mode_reset``
-``srg_ingress`` takes bit 0 of ``ISI_EST`` as the modulation  ``tb-pilot_modes``  ``a_mode_snapshot``
 ``srg_top`` inverts the slot's bit into ``eq_psk8``           ``tb-smoke``        ``a_mode_of_pass``
 ============================================================  ==================  ==============================================
 
 With the bug that issues no read, the branch metrics take unknown a-priori
-codes, so ``a_select_five`` also fails on unknown metrics. In the boundary
-copy case ``a_read_unwritten`` and ``a_reread_same`` of ``srg_cancel_chk``
+codes, so ``a_select_five`` also fails on unknown metrics. When the warm-up
+rereads the words in place of the boundary copy, ``a_read_unwritten`` and ``a_reread_same`` of ``srg_cancel_chk``
 fail as well.
 
 8PSK step order and aborts

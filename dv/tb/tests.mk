@@ -467,7 +467,7 @@ TEST_PREP += tb-frames
 # The noisy sets never converge at 8 by 4 iterations in the model and the
 # clean ones converge on their first pass, which the tests check.
 TB_PSK8_MIX_TESTS := psk8_mix_profiles psk8_mix_switch psk8_mix_early psk8_mix_abort psk8_mix_reset \
-    psk8_abort_sweep
+    psk8_mix_abort_step psk8_abort_sweep
 TB_TESTS     += $(TB_PSK8_MIX_TESTS)
 TB_RED_TESTS += $(TB_PSK8_MIX_TESTS)
 
@@ -503,6 +503,7 @@ TB_CYCLES_psk8_mix_switch   := 40000
 TB_CYCLES_psk8_mix_early    := 350000
 TB_CYCLES_psk8_mix_abort    := 80000
 TB_CYCLES_psk8_mix_reset    := 85000
+TB_CYCLES_psk8_mix_abort_step := 40000
 TB_CYCLES_psk8_abort_sweep  := 200000
 
 $(foreach t,$(TB_PSK8_MIX_TESTS),$(eval $(call tb_test,$(t))))

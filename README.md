@@ -480,11 +480,11 @@ Other open items:
 | Names of the exchange codes | `srg_xc_coder` and `srg_xc_expander` use the prefix of the exchange contexts (`SRG_XC_*`), and some signals that hold codes keep names that say LLR (`SRG_XC_LLRS`, `BANK_LLRS`, `m_ext`). Renaming the modules changes the names in the netlists after the layout, so it was left out of this release. |
 | Gate-level exchange tests | The exchange checkers are not bound to the netlist, so `make gls-xcode` compares only the output bits and status words with the model. |
 | Waits of the top-level tests | Every bounded wait of a top-level test, the two waits of each APB access included, ends in the cycle before the test's watchdog and fails naming the wait. The drain limit (280,000 cycles) stays above the cycle limit of most tests, so there the cycle limit bounds the drain. The estimate reads during a drain and the `STATUS` reads of `random` check their limit only between steps and can still reach the watchdog first, which names the wait. The APB limit (12,000 cycles) follows from the bound on a `PROF_VALID` write in `doc/interface.rst`, and the longest APB wait (49 cycles) was measured in six top-level tests only. The hand-driven APB accesses at reset release in `reset` and `pilot_reset` keep a 1,000-cycle loop of their own that reports and goes on. |
-| 8PSK reduced-state trellis | Not yet usable. The specification (`doc/algorithm.rst`, section 8PSK, and `doc/interface.rst`), the C model with its DPI layer, frame builder and command line, the floating-point reduced-state and full-state receivers, the tap sets `ftn080_psk8_m3` and `ftn080_psk8_m2`, and the 8PSK modes of `srg_bcjr_ctl` (with `srg_bcjr_psk8`), `srg_bmu`, `srg_acs_fwd`, `srg_acs_bwd`, `srg_llr` and `srg_cancel` are in main, each tested against the model or the specification in its own unit testbench (`acs-*`, `bmu-*`, `cancel-*`, `ctl-*`, `llr-*`). `srg_regs` keeps the `MODULATION` field under the valid-bit rule, `srg_ingress` copies it into the slot snapshot at acceptance, and `srg_top` drives the mode input `eq_psk8` of `srg_eq` from the snapshot of the equalizer's slot. `srg_eq` takes the mode of a pass from that input and runs the units together in 8PSK, tested against the model's 8PSK pass in `eq-*`. Still to come: the symbol count, length checks and partial last slot word in `srg_ingress`, top-level 8PSK tests, the 8PSK throughput case, `make accuracy-8psk` to 100 frame errors, mutants, synthesis, layout, equivalence and gate-level runs. Until ingress counts `S = ceil(N/3)`, it expects `N/2` data samples of every frame, so an 8PSK frame of `S` samples is rejected with result 3. |
+| 8PSK reduced-state trellis | Not yet usable. The specification (`doc/algorithm.rst`, section 8PSK, and `doc/interface.rst`), the C model with its DPI layer, frame builder and command line, the floating-point reduced-state and full-state receivers, the tap sets `ftn080_psk8_m3` and `ftn080_psk8_m2`, and the 8PSK modes of `srg_bcjr_ctl` (with `srg_bcjr_psk8`), `srg_bmu`, `srg_acs_fwd`, `srg_acs_bwd`, `srg_llr` and `srg_cancel` are in main, each tested against the model or the specification in its own unit testbench (`acs-*`, `bmu-*`, `cancel-*`, `ctl-*`, `llr-*`). `srg_regs` keeps the `MODULATION` field under the valid-bit rule, `srg_ingress` copies it into the slot snapshot at acceptance, and `srg_top` drives the mode input `eq_psk8` of `srg_eq` from the snapshot of the equalizer's slot. `srg_eq` takes the mode of a pass from that input and runs the units together in 8PSK, tested against the model's 8PSK pass in `eq-*`. The top-level 8PSK tests (`psk8_*` in `doc/verification.rst`) pass on both builds where their codes fit, the 8PSK throughput case (`make test-tb-psk8_throughput`) included. Still to come: the symbol count, length checks and partial last slot word in `srg_ingress`, `make accuracy-8psk` to 100 frame errors, mutants, synthesis, layout, equivalence and gate-level runs. Until ingress counts `S = ceil(N/3)`, it expects `N/2` data samples of every frame, so an 8PSK frame of `S` samples is rejected with result 3. |
 | Interfaces inside the equalizer | The 8PSK units run together in `srg_eq` in the `eq-*` tests of both builds, with their hand-off checkers bound (`srg_bmu_chk`, `srg_cancel_step_chk`, `srg_llr_chk`, `srg_bcjr_psk8_chk` and the step checks of `srg_eq_chk`). Two hand-offs are made in `srg_eq`. It clears `FIRST` in cycle 1 of an 8PSK step before `srg_acs_bwd`, and an abort resets the datapath units for one cycle, so that a pass started in the next cycle can change the mode with no step of the old mode in a unit. The start of a pass is routed by `eq_psk8` itself, because `srg_loop` changes the slot in the cycle of `eq_start`, and the mode register holds that value from the first busy cycle (`doc/architecture.rst`, 8PSK stream schedule). The top-level tests still run QPSK only. |
 | Last slot word of an 8PSK frame | `N` is a multiple of 32, so `S mod 16` is 0, 11 or 6 and the last slot word holds 16, 11 or 6 samples. The other counts from 1 to 15 cannot occur, and the pass control test covers these three. |
 | 8PSK spread proof at memory 1 | The task `modulo/spread_psk8_m1` did not decide in 1,800 s with any engine tried, so it is not a default task and `make formal` does not run it. `local_psk8_m1` proves the same bound. |
-| Timing of the 8PSK units | No full-size synthesis has run with the mode connected. A synthesis of `srg_cancel` alone with the chip's port budgets misses by 80.6 ps into its 8PSK sample register, from the context input through the shared multipliers, and `srg_llr` alone meets with +48.6 ps. `make synth-acs` synthesizes `srg_acs_fwd` and `srg_acs_bwd` alone in the same way. When `psk8` drove the predecessor multiplexers directly, the backward recursion missed by 55.7 ps before repair (+1.2 ps by the layout estimate), from `psk8` through the multiplexer, the add and the compares into `beta_reg`, and the forward recursion met by 56.6 ps. The recursions now register the decoded selects, and both meet. Forward and backward, before repair, the paths from the select registers into the metric registers have +920.1 and +918.0 ps (+449.6 and +477.3 ps by the layout estimate, the worst register paths of both units), the loop from the metric registers +1,226.4 and +1,293.0 ps, and the five-way select from the partial registers +2,006.5 and +2,025.2 ps. The worst path before repair is +516.1 ps forward, from `psk8` to the alpha RAM address through the store enable, and +595.3 ps backward, from the branch metric input. |
+| Timing of the 8PSK units | With the 8PSK units connected (commit 3e39b2c), full-size synthesis meets the layout estimate by 2 ps, on the path from the mode register of `srg_eq` into the branch metric products, which meets by +51.7 ps before repair. Before repair only the 60 mask pins of the profile RAM miss, by up to 130.0 ps, as in release 1.3. Every 8PSK path group of `syn/path_groups.txt` meets, the recursion loop by +1,128.5 ps in 26 levels (`make synth`). `srg_cancel` alone meets with +821.2 ps (`make synth-cancel`), where its shared multipliers had missed by 80.6 ps, and `srg_llr` alone meets with +48.6 ps. With the units kept apart (`SYN_AREA_UNITS`), the forward bank select into the LLR trees misses by 520.2 ps and the mode register into the branch metric products by 172.7 ps, so both rely on optimization across unit ports. The 8PSK tree has 473,216 cells and 115,806.3 um2 flat, 16.5 % more area than release 1.3 (`syn/README.rst`, section 8PSK mode). |
 | 8PSK test codes | `c192_z96` has codewords of weight 2, and in the model 20 of 60 8PSK frames of it at 14 dB decode to a wrong codeword, most reported as converged, so the frame test passes only on the frames it takes. `c1088_l32` (rate 0.94) fails in 8PSK with the extra taps of the QPSK test sets, in both models, because on a first pass the five cancelled taps act as noise. A short smoke of the accuracy harness on `r05_8192` at 3.70 dB gave 21 bit-exact frame errors against 7 floating-point errors in 120 frames, so that row may have little room under 0.2 dB. |
 | Time of CI | Three runs of `.ci/run` on main, from clean clones with an empty `HOME` on a quiet 8-core machine on 21 December 2026, took 897, 915 and 803 s, within the half hour. An earlier run on the same tree took 941 s and failed, because two coverage exclusions still named the lines that the 8PSK branch metrics had moved. No run on a 2-core machine was made. The job counts drop to two coverage jobs and two proof tasks below eight cores, and the five Verilator tests of `make test` built and passed on two cores in 129 s, so a 2-core run is expected to take two to three times as long, within CI's limit, but that is not measured. |
 
