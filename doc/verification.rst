@@ -887,6 +887,33 @@ on both builds, on frame sets named ``mix8`` (8PSK, built with ``--8psk``) and
 status word against the model and prints how many frames of each modulation
 it sent.
 
+Test                    Case
+======================  ============================================================
+``psk8_mix_profiles``   Frames of both modulations back to back over three codes and
+                        four profiles, writes to every ISI field of a profile in use
+                        refused with ``PSLVERR`` and no change, ``MODULATION``
+                        included, and two profiles turned to the other modulation
+                        under three admitted frames, two of which get their samples
+                        only after the change
+``psk8_mix_switch``     One frame of each modulation at 8 by 1 iterations, whose
+                        equalizer passes alternate back to back, then an abort 100
+                        cycles into an 8PSK pass followed by a QPSK frame
+``psk8_mix_early``      A QPSK frame and then an 8PSK frame that converge on their
+                        first pass behind an 8PSK frame that runs every outer pass
+``psk8_mix_abort``      Abort of two 8PSK frames in the loop with a QPSK frame
+                        filling, and of an 8PSK frame in its first pass with a
+                        filled QPSK frame behind it, each followed by frames of both
+                        modulations
+``psk8_mix_reset``      Reset 200 cycles into an 8PSK pass, with an APB write and a
+                        descriptor offered in the cycle in which ``rst_n`` rises,
+                        the registers that reset clears, then frames of both
+                        modulations
+``psk8_abort_sweep``    32 aborts of single noisy frames, 8PSK and QPSK in turn, in
+                        the first, second or third pass and in steps of 37 cycles
+                        into it, up to 555 cycles in 8PSK and 259 in QPSK, then
+                        frames of both modulations
+======================  ============================================================
+=======
 ========================  ============================================================
 Test                      Case
 ========================  ============================================================
@@ -912,6 +939,10 @@ Test                      Case
 ``psk8_mix_abort_step``   Aborts 100 and 101 cycles into an 8PSK frame's first pass,
                           so that one of them comes in the first cycle of a step,
                           each followed by a QPSK frame
+``psk8_abort_sweep``      32 aborts of single noisy frames, 8PSK and QPSK in turn, in
+                          the first, second or third pass and in steps of 37 cycles
+                          into it, up to 555 cycles in 8PSK and 259 in QPSK, then
+                          frames of both modulations
 ========================  ============================================================
 
 A frame's next equalizer pass must wait for its own decoder pass, so a pass
@@ -933,9 +964,9 @@ traffic. The 8PSK runs are ``tb-random-psk8-21``, ``tb-random-psk8-22`` and
 ``tb-random-psk8-reduced-21``, and ``tb-random-psk8-vl`` in ``make coverage``.
 Such a run fails unless an 8PSK frame was decoded.
 
-``tb-psk8-mix-switch-vl``, ``tb-psk8-mix-abort-vl`` and
-``tb-psk8-mix-reset-vl`` run three of these tests from one Verilator image in
-``build/tb/vl_psk8_mix``.
+``tb-psk8-mix-switch-vl``, ``tb-psk8-mix-abort-vl``,
+``tb-psk8-mix-reset-vl`` and ``tb-psk8-abort-sweep-vl`` run four of these
+tests from one Verilator image in ``build/tb/vl_psk8_mix``.
 
 The cover points of these tests (``srg_cover_psk8_mix``) follow each frame's
 modulation from the ports. An ``ISI_EST`` write that completes without
@@ -1155,6 +1186,63 @@ test-eq-reduced-sim`` on that copy failed in its first 8PSK pass, before any
 output comparisons. The Verilator image of ``make test-eq-reduced-vl`` on
 the same copy, run with ``+test=psk8``, which aborts no pass, failed the same
 four. The copy is not kept in the repository.
+
+The other assertions of these checkers that look at more than one cycle do
+not need the drop term. You can check each against the rule that the unit
+reset of an abort in cycle A acts at the edge that ends cycle A, so every
+value sampled in cycle A or before it is the value of the running pass. The
+assertions that read one cycle of the unit's own signals are not listed.
+
+=============================================  ==========================  ==============================================
+Assertions                                     Checkers                    Why an abort in the antecedent cycle is safe
+=============================================  ==========================  ==============================================
+``a_first_cycle``, ``psk8_first_cycle``,       ``srg_bcjr_psk8_chk``,      The consequent is in the antecedent cycle or
+``a_first_precedes``, ``a_mode_steady``,       ``srg_bmu_step_chk``,       the one before it (``$past``, ``$stable``),
+``fold_order``, ``fold_mode``,                 ``srg_cancel_step_chk``,    which the reset has not yet reached
+``store_order``, ``ext_range``, ``busy_rise``  ``srg_llr_step_chk``,
+                                               ``srg_eq_*_chk``
+``busy_after_start``, ``mode_at_start``,       ``srg_eq_chk``              The antecedent already requires
+``mode_steady``                                                            ``!eq_abort``
+``done_pulse``, ``idle_after_done``,           ``srg_eq_chk``              ``abort_no_done`` keeps ``eq_done`` out of
+``idle_after_abort``                                                       the abort cycle, and an abort only lowers
+                                                                           ``eq_busy``
+``a_select_hold``                              ``srg_psk8_select_chk``     The metric registers have no reset, and
+                                                                           cycle 0 holds them, so the metrics of the
+                                                                           next cycle follow from cycle 0 alone
+``a_second_after_first``,                      ``srg_llr_step_chk``,       The checker's own registers clear on the
+``a_first_after_second``, ``a_select_five``,   ``srg_psk8_select_chk``,    unit's ``rst_n``, on ``eq_abort`` or on a
+``a_select_gap``, ``bank_swap``,               ``srg_eq_*_chk``,           low ``busy`` in a clocked block, which
+``bank_hold``, ``table_run``,                  ``srg_bcjr_psk8_chk``,      reads it at the same edge as the unit
+``a_descending``, ``a_pass_mode``              ``srg_psk8_pass_chk``
+Every assertion                                ``srg_cancel_chk``,         The state is kept per pass and cleared at the
+                                               ``srg_psk8_frame_chk``      next pass start, and every assertion is
+                                                                           checked in one cycle
+=============================================  ==========================  ==============================================
+
+``psk8_abort_sweep`` (section "8PSK in mixed traffic") puts the
+aborts where these antecedents are. A throwaway probe under ``build/``, not
+kept in the repository, counted the cycles in which the unit reset of an
+abort met them in ``make test-tb-psk8_abort_sweep`` and
+``make test-tb-psk8_abort_sweep-reduced``. Both runs passed with no assertion
+failure.
+
+=========================================================  ==========  =============
+Antecedent met by the abort                                Full build  Reduced build
+=========================================================  ==========  =============
+8PSK cycle 0 without a clear, forward recursions           6           6
+8PSK cycle 0 without a clear, backward recursions          4           5
+8PSK cycle 0 entering an LLR unit                          4           5
+8PSK cycle 1 entering an LLR unit                          3           4
+A step held in a cancellation front end                    26          35
+``eq_done`` or ``eq_start`` in the abort cycle             0           0
+=========================================================  ==========  =============
+
+The test also shows the gap that the drop term closes. With the four
+step-order assertions put back in a throwaway copy under ``build/`` to their
+form without it, the reduced build of ``psk8_abort_sweep`` failed with 46
+assertion failures and no other error: ``a_second_cycle`` (12),
+``a_second_follows`` (12), ``psk8_second_cycle`` (11) and ``fold_pair``
+(11).
 
 Interference cancellation
 -------------------------
