@@ -486,8 +486,8 @@ released.
        the half-turn negates the products, never the sample.
      - ``test-tb-psk8_rails``: 8PSK frames with taps near ``127 sqrt(2)``
        in magnitude on both axes and samples at both rails at noise scale
-       255, bit-exact with the model. The fold and select unit tests
-       ``test-eq-psk8-full-sim`` and ``test-eq-psk8-reduced-sim``
+       255, bit-exact with the model. The 8PSK passes of the equalizer
+       unit tests ``test-eq-full-sim`` and ``test-eq-reduced-sim``
    * - E4
      - The plan's section on compressed exchange storage still described
        4-bit codes and 1,406,656 bits of SRAM, while release 1.3 built the
@@ -505,8 +505,8 @@ released.
        QPSK trees. The first cycle's minima are held and combined with the
        second's, and each bit takes the minimum of four symbols on each
        side (:doc:`algorithm`, 8PSK, Two-cycle step).
-     - The LLR tree checks of ``test-eq-psk8-full-sim`` and
-       ``test-eq-psk8-reduced-sim``, and every 8PSK top-level test
+     - The 8PSK passes of ``test-eq-full-sim`` and ``test-eq-reduced-sim``,
+       which compare every code with the model, and every 8PSK top-level test
        ``test-tb-psk8_*``, bit-exact with the model
 
 The budgets that the feature touches were recomputed. The 8PSK pass at
@@ -518,3 +518,67 @@ select. ``make accuracy-8psk`` measures the loss of the bit-exact model
 against the floating-point reduced-state model on ``t10240`` and
 ``r05_8192``, and the cost of the state reduction against a full-state
 floating-point receiver on ``t10240``.
+
+Review of the 8PSK units
+------------------------
+
+The 8PSK units were read once more before they were connected, this time as
+RTL: the fold and its select in the recursions, the 8PSK schedule of the
+pass control, the rotation and table of the branch metrics and the trees of
+the LLR unit. The findings below were fixed before the mode reached the
+ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Checked by
+   * - U1
+     - The pass control, the recursions, the branch metrics, the LLR unit
+       and the cancellation front ends all read the mode. A change of the
+       mode between the start of a pass and its done or abort would leave
+       one schedule running while the other drives the ports.
+     - high
+     - ``srg_eq`` takes the mode from one register, loaded only while both
+       schedules are idle, and drives every unit from it. A start is taken
+       only while both schedules are idle, and an abort resets the datapath
+       units for one cycle.
+     - ``mode_at_start`` and ``mode_steady`` of ``srg_eq_chk``,
+       ``a_pass_mode`` and ``a_mode_of_pass`` of ``srg_psk8_mode_chk``, the
+       mode changes and aborts of ``test-eq-full-sim`` and
+       ``test-eq-reduced-sim``, and ``test-tb-psk8_mix_switch``
+   * - U2
+     - The 8PSK schedule kept its own slot sample words, gather words and
+       pending write words beside those of the QPSK schedule, although only
+       one runs at a time (4 x 256 flip-flops twice over for the slot words
+       alone at full size).
+     - low
+     - The two schedules share them, with the frame counters, read request
+       stages, a-priori words, boundary copy and hand-off entries. The
+       registers that stay apart are listed with their reasons in
+       :doc:`architecture` (8PSK stream schedule).
+     - ``test-ctl-full-sim``, ``test-eq-full-sim`` and their reduced and
+       Verilator variants, and ``make synth`` (pass control in the area
+       table of ``syn/README.rst``)
+   * - U3
+     - The recursions repeated the 8PSK per-state block, the branch metric
+       pipeline repeated the rounding of a negated term, and the 8PSK
+       schedule repeated the request delay lines of the QPSK schedule.
+     - low
+     - One module ``srg_acs_psk8_state`` for both recursions, one function
+       ``negated_term``, one module ``srg_delay`` for every delay line.
+     - ``test-acs-full-sim`` and ``test-acs-reduced-sim`` with unchanged
+       check counts, the ``state_psk8`` tasks of ``make formal``, and the
+       mutant rows that name the moved lines
+   * - U4
+     - No 8PSK path was timed while the mode was tied, and ``srg_cancel``
+       alone missed 320 MHz by 80.6 ps into its 8PSK sample register.
+     - high
+     - ``srg_cancel`` registers soft digits of the context in the first
+       cycle and adds the taps in the second. The recursions register their
+       mode and cycle selects. ``make synth`` reports every 8PSK path group.
+     - ``make synth``, ``make synth-acs`` and ``make synth-cancel``

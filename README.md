@@ -1,14 +1,12 @@
 # Srirangam-FTN
 
 Srirangam-FTN is an iterative detection and decoding subsystem for
-faster-than-Nyquist QPSK. Two sliding-window max-log BCJR equalizer engines
-with a 64-state trellis exchange extrinsic information with a 32-lane layered
-LDPC decoder, and a frame runs up to 8 outer iterations until its parity
-checks are satisfied. The block is hand-written Verilog-2005 for ASAP7 at
-320 MHz, with one clock and a synchronous reset. This is version 1.3.
-Main also holds the first units of the 8PSK reduced-state trellis of the
-next release, with the mode tied to QPSK until every unit is in (see
-Known issues).
+faster-than-Nyquist QPSK and 8PSK. Two sliding-window max-log BCJR equalizer
+engines with a 64-state trellis exchange extrinsic information with a
+32-lane layered LDPC decoder, and a frame runs up to 8 outer iterations until
+its parity checks are satisfied. The block is hand-written Verilog-2005 for
+ASAP7 at 320 MHz, with one clock and a synchronous reset. This is version
+1.4.
 
 ```
  s_axis_sym  --+                                          +--> m_axis_bits
@@ -64,6 +62,18 @@ Known issues).
   coded where they are produced and expanded where they are used, so every
   unit still computes with 6-bit LLRs, and the exchange contexts take
   163,840 bits. The codes are always on, in both builds, with no register.
+- 8PSK reduced-state trellis. An ISI profile whose `MODULATION` field is
+  set carries 8PSK frames of S = ceil(N/3) samples, three coded bits a
+  symbol on a Gray label. The trellis keeps the last two symbols (the last
+  one in the reduced build), so it has the 64 states of the QPSK trellis and
+  runs on the same arrays at two cycles a step. The first cycle takes 256
+  branches and the second their half-turns, and each state keeps the best
+  of its partial and four new candidates by the modulo compare. Taps L to
+  L+4 are cancelled with 8PSK soft symbols. Rotated taps of 9 bits are
+  computed at the pass start beside the energy table, which keeps 64
+  entries in both modulations. The pilot preamble stays QPSK. A frame whose
+  profile selects QPSK, the value after reset, decodes bit for bit as in
+  release 1.3.
 
 ## Using the block
 
@@ -106,11 +116,13 @@ clean clones with an empty `HOME` on a quiet 8-core machine (Intel Xeon at
 | `make accuracy-cancel` | The same with interference cancellation on the tap set `ftn050_m3`, and the gain over decoding without the extra taps |
 | `make accuracy-estimate` | The same with pilot-aided tap estimation in mode 3 on `ftn050_m3`, the loss against the profile's taps and the loss with a preamble of M = 2 |
 | `make accuracy-8psk` | The bit-exact 8PSK model against the floating-point reduced-state model on `ftn080_psk8_m3`, and the floating-point reduced-state receiver against a full-state one |
-| `make synth` | Full-size synthesis at the slow corner |
+| `make synth` | Full-size synthesis at the slow corner, with the worst path of each group of `syn/path_groups.txt` |
 | `make synth-acs` | The recursions `srg_acs_fwd` and `srg_acs_bwd` synthesized alone at full size with the mode as an input, and the paths of their step |
+| `make synth-cancel` | `srg_cancel` synthesized alone at full size with the chip's port budgets |
 | `make pnr` | Reduced build through synthesis, place and route, and the equivalence check (`make pnr-synth`, `make pnr-layout`, `make pnr-eq`) |
 | `make gls-smoke`, `gls-reset`, `gls-short`, `gls-pilot_modes`, `gls-random` | Top-level tests on the synthesized netlist of the reduced build |
 | `make gls-xcode_saturated`, `gls-xcode_ties`, `gls-xcode_windows`, `gls-xcode_cancel`, `gls-xcode_pilot`, `gls-xcode_abort` | The exchange code tests on the same netlist, and `make gls-xcode` runs all six |
+| `make gls-psk8_shapes`, `gls-psk8_rails` | The 8PSK frame shape and rail tests on the same netlist, and `make gls-psk8` runs both |
 | `make gls-known` | The reset test on that netlist from unknown values, failing on any control output that is unknown after reset |
 
 [doc/verification.rst](doc/verification.rst) describes the reference model,
@@ -153,9 +165,9 @@ release notes).
 | Cover points | every point of the test plan | 106 of 107, every one of the 66 exchange code points included; `cov_est_hold_fill` cannot be reached and is listed in `dv/known_issues.txt` | `make coverage` |
 | Deliberate test bugs (mutants) | 30 drawn, at most 2 waived, later draws only add | 83 rows: 76 killed, 6 proved equivalent, 1 waived | `make mutants` |
 | Proofs | decided, depth stated | every default task passes (methods in the verification guide); `modulo/spread_psk8_m1` is undecided and not a default task (Known issues) | `make formal` |
-| Synthesis, full size, slow corner | 320 MHz | +19.2 ps by the layout estimate (decoder read address), -124.4 ps worst slack before repair (mask pins of the profile RAM, see Known issues) | `make synth` |
-| Cells, full size | least area | 340,898 cells (39,061 registers), 99,417 um2 with macros (release 1.2: 344,947 cells, 99,913 um2) | `make synth` |
-| Layout of the reduced build, WC and BC | no negative setup or hold slack, no router fault | setup +680.8 and +962.3 ps, hold +15.0 and +4.3 ps, 0 faults, every net routed, 536 hold cells | `make pnr-layout` |
+| Synthesis, full size, slow corner | 320 MHz | +2 ps by the layout estimate (the mode register of `srg_eq` into the branch metric products), -130.0 ps worst slack before repair (mask pins of the profile RAM, as in release 1.3, see Known issues). Every 8PSK path group meets before repair: recursion loop +1,128.5 ps, registered mode and cycle select +913.7 ps, five-way select +1,921.8 ps, symbol count +896.4 ps, code gather +662.6 ps, buffer select +459.8 ps, `srg_cancel` 8PSK sample +584.2 ps (`syn/README.rst`, 8PSK mode) | `make synth` |
+| Cells, full size | least area | 473,216 cells (51,071 registers), 115,806 um2 with macros, 16.5 % more area than release 1.3 (340,898 cells, 99,417 um2). The pass control, both schedules, takes 26,320 cells and 3,793 um2 (1.3: 10,942 cells, 1,603 um2), and the area of every unit is in `syn/README.rst` | `make synth`, area by unit with `SYN_AREA_UNITS` |
+| Layout of the reduced build, WC and BC | no negative setup or hold slack, no router fault | setup +755.9 and +975.4 ps, hold +39.1 and +7.2 ps, 0 faults, all 336,919 nets routed, 3,129 hold cells | `make pnr-layout` |
 | Equivalence of the routed reduced build | proved equal to the RTL | equivalent: the synthesized netlist against the RTL, the routed netlist against the synthesized one | `make pnr-eq` |
 | Gate-level runs of the reduced build | one top-level test, known control outputs from x | `gls-smoke` passes, and every control output is known in all 4,195 cycles after reset. `gls-pilot_modes` (18 frames, 14 with a preamble, 62 estimate checks), `gls-reset`, `gls-short` and `gls-random` (64 frames) pass. The six exchange code tests (39 frames) pass, with the same frame results in the same cycles as on the reduced RTL | `make gls-smoke`, `make gls-known`, `make gls-pilot_modes`, `make gls-reset`, `make gls-short`, `make gls-random`, `make gls-xcode` |
 
@@ -237,41 +249,63 @@ nor tap estimation adds SRAM.
 
 ## Release notes
 
-### In main after 1.3
+### 1.4
 
-These changes are in main but not in a release.
-
-- CI time. Each Verilator build of `make test` compiles only the tests that
-  run from it (about 46,000 generated lines in place of 367,000), the top-level
-  tests of `make coverage` are split between four Verilator builds that
-  compile side by side, the mutant runner checks the unchanged tree on all
-  of its jobs, and `make formal` runs three tasks at a time on eight cores.
-  All six exchange code tests now run in `make coverage`.
-- Test waits and checkers. `apb_access` has wait limits of its own,
-  `pilot_abort` checks its exact abort count (10), every bounded wait ends
-  before the test's watchdog, and the failure action of every bound checker
-  assertion is one macro, `SRG_CHK_FAIL` in `dv/checkers/srg_chk.svh`.
-- 8PSK reduced-state trellis, first part: the specification, the model, the
-  floating-point receivers, the 8PSK tap sets and the 8PSK modes of the
-  equalizer's units with their unit testbenches. The mode is not yet
-  connected (Known issues). QPSK frames decode bit for bit as before. The
-  branch metric pipeline is one cycle longer in both modulations, so an
-  equalizer pass takes one cycle more (3,112 cycles in the throughput case).
-  `make synth` on this tree gives 348,376 cells (40,131 registers) and
-  100,239 um2 with macros, against 340,898 cells and 99,417 um2 in release
-  1.3, most of it the extra pipeline stage of the four branch metric
-  pipelines, and meets the layout estimate by 34.8 ps (the reset port path
-  `rst_n` to `s_apb_pslverr`), the decoder's read address by 80.0 ps. Before
-  repair the mask pins of the profile RAM macros still miss by 124.7 ps. The
-  layout, equivalence and gate-level runs were not repeated on this tree.
+- 8PSK reduced-state trellis, selected per ISI profile by `ISI_EST.MODULATION`
+  (bit 8), which follows the valid-bit rule of the taps and is copied into
+  the slot's snapshot when a descriptor is accepted. Ingress counts
+  S = ceil(N/3) data samples of an 8PSK frame by a multiply by a constant,
+  in three stages after acceptance, applies the length checks to S and any
+  preamble, and writes the partial last slot word at `tlast` with zeros
+  above the last sample. The pilot preamble stays QPSK.
+- Equalizer. `srg_eq` takes the mode of a pass from one register, loaded
+  while both schedules are idle, and drives every unit from it. An abort
+  resets the datapath units for one cycle, so a pass of the other mode can
+  start at once. The 8PSK cancellation context is connected, and the
+  backward recursion takes its clear in cycle 0 of a step only.
+- Pass control. The two schedules share the slot words, gather words,
+  pending write flags and addresses, frame counters, read request stages,
+  a-priori words, boundary copy and hand-off entries (`srg_bcjr_ctl`
+  synthesized alone: 8,202 to 5,734 flip-flops and 4,767 to 3,687 um2).
+  Every request and arrival delay line is one module, `srg_delay`.
 - Recursions. Both recursions instantiate one 8PSK state,
   `srg_acs_psk8_state`, and register their mode and cycle selects beside the
-  half flag, so the mode input no longer runs through the recursion loop.
-  `psk8` must therefore be steady from the cycle that brings a step's valid,
-  which the checker `srg_eq_fold_chk` asserts. Synthesized alone with the
-  chip's port budgets (`make synth-acs`), both recursions meet 320 MHz, where
-  the backward recursion had missed by 55.7 ps (Known issues, Timing of the
-  8PSK units). QPSK is unchanged cycle for cycle.
+  half flag, so the mode no longer runs through the recursion loop
+  (`make synth-acs`). The rounding of a negated correlation term in
+  `srg_bmu_pipe` is one function.
+- Cancellation. `srg_cancel` turns the 8PSK context into radix-4 soft digits
+  and registers them in the first cycle of a step, and adds the five taps
+  from registers in the second, so the context no longer reaches the sample
+  register through the shared multipliers. Alone it meets 320 MHz by
+  821.2 ps, where it had missed by 80.6 ps (`make synth-cancel`).
+- Checkers. `srg_mod_chk` (modulation snapshot and symbol count),
+  `srg_psk8_select_chk` (the five-way select, from candidates it forms
+  itself), `srg_psk8_frame_chk` (slot and exchange reads within the frame,
+  no write of a pad, the exchange hazard rule in symbols) and
+  `srg_psk8_mode_chk` (the mode of a pass in every unit, and the mode the
+  frame was admitted with). `srg_regs_chk` checks the lock of
+  `MODULATION`. The step-order assertions take an abort from the cycle of a
+  step's cycle 0, where `disable iff` had read it a cycle late.
+- Tests. Top-level 8PSK tests of every frame shape, rails and edge taps,
+  cancellation, preambles in modes 1 to 3, N = 16,384 and the 8PSK
+  throughput case, mixed QPSK and 8PSK traffic with APB writes to profiles
+  in use, mode changes and aborts at the equalizer, a sweep of aborts over
+  the phases of a pass, reset in an 8PSK pass, random runs with 8PSK draws,
+  unit tests of the field, the symbol count and the partial word, and 8PSK
+  cases of the equalizer unit test. The modulo proofs gain both cycles of
+  back-to-back 8PSK steps through `srg_acs_psk8_state`.
+- Synthesis reports the worst path of each group of `syn/path_groups.txt`
+  and, with `SYN_AREA_UNITS`, the area of each unit.
+- CI time. Each Verilator build of `make test` compiles only the tests that
+  run from it, the top-level tests of `make coverage` are split between
+  Verilator builds that compile side by side, the mutant runner checks the
+  unchanged tree on all of its jobs, and `make formal` runs three tasks at a
+  time on eight cores. `apb_access` has wait limits of its own, every
+  bounded wait ends before the test's watchdog, and the failure action of
+  every bound checker assertion is one macro, `SRG_CHK_FAIL`.
+- The branch metric pipeline is one cycle longer in both modulations, so a
+  QPSK equalizer pass takes one cycle more than in release 1.3 (3,112 cycles
+  in the throughput case). QPSK frames decode bit for bit as in release 1.3.
 
 ### 1.3
 
@@ -470,9 +504,9 @@ Other open items:
 | Tap estimation cover points | `cov_pilot_cut_short`, `cov_pilot_tlast_on_last` and `cov_pilot_first_after_last` are hit once each, and `cov_est_write_rejected` and `cov_est_hold_reject` only by `tb-pilot_slots`. The points are bound at the top level, so the unit runs do not count them. |
 | Estimator in the flow proof | The flow proof replaces `srg_pilot` with a stand-in that keeps its timing (`est_valid` two cycles after `pilot_last`, dropped by an abort), and leaves the taps free. `srg_est_chk` asserts that timing in every simulation. |
 | Equivalence of `srg_cancel` alone | The unit-by-unit check of the layout gave no answer for `srg_cancel` in 2,220 s. The whole synthesized netlist, `srg_cancel` included, is proved equal to the RTL with the synthesis stage files as hints (`syn/README.rst`). |
-| Mutant waiver | The one waived row (m019) is argued equivalent at the ports in its reason, without a proof. |
+| Mutant waivers | The two waived rows, m019 and m089, are argued equivalent at the ports in their reasons, without a proof. For m089 (`srg_acs_bwd`, the reset value of a select register that `step_reg` gates) the equivalence check cuts the unit at `step_reg` and gives no answer. No further row can be waived. |
 | Size of the mutant proofs | The equivalent rows of `srg_llr` (m020, m027) are proved on the reduced build, 16 states, because the full-size proof took 187 to 214 s under the load of CI against the runner's limit of 300 s a step. The faulted lines are the same in both builds, but the full-size unit is not proved (`doc/verification.rst`, section Equivalence proofs). |
-| Area | Arrays of 4,096 bits or less stay in flip-flops by the wrapper rule, about 25,000 registers of them in the interleaver of the reduced build. The four branch-metric pipelines are about 40% of the cells. |
+| Area | Arrays of 4,096 bits or less stay in flip-flops by the wrapper rule, about 25,000 registers of them in the interleaver of the reduced build. The four branch-metric pipelines are about 40% of the cells. The 8PSK mode adds 16,496 um2 to release 1.3 with the units kept apart, most of it in the branch metrics (5,953 um2), the recursions (6,282 um2), the pass control (2,190 um2) and the cancellation front ends (1,377 um2), by `make synth` with `SYN_AREA_UNITS` (`syn/README.rst`, 8PSK mode). |
 | Exchange macros | A sub-bank word of 8 codes of 5 bits (40 bits) takes four `fakeregfile_128x64` macros a sub-bank, as the 48-bit word of release 1.2 did, so the codes save 32,768 SRAM bits but no macro area. Words of 32 bits or less would pack two to a macro word and save 16 of the 32 exchange macros (about 4,400 um2), but a 3-bit index cost about 0.06 to 0.07 dB on `r05_8192` in short runs, which leaves no room under the specification's 0.2 dB limit (`dv/accuracy/results.rst`, Choice of the exchange tables). |
 | SRAM count | `make sram` checks the bits of the arrays, 1,439,424, against the specification's limit read as 1,500,000 bits. The macros that hold them have 1,560,576 bits, because a tiling leaves words and columns unused (24 bits of every macro word of an exchange sub-bank), above that reading and below 1,572,864 (1.5 x 2^20), so the block would not meet the decimal reading if macro bits were counted. The array count includes the 512 last-use flags, which stay in flip-flops. |
 | Hold margin of the reduced layout | Hold is met at BC by 4.3 ps (7.0 ps in release 1.2), at the write data of an alpha window macro, which asks for 50 ps of hold (`make pnr-layout`). |
@@ -480,10 +514,12 @@ Other open items:
 | Names of the exchange codes | `srg_xc_coder` and `srg_xc_expander` use the prefix of the exchange contexts (`SRG_XC_*`), and some signals that hold codes keep names that say LLR (`SRG_XC_LLRS`, `BANK_LLRS`, `m_ext`). Renaming the modules changes the names in the netlists after the layout, so it was left out of this release. |
 | Gate-level exchange tests | The exchange checkers are not bound to the netlist, so `make gls-xcode` compares only the output bits and status words with the model. |
 | Waits of the top-level tests | Every bounded wait of a top-level test, the two waits of each APB access included, ends in the cycle before the test's watchdog and fails naming the wait. The drain limit (280,000 cycles) stays above the cycle limit of most tests, so there the cycle limit bounds the drain. The estimate reads during a drain and the `STATUS` reads of `random` check their limit only between steps and can still reach the watchdog first, which names the wait. The APB limit (12,000 cycles) follows from the bound on a `PROF_VALID` write in `doc/interface.rst`, and the longest APB wait (49 cycles) was measured in six top-level tests only. The hand-driven APB accesses at reset release in `reset` and `pilot_reset` keep a 1,000-cycle loop of their own that reports and goes on. |
-| 8PSK reduced-state trellis | Not yet usable. The specification (`doc/algorithm.rst`, section 8PSK, and `doc/interface.rst`), the C model with its DPI layer, frame builder and command line, the floating-point reduced-state and full-state receivers, the tap sets `ftn080_psk8_m3` and `ftn080_psk8_m2`, and the 8PSK modes of `srg_bcjr_ctl` (with `srg_bcjr_psk8`), `srg_bmu`, `srg_acs_fwd`, `srg_acs_bwd`, `srg_llr` and `srg_cancel` are in main, each tested against the model or the specification in its own unit testbench (`acs-*`, `bmu-*`, `cancel-*`, `ctl-*`, `llr-*`). `srg_regs` keeps the `MODULATION` field under the valid-bit rule, `srg_ingress` copies it into the slot snapshot at acceptance, and `srg_top` drives the mode input `eq_psk8` of `srg_eq` from the snapshot of the equalizer's slot. `srg_eq` takes the mode of a pass from that input and runs the units together in 8PSK, tested against the model's 8PSK pass in `eq-*`. The top-level 8PSK tests (`psk8_*` in `doc/verification.rst`) pass on both builds where their codes fit, the 8PSK throughput case (`make test-tb-psk8_throughput`) included. Still to come: the symbol count, length checks and partial last slot word in `srg_ingress`, `make accuracy-8psk` to 100 frame errors, mutants, synthesis, layout, equivalence and gate-level runs. Until ingress counts `S = ceil(N/3)`, it expects `N/2` data samples of every frame, so an 8PSK frame of `S` samples is rejected with result 3. |
-| Interfaces inside the equalizer | The 8PSK units run together in `srg_eq` in the `eq-*` tests of both builds, with their hand-off checkers bound (`srg_bmu_chk`, `srg_cancel_step_chk`, `srg_llr_chk`, `srg_bcjr_psk8_chk` and the step checks of `srg_eq_chk`). Two hand-offs are made in `srg_eq`. It clears `FIRST` in cycle 1 of an 8PSK step before `srg_acs_bwd`, and an abort resets the datapath units for one cycle, so that a pass started in the next cycle can change the mode with no step of the old mode in a unit. The start of a pass is routed by `eq_psk8` itself, because `srg_loop` changes the slot in the cycle of `eq_start`, and the mode register holds that value from the first busy cycle (`doc/architecture.rst`, 8PSK stream schedule). The top-level tests still run QPSK only. |
+| Start after a pass of the other mode | `srg_loop` starts the next equalizer pass two cycles after `eq_done`, in both modes, so no top-level test can start a pass in the cycle after the last pass's done. `psk8_mix_switch` alternates the modes with starts two cycles after done (15 of 16 passes), and the equalizer unit test starts a QPSK pass in the cycle after an 8PSK done and after an 8PSK abort. The top-level tests infer the mode of a pass from its length and the frame order, and the bound checker `srg_psk8_mode_chk` checks it. |
+| Hand-offs inside the equalizer | Two hand-offs between the 8PSK units are made in `srg_eq`. It clears `FIRST` in cycle 1 of an 8PSK step before `srg_acs_bwd`, and an abort resets the datapath units for one cycle, so that a pass started in the next cycle can change the mode with no step of the old mode in a unit. The start of a pass is routed by `eq_psk8` itself, because `srg_loop` changes the slot in the cycle of `eq_start`, and the mode register holds that value from the first busy cycle (`doc/architecture.rst`, 8PSK stream schedule). An abort in cycle 0 of an 8PSK step still writes one alpha word of the aborted pass, as a QPSK abort does. A new pass writes each alpha word before it reads it, so this is harmless by reasoning, not by a test. |
 | Last slot word of an 8PSK frame | `N` is a multiple of 32, so `S mod 16` is 0, 11 or 6 and the last slot word holds 16, 11 or 6 samples. The other counts from 1 to 15 cannot occur, and the pass control test covers these three. |
 | 8PSK spread proof at memory 1 | The task `modulo/spread_psk8_m1` did not decide in 1,800 s with any engine tried, so it is not a default task and `make formal` does not run it. `local_psk8_m1` proves the same bound. |
+| 8PSK checkers | `a_select_gap` and `a_select_spread` of `srg_psk8_select_chk` take differences as 12-bit signed values, so a gap of 2^11 or more would wrap and look small. `srg_psk8_frame_chk` takes the first read of each exchange word in a pass as its value at the pass start, so it checks the hazard rule, not the memory contents. `a_pass_mode` watches the mode inputs of the units, not of the modules nested in them. The step-order assertions were rewritten after a one-cycle abort in cycle 0 of a step was found to escape `disable iff`; the other multi-cycle assertions on these units were read for the same gap and none needs the change, which rests on that reading and on `psk8_abort_sweep` (`doc/verification.rst`, 8PSK step order and aborts). |
+| Proof time of ingress | The `ingress` task of `make formal` takes about 650 s with the 8PSK length model, against about 160 s before. Narrower count widths did not help. |
 | Timing of the 8PSK units | With the 8PSK units connected (commit 3e39b2c), full-size synthesis meets the layout estimate by 2 ps, on the path from the mode register of `srg_eq` into the branch metric products, which meets by +51.7 ps before repair. Before repair only the 60 mask pins of the profile RAM miss, by up to 130.0 ps, as in release 1.3. Every 8PSK path group of `syn/path_groups.txt` meets, the recursion loop by +1,128.5 ps in 26 levels (`make synth`). `srg_cancel` alone meets with +821.2 ps (`make synth-cancel`), where its shared multipliers had missed by 80.6 ps, and `srg_llr` alone meets with +48.6 ps. With the units kept apart (`SYN_AREA_UNITS`), the forward bank select into the LLR trees misses by 520.2 ps and the mode register into the branch metric products by 172.7 ps, so both rely on optimization across unit ports. The 8PSK tree has 473,216 cells and 115,806.3 um2 flat, 16.5 % more area than release 1.3 (`syn/README.rst`, section 8PSK mode). |
 | 8PSK test codes | `c192_z96` has codewords of weight 2, and in the model 20 of 60 8PSK frames of it at 14 dB decode to a wrong codeword, most reported as converged, so the frame test passes only on the frames it takes. `c1088_l32` (rate 0.94) fails in 8PSK with the extra taps of the QPSK test sets, in both models, because on a first pass the five cancelled taps act as noise. A short smoke of the accuracy harness on `r05_8192` at 3.70 dB gave 21 bit-exact frame errors against 7 floating-point errors in 120 frames, so that row may have little room under 0.2 dB. |
 | Time of CI | Three runs of `.ci/run` on main, from clean clones with an empty `HOME` on a quiet 8-core machine on 21 December 2026, took 897, 915 and 803 s, within the half hour. An earlier run on the same tree took 941 s and failed, because two coverage exclusions still named the lines that the 8PSK branch metrics had moved. No run on a 2-core machine was made. The job counts drop to two coverage jobs and two proof tasks below eight cores, and the five Verilator tests of `make test` built and passed on two cores in 129 s, so a 2-core run is expected to take two to three times as long, within CI's limit, but that is not measured. |
