@@ -827,6 +827,9 @@ window shape of the table. ``psk8_cancel`` fails unless the model decodes
 some of its frames otherwise without their extra taps, and ``psk8_pilot``
 unless some mode 2 frame decodes otherwise in mode 1 and some mode 3 frame
 otherwise in mode 2.
+``make test-picks`` checks these settings and the outer passes that
+``psk8_cancel`` and ``psk8_throughput`` need with the model alone, and it
+decodes the sets built with ``--8psk`` as 8PSK.
 
 ``make test-tb-psk8_throughput`` sends eight ``t10240`` frames at 4 outer
 by 2 inner iterations, which the model never stops early, from a source
@@ -843,8 +846,8 @@ wait of each, and it fails if none occurs, because the case of
 :doc:`architecture` (8PSK, Budgets) is then not reached.
 
 A run on main after the 8PSK symbol count landed in ingress (commit 2d07869)
-gave the figures below. It took 207,462 cycles and 107 s of wall time, with
-one other simulation running beside it.
+gave the figures below. It took 207,462 cycles, 44 s of wall time alone and
+78 to 107 s with one other simulation running beside it.
 
 ==================================  =========================  ====================================
 Figure                              Specification              ``make test-tb-psk8_throughput``
@@ -873,7 +876,7 @@ The six coverage runs of that build, run alone with their own build
 rather than in the whole of ``make coverage``, hit every ``cov_psk8`` point.
 The build took 228 s, and the runs 61 to 179 s each, except
 ``tb-psk8_throughput-vl`` with 403 s.
-=======
+
 8PSK in mixed traffic
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -884,7 +887,6 @@ on both builds, on frame sets named ``mix8`` (8PSK, built with ``--8psk``) and
 status word against the model and prints how many frames of each modulation
 it sent.
 
-======================  ============================================================
 Test                    Case
 ======================  ============================================================
 ``psk8_mix_profiles``   Frames of both modulations back to back over three codes and
@@ -906,7 +908,42 @@ Test                    Case
                         descriptor offered in the cycle in which ``rst_n`` rises,
                         the registers that reset clears, then frames of both
                         modulations
+``psk8_abort_sweep``    32 aborts of single noisy frames, 8PSK and QPSK in turn, in
+                        the first, second or third pass and in steps of 37 cycles
+                        into it, up to 555 cycles in 8PSK and 259 in QPSK, then
+                        frames of both modulations
 ======================  ============================================================
+=======
+========================  ============================================================
+Test                      Case
+========================  ============================================================
+``psk8_mix_profiles``     Frames of both modulations back to back over three codes and
+                          four profiles, writes to every ISI field of a profile in use
+                          refused with ``PSLVERR`` and no change, ``MODULATION``
+                          included, and two profiles turned to the other modulation
+                          under three admitted frames, two of which get their samples
+                          only after the change
+``psk8_mix_switch``       One frame of each modulation at 8 by 1 iterations, whose
+                          equalizer passes alternate back to back, then an abort 100
+                          cycles into an 8PSK pass followed by a QPSK frame
+``psk8_mix_early``        A QPSK frame and then an 8PSK frame that converge on their
+                          first pass behind an 8PSK frame that runs every outer pass
+``psk8_mix_abort``        Abort of two 8PSK frames in the loop with a QPSK frame
+                          filling, and of an 8PSK frame in its first pass with a
+                          filled QPSK frame behind it, each followed by frames of both
+                          modulations
+``psk8_mix_reset``        Reset 200 cycles into an 8PSK pass, with an APB write and a
+                          descriptor offered in the cycle in which ``rst_n`` rises,
+                          the registers that reset clears, then frames of both
+                          modulations
+``psk8_mix_abort_step``   Aborts 100 and 101 cycles into an 8PSK frame's first pass,
+                          so that one of them comes in the first cycle of a step,
+                          each followed by a QPSK frame
+``psk8_abort_sweep``      32 aborts of single noisy frames, 8PSK and QPSK in turn, in
+                          the first, second or third pass and in steps of 37 cycles
+                          into it, up to 555 cycles in 8PSK and 259 in QPSK, then
+                          frames of both modulations
+========================  ============================================================
 
 A frame's next equalizer pass must wait for its own decoder pass, so a pass
 that starts right after the previous pass's ``eq_done`` belongs to the other
@@ -927,9 +964,9 @@ traffic. The 8PSK runs are ``tb-random-psk8-21``, ``tb-random-psk8-22`` and
 ``tb-random-psk8-reduced-21``, and ``tb-random-psk8-vl`` in ``make coverage``.
 Such a run fails unless an 8PSK frame was decoded.
 
-``tb-psk8-mix-switch-vl``, ``tb-psk8-mix-abort-vl`` and
-``tb-psk8-mix-reset-vl`` run three of these tests from one Verilator image in
-``build/tb/vl_psk8_mix``.
+``tb-psk8-mix-switch-vl``, ``tb-psk8-mix-abort-vl``,
+``tb-psk8-mix-reset-vl`` and ``tb-psk8-abort-sweep-vl`` run four of these
+tests from one Verilator image in ``build/tb/vl_psk8_mix``.
 
 The cover points of these tests (``srg_cover_psk8_mix``) follow each frame's
 modulation from the ports. An ``ISI_EST`` write that completes without
@@ -1046,13 +1083,9 @@ Assertion              Checker, bound into       Fails when
                        ``srg_eq``                ``eq_abort``, the mode register or the mode input of
                                                  any unit of the equalizer differs from ``eq_psk8``
                                                  in the start cycle
-``a_mode_reset``       ``srg_psk8_slot_chk``,    A slot's modulation bit is not QPSK before the
-                       ``srg_top``               slot's first admission
-``a_mode_snapshot``                              While a slot is in use, its modulation bit differs
-                                                 from the ``MODULATION`` of its descriptor's ISI
-                                                 profile in the admission cycle
-``a_mode_of_pass``                               An equalizer pass runs in another mode than its
-                                                 slot's
+``a_mode_of_pass``     ``srg_psk8_slot_chk``,    An equalizer pass runs in another mode than the
+                       ``srg_top``               ``MODULATION`` of its descriptor's ISI profile at
+                                                 admission
 =====================  ========================  ====================================================
 
 The select checker forms every candidate of a step itself, from the metrics
@@ -1072,13 +1105,14 @@ cycles of a step and the context in the first, the cycle that ``srg_cancel``
 reads. The comparison is made where the stream uses the codes, so it also
 covers the hand-off entries and the boundary copy.
 
-The QPSK checkers keep their share of these rules. The read rules of
+The other checkers keep their share of these rules. The read rules of
 ``srg_cancel_chk`` hold in both modes, ``mode_at_start`` and ``mode_steady``
-of ``srg_eq_chk`` check the mode register, ``a_est_ctrl_write`` of
-``srg_regs_chk`` covers ``MODULATION`` with the other bits of ``ISI_EST``,
-and in the top-level tests ``srg_ileave_chk`` bounds the exchange addresses
-of both modes by the header. The top-level tests send no 8PSK frame yet,
-so the select and frame checkers see 8PSK steps only in the ``eq-*`` tests.
+of ``srg_eq_chk`` check the mode register, ``srg_regs_chk`` and
+``srg_mod_chk`` hold the lock and the slot snapshot of ``MODULATION`` (8PSK
+modulation at ingress), and in the top-level tests ``srg_ileave_chk`` bounds
+the exchange addresses of both modes by the header. The top-level testbench
+binds the checkers of this section as well, so they also run on the 8PSK
+frames of the ``tb-psk8*`` tests.
 
 Each new assertion was seen to fail on a deliberate test bug, planted in a
 throwaway copy of the RTL under ``build/`` and run with ``make
@@ -1088,8 +1122,7 @@ kept in the repository.
 ============================================================  ==================  ==============================================
 Deliberate test bug                                           Test                New assertions that failed
 ============================================================  ==================  ==============================================
-``srg_acs_psk8_state`` takes the four-way best in cycle 1,    ``eq-reduced-sim``  ``a_select_five``
-without the partial
+``srg_acs_psk8_state`` drops the partial in cycle 1           ``eq-reduced-sim``  ``a_select_five``
 ``srg_acs_psk8_state`` loads the metrics in cycle 0           ``eq-reduced-sim``  ``a_select_hold``, ``a_select_five``
 ``srg_acs_fold`` keeps the larger candidate                   ``eq-reduced-sim``  ``a_select_gap``, ``a_select_spread``,
                                                                                   ``a_select_five``
@@ -1101,20 +1134,17 @@ without the partial
 ``srg_bcjr_psk8`` issues no exchange read                     ``eq-reduced-sim``  ``a_prior_known``, ``a_select_five``
 Pad code of index 14                                          ``eq-reduced-sim``  ``a_prior_start``
 Context symbols in reverse order                              ``eq-reduced-sim``  ``a_context_start``
-Engine 0's last warm-up reads the words engine 1 has          ``eq-reduced-sim``  ``a_prior_start``, ``a_context_start``
-written, in place of the boundary copy
-A word is written when position 1 is in, not position 0      ``eq-reduced-sim``  ``a_write_returned``
+Engine 0's last warm-up rereads words that engine 1 wrote     ``eq-reduced-sim``  ``a_prior_start``, ``a_context_start``
+A word is written when position 1 is in, not position 0       ``eq-reduced-sim``  ``a_write_returned``
 Codes 1 and 2 swapped when a symbol wraps from position 31    ``eq-reduced-sim``  ``a_write_codes``
 ``u_llr1`` takes its mode from ``eq_psk8``                    ``eq-reduced-sim``  ``a_pass_mode``, ``a_write_returned``,
                                                                                   ``a_write_codes``
-``srg_ingress`` resets the snapshot to 8PSK                   ``tb-smoke``        ``a_mode_reset``
-``srg_ingress`` takes bit 0 of ``ISI_EST`` as the modulation  ``tb-pilot_modes``  ``a_mode_snapshot``
 ``srg_top`` inverts the slot's bit into ``eq_psk8``           ``tb-smoke``        ``a_mode_of_pass``
 ============================================================  ==================  ==============================================
 
 With the bug that issues no read, the branch metrics take unknown a-priori
-codes, so ``a_select_five`` also fails on unknown metrics. In the boundary
-copy case ``a_read_unwritten`` and ``a_reread_same`` of ``srg_cancel_chk``
+codes, so ``a_select_five`` also fails on unknown metrics. When the warm-up
+rereads the words in place of the boundary copy, ``a_read_unwritten`` and ``a_reread_same`` of ``srg_cancel_chk``
 fail as well.
 
 8PSK step order and aborts
@@ -1156,6 +1186,63 @@ test-eq-reduced-sim`` on that copy failed in its first 8PSK pass, before any
 output comparisons. The Verilator image of ``make test-eq-reduced-vl`` on
 the same copy, run with ``+test=psk8``, which aborts no pass, failed the same
 four. The copy is not kept in the repository.
+
+The other assertions of these checkers that look at more than one cycle do
+not need the drop term. You can check each against the rule that the unit
+reset of an abort in cycle A acts at the edge that ends cycle A, so every
+value sampled in cycle A or before it is the value of the running pass. The
+assertions that read one cycle of the unit's own signals are not listed.
+
+=============================================  ==========================  ==============================================
+Assertions                                     Checkers                    Why an abort in the antecedent cycle is safe
+=============================================  ==========================  ==============================================
+``a_first_cycle``, ``psk8_first_cycle``,       ``srg_bcjr_psk8_chk``,      The consequent is in the antecedent cycle or
+``a_first_precedes``, ``a_mode_steady``,       ``srg_bmu_step_chk``,       the one before it (``$past``, ``$stable``),
+``fold_order``, ``fold_mode``,                 ``srg_cancel_step_chk``,    which the reset has not yet reached
+``store_order``, ``ext_range``, ``busy_rise``  ``srg_llr_step_chk``,
+                                               ``srg_eq_*_chk``
+``busy_after_start``, ``mode_at_start``,       ``srg_eq_chk``              The antecedent already requires
+``mode_steady``                                                            ``!eq_abort``
+``done_pulse``, ``idle_after_done``,           ``srg_eq_chk``              ``abort_no_done`` keeps ``eq_done`` out of
+``idle_after_abort``                                                       the abort cycle, and an abort only lowers
+                                                                           ``eq_busy``
+``a_select_hold``                              ``srg_psk8_select_chk``     The metric registers have no reset, and
+                                                                           cycle 0 holds them, so the metrics of the
+                                                                           next cycle follow from cycle 0 alone
+``a_second_after_first``,                      ``srg_llr_step_chk``,       The checker's own registers clear on the
+``a_first_after_second``, ``a_select_five``,   ``srg_psk8_select_chk``,    unit's ``rst_n``, on ``eq_abort`` or on a
+``a_select_gap``, ``bank_swap``,               ``srg_eq_*_chk``,           low ``busy`` in a clocked block, which
+``bank_hold``, ``table_run``,                  ``srg_bcjr_psk8_chk``,      reads it at the same edge as the unit
+``a_descending``, ``a_pass_mode``              ``srg_psk8_pass_chk``
+Every assertion                                ``srg_cancel_chk``,         The state is kept per pass and cleared at the
+                                               ``srg_psk8_frame_chk``      next pass start, and every assertion is
+                                                                           checked in one cycle
+=============================================  ==========================  ==============================================
+
+``psk8_abort_sweep`` (section "8PSK in mixed traffic") puts the
+aborts where these antecedents are. A throwaway probe under ``build/``, not
+kept in the repository, counted the cycles in which the unit reset of an
+abort met them in ``make test-tb-psk8_abort_sweep`` and
+``make test-tb-psk8_abort_sweep-reduced``. Both runs passed with no assertion
+failure.
+
+=========================================================  ==========  =============
+Antecedent met by the abort                                Full build  Reduced build
+=========================================================  ==========  =============
+8PSK cycle 0 without a clear, forward recursions           6           6
+8PSK cycle 0 without a clear, backward recursions          4           5
+8PSK cycle 0 entering an LLR unit                          4           5
+8PSK cycle 1 entering an LLR unit                          3           4
+A step held in a cancellation front end                    26          35
+``eq_done`` or ``eq_start`` in the abort cycle             0           0
+=========================================================  ==========  =============
+
+The test also shows the gap that the drop term closes. With the four
+step-order assertions put back in a throwaway copy under ``build/`` to their
+form without it, the reduced build of ``psk8_abort_sweep`` failed with 46
+assertion failures and no other error: ``a_second_cycle`` (12),
+``a_second_follows`` (12), ``psk8_second_cycle`` (11) and ``fold_pair``
+(11).
 
 Interference cancellation
 -------------------------
