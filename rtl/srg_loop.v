@@ -332,6 +332,9 @@ module srg_loop (
             dec_run_reg     <= 1'b0;
             dec_abort_reg   <= 1'b0;
             done_valid_reg  <= 1'b0;
+            // Reset the slot because the mode register of srg_eq loads from
+            // it in every idle cycle, before the first start too
+            eq_slot_reg     <= {SLOT_W{1'b0}};
             for (i = 0; i < CTXS; i = i + 1) begin
                 ctx_state_reg[i] <= CTX_FREE;
             end
@@ -347,6 +350,7 @@ module srg_loop (
             dec_run_reg     <= dec_run_next;
             dec_abort_reg   <= dec_abort_next;
             done_valid_reg  <= done_valid_next;
+            eq_slot_reg     <= eq_slot_next;
             for (i = 0; i < CTXS; i = i + 1) begin
                 ctx_state_reg[i] <= ctx_state_next[i];
             end
@@ -362,7 +366,6 @@ module srg_loop (
             ctx_slot_reg[i] <= ctx_slot_next[i];
             ctx_pass_reg[i] <= ctx_pass_next[i];
         end
-        eq_slot_reg    <= eq_slot_next;
         eq_ctx_reg     <= eq_ctx_next;
         eq_first_reg   <= eq_first_next;
         dec_slot_reg   <= dec_slot_next;
