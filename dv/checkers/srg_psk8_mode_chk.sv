@@ -89,4 +89,13 @@ module srg_psk8_slot_chk (
   else `SRG_CHK_FAIL($sformatf("srg_psk8_slot_chk: equalizer pass of slot %0d in mode %0d, the slot's is %0d",
                                $sampled(eq_slot), $sampled(pass_psk8), $sampled(mode_reg[eq_slot])))
 
+  // Check that the mode is known out of reset
+  //
+  // The mode register loads from the mode of eq_slot in every idle cycle, so
+  // it goes unknown if the slot register does, and on gates that reaches
+  // eq_busy through the schedule select.
+  a_mode_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(pass_psk8))
+  else `SRG_CHK_FAIL($sformatf("srg_psk8_slot_chk: equalizer mode unknown, eq_slot %b", $sampled(eq_slot)))
+
 endmodule
