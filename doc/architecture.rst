@@ -582,14 +582,15 @@ above unchanged, cycle for cycle.
 
 The mode of a pass is held in one register of ``srg_eq`` (``psk8_reg``),
 which drives both schedules and every unit of the equalizer. It loads
-``eq_psk8`` in every cycle in which both schedules are idle. ``srg_loop``
-changes ``eq_slot`` in the cycle of ``eq_start``, so ``eq_psk8`` is valid only
-from that cycle. The start is therefore routed by ``eq_psk8`` itself (the
-``start_psk8`` input of ``srg_bcjr_ctl``), and the register holds the same
-value from the first busy cycle until ``eq_done`` or ``eq_abort``, whatever
-``eq_psk8`` does meanwhile. In the start cycle the register still holds the
-previous mode, so ``table_start`` is taken from either schedule. No other
-output of a schedule is active in that cycle.
+``eq_psk8`` in every cycle in which both schedules are idle, before the first
+pass too, so ``srg_loop`` resets ``eq_slot`` to slot 0 to keep the mode known
+from reset. ``srg_loop`` changes ``eq_slot`` in the cycle of ``eq_start``, so
+``eq_psk8`` is valid only from that cycle. The start is therefore routed by
+``eq_psk8`` itself (the ``start_psk8`` input of ``srg_bcjr_ctl``), and the
+register holds the same value from the first busy cycle until ``eq_done`` or
+``eq_abort``, whatever ``eq_psk8`` does meanwhile. In the start cycle the
+register still holds the previous mode, so ``table_start`` is taken from either
+schedule. No other output of a schedule is active in that cycle.
 
 An abort also resets ``srg_cancel``, ``srg_bmu``, the recursions and
 ``srg_llr`` for one cycle (``unit_rst_n``), which drops the steps still in
