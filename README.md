@@ -131,10 +131,10 @@ the review of the plan.
 
 ## Measured results
 
-Every figure below comes from the RTL of release 1.3, measured by the make
-target in the last column, except the rows of the throughput cases, coverage,
-mutants and proofs, which were measured again on main after 1.3 (see the
-release notes).
+Every figure below was measured on the RTL of release 1.4 by the make target
+in the last column, except the QPSK accuracy rows, which come from the C
+model that this release left unchanged. The QPSK cycle counts are those of
+release 1.3 plus the one cycle of the longer branch metric pipeline.
 
 | Figure | Specification | Measured | Target |
 |---|---|---|---|
@@ -160,6 +160,9 @@ release notes).
 | Loss of the bit-exact model with tap estimation (mode 3, M = 8) at FER 1e-2, `r05_8192`, `ftn050_m3` | at most 0.2 dB | 0.056 dB (95% interval 0.025 to 0.103), 100 frame errors at every bracketing point (bit-exact 4,800 and 10,770 frames at 4.10 and 4.20 dB, floating-point 8,220 and 14,460 frames at the same points) | `make accuracy-estimate` |
 | Loss of tap estimation against the profile's taps, bit-exact, `r05_8192`, `ftn050_m3`, same frames | | 0.314 dB (95% interval 0.289 to 0.346), 100 frame errors at every bracketing point | `make accuracy-estimate` |
 | Loss of the bit-exact model with a preamble of M = 2, against the floating-point model at M = 8, `r05_8192`, `ftn050_m3` | | 1.179 dB (95% interval 1.083 to 1.227), 100 frame errors at every bracketing point | `make accuracy-estimate` |
+| Loss of the bit-exact 8PSK model at FER 1e-2, `t10240`, `ftn080_psk8_m3` | at most 0.2 dB | 0.087 dB (95% interval 0.068 to 0.110) from an incomplete run: the upper bracketing points hold 100 frame errors, the lower ones 55 (floating-point) and 36 (bit-exact) | `make accuracy-8psk` |
+| Loss of the bit-exact 8PSK model at FER 1e-2, `r05_8192`, `ftn080_psk8_m3` | at most 0.2 dB | not decided: 0.296 dB (95% interval -0.499 to 1.087) from points of 20 frame errors | `make accuracy-8psk` |
+| Cost of the reduced-state trellis, floating-point, `t10240`, against a full-state receiver of 512 states | | not measured (Known issues) | `make accuracy-8psk` |
 | SRAM at N = 16,384 | at most 1.5 Mbit | 1,439,424 bits (release 1.2: 1,472,192) | `make sram` |
 | Line and branch coverage | at least 90% | 100% of 2,287 lines, 100% of 1,151 branches | `make coverage` |
 | Cover points | every point of the test plan | 106 of 107, every one of the 66 exchange code points included; `cov_est_hold_fill` cannot be reached and is listed in `dv/known_issues.txt` | `make coverage` |
@@ -265,9 +268,13 @@ nor tap estimation adds SRAM.
   backward recursion takes its clear in cycle 0 of a step only.
 - Pass control. The two schedules share the slot words, gather words,
   pending write flags and addresses, frame counters, read request stages,
-  a-priori words, boundary copy and hand-off entries (`srg_bcjr_ctl`
-  synthesized alone: 8,202 to 5,734 flip-flops and 4,767 to 3,687 um2).
-  Every request and arrival delay line is one module, `srg_delay`.
+  a-priori words, boundary copy and hand-off entries. In the full-size
+  synthesis with the mode connected, the pass control (`srg_bcjr_ctl` with
+  `srg_bcjr_psk8`) takes 26,320 cells and 3,793 um2, against 33,334 cells
+  and 4,827 um2 before the sharing (`make synth` with `SYN_AREA_UNITS`).
+  The registers that stay apart are listed with their reasons in
+  `doc/architecture.rst` (8PSK stream schedule). Every request and arrival
+  delay line is one module, `srg_delay`.
 - Recursions. Both recursions instantiate one 8PSK state,
   `srg_acs_psk8_state`, and register their mode and cycle selects beside the
   half flag, so the mode no longer runs through the recursion loop
@@ -294,6 +301,15 @@ nor tap estimation adds SRAM.
   unit tests of the field, the symbol count and the partial word, and 8PSK
   cases of the equalizer unit test. The modulo proofs gain both cycles of
   back-to-back 8PSK steps through `srg_acs_psk8_state`.
+- Reset. The equalizer's slot register in `srg_loop` is reset, because the
+  mode register of `srg_eq` reads the mode of that slot in every idle cycle
+  and was unknown from reset to the first pass. The RTL hid it, and the
+  8PSK gate-level run showed it. `a_mode_known` of `srg_psk8_mode_chk` now
+  fails on an unknown mode register.
+- Deliberate test bugs. A draw of 20 rows (m084 to m103, 10 control and 10
+  data) on the lines new or changed since release 1.3. Four survivors were
+  caught by new checks or a stronger test, or proved equivalent, and m089
+  is waived with its reason.
 - Synthesis reports the worst path of each group of `syn/path_groups.txt`
   and, with `SYN_AREA_UNITS`, the area of each unit.
 - CI time. Each Verilator build of `make test` compiles only the tests that
@@ -514,6 +530,8 @@ Other open items:
 | Names of the exchange codes | `srg_xc_coder` and `srg_xc_expander` use the prefix of the exchange contexts (`SRG_XC_*`), and some signals that hold codes keep names that say LLR (`SRG_XC_LLRS`, `BANK_LLRS`, `m_ext`). Renaming the modules changes the names in the netlists after the layout, so it was left out of this release. |
 | Gate-level exchange tests | The exchange checkers are not bound to the netlist, so `make gls-xcode` compares only the output bits and status words with the model. |
 | Waits of the top-level tests | Every bounded wait of a top-level test, the two waits of each APB access included, ends in the cycle before the test's watchdog and fails naming the wait. The drain limit (280,000 cycles) stays above the cycle limit of most tests, so there the cycle limit bounds the drain. The estimate reads during a drain and the `STATUS` reads of `random` check their limit only between steps and can still reach the watchdog first, which names the wait. The APB limit (12,000 cycles) follows from the bound on a `PROF_VALID` write in `doc/interface.rst`, and the longest APB wait (49 cycles) was measured in six top-level tests only. The hand-driven APB accesses at reset release in `reset` and `pilot_reset` keep a 1,000-cycle loop of their own that reports and goes on. |
+| Accuracy of 8PSK | The 8PSK accuracy run is incomplete, so no 8PSK accuracy row has passed. On `t10240` the loss is 0.087 dB (95% interval 0.068 to 0.110), but the lower bracketing points hold only 55 and 36 frame errors. On `r05_8192` the points hold about 20 errors each, and the measured loss of 0.296 dB, with an interval of -0.499 to 1.087 dB, neither passes nor fails the specification's limit of 0.2 dB. Probes near FER 3.7e-2 also put the bit-exact model about 0.2 dB behind on this code, so the row may miss. The full-state receiver takes 2.3 s a frame against 0.28 s for the reduced-state one, about six core-hours to 100 errors at one point, and was not run, so the cost of the state reduction is not measured. `dv/accuracy/results.rst` (8PSK run) says how to resume the run. |
+| Unknown pass fields of the loop | Besides the equalizer slot, which is now reset, the pass fields of `srg_loop` (`dec_slot_reg`, `dec_ctx_reg` and the done fields) stay unknown until their first load. `gls-known` and the 8PSK gate-level runs show none of them reaching a control output, but no assertion checks it. |
 | Start after a pass of the other mode | `srg_loop` starts the next equalizer pass two cycles after `eq_done`, in both modes, so no top-level test can start a pass in the cycle after the last pass's done. `psk8_mix_switch` alternates the modes with starts two cycles after done (15 of 16 passes), and the equalizer unit test starts a QPSK pass in the cycle after an 8PSK done and after an 8PSK abort. The top-level tests infer the mode of a pass from its length and the frame order, and the bound checker `srg_psk8_mode_chk` checks it. |
 | Hand-offs inside the equalizer | Two hand-offs between the 8PSK units are made in `srg_eq`. It clears `FIRST` in cycle 1 of an 8PSK step before `srg_acs_bwd`, and an abort resets the datapath units for one cycle, so that a pass started in the next cycle can change the mode with no step of the old mode in a unit. The start of a pass is routed by `eq_psk8` itself, because `srg_loop` changes the slot in the cycle of `eq_start`, and the mode register holds that value from the first busy cycle (`doc/architecture.rst`, 8PSK stream schedule). An abort in cycle 0 of an 8PSK step still writes one alpha word of the aborted pass, as a QPSK abort does. A new pass writes each alpha word before it reads it, so this is harmless by reasoning, not by a test. |
 | Last slot word of an 8PSK frame | `N` is a multiple of 32, so `S mod 16` is 0, 11 or 6 and the last slot word holds 16, 11 or 6 samples. The other counts from 1 to 15 cannot occur, and the pass control test covers these three. |
