@@ -168,7 +168,7 @@ release 1.3 plus the one cycle of the longer branch metric pipeline.
 | Cover points | every point of the test plan | 106 of 107, every one of the 66 exchange code points included; `cov_est_hold_fill` cannot be reached and is listed in `dv/known_issues.txt` | `make coverage` |
 | Deliberate test bugs (mutants) | 30 drawn, at most 2 waived, later draws only add | 83 rows: 76 killed, 6 proved equivalent, 1 waived | `make mutants` |
 | Proofs | decided, depth stated | every default task passes (methods in the verification guide); `modulo/spread_psk8_m1` is undecided and not a default task (Known issues) | `make formal` |
-| Synthesis, full size, slow corner | 320 MHz | +2 ps by the layout estimate (the mode register of `srg_eq` into the branch metric products), -130.0 ps worst slack before repair (mask pins of the profile RAM, as in release 1.3, see Known issues). Every 8PSK path group meets before repair: recursion loop +1,128.5 ps, registered mode and cycle select +913.7 ps, five-way select +1,921.8 ps, symbol count +896.4 ps, code gather +662.6 ps, buffer select +459.8 ps, `srg_cancel` 8PSK sample +584.2 ps (`syn/README.rst`, 8PSK mode) | `make synth` |
+| Synthesis, full size, slow corner | 320 MHz | +2 ps by the layout estimate (the mode register of `srg_eq` into the branch metric products), -130.0 ps worst slack before repair (mask pins of the profile RAM, as in release 1.3, see Known issues). Every 8PSK path group meets before repair: recursion loop +1,128.5 ps, registered mode and cycle select +913.7 ps, five-way select +1,921.8 ps, symbol count +896.4 ps, code gather +662.6 ps, buffer select +459.8 ps, `srg_cancel` 8PSK sample +584.2 ps (`syn/README.rst`, 8PSK mode, and Known issues, Timing of the 8PSK units) | `make synth` |
 | Cells, full size | least area | 473,216 cells (51,071 registers), 115,806 um2 with macros, 16.5 % more area than release 1.3 (340,898 cells, 99,417 um2). The pass control, both schedules, takes 26,320 cells and 3,793 um2 (1.3: 10,942 cells, 1,603 um2), and the area of every unit is in `syn/README.rst` | `make synth`, area by unit with `SYN_AREA_UNITS` |
 | Layout of the reduced build, WC and BC | no negative setup or hold slack, no router fault | setup +755.9 and +975.4 ps, hold +39.1 and +7.2 ps, 0 faults, all 336,919 nets routed, 3,129 hold cells | `make pnr-layout` |
 | Equivalence of the routed reduced build | proved equal to the RTL | equivalent: the synthesized netlist against the RTL, the routed netlist against the synthesized one | `make pnr-eq` |
@@ -538,7 +538,7 @@ Other open items:
 | 8PSK spread proof at memory 1 | The task `modulo/spread_psk8_m1` did not decide in 1,800 s with any engine tried, so it is not a default task and `make formal` does not run it. `local_psk8_m1` proves the same bound. |
 | 8PSK checkers | `a_select_gap` and `a_select_spread` of `srg_psk8_select_chk` take differences as 12-bit signed values, so a gap of 2^11 or more would wrap and look small. `srg_psk8_frame_chk` takes the first read of each exchange word in a pass as its value at the pass start, so it checks the hazard rule, not the memory contents. `a_pass_mode` watches the mode inputs of the units, not of the modules nested in them. The step-order assertions were rewritten after a one-cycle abort in cycle 0 of a step was found to escape `disable iff`; the other multi-cycle assertions on these units were read for the same gap and none needs the change, which rests on that reading and on `psk8_abort_sweep` (`doc/verification.rst`, 8PSK step order and aborts). |
 | Proof time of ingress | The `ingress` task of `make formal` takes about 650 s with the 8PSK length model, against about 160 s before. Narrower count widths did not help. |
-| Timing of the 8PSK units | With the 8PSK units connected (commit 3e39b2c), full-size synthesis meets the layout estimate by 2 ps, on the path from the mode register of `srg_eq` into the branch metric products, which meets by +51.7 ps before repair. Before repair only the 60 mask pins of the profile RAM miss, by up to 130.0 ps, as in release 1.3. Every 8PSK path group of `syn/path_groups.txt` meets, the recursion loop by +1,128.5 ps in 26 levels (`make synth`). `srg_cancel` alone meets with +821.2 ps (`make synth-cancel`), where its shared multipliers had missed by 80.6 ps, and `srg_llr` alone meets with +48.6 ps. With the units kept apart (`SYN_AREA_UNITS`), the forward bank select into the LLR trees misses by 520.2 ps and the mode register into the branch metric products by 172.7 ps, so both rely on optimization across unit ports. The 8PSK tree has 473,216 cells and 115,806.3 um2 flat, 16.5 % more area than release 1.3 (`syn/README.rst`, section 8PSK mode). |
+| Timing of the 8PSK units | The full-size synthesis of the 8PSK tree ran on the RTL of release 1.4 before the reset of the equalizer slot in `srg_loop` (one 2-bit register), which was not synthesized again at full size. It meets the layout estimate by 2 ps, the smallest margin of any release, on the path from the mode register of `srg_eq` into the branch metric products, which meets by +51.7 ps before repair. Before repair only the 60 mask pins of the profile RAM miss, by up to 130.0 ps, as in release 1.3. Every 8PSK path group of `syn/path_groups.txt` meets, the recursion loop by +1,128.5 ps in 26 levels (`make synth`). `srg_cancel` alone meets with +821.2 ps (`make synth-cancel`), where its shared multipliers had missed by 80.6 ps, and `srg_llr` alone meets with +48.6 ps. With the units kept apart (`SYN_AREA_UNITS`), the forward bank select into the LLR trees misses by 520.2 ps and the mode register into the branch metric products by 172.7 ps, so both rely on optimization across unit ports. The 8PSK tree has 473,216 cells and 115,806.3 um2 flat, 16.5 % more area than release 1.3 (`syn/README.rst`, section 8PSK mode). |
 | 8PSK test codes | `c192_z96` has codewords of weight 2, and in the model 20 of 60 8PSK frames of it at 14 dB decode to a wrong codeword, most reported as converged, so the frame test passes only on the frames it takes. `c1088_l32` (rate 0.94) fails in 8PSK with the extra taps of the QPSK test sets, in both models, because on a first pass the five cancelled taps act as noise. A short smoke of the accuracy harness on `r05_8192` at 3.70 dB gave 21 bit-exact frame errors against 7 floating-point errors in 120 frames, so that row may have little room under 0.2 dB. |
 | Time of CI | Three runs of `.ci/run` on main, from clean clones with an empty `HOME` on a quiet 8-core machine on 21 December 2026, took 897, 915 and 803 s, within the half hour. An earlier run on the same tree took 941 s and failed, because two coverage exclusions still named the lines that the 8PSK branch metrics had moved. No run on a 2-core machine was made. The job counts drop to two coverage jobs and two proof tasks below eight cores, and the five Verilator tests of `make test` built and passed on two cores in 129 s, so a 2-core run is expected to take two to three times as long, within CI's limit, but that is not measured. |
 
