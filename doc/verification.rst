@@ -1037,8 +1037,8 @@ Assertion                   Fails when
 ``a_mode_steady``           ``psk8`` changes while a step is in the unit
 ==========================  ========================================================
 
-The ``eq-*`` tests reach the first two through ``srg_eq``. The top level
-still ties ``eq_psk8`` low, so its tests do not.
+The ``eq-*`` tests reach the first two through ``srg_eq``, and the 8PSK
+top-level tests through the whole block.
 
 8PSK checkers
 -------------
