@@ -160,8 +160,8 @@ release 1.3 plus the one cycle of the longer branch metric pipeline.
 | Loss of the bit-exact model with tap estimation (mode 3, M = 8) at FER 1e-2, `r05_8192`, `ftn050_m3` | at most 0.2 dB | 0.056 dB (95% interval 0.025 to 0.103), 100 frame errors at every bracketing point (bit-exact 4,800 and 10,770 frames at 4.10 and 4.20 dB, floating-point 8,220 and 14,460 frames at the same points) | `make accuracy-estimate` |
 | Loss of tap estimation against the profile's taps, bit-exact, `r05_8192`, `ftn050_m3`, same frames | | 0.314 dB (95% interval 0.289 to 0.346), 100 frame errors at every bracketing point | `make accuracy-estimate` |
 | Loss of the bit-exact model with a preamble of M = 2, against the floating-point model at M = 8, `r05_8192`, `ftn050_m3` | | 1.179 dB (95% interval 1.083 to 1.227), 100 frame errors at every bracketing point | `make accuracy-estimate` |
-| Loss of the bit-exact 8PSK model at FER 1e-2, `t10240`, `ftn080_psk8_m3` | at most 0.2 dB | 0.087 dB (95% interval 0.068 to 0.110) from an incomplete run: the upper bracketing points hold 100 frame errors, the lower ones 55 (floating-point) and 36 (bit-exact) | `make accuracy-8psk` |
-| Loss of the bit-exact 8PSK model at FER 1e-2, `r05_8192`, `ftn080_psk8_m3` | at most 0.2 dB | not decided: 0.296 dB (95% interval -0.499 to 1.087) from points of 20 frame errors | `make accuracy-8psk` |
+| Loss of the bit-exact 8PSK model at FER 1e-2, `t10240`, `ftn080_psk8_m3` | at most 0.2 dB | 0.081 dB (95% interval 0.064 to 0.095) from an incomplete run: every bracketing point holds 100 frame errors but the bit-exact one at 5.95 dB, which holds 67 | `make accuracy-8psk` |
+| Loss of the bit-exact 8PSK model at FER 1e-2, `r05_8192`, `ftn080_psk8_m3` | at most 0.2 dB | not decided: 0.296 dB (95% interval -0.463 to 1.090) from points of 20 or 21 frame errors | `make accuracy-8psk` |
 | Cost of the reduced-state trellis, floating-point, `t10240`, against a full-state receiver of 512 states | | not measured (Known issues) | `make accuracy-8psk` |
 | SRAM at N = 16,384 | at most 1.5 Mbit | 1,439,424 bits (release 1.2: 1,472,192) | `make sram` |
 | Line and branch coverage | at least 90% | 100% of 2,287 lines, 100% of 1,151 branches | `make coverage` |
@@ -530,7 +530,7 @@ Other open items:
 | Names of the exchange codes | `srg_xc_coder` and `srg_xc_expander` use the prefix of the exchange contexts (`SRG_XC_*`), and some signals that hold codes keep names that say LLR (`SRG_XC_LLRS`, `BANK_LLRS`, `m_ext`). Renaming the modules changes the names in the netlists after the layout, so it was left out of this release. |
 | Gate-level exchange tests | The exchange checkers are not bound to the netlist, so `make gls-xcode` compares only the output bits and status words with the model. |
 | Waits of the top-level tests | Every bounded wait of a top-level test, the two waits of each APB access included, ends in the cycle before the test's watchdog and fails naming the wait. The drain limit (280,000 cycles) stays above the cycle limit of most tests, so there the cycle limit bounds the drain. The estimate reads during a drain and the `STATUS` reads of `random` check their limit only between steps and can still reach the watchdog first, which names the wait. The APB limit (12,000 cycles) follows from the bound on a `PROF_VALID` write in `doc/interface.rst`, and the longest APB wait (49 cycles) was measured in six top-level tests only. The hand-driven APB accesses at reset release in `reset` and `pilot_reset` keep a 1,000-cycle loop of their own that reports and goes on. |
-| Accuracy of 8PSK | The 8PSK accuracy run is incomplete, so no 8PSK accuracy row has passed. On `t10240` the loss is 0.087 dB (95% interval 0.068 to 0.110), but the lower bracketing points hold only 55 and 36 frame errors. On `r05_8192` the points hold about 20 errors each, and the measured loss of 0.296 dB, with an interval of -0.499 to 1.087 dB, neither passes nor fails the specification's limit of 0.2 dB. Probes near FER 3.7e-2 also put the bit-exact model about 0.2 dB behind on this code, so the row may miss. The full-state receiver takes 2.3 s a frame against 0.28 s for the reduced-state one, about six core-hours to 100 errors at one point, and was not run, so the cost of the state reduction is not measured. `dv/accuracy/results.rst` (8PSK run) says how to resume the run. |
+| Accuracy of 8PSK | The 8PSK accuracy run is incomplete, so no 8PSK accuracy row has passed. On `t10240` the loss is 0.081 dB (95% interval 0.064 to 0.095), but the bit-exact point at 5.95 dB holds 67 frame errors, not 100. On `r05_8192` the points hold about 20 errors each, and the measured loss of 0.296 dB, with an interval of -0.463 to 1.090 dB, neither passes nor fails the specification's limit of 0.2 dB. Whether the gap on this code comes from the exchange codes or from the equalizer was not measured. Probes near FER 3.7e-2 also put the bit-exact model about 0.2 dB behind on this code, so the row may miss. The full-state receiver takes 2.3 s a frame against 0.28 s for the reduced-state one, about six core-hours to 100 errors at one point, and was not run, so the cost of the state reduction is not measured. `dv/accuracy/results.rst` (8PSK run) says how to resume the run. |
 | Unknown pass fields of the loop | Besides the equalizer slot, which is now reset, the pass fields of `srg_loop` (`dec_slot_reg`, `dec_ctx_reg` and the done fields) stay unknown until their first load. `gls-known` and the 8PSK gate-level runs show none of them reaching a control output, but no assertion checks it. |
 | Start after a pass of the other mode | `srg_loop` starts the next equalizer pass two cycles after `eq_done`, in both modes, so no top-level test can start a pass in the cycle after the last pass's done. `psk8_mix_switch` alternates the modes with starts two cycles after done (15 of 16 passes), and the equalizer unit test starts a QPSK pass in the cycle after an 8PSK done and after an 8PSK abort. The top-level tests infer the mode of a pass from its length and the frame order, and the bound checker `srg_psk8_mode_chk` checks it. |
 | Hand-offs inside the equalizer | Two hand-offs between the 8PSK units are made in `srg_eq`. It clears `FIRST` in cycle 1 of an 8PSK step before `srg_acs_bwd`, and an abort resets the datapath units for one cycle, so that a pass started in the next cycle can change the mode with no step of the old mode in a unit. The start of a pass is routed by `eq_psk8` itself, because `srg_loop` changes the slot in the cycle of `eq_start`, and the mode register holds that value from the first busy cycle (`doc/architecture.rst`, 8PSK stream schedule). An abort in cycle 0 of an 8PSK step still writes one alpha word of the aborted pass, as a QPSK abort does. A new pass writes each alpha word before it reads it, so this is harmless by reasoning, not by a test. |
@@ -539,7 +539,7 @@ Other open items:
 | 8PSK checkers | `a_select_gap` and `a_select_spread` of `srg_psk8_select_chk` take differences as 12-bit signed values, so a gap of 2^11 or more would wrap and look small. `srg_psk8_frame_chk` takes the first read of each exchange word in a pass as its value at the pass start, so it checks the hazard rule, not the memory contents. `a_pass_mode` watches the mode inputs of the units, not of the modules nested in them. The step-order assertions were rewritten after a one-cycle abort in cycle 0 of a step was found to escape `disable iff`; the other multi-cycle assertions on these units were read for the same gap and none needs the change, which rests on that reading and on `psk8_abort_sweep` (`doc/verification.rst`, 8PSK step order and aborts). |
 | Proof time of ingress | The `ingress` task of `make formal` takes about 650 s with the 8PSK length model, against about 160 s before. Narrower count widths did not help. |
 | Timing of the 8PSK units | The full-size synthesis of the 8PSK tree ran on the RTL of release 1.4 before the reset of the equalizer slot in `srg_loop` (one 2-bit register), which was not synthesized again at full size. It meets the layout estimate by 2 ps, the smallest margin of any release, on the path from the mode register of `srg_eq` into the branch metric products, which meets by +51.7 ps before repair. Before repair only the 60 mask pins of the profile RAM miss, by up to 130.0 ps, as in release 1.3. Every 8PSK path group of `syn/path_groups.txt` meets, the recursion loop by +1,128.5 ps in 26 levels (`make synth`). `srg_cancel` alone meets with +821.2 ps (`make synth-cancel`), where its shared multipliers had missed by 80.6 ps, and `srg_llr` alone meets with +48.6 ps. With the units kept apart (`SYN_AREA_UNITS`), the forward bank select into the LLR trees misses by 520.2 ps and the mode register into the branch metric products by 172.7 ps, so both rely on optimization across unit ports. The 8PSK tree has 473,216 cells and 115,806.3 um2 flat, 16.5 % more area than release 1.3 (`syn/README.rst`, section 8PSK mode). |
-| 8PSK test codes | `c192_z96` has codewords of weight 2, and in the model 20 of 60 8PSK frames of it at 14 dB decode to a wrong codeword, most reported as converged, so the frame test passes only on the frames it takes. `c1088_l32` (rate 0.94) fails in 8PSK with the extra taps of the QPSK test sets, in both models, because on a first pass the five cancelled taps act as noise. A short smoke of the accuracy harness on `r05_8192` at 3.70 dB gave 21 bit-exact frame errors against 7 floating-point errors in 120 frames, so that row may have little room under 0.2 dB. |
+| 8PSK test codes | `c192_z96` has codewords of weight 2, and in the model 20 of 60 8PSK frames of it at 14 dB decode to a wrong codeword, most reported as converged, so the frame test passes only on the frames it takes. `c1088_l32` (rate 0.94) fails in 8PSK with the extra taps of the QPSK test sets, in both models, because on a first pass the five cancelled taps act as noise. The 8PSK accuracy row of `r05_8192` may miss the specification's limit (Accuracy of 8PSK). |
 | Time of CI | Three runs of `.ci/run` on main, from clean clones with an empty `HOME` on a quiet 8-core machine on 21 December 2026, took 897, 915 and 803 s, within the half hour. An earlier run on the same tree took 941 s and failed, because two coverage exclusions still named the lines that the 8PSK branch metrics had moved. No run on a 2-core machine was made. The job counts drop to two coverage jobs and two proof tasks below eight cores, and the five Verilator tests of `make test` built and passed on two cores in 129 s, so a 2-core run is expected to take two to three times as long, within CI's limit, but that is not measured. |
 
 ## Repository
