@@ -6,7 +6,9 @@ engines with a 64-state trellis exchange extrinsic information with a
 32-lane layered LDPC decoder, and a frame runs up to 8 outer iterations until
 its parity checks are satisfied. The block is hand-written Verilog-2005 for
 ASAP7 at 320 MHz, with one clock and a synchronous reset. This is version
-1.4.
+1.3. Main also holds the 8PSK reduced-state trellis of the next release,
+connected through the block and tested, which is not released until its
+accuracy run is complete (see Known issues).
 
 ```
  s_axis_sym  --+                                          +--> m_axis_bits
@@ -131,7 +133,7 @@ the review of the plan.
 
 ## Measured results
 
-Every figure below was measured on the RTL of release 1.4 by the make target
+Every figure below was measured on the RTL in main by the make target
 in the last column, except the QPSK accuracy rows, which come from the C
 model that this release left unchanged. The QPSK cycle counts are those of
 release 1.3 plus the one cycle of the longer branch metric pipeline.
@@ -252,7 +254,10 @@ nor tap estimation adds SRAM.
 
 ## Release notes
 
-### 1.4
+### In main for 1.4
+
+These changes are in main but not yet in a release, because the 8PSK
+accuracy run is not complete.
 
 - 8PSK reduced-state trellis, selected per ISI profile by `ISI_EST.MODULATION`
   (bit 8), which follows the valid-bit rule of the taps and is copied into
@@ -538,7 +543,7 @@ Other open items:
 | 8PSK spread proof at memory 1 | The task `modulo/spread_psk8_m1` did not decide in 1,800 s with any engine tried, so it is not a default task and `make formal` does not run it. `local_psk8_m1` proves the same bound. |
 | 8PSK checkers | `a_select_gap` and `a_select_spread` of `srg_psk8_select_chk` take differences as 12-bit signed values, so a gap of 2^11 or more would wrap and look small. `srg_psk8_frame_chk` takes the first read of each exchange word in a pass as its value at the pass start, so it checks the hazard rule, not the memory contents. `a_pass_mode` watches the mode inputs of the units, not of the modules nested in them. The step-order assertions were rewritten after a one-cycle abort in cycle 0 of a step was found to escape `disable iff`; the other multi-cycle assertions on these units were read for the same gap and none needs the change, which rests on that reading and on `psk8_abort_sweep` (`doc/verification.rst`, 8PSK step order and aborts). |
 | Proof time of ingress | The `ingress` task of `make formal` takes about 650 s with the 8PSK length model, against about 160 s before. Narrower count widths did not help. |
-| Timing of the 8PSK units | The full-size synthesis of the 8PSK tree ran on the RTL of release 1.4 before the reset of the equalizer slot in `srg_loop` (one 2-bit register), which was not synthesized again at full size. It meets the layout estimate by 2 ps, the smallest margin of any release, on the path from the mode register of `srg_eq` into the branch metric products, which meets by +51.7 ps before repair. Before repair only the 60 mask pins of the profile RAM miss, by up to 130.0 ps, as in release 1.3. Every 8PSK path group of `syn/path_groups.txt` meets, the recursion loop by +1,128.5 ps in 26 levels (`make synth`). `srg_cancel` alone meets with +821.2 ps (`make synth-cancel`), where its shared multipliers had missed by 80.6 ps, and `srg_llr` alone meets with +48.6 ps. With the units kept apart (`SYN_AREA_UNITS`), the forward bank select into the LLR trees misses by 520.2 ps and the mode register into the branch metric products by 172.7 ps, so both rely on optimization across unit ports. The 8PSK tree has 473,216 cells and 115,806.3 um2 flat, 16.5 % more area than release 1.3 (`syn/README.rst`, section 8PSK mode). |
+| Timing of the 8PSK units | The full-size synthesis of the 8PSK tree ran on the RTL in main before the reset of the equalizer slot in `srg_loop` (one 2-bit register), which was not synthesized again at full size. It meets the layout estimate by 2 ps, the smallest margin of any release, on the path from the mode register of `srg_eq` into the branch metric products, which meets by +51.7 ps before repair. Before repair only the 60 mask pins of the profile RAM miss, by up to 130.0 ps, as in release 1.3. Every 8PSK path group of `syn/path_groups.txt` meets, the recursion loop by +1,128.5 ps in 26 levels (`make synth`). `srg_cancel` alone meets with +821.2 ps (`make synth-cancel`), where its shared multipliers had missed by 80.6 ps, and `srg_llr` alone meets with +48.6 ps. With the units kept apart (`SYN_AREA_UNITS`), the forward bank select into the LLR trees misses by 520.2 ps and the mode register into the branch metric products by 172.7 ps, so both rely on optimization across unit ports. The 8PSK tree has 473,216 cells and 115,806.3 um2 flat, 16.5 % more area than release 1.3 (`syn/README.rst`, section 8PSK mode). |
 | 8PSK test codes | `c192_z96` has codewords of weight 2, and in the model 20 of 60 8PSK frames of it at 14 dB decode to a wrong codeword, most reported as converged, so the frame test passes only on the frames it takes. `c1088_l32` (rate 0.94) fails in 8PSK with the extra taps of the QPSK test sets, in both models, because on a first pass the five cancelled taps act as noise. The 8PSK accuracy row of `r05_8192` may miss the specification's limit (Accuracy of 8PSK). |
 | Time of CI | Three runs of `.ci/run` on main, from clean clones with an empty `HOME` on a quiet 8-core machine on 21 December 2026, took 897, 915 and 803 s, within the half hour. An earlier run on the same tree took 941 s and failed, because two coverage exclusions still named the lines that the 8PSK branch metrics had moved. No run on a 2-core machine was made. The job counts drop to two coverage jobs and two proof tasks below eight cores, and the five Verilator tests of `make test` built and passed on two cores in 129 s, so a 2-core run is expected to take two to three times as long, within CI's limit, but that is not measured. |
 
