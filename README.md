@@ -174,7 +174,7 @@ release 1.3 plus the one cycle of the longer branch metric pipeline.
 | Cells, full size | least area | 473,216 cells (51,071 registers), 115,806 um2 with macros, 16.5 % more area than release 1.3 (340,898 cells, 99,417 um2). The pass control, both schedules, takes 26,320 cells and 3,793 um2 (1.3: 10,942 cells, 1,603 um2), and the area of every unit is in `syn/README.rst` | `make synth`, area by unit with `SYN_AREA_UNITS` |
 | Layout of the reduced build, WC and BC | no negative setup or hold slack, no router fault | setup +755.9 and +975.4 ps, hold +39.1 and +7.2 ps, 0 faults, all 336,919 nets routed, 3,129 hold cells | `make pnr-layout` |
 | Equivalence of the routed reduced build | proved equal to the RTL | equivalent: the synthesized netlist against the RTL, the routed netlist against the synthesized one | `make pnr-eq` |
-| Gate-level runs of the reduced build | one top-level test, known control outputs from x | `gls-smoke` passes, and every control output is known in all 4,195 cycles after reset. `gls-pilot_modes` (18 frames, 14 with a preamble, 62 estimate checks), `gls-reset`, `gls-short` and `gls-random` (64 frames) pass. The six exchange code tests (39 frames) pass, with the same frame results in the same cycles as on the reduced RTL | `make gls-smoke`, `make gls-known`, `make gls-pilot_modes`, `make gls-reset`, `make gls-short`, `make gls-random`, `make gls-xcode` |
+| Gate-level runs of the reduced build | one top-level test, known control outputs from x | On the netlist of the RTL in main: `gls-smoke` passes, every control output is known in all 4,207 cycles after reset (`gls-known`), and `gls-psk8_rails` (8 frames) and `gls-psk8_shapes` (22 frames) pass. The other gate-level tests (`gls-pilot_modes`, `gls-reset`, `gls-short`, `gls-random` and the six exchange code tests) passed on the netlist of release 1.3 and were not run again | `make gls-smoke`, `make gls-known`, `make gls-psk8` |
 
 The throughput case is the code `t10240` (N = 10,240, rate 0.8) at 4 outer
 by 2 inner iterations with no early stop. `doc/verification.rst` describes
