@@ -172,7 +172,7 @@ release 1.3 plus the one cycle of the longer branch metric pipeline.
 | Proofs | decided, depth stated | every default task passes (methods in the verification guide); `modulo/spread_psk8_m1` is undecided and not a default task (Known issues) | `make formal` |
 | Synthesis, full size, slow corner | 320 MHz | +2 ps by the layout estimate (the mode register of `srg_eq` into the branch metric products), -130.0 ps worst slack before repair (mask pins of the profile RAM, as in release 1.3, see Known issues). Every 8PSK path group meets before repair: recursion loop +1,128.5 ps, registered mode and cycle select +913.7 ps, five-way select +1,921.8 ps, symbol count +896.4 ps, code gather +662.6 ps, buffer select +459.8 ps, `srg_cancel` 8PSK sample +584.2 ps (`syn/README.rst`, 8PSK mode, and Known issues, Timing of the 8PSK units) | `make synth` |
 | Cells, full size | least area | 473,216 cells (51,071 registers), 115,806 um2 with macros, 16.5 % more area than release 1.3 (340,898 cells, 99,417 um2). The pass control, both schedules, takes 26,320 cells and 3,793 um2 (1.3: 10,942 cells, 1,603 um2), and the area of every unit is in `syn/README.rst` | `make synth`, area by unit with `SYN_AREA_UNITS` |
-| Layout of the reduced build, WC and BC | no negative setup or hold slack, no router fault | setup +755.9 and +975.4 ps, hold +39.1 and +7.2 ps, 0 faults, all 336,919 nets routed, 3,129 hold cells | `make pnr-layout` |
+| Layout of the reduced build, WC and BC | no negative setup or hold slack, no router fault | setup +767.1 and +997.4 ps, hold +25.2 and +5.9 ps, 0 faults, all 334,706 nets routed, 1,757 hold cells (synthesis: 286,914 cells, 53,179 um2, layout estimate met by 13.4 ps) | `make pnr-layout` |
 | Equivalence of the routed reduced build | proved equal to the RTL | equivalent: the synthesized netlist against the RTL, the routed netlist against the synthesized one | `make pnr-eq` |
 | Gate-level runs of the reduced build | one top-level test, known control outputs from x | On the netlist of the RTL in main: `gls-smoke` passes, every control output is known in all 4,207 cycles after reset (`gls-known`), and `gls-psk8_rails` (8 frames) and `gls-psk8_shapes` (22 frames) pass. The other gate-level tests (`gls-pilot_modes`, `gls-reset`, `gls-short`, `gls-random` and the six exchange code tests) passed on the netlist of release 1.3 and were not run again | `make gls-smoke`, `make gls-known`, `make gls-psk8` |
 
