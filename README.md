@@ -530,7 +530,7 @@ Other open items:
 | Area | Arrays of 4,096 bits or less stay in flip-flops by the wrapper rule, about 25,000 registers of them in the interleaver of the reduced build. The four branch-metric pipelines are about 40% of the cells. The 8PSK mode adds 16,496 um2 to release 1.3 with the units kept apart, most of it in the branch metrics (5,953 um2), the recursions (6,282 um2), the pass control (2,190 um2) and the cancellation front ends (1,377 um2), by `make synth` with `SYN_AREA_UNITS` (`syn/README.rst`, 8PSK mode). |
 | Exchange macros | A sub-bank word of 8 codes of 5 bits (40 bits) takes four `fakeregfile_128x64` macros a sub-bank, as the 48-bit word of release 1.2 did, so the codes save 32,768 SRAM bits but no macro area. Words of 32 bits or less would pack two to a macro word and save 16 of the 32 exchange macros (about 4,400 um2), but a 3-bit index cost about 0.06 to 0.07 dB on `r05_8192` in short runs, which leaves no room under the specification's 0.2 dB limit (`dv/accuracy/results.rst`, Choice of the exchange tables). |
 | SRAM count | `make sram` checks the bits of the arrays, 1,439,424, against the specification's limit read as 1,500,000 bits. The macros that hold them have 1,560,576 bits, because a tiling leaves words and columns unused (24 bits of every macro word of an exchange sub-bank), above that reading and below 1,572,864 (1.5 x 2^20), so the block would not meet the decimal reading if macro bits were counted. The array count includes the 512 last-use flags, which stay in flip-flops. |
-| Hold margin of the reduced layout | Hold is met at BC by 4.3 ps (7.0 ps in release 1.2), at the write data of an alpha window macro, which asks for 50 ps of hold (`make pnr-layout`). |
+| Hold margin of the reduced layout | Hold is met at BC by 5.9 ps in the layout of the RTL in main (4.3 ps in release 1.3, 7.0 ps in release 1.2), whose worst end was not read out. In release 1.3 it was the write data of an alpha window macro, which asks for 50 ps of hold (`make pnr-layout`). |
 | Deliberate test bugs of the exchange codes | Of the 19 rows drawn on the lines of the codes (m065 to m083), only m065 is control, because the release changed two control lines and both already held rows. The sign of `srg_xc_coder` has only m054, since the draw did not reach its `negative` line, and output connections of plain names (`prior_i`, `code_i`) have no operator. Faults applied by hand to copies of the tree (every instance of one kind on the other table, the sign forced to 0, set on index 0 or taken from bit 4) each fail a unit test and the top-level exchange code tests (`doc/verification.rst`, section Mutants). A negative zero changes no output of the block, so at the top level only the checkers `srg_xcode_chk` and `srg_xcode_ref_chk` catch it. |
 | Names of the exchange codes | `srg_xc_coder` and `srg_xc_expander` use the prefix of the exchange contexts (`SRG_XC_*`), and some signals that hold codes keep names that say LLR (`SRG_XC_LLRS`, `BANK_LLRS`, `m_ext`). Renaming the modules changes the names in the netlists after the layout, so it was left out of this release. |
 | Gate-level exchange tests | The exchange checkers are not bound to the netlist, so `make gls-xcode` compares only the output bits and status words with the model. |
