@@ -2164,8 +2164,13 @@ also reported m070 as not equivalent, in 25 s.
 
 The runner takes as many jobs as the machine has cores. You can set
 ``MUTANT_JOBS`` to run fewer, ``MUTANT_ROWS`` to run only the rows it names
-(``MUTANT_ROWS="m075 m076"``), and ``MUTANT_WALL`` to change the limit of one
-build, test or proof (300 s). With ``MUTANT_JOBS=2`` on a shared 8-core machine
+(``MUTANT_ROWS="m075 m076"``), ``MUTANT_WALL`` to change the limit of one
+build or test (300 s) and ``MUTANT_PROOF_WALL`` that of one proof (900 s).
+The whole-unit proofs of ``srg_cancel`` (m057, m061) took 64 to 67 s on a
+quieter machine after the 8PSK front end was added, but gave no answer
+within 300 s in a run of ``.ci/run`` that shared the machine with a layout,
+so a proof has a limit of its own. A proof without an answer within it is
+still no equivalence. With ``MUTANT_JOBS=2`` on a shared 8-core machine
 with a one-minute load average of 22 to 39 (31 on average), ``make mutants``
 took 486 s for the 83 rows, including the build and test of the unchanged
 tree, which then ran one step at a time before the rows. The runner now

@@ -526,7 +526,7 @@ Other open items:
 | Estimator in the flow proof | The flow proof replaces `srg_pilot` with a stand-in that keeps its timing (`est_valid` two cycles after `pilot_last`, dropped by an abort), and leaves the taps free. `srg_est_chk` asserts that timing in every simulation. |
 | Equivalence of `srg_cancel` alone | The unit-by-unit check of the layout gave no answer for `srg_cancel` in 2,220 s. The whole synthesized netlist, `srg_cancel` included, is proved equal to the RTL with the synthesis stage files as hints (`syn/README.rst`). |
 | Mutant waivers | The two waived rows, m019 and m089, are argued equivalent at the ports in their reasons, without a proof. For m089 (`srg_acs_bwd`, the reset value of a select register that `step_reg` gates) the equivalence check cuts the unit at `step_reg` and gives no answer. No further row can be waived. |
-| Size of the mutant proofs | The equivalent rows of `srg_llr` (m020, m027) are proved on the reduced build, 16 states, because the full-size proof took 187 to 214 s under the load of CI against the runner's limit of 300 s a step. The faulted lines are the same in both builds, but the full-size unit is not proved (`doc/verification.rst`, section Equivalence proofs). |
+| Size of the mutant proofs | The equivalent rows of `srg_llr` (m020, m027) are proved on the reduced build, 16 states, because the full-size proof took 187 to 214 s under the load of CI against the runner's limit of 300 s a step, which now holds for builds and tests, while a proof has 900 s (`MUTANT_PROOF_WALL`). The whole-unit proofs of `srg_cancel` (m057, m061) took 64 to 67 s alone and gave no answer within 300 s in a CI run beside a layout. The faulted lines are the same in both builds, but the full-size unit is not proved (`doc/verification.rst`, section Equivalence proofs). |
 | Area | Arrays of 4,096 bits or less stay in flip-flops by the wrapper rule, about 25,000 registers of them in the interleaver of the reduced build. The four branch-metric pipelines are about 40% of the cells. The 8PSK mode adds 16,496 um2 to release 1.3 with the units kept apart, most of it in the branch metrics (5,953 um2), the recursions (6,282 um2), the pass control (2,190 um2) and the cancellation front ends (1,377 um2), by `make synth` with `SYN_AREA_UNITS` (`syn/README.rst`, 8PSK mode). |
 | Exchange macros | A sub-bank word of 8 codes of 5 bits (40 bits) takes four `fakeregfile_128x64` macros a sub-bank, as the 48-bit word of release 1.2 did, so the codes save 32,768 SRAM bits but no macro area. Words of 32 bits or less would pack two to a macro word and save 16 of the 32 exchange macros (about 4,400 um2), but a 3-bit index cost about 0.06 to 0.07 dB on `r05_8192` in short runs, which leaves no room under the specification's 0.2 dB limit (`dv/accuracy/results.rst`, Choice of the exchange tables). |
 | SRAM count | `make sram` checks the bits of the arrays, 1,439,424, against the specification's limit read as 1,500,000 bits. The macros that hold them have 1,560,576 bits, because a tiling leaves words and columns unused (24 bits of every macro word of an exchange sub-bank), above that reading and below 1,572,864 (1.5 x 2^20), so the block would not meet the decimal reading if macro bits were counted. The array count includes the 512 last-use flags, which stay in flip-flops. |
