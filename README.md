@@ -103,7 +103,8 @@ Coverage and the proofs run side by side, because neither needs the other's
 results and each leaves cores free while its longest job runs alone. From
 clean clones with an empty `HOME` on a quiet 8-core machine (Intel Xeon at
 2.60 GHz, 23 GiB), three runs of `.ci/run` on main on 21 December 2026 took
-897, 915 and 803 s, against 1,598 to 1,879 s for release 1.3.
+897, 915 and 803 s before the 8PSK tests, which bring it to about 50 minutes
+(Known issues, Time of CI).
 
 | Target | What it does |
 |---|---|
@@ -545,7 +546,7 @@ Other open items:
 | Proof time of ingress | The `ingress` task of `make formal` takes about 650 s with the 8PSK length model, against about 160 s before. Narrower count widths did not help. |
 | Timing of the 8PSK units | The full-size synthesis of the 8PSK tree ran on the RTL in main before the reset of the equalizer slot in `srg_loop` (one 2-bit register), which was not synthesized again at full size. It meets the layout estimate by 2 ps, the smallest margin of any release, on the path from the mode register of `srg_eq` into the branch metric products, which meets by +51.7 ps before repair. Before repair only the 60 mask pins of the profile RAM miss, by up to 130.0 ps, as in release 1.3. Every 8PSK path group of `syn/path_groups.txt` meets, the recursion loop by +1,128.5 ps in 26 levels (`make synth`). `srg_cancel` alone meets with +821.2 ps (`make synth-cancel`), where its shared multipliers had missed by 80.6 ps, and `srg_llr` alone meets with +48.6 ps. With the units kept apart (`SYN_AREA_UNITS`), the forward bank select into the LLR trees misses by 520.2 ps and the mode register into the branch metric products by 172.7 ps, so both rely on optimization across unit ports. The 8PSK tree has 473,216 cells and 115,806.3 um2 flat, 16.5 % more area than release 1.3 (`syn/README.rst`, section 8PSK mode). |
 | 8PSK test codes | `c192_z96` has codewords of weight 2, and in the model 20 of 60 8PSK frames of it at 14 dB decode to a wrong codeword, most reported as converged, so the frame test passes only on the frames it takes. `c1088_l32` (rate 0.94) fails in 8PSK with the extra taps of the QPSK test sets, in both models, because on a first pass the five cancelled taps act as noise. The 8PSK accuracy row of `r05_8192` may miss the specification's limit (Accuracy of 8PSK). |
-| Time of CI | Three runs of `.ci/run` on main, from clean clones with an empty `HOME` on a quiet 8-core machine on 21 December 2026, took 897, 915 and 803 s, within the half hour. An earlier run on the same tree took 941 s and failed, because two coverage exclusions still named the lines that the 8PSK branch metrics had moved. No run on a 2-core machine was made. The job counts drop to two coverage jobs and two proof tasks below eight cores, and the five Verilator tests of `make test` built and passed on two cores in 129 s, so a 2-core run is expected to take two to three times as long, within CI's limit, but that is not measured. |
+| Time of CI | Over the half hour. A run of `.ci/run` on main from a clean clone with an empty `HOME` on the quiet 8-core machine, started at 23:55 UTC on 21 December 2026, spent 851 s on `make lint test elab` and 489 s on `make mutants`, and `make coverage` beside `make formal` was still running 20 minutes later, so the whole run takes about 50 minutes, against 803 to 915 s before the 8PSK tests. Most of the growth is the 8PSK tests: five new Verilator images in `make test` (142 to 276 s each), two more coverage builds, and the coverage runs of the 8PSK throughput case and the abort sweep. That run's coverage report would also have failed on two exclusions of `srg_ingress` that still named lines moved by the 8PSK symbol count, which were brought to their lines after it, so no run of the final tree has completed. No 2-core run was made. |
 
 ## Repository
 
