@@ -103,7 +103,7 @@ Coverage and the proofs run side by side, because neither needs the other's
 results and each leaves cores free while its longest job runs alone. From
 clean clones with an empty `HOME` on a quiet 8-core machine (Intel Xeon at
 2.60 GHz, 23 GiB), three runs of `.ci/run` on main on 21 December 2026 took
-897, 915 and 803 s before the 8PSK tests, which bring it to about 50 minutes
+897, 915 and 803 s before the 8PSK tests, which bring it to 2,841 s
 (Known issues, Time of CI).
 
 | Target | What it does |
@@ -167,9 +167,9 @@ release 1.3 plus the one cycle of the longer branch metric pipeline.
 | Loss of the bit-exact 8PSK model at FER 1e-2, `r05_8192`, `ftn080_psk8_m3` | at most 0.2 dB | not decided: 0.296 dB (95% interval -0.463 to 1.090) from points of 20 or 21 frame errors | `make accuracy-8psk` |
 | Cost of the reduced-state trellis, floating-point, `t10240`, against a full-state receiver of 512 states | | not measured (Known issues) | `make accuracy-8psk` |
 | SRAM at N = 16,384 | at most 1.5 Mbit | 1,439,424 bits (release 1.2: 1,472,192) | `make sram` |
-| Line and branch coverage | at least 90% | 100% of 2,287 lines, 100% of 1,151 branches | `make coverage` |
-| Cover points | every point of the test plan | 106 of 107, every one of the 66 exchange code points included; `cov_est_hold_fill` cannot be reached and is listed in `dv/known_issues.txt` | `make coverage` |
-| Deliberate test bugs (mutants) | 30 drawn, at most 2 waived, later draws only add | 83 rows: 76 killed, 6 proved equivalent, 1 waived | `make mutants` |
+| Line and branch coverage | at least 90% | 100% of 2,293 lines, 100% of 1,127 branches | `make coverage` |
+| Cover points | every point of the test plan | 143 of 144, every 8PSK point included; `cov_est_hold_fill` cannot be reached and is listed in `dv/known_issues.txt` | `make coverage` |
+| Deliberate test bugs (mutants) | 30 drawn, at most 2 waived, later draws only add | 103 rows: 94 killed, 7 proved equivalent, 2 waived | `make mutants` |
 | Proofs | decided, depth stated | every default task passes (methods in the verification guide); `modulo/spread_psk8_m1` is undecided and not a default task (Known issues) | `make formal` |
 | Synthesis, full size, slow corner | 320 MHz | +2 ps by the layout estimate (the mode register of `srg_eq` into the branch metric products), -130.0 ps worst slack before repair (mask pins of the profile RAM, as in release 1.3, see Known issues). Every 8PSK path group meets before repair: recursion loop +1,128.5 ps, registered mode and cycle select +913.7 ps, five-way select +1,921.8 ps, symbol count +896.4 ps, code gather +662.6 ps, buffer select +459.8 ps, `srg_cancel` 8PSK sample +584.2 ps (`syn/README.rst`, 8PSK mode, and Known issues, Timing of the 8PSK units) | `make synth` |
 | Cells, full size | least area | 473,216 cells (51,071 registers), 115,806 um2 with macros, 16.5 % more area than release 1.3 (340,898 cells, 99,417 um2). The pass control, both schedules, takes 26,320 cells and 3,793 um2 (1.3: 10,942 cells, 1,603 um2), and the area of every unit is in `syn/README.rst` | `make synth`, area by unit with `SYN_AREA_UNITS` |
@@ -546,7 +546,7 @@ Other open items:
 | Proof time of ingress | The `ingress` task of `make formal` takes about 650 s with the 8PSK length model, against about 160 s before. Narrower count widths did not help. |
 | Timing of the 8PSK units | The full-size synthesis of the 8PSK tree ran on the RTL in main before the reset of the equalizer slot in `srg_loop` (one 2-bit register), which was not synthesized again at full size. It meets the layout estimate by 2 ps, the smallest margin of any release, on the path from the mode register of `srg_eq` into the branch metric products, which meets by +51.7 ps before repair. Before repair only the 60 mask pins of the profile RAM miss, by up to 130.0 ps, as in release 1.3. Every 8PSK path group of `syn/path_groups.txt` meets, the recursion loop by +1,128.5 ps in 26 levels (`make synth`). `srg_cancel` alone meets with +821.2 ps (`make synth-cancel`), where its shared multipliers had missed by 80.6 ps, and `srg_llr` alone meets with +48.6 ps. With the units kept apart (`SYN_AREA_UNITS`), the forward bank select into the LLR trees misses by 520.2 ps and the mode register into the branch metric products by 172.7 ps, so both rely on optimization across unit ports. The 8PSK tree has 473,216 cells and 115,806.3 um2 flat, 16.5 % more area than release 1.3 (`syn/README.rst`, section 8PSK mode). |
 | 8PSK test codes | `c192_z96` has codewords of weight 2, and in the model 20 of 60 8PSK frames of it at 14 dB decode to a wrong codeword, most reported as converged, so the frame test passes only on the frames it takes. `c1088_l32` (rate 0.94) fails in 8PSK with the extra taps of the QPSK test sets, in both models, because on a first pass the five cancelled taps act as noise. The 8PSK accuracy row of `r05_8192` may miss the specification's limit (Accuracy of 8PSK). |
-| Time of CI | Over the half hour. A run of `.ci/run` on main from a clean clone with an empty `HOME` on the quiet 8-core machine, started at 23:55 UTC on 21 December 2026, spent 851 s on `make lint test elab` and 489 s on `make mutants`, and `make coverage` beside `make formal` was still running 20 minutes later, so the whole run takes about 50 minutes, against 803 to 915 s before the 8PSK tests. Most of the growth is the 8PSK tests: five new Verilator images in `make test` (142 to 276 s each), two more coverage builds, and the coverage runs of the 8PSK throughput case and the abort sweep. That run's coverage report would also have failed on two exclusions of `srg_ingress` that still named lines moved by the 8PSK symbol count, which were brought to their lines after it, so no run of the final tree has completed. No 2-core run was made. |
+| Time of CI | Over the half hour. A run of `.ci/run` on main from a clean clone with an empty `HOME` on the quiet 8-core machine, started at 23:55 UTC on 21 December 2026, took 2,841 s: 851 s for `make lint test elab`, 489 s for `make mutants`, and about 1,500 s for `make coverage` beside `make formal`, against 803 to 915 s before the 8PSK tests. Most of the growth is the 8PSK tests: five new Verilator images in `make test` (142 to 276 s each), two more coverage builds, and the coverage runs of the 8PSK throughput case and the abort sweep. That run failed only in its coverage report, on two exclusions of `srg_ingress` that still named lines moved by the 8PSK symbol count. With the exclusions brought to their lines, the report of the same run passes (100% of lines and branches, 143 of 144 cover points), but no whole run of the final tree has completed. No 2-core run was made. |
 
 ## Repository
 
