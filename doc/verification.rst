@@ -292,20 +292,20 @@ frame end as the last window of a QPSK frame does. ``srg_eq_pass``,
 ``srg_eq_pass_stats`` and ``srg_cancel`` stay QPSK functions. The steps of
 the 8PSK pass are public for the testbenches:
 
-========================  =====================================================
-Function                  Result
-========================  =====================================================
-``srg_psk8_label``        Label ``b0 + 2 b1 + 4 b2`` of symbol ``u``
-``srg_psk8_rotate``       9-bit tap turned for even or odd symbols
-``srg_psk8_corr``         Correlation term ``t_k(u)`` of a sample and a tap
-``srg_psk8_class``        Energy class of a branch
-``srg_psk8_energy_table`` The 64 or 8 energy entries of a frame
-``srg_psk8_branch_row``   ``gamma`` of every branch of one symbol
-``srg_psk8_soft``         Soft symbol of three a-priori LLRs
-``srg_psk8_cancel``       Cancelled samples over taps ``L`` to ``L+4``
-``srg_psk8_step``         ``alpha_n``, ``beta_(n-1)`` and the three extrinsic
-                          LLRs of one step, with plain integer metrics
-========================  =====================================================
+==========================  =====================================================
+Function                    Result
+==========================  =====================================================
+``srg_psk8_label``          Label ``b0 + 2 b1 + 4 b2`` of symbol ``u``
+``srg_psk8_rotate``         9-bit tap turned for even or odd symbols
+``srg_psk8_corr``           Correlation term ``t_k(u)`` of a sample and a tap
+``srg_psk8_class``          Energy class of a branch
+``srg_psk8_energy_table``   The 64 or 8 energy entries of a frame
+``srg_psk8_branch_row``     ``gamma`` of every branch of one symbol
+``srg_psk8_soft``           Soft symbol of three a-priori LLRs
+``srg_psk8_cancel``         Cancelled samples over taps ``L`` to ``L+4``
+``srg_psk8_step``           ``alpha_n``, ``beta_(n-1)`` and the three extrinsic
+                            LLRs of one step, with plain integer metrics
+==========================  =====================================================
 
 The DPI layer keeps the frame's modulation, set with ``srg_dpi_modulation``
 and reset to QPSK by ``srg_dpi_frame_begin``. ``srg_dpi_frame_symbols``
@@ -801,7 +801,7 @@ parity checks, as the other top-level tests do. The tests are in
 ``dv/tb/srg_tb_psk8.svh`` and run on both builds, except where the table
 says.
 
-
+===================  ==================================================================
 Test                 Case
 ===================  ==================================================================
 ``psk8_shapes``      One and two windows, a last window of 11 symbols (``c416_z32``,
@@ -887,33 +887,6 @@ on both builds, on frame sets named ``mix8`` (8PSK, built with ``--8psk``) and
 status word against the model and prints how many frames of each modulation
 it sent.
 
-Test                    Case
-======================  ============================================================
-``psk8_mix_profiles``   Frames of both modulations back to back over three codes and
-                        four profiles, writes to every ISI field of a profile in use
-                        refused with ``PSLVERR`` and no change, ``MODULATION``
-                        included, and two profiles turned to the other modulation
-                        under three admitted frames, two of which get their samples
-                        only after the change
-``psk8_mix_switch``     One frame of each modulation at 8 by 1 iterations, whose
-                        equalizer passes alternate back to back, then an abort 100
-                        cycles into an 8PSK pass followed by a QPSK frame
-``psk8_mix_early``      A QPSK frame and then an 8PSK frame that converge on their
-                        first pass behind an 8PSK frame that runs every outer pass
-``psk8_mix_abort``      Abort of two 8PSK frames in the loop with a QPSK frame
-                        filling, and of an 8PSK frame in its first pass with a
-                        filled QPSK frame behind it, each followed by frames of both
-                        modulations
-``psk8_mix_reset``      Reset 200 cycles into an 8PSK pass, with an APB write and a
-                        descriptor offered in the cycle in which ``rst_n`` rises,
-                        the registers that reset clears, then frames of both
-                        modulations
-``psk8_abort_sweep``    32 aborts of single noisy frames, 8PSK and QPSK in turn, in
-                        the first, second or third pass and in steps of 37 cycles
-                        into it, up to 555 cycles in 8PSK and 259 in QPSK, then
-                        frames of both modulations
-======================  ============================================================
-=======
 ========================  ============================================================
 Test                      Case
 ========================  ============================================================
