@@ -459,8 +459,9 @@ reduced-state trellis over taps 0 to ``L-1`` and cancels taps ``L`` to
 profiles, the decoder and the two outputs are the same in both modulations,
 so you can keep QPSK and 8PSK profiles resident and pick one for each frame
 with the descriptor's ``ISI`` field. A frame whose profile has
-``MODULATION`` 0 is decoded exactly as in release 1.3, bit for bit and with
-the same pass lengths.
+``MODULATION`` 0 is decoded exactly as in release 1.3, bit for bit. Its
+equalizer passes take one cycle more than in release 1.3, because the branch
+metric pipeline is one cycle longer in both modulations.
 
 Data sample ``n`` carries the coded bits ``3n``, ``3n+1`` and ``3n+2`` in
 transmitted order, mapped to a point by the label table of

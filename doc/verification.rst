@@ -1695,15 +1695,19 @@ Input rate, after the fill  one sample per 3.20000 cycles  one sample per 3.2000
 Input stalled               1 cycle                        1 cycle                        1 cycle                         22,079 cycles
 Largest source backlog      0 samples                      0 samples                      0 samples                       1,725 samples
 Decoder busy, after fill    60.2 %                         57.3 %                         59.3 %                          96.1 %
-Equalizer pass              3,111 cycles                   3,111 cycles                   3,111 cycles                    4,839 cycles
+Equalizer pass              3,112 cycles                   3,112 cycles                   3,112 cycles                    4,839 cycles
 Decoder pass, first         2,164 cycles                   2,164 cycles                   2,164 cycles                    4,657 cycles
 Decoder pass, middle        2,746 cycles                   2,746 cycles                   2,746 cycles                    6,197 cycles
 Decoder pass, final         3,651 cycles                   3,651 cycles                   3,651 cycles                    8,251 cycles
-Last sample to status word  27,200 cycles (2.66 N)         27,200 cycles (2.66 N)         27,636 cycles (2.70 N)          57,949 cycles (3.54 N)
+Last sample to status word  27,202 cycles (2.66 N)         27,202 cycles (2.66 N)         27,638 cycles (2.70 N)          57,949 cycles (3.54 N)
 ==========================  =============================  =============================  ==============================  ==============================
 
 Every run takes frames at 4 outer by 2 inner iterations with no early stop,
-and the status word figure is the worst frame's. The figures after the fill
+and the status word figure is the worst frame's. The equalizer pass,
+decoder pass, whole-run rate and status word figures of the three
+``t10240`` columns were measured again on main after release 1.3, where the
+branch metric pipeline is one cycle longer. The other rows and the
+``n16384`` column come from earlier runs that were not repeated. The figures after the fill
 count from the last sample of the first third of the frames (frame 1 of 4 or
 5, frame 4 of 12) to the last sample of the run. The decoder's busy share is the
 share of those cycles in which a decoder pass runs. The source offers one
