@@ -2192,34 +2192,39 @@ does the random test.
 
 The testbench puts every test that a build compiles into one coroutine,
 which Verilator writes as one function and which takes most of the build.
-The top-level tests are therefore split between four builds
-(``COV_TB_GROUP_1`` to ``COV_TB_GROUP_4`` in ``dv/coverage/rules.mk``), each
-compiled with only its own tests, and the four compile side by side. The
+The top-level tests are therefore split between six builds
+(``COV_TB_GROUP_1`` to ``COV_TB_GROUP_5`` and ``COV_TB_GROUP_psk8_mix`` in
+``dv/coverage/rules.mk``), each compiled with only its own tests, and they
+compile side by side. The
 groups were sized from the lines that each test adds to the generated code,
 and make stops if a top-level test is in no group or in two. The runs of all
-four builds are merged into one report, as those of the unit builds are.
+builds are merged into one report, as those of the unit builds are.
 
 The figures below come from ``make coverage`` in a run of ``.ci/run`` on
-main after release 1.3, from a clean clone with the default ``COV_JOBS=5
-COV_TB_JOBS=2``, beside ``make formal`` on a quiet 8-core machine.
+main with the 8PSK tests, from a clean clone with the default ``COV_JOBS=5
+COV_TB_JOBS=2``, beside ``make formal`` on a quiet 8-core machine, started
+at 23:55 UTC on 21 December 2026. Its report failed on two exclusions of
+``srg_ingress`` that still named lines moved by the 8PSK symbol count, and
+the figures are those of the same run's report after the exclusions were
+brought to their lines. The excluded count, the runs and the wall time of
+that report are not given here. In the earlier run on main after release
+1.3, with the mode still tied to QPSK, 2,287 of 2,287 lines and 1,151 of
+1,151 branches were hit, with 165 lines and 56 branch points excluded in 16
+entries, in 74 runs of 28 builds and 405 s.
 
 ==========================  ===============================================
 Figure                      ``make coverage``
 ==========================  ===============================================
-Lines                       2,287 of 2,287 (100.0 %)
-Branches                    1,151 of 1,151 (100.0 %)
-Excluded                    165 lines and 56 branch points, in 16 entries
-Cover points                106 of 107 hit, ``cov_est_hold_fill`` listed as
+Lines                       2,293 of 2,293 (100.0 %)
+Branches                    1,127 of 1,127 (100.0 %)
+Cover points                143 of 144 hit, ``cov_est_hold_fill`` listed as
                             a known issue
-Runs                        74 runs of 28 testbench builds, all passed
-Wall time                   405 s
 ==========================  ===============================================
 
-The 8PSK lines of ``srg_bcjr_ctl``, ``srg_bcjr_psk8``, ``srg_bmu``,
-``srg_bmu_pipe``, ``srg_acs_fwd``, ``srg_acs_bwd``, ``srg_llr`` and
-``srg_cancel`` are counted from their unit testbenches alone, because the
-equalizer still ties the mode to QPSK. Every exchange code cover point was
-hit, now with all six exchange code tests in the run.
+The 8PSK lines are reached by the unit testbenches and by the 8PSK
+top-level tests, which form the builds ``COV_TB_GROUP_5`` and
+``COV_TB_GROUP_psk8_mix``. Every exchange code cover point was hit, with all
+six exchange code tests in the run.
 
 The specification's threshold is 90 % of lines and of branches. Every one
 of the 66 exchange code points (``cov_xcode_*``) was hit. In the run of
