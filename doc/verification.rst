@@ -847,7 +847,9 @@ wait of each, and it fails if none occurs, because the case of
 
 A run on main after the 8PSK symbol count landed in ingress (commit 2d07869)
 gave the figures below. It took 207,462 cycles, 44 s of wall time alone and
-78 to 107 s with one other simulation running beside it.
+78 to 107 s with one other simulation running beside it. A later run on the RTL in
+main, with the equalizer slot of ``srg_loop`` reset, gave the same figures
+and took 125 s of wall time (123 s of CPU) with the build.
 
 ==================================  =========================  ====================================
 Figure                              Specification              ``make test-tb-psk8_throughput``
