@@ -1780,11 +1780,12 @@ Proof       Property                                          Method
 ==========  ================================================  ========================
 
 The task ``modulo/spread_psk8_m1`` (the whole radix-8 recursion of memory 1
-from equal metrics) did not decide within ``FORMAL_TIMEOUT`` (1,800 s) in
-``make formal-task-modulo.spread_psk8_m1``. Its base case passes and its
-induction step stays with the solver. It is therefore not a default task of
-``modulo.sby``, so ``make formal`` does not run it, and it is listed as a
-known issue. The same bound follows from ``local_psk8_m1``, because at
+from equal metrics) did not decide within ``FORMAL_TIMEOUT`` (1,800 s). Its
+base case passes and its induction step stays with the solver. It is
+therefore not a default task of ``modulo.sby``, so ``make formal`` does not
+run it, and it is listed as a known issue. Make has a rule only for the
+default tasks, so you run it with ``make formal-task-modulo.spread_psk8_m1
+FORMAL_TASKS=modulo.spread_psk8_m1``. The same bound follows from ``local_psk8_m1``, because at
 memory 1 every state has all eight states as its sources.
 
 The flow proof runs ingress, loop and egress together at the reduced size,
