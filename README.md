@@ -135,8 +135,9 @@ the review of the plan.
 ## Measured results
 
 Every figure below was measured on the RTL in main by the make target
-in the last column, except the QPSK accuracy rows, which come from the C
-model that this release left unchanged. The QPSK cycle counts are those of
+in the last column, except the QPSK accuracy rows, which come from release
+1.3. The C model gained the 8PSK mode, and its QPSK results are unchanged,
+as the checksums of `make test-model` show. The QPSK cycle counts are those of
 release 1.3 plus the one cycle of the longer branch metric pipeline.
 
 | Figure | Specification | Measured | Target |
@@ -174,7 +175,7 @@ release 1.3 plus the one cycle of the longer branch metric pipeline.
 | Synthesis, full size, slow corner | 320 MHz | +2 ps by the layout estimate (the mode register of `srg_eq` into the branch metric products), -130.0 ps worst slack before repair (mask pins of the profile RAM, as in release 1.3, see Known issues). Every 8PSK path group meets before repair: recursion loop +1,128.5 ps, registered mode and cycle select +913.7 ps, five-way select +1,921.8 ps, symbol count +896.4 ps, code gather +662.6 ps, buffer select +459.8 ps, `srg_cancel` 8PSK sample +584.2 ps (`syn/README.rst`, 8PSK mode, and Known issues, Timing of the 8PSK units) | `make synth` |
 | Cells, full size | least area | 473,216 cells (51,071 registers), 115,806 um2 with macros, 16.5 % more area than release 1.3 (340,898 cells, 99,417 um2). The pass control, both schedules, takes 26,320 cells and 3,793 um2 (1.3: 10,942 cells, 1,603 um2), and the area of every unit is in `syn/README.rst` | `make synth`, area by unit with `SYN_AREA_UNITS` |
 | Layout of the reduced build, WC and BC | no negative setup or hold slack, no router fault | setup +767.1 and +997.4 ps, hold +25.2 and +5.9 ps, 0 faults, all 334,706 nets routed, 1,757 hold cells (synthesis: 286,914 cells, 53,179 um2, layout estimate met by 13.4 ps) | `make pnr-layout` |
-| Equivalence of the routed reduced build | proved equal to the RTL | equivalent: the synthesized netlist against the RTL, the routed netlist against the synthesized one | `make pnr-eq` |
+| Equivalence of the routed reduced build | proved equal to the RTL | equivalent on the RTL in main: the synthesized netlist against the RTL, the routed netlist against the synthesized one | `make pnr-eq` |
 | Gate-level runs of the reduced build | one top-level test, known control outputs from x | On the netlist of the RTL in main: `gls-smoke` passes, every control output is known in all 4,207 cycles after reset (`gls-known`), and `gls-psk8_rails` (8 frames) and `gls-psk8_shapes` (22 frames) pass. The other gate-level tests (`gls-pilot_modes`, `gls-reset`, `gls-short`, `gls-random` and the six exchange code tests) passed on the netlist of release 1.3 and were not run again | `make gls-smoke`, `make gls-known`, `make gls-psk8` |
 
 The throughput case is the code `t10240` (N = 10,240, rate 0.8) at 4 outer
@@ -193,17 +194,13 @@ Verilator counts line coverage by whole `always` blocks and gives
 continuous assigns no points, so the coverage figure overstates what was
 exercised.
 
-The worst full-size paths by the layout estimate of `make synth` are two
-ends of the decoder's read address into the interleaver
-(`u_dec.u_sched.ld_active_reg` to `u_dec.u_ileave.dec_rd_addr_reg[17]` and
-`[26]`, +19.2 and +20.1 ps), then the reset port path `rst_n` to
-`s_axis_desc_tready` (+49.6 ps). Before repair, 60 ends miss, all of them
-mask pins of the two profile RAM macros in `u_regs`, which one address
-register drives through two gates with 30 loads each and no buffer yet
-(-124.4 ps). No RTL on either path changed in this release. The release 1.2
-RTL, synthesized again by the same command, still gives its own figures
-(+69.4 ps, -27.1 ps), so the shift comes from how synthesis maps the changed
-design.
+The worst full-size path by the layout estimate of `make synth` runs from
+the mode register of `srg_eq` (`u_eq.psk8_reg`) into the branch metric
+products, met by 2 ps. Before repair, 60 ends miss, all of them mask pins of
+the two profile RAM macros in `u_regs`, which one address register drives
+through two gates with 30 loads each and no buffer yet (-130.0 ps). In
+release 1.3 the worst estimate was +19.2 ps, on the decoder's read address
+into the interleaver, and the mask pins missed by 124.4 ps.
 
 Interference cancellation added a front end to each of the four equalizer
 streams and the context and hand-off registers of `srg_bcjr_ctl`, with no
@@ -216,8 +213,8 @@ published registers, all in flip-flops, and takes it to 344,947 cells and
 synth`. The exchange macros are the same, so the saving is in flip-flops
 (-241 um2) and other logic (-255 um2).
 
-A second synthesis with the units kept as modules (`syn/README.rst`,
-section Area by unit) puts the largest saving in `srg_bcjr_ctl`
+A second synthesis with the units kept as modules (`make synth` with
+`SYN_AREA_UNITS`, `syn/README.rst`, section Area by unit) puts the largest saving in `srg_bcjr_ctl`
 (-187.4 um2), while `srg_ldpc_dp`, with its 32 lane coders and expanders,
 grows by 129.3 um2.
 
@@ -517,7 +514,7 @@ Other open items:
 | Latency outside the throughput case | Only the bound of `doc/interface.rst` is stated. At 8 by 4 iterations or for frames of a few windows the work exceeds 4.8 N. |
 | Proof sizes | The flow proof is at N = 64 with passes of at most 2 cycles, and its wait bound is proved at that size only. The hazard proof takes Z = 32 with up to 4 block columns, 3 layers and 7 entries, and reset only in the first cycle. No proof covers the cancellation hand-off. Bound checkers assert it in every simulation. |
 | Energy table | Ready 66 cycles after a pass starts, not within its budget of 64 (`make test-eq-full-sim`). The pass still meets 0.4 N. |
-| Timing margin | Full-size synthesis meets the layout estimate by 19.2 ps, on two ends of the decoder's read address into the interleaver (+69.4 ps on the energy table paths in release 1.2). Before repair, 60 mask pins of the two profile RAM macros miss by up to 124.4 ps (TNS -7,466.7 ps), because one address register drives them through two unbuffered gates. No RTL on either path changed in this release, and the release 1.2 RTL synthesized again by the same command still gives +69.4 and -27.1 ps, so the margin moves with how synthesis maps the design. A register after the divide in the interleaver's address would remove the read address path but changes the read latency of the exchange contexts, and was not done (`make synth`). The layout of the reduced build meets setup with more than 680 ps. |
+| Timing margin | Full-size synthesis meets the layout estimate by 2 ps, on the path from the mode register of `srg_eq` into the branch metric products (19.2 ps in release 1.3, on the decoder's read address into the interleaver). Before repair, 60 mask pins of the two profile RAM macros miss by up to 130.0 ps (124.4 ps in release 1.3), because one address register drives them through two unbuffered gates. A register after the divide in the interleaver's address would remove the read address path but changes the read latency of the exchange contexts, and was not done (`make synth`). The layout of the reduced build meets setup with more than 760 ps (`make pnr-layout`). |
 | Accuracy of cancellation on `r05_8192` | The loss passes, but the bit-exact gain of cancellation, 0.110 dB, has a 95% interval of -0.211 to 0.500 dB. The bit-exact model without extra taps has 1.19e-2 at 3.90 dB and 9.80e-3 at 4.00 dB, so its crossing lies between two points whose intervals both hold 1e-2, and its bootstrap interval is wide (3.670 to 4.385 dB). The floating-point gain, 0.089 dB (0.051 to 0.131), is above zero. A point between 3.90 and 4.00 dB, or more errors at both, would narrow the bit-exact gain (`make accuracy-cancel`, `dv/accuracy/results.rst`). The run covers `ftn050_m3` only, not the `_m2` or tau 0.55 sets. |
 | Cancellation with strong extra taps | In the model, hand-made extra taps as large as the main tap (for example -30+24j after `ftn080_m3`, 10 dB) left more unsatisfied checks with cancellation than without, in every frame tried. The gain is measured only on `ftn050_m3`, whose extra taps hold 1.9 % of the response energy. |
 | Cancellation cover points | The three context points count only steps at which the front end changed the sample, but `cov_cancel_backward_boundary` takes offsets up to L+3 of a window's lowest word. Above offset L some context pairs come from the word itself, so a hit there need not involve the hand-off. The point also counts the backward streams of both engines together (`doc/verification.rst`, section Coverage). |
@@ -525,9 +522,9 @@ Other open items:
 | Estimate hold of a fill | The hold can delay only a rejection. An estimate is owed for the 2 cycles after a last pilot, and a frame's fill comes at least 32 data samples later, so `cov_est_hold_fill` cannot be reached and is listed in `dv/known_issues.txt`. |
 | Tap estimation cover points | `cov_pilot_cut_short`, `cov_pilot_tlast_on_last` and `cov_pilot_first_after_last` are hit once each, and `cov_est_write_rejected` and `cov_est_hold_reject` only by `tb-pilot_slots`. The points are bound at the top level, so the unit runs do not count them. |
 | Estimator in the flow proof | The flow proof replaces `srg_pilot` with a stand-in that keeps its timing (`est_valid` two cycles after `pilot_last`, dropped by an abort), and leaves the taps free. `srg_est_chk` asserts that timing in every simulation. |
-| Equivalence of `srg_cancel` alone | The unit-by-unit check of the layout gave no answer for `srg_cancel` in 2,220 s. The whole synthesized netlist, `srg_cancel` included, is proved equal to the RTL with the synthesis stage files as hints (`syn/README.rst`). |
+| Equivalence of `srg_cancel` alone | The unit-by-unit check of the layout gave no answer for `srg_cancel` in 2,220 s. The whole synthesized netlist, `srg_cancel` included, is proved equal to the RTL with the synthesis stage files as hints (`make pnr-eq`, `syn/README.rst`). |
 | Mutant waivers | The two waived rows, m019 and m089, are argued equivalent at the ports in their reasons, without a proof. For m089 (`srg_acs_bwd`, the reset value of a select register that `step_reg` gates) the equivalence check cuts the unit at `step_reg` and gives no answer. No further row can be waived. |
-| Size of the mutant proofs | The equivalent rows of `srg_llr` (m020, m027) are proved on the reduced build, 16 states, because the full-size proof took 187 to 214 s under the load of CI against the runner's limit of 300 s a step, which now holds for builds and tests, while a proof has 900 s (`MUTANT_PROOF_WALL`). The whole-unit proofs of `srg_cancel` (m057, m061) took 64 to 67 s alone and gave no answer within 300 s in a CI run beside a layout. The faulted lines are the same in both builds, but the full-size unit is not proved (`doc/verification.rst`, section Equivalence proofs). |
+| Size of the mutant proofs | The equivalent rows of `srg_llr` (m020, m027) are proved on the reduced build, 16 states, because the full-size proof took 187 to 214 s under the load of CI against the runner's limit of 300 s a step, which now holds for builds and tests, while a proof has 900 s (`MUTANT_PROOF_WALL`). The whole-unit proofs of `srg_cancel` (m057, m061) took 64 to 67 s alone and gave no answer within 300 s in a CI run beside a layout. The faulted lines are the same in both builds, but the full-size unit is not proved (`make mutants`, `doc/verification.rst`, section Equivalence proofs). |
 | Area | Arrays of 4,096 bits or less stay in flip-flops by the wrapper rule, about 25,000 registers of them in the interleaver of the reduced build. The four branch-metric pipelines are about 40% of the cells. The 8PSK mode adds 16,496 um2 to release 1.3 with the units kept apart, most of it in the branch metrics (5,953 um2), the recursions (6,282 um2), the pass control (2,190 um2) and the cancellation front ends (1,377 um2), by `make synth` with `SYN_AREA_UNITS` (`syn/README.rst`, 8PSK mode). |
 | Exchange macros | A sub-bank word of 8 codes of 5 bits (40 bits) takes four `fakeregfile_128x64` macros a sub-bank, as the 48-bit word of release 1.2 did, so the codes save 32,768 SRAM bits but no macro area. Words of 32 bits or less would pack two to a macro word and save 16 of the 32 exchange macros (about 4,400 um2), but a 3-bit index cost about 0.06 to 0.07 dB on `r05_8192` in short runs, which leaves no room under the specification's 0.2 dB limit (`dv/accuracy/results.rst`, Choice of the exchange tables). |
 | SRAM count | `make sram` checks the bits of the arrays, 1,439,424, against the specification's limit read as 1,500,000 bits. The macros that hold them have 1,560,576 bits, because a tiling leaves words and columns unused (24 bits of every macro word of an exchange sub-bank), above that reading and below 1,572,864 (1.5 x 2^20), so the block would not meet the decimal reading if macro bits were counted. The array count includes the 512 last-use flags, which stay in flip-flops. |
@@ -538,7 +535,7 @@ Other open items:
 | Waits of the top-level tests | Every bounded wait of a top-level test, the two waits of each APB access included, ends in the cycle before the test's watchdog and fails naming the wait. The drain limit (280,000 cycles) stays above the cycle limit of most tests, so there the cycle limit bounds the drain. The estimate reads during a drain and the `STATUS` reads of `random` check their limit only between steps and can still reach the watchdog first, which names the wait. The APB limit (12,000 cycles) follows from the bound on a `PROF_VALID` write in `doc/interface.rst`, and the longest APB wait (49 cycles) was measured in six top-level tests only. The hand-driven APB accesses at reset release in `reset` and `pilot_reset` keep a 1,000-cycle loop of their own that reports and goes on. |
 | Accuracy of 8PSK | The 8PSK accuracy run is incomplete, so no 8PSK accuracy row has passed. On `t10240` the loss is 0.081 dB (95% interval 0.064 to 0.095), but the bit-exact point at 5.95 dB holds 67 frame errors, not 100. On `r05_8192` the points hold about 20 errors each, and the measured loss of 0.296 dB, with an interval of -0.463 to 1.090 dB, neither passes nor fails the specification's limit of 0.2 dB. Whether the gap on this code comes from the exchange codes or from the equalizer was not measured. Probes near FER 3.7e-2 also put the bit-exact model about 0.2 dB behind on this code, so the row may miss. The full-state receiver takes 2.3 s a frame against 0.28 s for the reduced-state one, about six core-hours to 100 errors at one point, and was not run, so the cost of the state reduction is not measured. `dv/accuracy/results.rst` (8PSK run) says how to resume the run. |
 | Unknown pass fields of the loop | Besides the equalizer slot, which is now reset, the pass fields of `srg_loop` (`dec_slot_reg`, `dec_ctx_reg` and the done fields) stay unknown until their first load. `gls-known` and the 8PSK gate-level runs show none of them reaching a control output, but no assertion checks it. |
-| Start after a pass of the other mode | `srg_loop` starts the next equalizer pass two cycles after `eq_done`, in both modes, so no top-level test can start a pass in the cycle after the last pass's done. `psk8_mix_switch` alternates the modes with starts two cycles after done (15 of 16 passes), and the equalizer unit test starts a QPSK pass in the cycle after an 8PSK done and after an 8PSK abort. The top-level tests infer the mode of a pass from its length and the frame order, and the bound checker `srg_psk8_mode_chk` checks it. |
+| Start after a pass of the other mode | `srg_loop` starts the next equalizer pass two cycles after `eq_done`, in both modes, so no top-level test can start a pass in the cycle after the last pass's done. An abort ends every admitted frame, so no top-level test can start a QPSK pass at once after an aborted 8PSK pass either: in `psk8_mix_switch` the QPSK pass starts 38 cycles after the abort, and in `psk8_mix_abort_step` the QPSK frame is sent after it. `psk8_mix_switch` alternates the modes with starts two cycles after done (15 of 16 passes), and the equalizer unit test starts a QPSK pass in the cycle after an 8PSK done and after an 8PSK abort (`make test-eq-full-sim`). The top-level tests infer the mode of a pass from its length and the frame order, and the bound checker `srg_psk8_mode_chk` checks it. |
 | Hand-offs inside the equalizer | Two hand-offs between the 8PSK units are made in `srg_eq`. It clears `FIRST` in cycle 1 of an 8PSK step before `srg_acs_bwd`, and an abort resets the datapath units for one cycle, so that a pass started in the next cycle can change the mode with no step of the old mode in a unit. The start of a pass is routed by `eq_psk8` itself, because `srg_loop` changes the slot in the cycle of `eq_start`, and the mode register holds that value from the first busy cycle (`doc/architecture.rst`, 8PSK stream schedule). An abort in cycle 0 of an 8PSK step still writes one alpha word of the aborted pass, as a QPSK abort does. A new pass writes each alpha word before it reads it, so this is harmless by reasoning, not by a test. |
 | Last slot word of an 8PSK frame | `N` is a multiple of 32, so `S mod 16` is 0, 11 or 6 and the last slot word holds 16, 11 or 6 samples. The other counts from 1 to 15 cannot occur, and the pass control test covers these three. |
 | 8PSK spread proof at memory 1 | The task `modulo/spread_psk8_m1` did not decide in 1,800 s with any engine tried, so it is not a default task and `make formal` does not run it. `local_psk8_m1` proves the same bound. |
@@ -546,6 +543,7 @@ Other open items:
 | Proof time of ingress | The `ingress` task of `make formal` takes about 650 s with the 8PSK length model, against about 160 s before. Narrower count widths did not help. |
 | Timing of the 8PSK units | The full-size synthesis of the 8PSK tree ran on the RTL in main before the reset of the equalizer slot in `srg_loop` (one 2-bit register), which was not synthesized again at full size. It meets the layout estimate by 2 ps, the smallest margin of any release, on the path from the mode register of `srg_eq` into the branch metric products, which meets by +51.7 ps before repair. Before repair only the 60 mask pins of the profile RAM miss, by up to 130.0 ps, as in release 1.3. Every 8PSK path group of `syn/path_groups.txt` meets, the recursion loop by +1,128.5 ps in 26 levels (`make synth`). `srg_cancel` alone meets with +821.2 ps (`make synth-cancel`), where its shared multipliers had missed by 80.6 ps, and `srg_llr` alone meets with +48.6 ps. With the units kept apart (`SYN_AREA_UNITS`), the forward bank select into the LLR trees misses by 520.2 ps and the mode register into the branch metric products by 172.7 ps, so both rely on optimization across unit ports. The 8PSK tree has 473,216 cells and 115,806.3 um2 flat, 16.5 % more area than release 1.3 (`syn/README.rst`, section 8PSK mode). |
 | 8PSK test codes | `c192_z96` has codewords of weight 2, and in the model 20 of 60 8PSK frames of it at 14 dB decode to a wrong codeword, most reported as converged, so the frame test passes only on the frames it takes. `c1088_l32` (rate 0.94) fails in 8PSK with the extra taps of the QPSK test sets, in both models, because on a first pass the five cancelled taps act as noise. The 8PSK accuracy row of `r05_8192` may miss the specification's limit (Accuracy of 8PSK). |
+| Repeated code | The two pass schedules repeat some code, because the 8PSK schedule was written beside the QPSK one and then made to share its registers. `srg_bcjr_ctl` and `srg_bcjr_psk8` each keep a state machine of the same shape (idle, table, run, drain) with its counters, done and busy, although only one runs at a time, so one state register could serve both. Their word-update functions `put_pair` and `put` differ only in the field width. `srg_delay` clears its data stages as well as its valid bit, where only the valid bit needs the reset. In the testbenches, the equalizer unit test repeats its pass check for the 8PSK cases, and `srg_cover.sv` repeats its mode tracking. None of these changes the function, and none was mended for this release, because each RTL change would need the synthesis, layout and equivalence runs again. |
 | Time of CI | Over the half hour. A run of `.ci/run` on main from a clean clone with an empty `HOME` on the quiet 8-core machine, started at 23:55 UTC on 21 December 2026, took 2,841 s: 851 s for `make lint test elab`, 489 s for `make mutants`, and about 1,500 s for `make coverage` beside `make formal`, against 803 to 915 s before the 8PSK tests. Most of the growth is the 8PSK tests: five new Verilator images in `make test` (142 to 276 s each), two more coverage builds, and the coverage runs of the 8PSK throughput case and the abort sweep. That run failed only in its coverage report, on two exclusions of `srg_ingress` that still named lines moved by the 8PSK symbol count. With the exclusions brought to their lines, the report of the same run passes (100% of lines and branches, 143 of 144 cover points), but no whole run of the final tree has completed. No 2-core run was made. |
 
 ## Repository
