@@ -714,8 +714,14 @@ while a word waits, and a symbol that straddles two words puts codes in both,
 so the written word differs from the gather word. QPSK writes the gather
 word in the cycle after its last pair and has no such register. The arrival
 delay lines stay apart too, because they carry different fields (5 bits in
-8PSK, the group information in QPSK). The registers below have no
-counterpart in the other schedule and are not shared either.
+8PSK, the group information in QPSK). The pass state stays apart as well,
+because each schedule counts in its own units (symbols and 288-cycle windows
+in 8PSK, groups and 256-cycle windows in QPSK). Counted from the RTL at full
+size, that is the state (2 flip-flops in each schedule), the window phase
+(8 in each), the cycle count (9 in 8PSK, 8 in QPSK) and the information word
+of each stream (4 x 22 and 4 x 22 staged in 8PSK, 4 x 16 in QPSK). The
+registers below have no counterpart in the other schedule and are not shared
+either.
 
 ===============================  ==========================  ============
 Register                         Schedule                    Full size
