@@ -172,8 +172,8 @@ release 1.3 plus the one cycle of the longer branch metric pipeline.
 | Cover points | every point of the test plan | 143 of 144, every 8PSK point included; `cov_est_hold_fill` cannot be reached and is listed in `dv/known_issues.txt` | `make coverage` |
 | Deliberate test bugs (mutants) | 30 drawn, at most 2 waived, later draws only add | 103 rows: 94 killed, 7 proved equivalent, 2 waived | `make mutants` |
 | Proofs | decided, depth stated | every default task passes (methods in the verification guide); `modulo/spread_psk8_m1` is undecided and not a default task (Known issues) | `make formal` |
-| Synthesis, full size, slow corner | 320 MHz | +2 ps by the layout estimate (the mode register of `srg_eq` into the branch metric products), -130.0 ps worst slack before repair (mask pins of the profile RAM, as in release 1.3, see Known issues). Every 8PSK path group meets before repair: recursion loop +1,128.5 ps, registered mode and cycle select +913.7 ps, five-way select +1,921.8 ps, symbol count +896.4 ps, code gather +662.6 ps, buffer select +459.8 ps, `srg_cancel` 8PSK sample +584.2 ps (`syn/README.rst`, 8PSK mode, and Known issues, Timing of the 8PSK units) | `make synth` |
-| Cells, full size | least area | 473,216 cells (51,071 registers), 115,806 um2 with macros, 16.5 % more area than release 1.3 (340,898 cells, 99,417 um2). The pass control, both schedules, takes 26,320 cells and 3,793 um2 (1.3: 10,942 cells, 1,603 um2), and the area of every unit is in `syn/README.rst` | `make synth`, area by unit with `SYN_AREA_UNITS` |
+| Synthesis, full size, slow corner | 320 MHz | +6 ps by the layout estimate (the mode register of `srg_eq` into the branch metric pipelines). Before repair the worst slack is -130.0 ps at the mask pins of the profile RAM, as in release 1.3, and 64 bits of the energy table of `srg_bmu` miss by up to 22.2 ps (Known issues, Timing of the 8PSK units). Every 8PSK path group meets before repair: recursion loop +1,128.5 ps, registered mode and cycle select +906.3 ps, five-way select +1,921.8 ps, symbol count +1,008.4 ps, code gather +803.5 ps, buffer select +269.4 ps, `srg_cancel` 8PSK sample +584.2 ps (`syn/README.rst`, 8PSK mode) | `make synth` |
+| Cells, full size | least area | 473,633 cells (51,071 registers), 115,817 um2 with macros, 16.5 % more area than release 1.3 (340,898 cells, 99,417 um2). The pass control, both schedules, takes 26,384 cells and 3,800 um2 (1.3: 10,942 cells, 1,603 um2), and the area of every unit is in `syn/README.rst` | `make synth`, area by unit with `SYN_AREA_UNITS` |
 | Layout of the reduced build, WC and BC | no negative setup or hold slack, no router fault | setup +767.1 and +997.4 ps, hold +25.2 and +5.9 ps, 0 faults, all 334,706 nets routed, 1,757 hold cells (synthesis: 286,914 cells, 53,179 um2, layout estimate met by 13.4 ps) | `make pnr-layout` |
 | Equivalence of the routed reduced build | proved equal to the RTL | equivalent on the RTL in main: the synthesized netlist against the RTL, the routed netlist against the synthesized one | `make pnr-eq` |
 | Gate-level runs of the reduced build | one top-level test, known control outputs from x | On the netlist of the RTL in main: `gls-smoke` passes, every control output is known in all 4,207 cycles after reset (`gls-known`), and `gls-psk8_rails` (8 frames) and `gls-psk8_shapes` (22 frames) pass. The other gate-level tests (`gls-pilot_modes`, `gls-reset`, `gls-short`, `gls-random` and the six exchange code tests) passed on the netlist of release 1.3 and were not run again | `make gls-smoke`, `make gls-known`, `make gls-psk8` |
@@ -196,9 +196,10 @@ exercised.
 
 The worst full-size path by the layout estimate of `make synth` runs from
 the mode register of `srg_eq` (`u_eq.psk8_reg`) into the branch metric
-products, met by 2 ps. Before repair, 60 ends miss, all of them mask pins of
+pipelines, met by 6 ps. Before repair, the worst ends are the 60 mask pins of
 the two profile RAM macros in `u_regs`, which one address register drives
-through two gates with 30 loads each and no buffer yet (-130.0 ps). In
+through two gates with 30 loads each and no buffer yet (-130.0 ps), and 64
+bits of the energy table of `srg_bmu` also miss (-22.2 ps). In
 release 1.3 the worst estimate was +19.2 ps, on the decoder's read address
 into the interleaver, and the mask pins missed by 124.4 ps.
 
@@ -273,7 +274,7 @@ accuracy run is not complete.
   pending write flags and addresses, frame counters, read request stages,
   a-priori words, boundary copy and hand-off entries. In the full-size
   synthesis with the mode connected, the pass control (`srg_bcjr_ctl` with
-  `srg_bcjr_psk8`) takes 26,320 cells and 3,793 um2, against 33,334 cells
+  `srg_bcjr_psk8`) takes 26,384 cells and 3,800 um2, against 33,334 cells
   and 4,827 um2 before the sharing (`make synth` with `SYN_AREA_UNITS`).
   The registers that stay apart are listed with their reasons in
   `doc/architecture.rst` (8PSK stream schedule). Every request and arrival
@@ -514,7 +515,7 @@ Other open items:
 | Latency outside the throughput case | Only the bound of `doc/interface.rst` is stated. At 8 by 4 iterations or for frames of a few windows the work exceeds 4.8 N. |
 | Proof sizes | The flow proof is at N = 64 with passes of at most 2 cycles, and its wait bound is proved at that size only. The hazard proof takes Z = 32 with up to 4 block columns, 3 layers and 7 entries, and reset only in the first cycle. No proof covers the cancellation hand-off. Bound checkers assert it in every simulation. |
 | Energy table | Ready 66 cycles after a pass starts, not within its budget of 64 (`make test-eq-full-sim`). The pass still meets 0.4 N. |
-| Timing margin | Full-size synthesis meets the layout estimate by 2 ps, on the path from the mode register of `srg_eq` into the branch metric products (19.2 ps in release 1.3, on the decoder's read address into the interleaver). Before repair, 60 mask pins of the two profile RAM macros miss by up to 130.0 ps (124.4 ps in release 1.3), because one address register drives them through two unbuffered gates. A register after the divide in the interleaver's address would remove the read address path but changes the read latency of the exchange contexts, and was not done (`make synth`). The layout of the reduced build meets setup with more than 760 ps (`make pnr-layout`). |
+| Timing margin | Full-size synthesis meets the layout estimate by 6 ps, on the path from the mode register of `srg_eq` into the branch metric products (19.2 ps in release 1.3, on the decoder's read address into the interleaver). Before repair, 60 mask pins of the two profile RAM macros miss by up to 130.0 ps (124.4 ps in release 1.3), because one address register drives them through two unbuffered gates. A register after the divide in the interleaver's address would remove the read address path but changes the read latency of the exchange contexts, and was not done (`make synth`). The layout of the reduced build meets setup with more than 760 ps (`make pnr-layout`). |
 | Accuracy of cancellation on `r05_8192` | The loss passes, but the bit-exact gain of cancellation, 0.110 dB, has a 95% interval of -0.211 to 0.500 dB. The bit-exact model without extra taps has 1.19e-2 at 3.90 dB and 9.80e-3 at 4.00 dB, so its crossing lies between two points whose intervals both hold 1e-2, and its bootstrap interval is wide (3.670 to 4.385 dB). The floating-point gain, 0.089 dB (0.051 to 0.131), is above zero. A point between 3.90 and 4.00 dB, or more errors at both, would narrow the bit-exact gain (`make accuracy-cancel`, `dv/accuracy/results.rst`). The run covers `ftn050_m3` only, not the `_m2` or tau 0.55 sets. |
 | Cancellation with strong extra taps | In the model, hand-made extra taps as large as the main tap (for example -30+24j after `ftn080_m3`, 10 dB) left more unsatisfied checks with cancellation than without, in every frame tried. The gain is measured only on `ftn050_m3`, whose extra taps hold 1.9 % of the response energy. |
 | Cancellation cover points | The three context points count only steps at which the front end changed the sample, but `cov_cancel_backward_boundary` takes offsets up to L+3 of a window's lowest word. Above offset L some context pairs come from the word itself, so a hit there need not involve the hand-off. The point also counts the backward streams of both engines together (`doc/verification.rst`, section Coverage). |
@@ -525,7 +526,7 @@ Other open items:
 | Equivalence of `srg_cancel` alone | The unit-by-unit check of the layout gave no answer for `srg_cancel` in 2,220 s. The whole synthesized netlist, `srg_cancel` included, is proved equal to the RTL with the synthesis stage files as hints (`make pnr-eq`, `syn/README.rst`). |
 | Mutant waivers | The two waived rows, m019 and m089, are argued equivalent at the ports in their reasons, without a proof. For m089 (`srg_acs_bwd`, the reset value of a select register that `step_reg` gates) the equivalence check cuts the unit at `step_reg` and gives no answer. No further row can be waived. |
 | Size of the mutant proofs | The equivalent rows of `srg_llr` (m020, m027) are proved on the reduced build, 16 states, because the full-size proof took 187 to 214 s under the load of CI against the runner's limit of 300 s a step, which now holds for builds and tests, while a proof has 900 s (`MUTANT_PROOF_WALL`). The whole-unit proofs of `srg_cancel` (m057, m061) took 64 to 67 s alone and gave no answer within 300 s in a CI run beside a layout. The faulted lines are the same in both builds, but the full-size unit is not proved (`make mutants`, `doc/verification.rst`, section Equivalence proofs). |
-| Area | Arrays of 4,096 bits or less stay in flip-flops by the wrapper rule, about 25,000 registers of them in the interleaver of the reduced build. The four branch-metric pipelines are about 40% of the cells. The 8PSK mode adds 16,496 um2 to release 1.3 with the units kept apart, most of it in the branch metrics (5,953 um2), the recursions (6,282 um2), the pass control (2,190 um2) and the cancellation front ends (1,377 um2), by `make synth` with `SYN_AREA_UNITS` (`syn/README.rst`, 8PSK mode). |
+| Area | Arrays of 4,096 bits or less stay in flip-flops by the wrapper rule, about 25,000 registers of them in the interleaver of the reduced build. The four branch-metric pipelines are about 40% of the cells. The 8PSK mode adds 16,514 um2 to release 1.3 with the units kept apart, most of it in the branch metrics (5,954 um2), the recursions (6,282 um2), the pass control (2,198 um2) and the cancellation front ends (1,376 um2), by `make synth` with `SYN_AREA_UNITS` (`syn/README.rst`, 8PSK mode). |
 | Exchange macros | A sub-bank word of 8 codes of 5 bits (40 bits) takes four `fakeregfile_128x64` macros a sub-bank, as the 48-bit word of release 1.2 did, so the codes save 32,768 SRAM bits but no macro area. Words of 32 bits or less would pack two to a macro word and save 16 of the 32 exchange macros (about 4,400 um2), but a 3-bit index cost about 0.06 to 0.07 dB on `r05_8192` in short runs, which leaves no room under the specification's 0.2 dB limit (`dv/accuracy/results.rst`, Choice of the exchange tables). |
 | SRAM count | `make sram` checks the bits of the arrays, 1,439,424, against the specification's limit read as 1,500,000 bits. The macros that hold them have 1,560,576 bits, because a tiling leaves words and columns unused (24 bits of every macro word of an exchange sub-bank), above that reading and below 1,572,864 (1.5 x 2^20), so the block would not meet the decimal reading if macro bits were counted. The array count includes the 512 last-use flags, which stay in flip-flops. |
 | Hold margin of the reduced layout | Hold is met at BC by 5.9 ps in the layout of the RTL in main (4.3 ps in release 1.3, 7.0 ps in release 1.2), whose worst end was not read out. In release 1.3 it was the write data of an alpha window macro, which asks for 50 ps of hold (`make pnr-layout`). |
@@ -541,7 +542,7 @@ Other open items:
 | 8PSK spread proof at memory 1 | The task `modulo/spread_psk8_m1` did not decide in 1,800 s with any engine tried, so it is not a default task and `make formal` does not run it. `local_psk8_m1` proves the same bound. |
 | 8PSK checkers | `a_select_gap` and `a_select_spread` of `srg_psk8_select_chk` take differences as 12-bit signed values, so a gap of 2^11 or more would wrap and look small. `srg_psk8_frame_chk` takes the first read of each exchange word in a pass as its value at the pass start, so it checks the hazard rule, not the memory contents. `a_pass_mode` watches the mode inputs of the units, not of the modules nested in them. The step-order assertions were rewritten after a one-cycle abort in cycle 0 of a step was found to escape `disable iff`; the other multi-cycle assertions on these units were read for the same gap and none needs the change, which rests on that reading and on `psk8_abort_sweep` (`doc/verification.rst`, 8PSK step order and aborts). |
 | Proof time of ingress | The `ingress` task of `make formal` takes about 650 s with the 8PSK length model, against about 160 s before. Narrower count widths did not help. |
-| Timing of the 8PSK units | The full-size synthesis of the 8PSK tree ran on the RTL in main before the reset of the equalizer slot in `srg_loop` (one 2-bit register), which was not synthesized again at full size. It meets the layout estimate by 2 ps, the smallest margin of any release, on the path from the mode register of `srg_eq` into the branch metric products, which meets by +51.7 ps before repair. Before repair only the 60 mask pins of the profile RAM miss, by up to 130.0 ps, as in release 1.3. Every 8PSK path group of `syn/path_groups.txt` meets, the recursion loop by +1,128.5 ps in 26 levels (`make synth`). `srg_cancel` alone meets with +821.2 ps (`make synth-cancel`), where its shared multipliers had missed by 80.6 ps, and `srg_llr` alone meets with +48.6 ps. With the units kept apart (`SYN_AREA_UNITS`), the forward bank select into the LLR trees misses by 520.2 ps and the mode register into the branch metric products by 172.7 ps, so both rely on optimization across unit ports. The 8PSK tree has 473,216 cells and 115,806.3 um2 flat, 16.5 % more area than release 1.3 (`syn/README.rst`, section 8PSK mode). |
+| Timing of the 8PSK units | The full-size synthesis of the final RTL (`make synth`) meets the layout estimate by 6 ps, the smallest margin of any release, on the path from the mode register of `srg_eq` into the branch metric pipelines, which meets by +155.9 ps before repair. Before repair the 60 mask pins of the profile RAM miss by up to 130.0 ps, as in release 1.3, and 64 bits of the energy table of `srg_bmu` miss by up to 22.2 ps, from the scale register through nets of up to 90 pins that only repair buffers. They met by 12.4 ps on the RTL before the reset of the equalizer slot, which changes no logic of `srg_bmu`, so this margin moves by about 35 ps with how synthesis builds the netlist, and the energy path has no group of its own in `syn/path_groups.txt`. Every 8PSK path group meets, the recursion loop by +1,128.5 ps in 26 levels and the buffer select into the cancellation front ends by +269.4 ps. `srg_cancel` alone meets with +821.2 ps (`make synth-cancel`), where its shared multipliers had missed by 80.6 ps, and `srg_llr` alone meets with +48.6 ps. With the units kept apart (`SYN_AREA_UNITS`), the energy table misses by 532.0 ps, the forward bank select into the LLR trees by 520.2 ps and the mode register into the branch metric products by 230.4 ps, so these paths rely on optimization across unit ports. The 8PSK tree has 473,633 cells and 115,817.3 um2 flat, 16.5 % more area than release 1.3 (`syn/README.rst`, section 8PSK mode). |
 | 8PSK test codes | `c192_z96` has codewords of weight 2, and in the model 20 of 60 8PSK frames of it at 14 dB decode to a wrong codeword, most reported as converged, so the frame test passes only on the frames it takes. `c1088_l32` (rate 0.94) fails in 8PSK with the extra taps of the QPSK test sets, in both models, because on a first pass the five cancelled taps act as noise. The 8PSK accuracy row of `r05_8192` may miss the specification's limit (Accuracy of 8PSK). |
 | Repeated code | The two pass schedules repeat some code, because the 8PSK schedule was written beside the QPSK one and then made to share its registers. `srg_bcjr_ctl` and `srg_bcjr_psk8` each keep a state machine of the same shape (idle, table, run, drain) with its counters, done and busy, although only one runs at a time, so one state register could serve both. Their word-update functions `put_pair` and `put` differ only in the field width. `srg_delay` clears its data stages as well as its valid bit, where only the valid bit needs the reset. In the testbenches, the equalizer unit test repeats its pass check for the 8PSK cases, and `srg_cover.sv` repeats its mode tracking. None of these changes the function, and none was mended for this release, because each RTL change would need the synthesis, layout and equivalence runs again. |
 | Time of CI | Over the half hour. A run of `.ci/run` on main from a clean clone with an empty `HOME` on the quiet 8-core machine, started at 23:55 UTC on 21 December 2026, took 2,841 s: 851 s for `make lint test elab`, 489 s for `make mutants`, and about 1,500 s for `make coverage` beside `make formal`, against 803 to 915 s before the 8PSK tests. Most of the growth is the 8PSK tests: five new Verilator images in `make test` (142 to 276 s each), two more coverage builds, and the coverage runs of the 8PSK throughput case and the abort sweep. That run failed only in its coverage report, on two exclusions of `srg_ingress` that still named lines moved by the 8PSK symbol count. With the exclusions brought to their lines, the report of the same run passes (100% of lines and branches, 143 of 144 cover points), but no whole run of the final tree has completed. No 2-core run was made. |
