@@ -25,17 +25,21 @@ tool_files = $(foreach word,$(1),$(if $(filter %.f,$(word)),-f $(word),$(word)))
 #
 # SIM_RANDOM_INIT names modules whose registers start at random two-state
 # values drawn from the test seed. Empty leaves the four-state start at x.
-SIM_FLAGS       ?=
-SIM_EXTRA_FLAGS ?=
-SIM_RANDOM_INIT ?=
+# SIM_STOP_AT_ERROR=1 ends a run at its first error. The run still exits 1,
+# and a run without errors goes on to its end as before.
+SIM_FLAGS         ?=
+SIM_EXTRA_FLAGS   ?=
+SIM_RANDOM_INIT   ?=
+SIM_STOP_AT_ERROR ?= 0
 
 sim_random_flags = $(if $(strip $(SIM_RANDOM_INIT)),--two-state=random:$(1) $(foreach module,$(SIM_RANDOM_INIT),--two-state-module $(module)))
+sim_stop_flags   = $(if $(filter 1,$(SIM_STOP_AT_ERROR)),--stop-after-errors 1)
 
 # $(call sim_run,FILELIST,CFILES,TOP,SEED,BUILDDIR,PLUSARGS)
 sim_run = mkdir -p $(5) && \
 	echo "sim_run: $(3) seed $(4)" && \
 	$(SIM) sim $(call tool_files,$(1)) $(2) --top $(3) --seed $(4) \
-	    $(call sim_random_flags,$(4)) $(SIM_FLAGS) $(SIM_EXTRA_FLAGS) \
+	    $(call sim_random_flags,$(4)) $(sim_stop_flags) $(SIM_FLAGS) $(SIM_EXTRA_FLAGS) \
 	    +seed=$(4) $(6)
 
 # $(call sim_elab,FILELIST,TOP)
