@@ -2142,8 +2142,8 @@ the limit of a step. The faulted lines of m020 and m027 are the same text in
 both builds. The runner refuses to run a
 proof unless the row's line in the gold and gate copies holds its old and
 new text, and both scripts read the row's file with the row's unit as top.
-A proof that fails, gives no answer or runs past ``MUTANT_WALL`` leaves the
-row survived.
+A proof that fails, gives no answer or runs past ``MUTANT_PROOF_WALL``
+leaves the row survived.
 
 The registers and output ports are the match points, so every register
 stage is proved on its own. SAT proves most stages within its limit of 10 s,
@@ -2162,30 +2162,78 @@ claim file added in a scratch copy of the folder, eqy reported m039 and m056
 when its own rules were taken out. The reduced-size set-up of ``srg_llr``
 also reported m070 as not equivalent, in 25 s.
 
+Run time
+~~~~~~~~
+
 The runner takes as many jobs as the machine has cores. You can set
 ``MUTANT_JOBS`` to run fewer, ``MUTANT_ROWS`` to run only the rows it names
 (``MUTANT_ROWS="m075 m076"``), ``MUTANT_WALL`` to change the limit of one
 build or test (300 s) and ``MUTANT_PROOF_WALL`` that of one proof (900 s).
-The whole-unit proofs of ``srg_cancel`` (m057, m061) took 64 to 67 s on a
-quieter machine after the 8PSK front end was added, but gave no answer
-within 300 s in a run of ``.ci/run`` that shared the machine with a layout,
-so a proof has a limit of its own. A proof without an answer within it is
-still no equivalence. With ``MUTANT_JOBS=2`` on a shared 8-core machine
-with a one-minute load average of 22 to 39 (31 on average), ``make mutants``
-took 486 s for the 83 rows, including the build and test of the unchanged
-tree, which then ran one step at a time before the rows. The runner now
-gives each of those steps a copy of the tree of its own and runs them on its
-jobs, as it runs the rows. The figures above come
-from that run. No row ended in a time-out or a build error. That run still
-proved the equivalent rows on hand copies of their lines. In the CI check of
-the whole-unit proofs (83 rows on 8 jobs in 316 s, load average about 8),
-each proof of ``srg_cancel`` took 60 to 63 s and each full-size proof of
-``srg_llr`` 187 to 214 s. With the reduced-size set-up,
-``make mutants MUTANT_ROWS="m020 m027" MUTANT_JOBS=2`` proved each row of
-``srg_llr`` in 25 to 26 s, and the next run of ``.ci/run``, on a quiet
-machine, took 179 s for the 83 rows on 8 jobs. With the 8PSK mode in
-``srg_llr`` the same command proved the two rows in 42 and 46 s at a load
-average of about 17.
+
+The build of each unit and the run of each catching test on an unchanged
+copy of the tree are queued first, and the rows take the jobs that these
+steps leave free. A row that ends before the unchanged build of its unit and
+the unchanged run of its test have passed is reported only once they have.
+If any of those steps fails, no further row starts, no proof is run, and
+the target fails without a verdict. A free job takes the row that is likely
+to run longest, so the run does not end on one long row. The order is:
+
+* a row that claims equivalence, whose test runs in full and is followed by
+  its proof
+* a waived row, whose test runs in full
+* the row whose test ran longest on the unchanged tree, or has run longest
+  there so far
+
+The runner sets ``SIM_STOP_AT_ERROR=1`` (``tools/tools.mk``), so a test
+ends at its first error and still fails. A killed row of ``eq-full-sim``
+therefore stops at the pass that finds the fault instead of running all of
+the passes. A test without errors runs to its end as before, so a row that
+survives or is proved equivalent is judged on the full test, and no verdict
+changes. Note that the log of a killed row holds only its first error. Each
+row's line gives the seconds of its build check, its test and its proof.
+
+Most of the time goes into simulation and proofs. On the unchanged tree,
+``eq-full-sim`` ran for 52 to 78 s and every other catching test for 19 s
+or less. Its testbench builds in about 2.5 s of CPU time, the C model
+included, and the tree (3.7 MB) is copied in 0.5 s or less, so the runner
+shares no prerequisite between the copies and still copies the whole tree.
+The catching tests have no make prerequisites of their own. The
+equivalence proofs run one partition at a time on one core.
+
+The figures below come from ``make mutants`` on the shared 8-core machine,
+with a one-minute load average of 13 to 27 from other work. The subset is
+m002, m003, m016, m017, m020, m057, m084, m088, m089, m094, m098 and m101,
+run with ``MUTANT_JOBS=2``. CPU time is user and system time of the target
+and every process below it.
+
+==================================  =========  ========  ==========================
+Run                                 Wall time  CPU time  Verdicts
+==================================  =========  ========  ==========================
+Subset, runner of f69ee76           556 s      750 s     9 killed, 2 equivalent,
+                                                         1 waived
+Subset, this runner                 337 s      458 s     the same
+All 103 rows, ``MUTANT_JOBS=3``     901 s      1,737 s   94 killed, 7 equivalent,
+                                                         2 waived, as before
+==================================  =========  ========  ==========================
+
+In the run of all rows, the seven proofs took 92 to 281 s each and 991 s
+together, the tests 910 s together and the build checks 440 s. A killed row
+of ``eq-full-sim`` ran its test for 2 to 48 s, against 37 to 72 s for the
+four rows whose test passes in full. No row ended in a time-out or a build
+error. The build check of ``srg_eq`` takes about 17 s of CPU time, almost
+all of it in the Verilator lint, against 2 s or less for most units.
+The run of ``.ci/run`` on 8 jobs has not been repeated with this runner.
+
+Earlier figures of the proofs follow. The whole-unit proofs of
+``srg_cancel`` (m057, m061) took 64 to 67 s on a quieter machine after the
+8PSK front end was added, but gave no answer within 300 s in a run of
+``.ci/run`` that shared the machine with a layout, so a proof has a limit of
+its own. A proof without an answer within it is still no equivalence. In a
+CI run of 83 rows on 8 jobs (load average about 8), each proof of
+``srg_cancel`` took 60 to 63 s and each full-size proof of ``srg_llr`` 187
+to 214 s. With the reduced-size set-up, ``make mutants MUTANT_ROWS="m020
+m027" MUTANT_JOBS=2`` proved each row of ``srg_llr`` in 25 to 26 s, and 42
+and 46 s with the 8PSK mode in ``srg_llr`` at a load average of about 17.
 
 Coverage
 --------
