@@ -68,6 +68,9 @@ vl_coverage_build = $(if $(filter 1,$(VL_COVERAGE)),--coverage-line --coverage-u
 vl_coverage_run   = $(if $(filter 1,$(VL_COVERAGE)),+verilator+coverage+file+$(1)/coverage.dat)
 
 # $(call vl_run,FILELIST,CFILES,TOP,SEED,BUILDDIR,PLUSARGS)
+#
+# One build and one run in a single recipe, kept for quick runs by hand. The
+# tests of make test use vl_image and vl_exec below.
 vl_run = mkdir -p $(5) && \
 	echo "vl_run: $(3) seed $(4)" && \
 	$(VERILATOR) --binary --timing --assert $(VL_FLAGS) $(VL_EXTRA_FLAGS) \
@@ -76,6 +79,55 @@ vl_run = mkdir -p $(5) && \
 	    { tail -n 60 $(5)/build.log; exit 1; } ; \
 	$(5)/obj/V$(3) +verilator+seed+$(4) +verilator+rand+reset+2 \
 	    $(call vl_coverage_run,$(5)) +seed=$(4) $(6)
+
+# Verilator images as make targets
+#
+# $(call vl_image,FILELIST,CFILES,TOP,BUILDDIR,FLAGS) defines the rule of the
+# image BUILDDIR/obj/VTOP and expands to its path, so the runs that share an
+# image name it as a prerequisite and make builds it once. FLAGS are more
+# Verilator options of this image, in place of a target-specific
+# VL_EXTRA_FLAGS, which would not reach the image. The path is also added to
+# VL_IMAGES.
+#
+# After the link, tools/vl_keep.sh deletes the objects and precompiled
+# headers, which take 50 to 200 MB an image, and writes the image's sources
+# and headers to BUILDDIR/image.d for the rebuild check. The command line goes
+# to BUILDDIR/image.cmd, and a different command at the next make rebuilds the
+# image. A failed build leaves neither file, so the next make builds again.
+VL_IMAGES :=
+
+.PHONY: vl-image-changed
+
+vl_command = $(strip $(VERILATOR) --binary --timing --assert $(VL_FLAGS) $(VL_EXTRA_FLAGS) $(5) \
+	$(vl_coverage_build) --top-module $(3) -Mdir $(4)/obj -o V$(3) \
+	$(call tool_files,$(1)) $(abspath $(2)))
+
+# Two strings differ, as a non-empty result
+vl_differ = $(subst $(1),,$(2))$(subst $(2),,$(1))
+
+# $(call vl_image_rule,FILELIST,CFILES,TOP,BUILDDIR,COMMAND)
+define vl_image_rule
+VL_IMAGES += $(4)/obj/V$(3)
+vl_command_$(4) := $(5)
+$(4)/obj/V$(3): $(filter-out +% -%,$(1)) $(2) $(if $(call vl_differ,$(strip $(file <$(4)/image.cmd)),$(5)),vl-image-changed)
+	@mkdir -p $(4) && rm -f $(4)/image.cmd $(4)/image.d
+	@echo "vl_image: $(3) into $(4)"
+	@$$(vl_command_$(4)) > $(4)/build.log 2>&1 || { tail -n 60 $(4)/build.log; echo "vl_image: $(3) FAILED, see $(4)/build.log"; exit 1; }
+	@$(TOOLS_DIR)/vl_keep.sh $(4)/obj V$(3) $(4)/image.d
+	@printf '%s\n' '$$(vl_command_$(4))' > $(4)/image.cmd.next && mv $(4)/image.cmd.next $(4)/image.cmd
+	@echo "vl_image: $(3) built, $$$$(du -sh $(4) | cut -f1) kept"
+-include $(4)/image.d
+endef
+
+vl_image = $(eval $(call vl_image_rule,$(1),$(2),$(3),$(4),$(call vl_command,$(1),$(2),$(3),$(4),$(5))))$(4)/obj/V$(3)
+
+# $(call vl_exec,IMAGE,SEED,RUNDIR,PLUSARGS)
+#
+# Runs the image with the seed. RUNDIR takes the coverage file.
+vl_exec = mkdir -p $(3) && \
+	echo "vl_exec: $(notdir $(1)) seed $(2)" && \
+	$(1) +verilator+seed+$(2) +verilator+rand+reset+2 \
+	    $(call vl_coverage_run,$(3)) +seed=$(2) $(4)
 
 # Lint with the synthesis tool
 #
