@@ -10,6 +10,14 @@ TESTS :=
 # the same file at the same time.
 TEST_PREP :=
 
+# Verilator images that make test starts ahead of the tests, longest build
+# first. The other images of VL_IMAGES follow them.
+TEST_IMAGES :=
+
+# $(call test_image,TESTS,IMAGE) makes a Verilator image a prerequisite of the
+# tests that run it and of their result targets
+test_image = $(eval $(addprefix test-,$(1)) $(addprefix result-,$(1)): $(2))
+
 include tools/tools.mk
 -include $(wildcard dv/*/tests.mk)
 -include $(wildcard dv/unit/*/tests.mk)
@@ -110,14 +118,17 @@ sram:
 # Tests
 #
 # Each test writes its log and a pass or fail mark. The summary decides the
-# exit status, so a failing test does not stop the others.
+# exit status, so a failing test does not stop the others. A Verilator image
+# is a prerequisite of the result targets of its runs, so an image that does
+# not build leaves those runs without a mark, which the summary counts as a
+# failure, and its build log is named in the output of make.
 test:
 	@mkdir -p $(RESULTS_DIR)
 	@rm -f $(RESULTS_DIR)/*.result $(RESULTS_DIR)/*.log
 	$(if $(strip $(TEST_PREP)),@echo "preparing shared test inputs: $(TEST_PREP)")
 	$(if $(strip $(TEST_PREP)),@$(MAKE) --no-print-directory $(TEST_PREP))
-	@echo "running $(words $(TESTS)) tests on $(NPROC) jobs"
-	$(if $(TESTS),-@$(MAKE) --no-print-directory -k -j$(NPROC) $(addprefix result-,$(TESTS)))
+	@echo "running $(words $(TESTS)) tests and $(words $(sort $(VL_IMAGES))) Verilator builds on $(NPROC) jobs"
+	$(if $(TESTS),-@$(MAKE) --no-print-directory -k -j$(NPROC) $(TEST_IMAGES) $(VL_IMAGES) $(addprefix result-,$(TESTS)))
 	@dv/summarize $(RESULTS_DIR) dv/known_issues.txt $(TESTS)
 
 result-%:

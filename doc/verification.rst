@@ -17,6 +17,14 @@ which gives line and branch coverage. Five top-level tests of the exchange
 codes are left out of the Verilator build to keep its compile short (see
 Coverage).
 
+A Verilator image is a make target of its own, and the tests that run it
+take it as a prerequisite, so make builds each image once, before its runs,
+whichever of them you start. ``make test`` starts the images ahead of the
+tests, the top-level ones first because they take longest to build. Once an
+image is linked its objects and precompiled headers are deleted, and the
+binary stays until a source or the build command changes
+(``tools/README.rst``).
+
 Reference model
 ---------------
 
@@ -539,8 +547,8 @@ codes give every window shape it names. ``cancel_legacy`` loads
 the taps, so the frames must decode as with zero extra taps.
 ``cancel_tap3`` sends every frame on two profiles that differ only in the tap
 3 field, and checks that the model gives both the same result.
-``tb-cancel-vl`` runs ``cancel_windows`` in Verilator. It shares the build
-folder of ``tb-smoke-vl`` under a lock, so the runs that share it build once.
+``tb-cancel-vl`` runs ``cancel_windows`` in Verilator, from the image of
+``tb-smoke-vl``.
 
 The tap estimation tests send frames whose samples begin with a pilot
 preamble, made with the frame builder's ``--preamble`` option. They run on
@@ -595,8 +603,8 @@ fail the bit comparison. ``pilot_cancel`` checks the same of mode 3 against
 mode 2, and that the estimated extra taps of every frame are nonzero.
 ``pilot_back_to_back`` fails unless every ``tlast`` was followed at once by
 an offered sample and the block took at least one of those samples in that
-cycle. ``tb-pilot-vl`` runs ``pilot_mixed`` in Verilator in the build folder
-of ``tb-smoke-vl``.
+cycle. ``tb-pilot-vl`` runs ``pilot_mixed`` in Verilator from the image of
+``tb-smoke-vl``.
 
 The exchange code tests count, in the model, the values that each frame
 writes into the exchange. They run in the simulator on both builds, and
@@ -646,7 +654,7 @@ admitted, and for the second abort the filling frame's first half taken)
 fails the test after 25,000 cycles with what it was still waiting for. The
 sets were picked with ``dv/tests/cases/find_xcode.py``, whose searches the
 README of that folder gives. ``tb-xcode-vl`` runs ``xcode_saturated`` in
-Verilator in the build folder of ``tb-smoke-vl``. ``make test-picks`` also
+Verilator from the image of ``tb-smoke-vl``. ``make test-picks`` also
 checks the outer passes and stops of these sets.
 
 The frames of ``stops`` were chosen with ``dv/tests/cases/find_stops.py``,

@@ -34,6 +34,26 @@ TB_RED_TESTS := smoke reject profiles abort reset short rails early flush stops 
 TB_RED_CODES := r05_2048 c64_z32 c192_z96 c256_z64 c320_z32 c576_z96 c640_z160 c960_z192 c288_z96 c480_z160 \
     c1088_l32 c1536_z256 c1792_z224 c512_z128
 
+# Verilator images
+#
+# Each image holds only the tests that run from it and is a make target of
+# its own. Its runs, and their result targets in make test, name it as a
+# prerequisite, so make builds it once before them and no run holds a job
+# while another builds. The images are listed in TB_VL_IMAGES, longest build
+# first, and make test starts them ahead of the tests.
+#
+# $(call tb_vl_args,TEST)
+tb_vl_args = $(TB_VL_ARGS) +test=$(1) +frames=$(TB_FRAMES) +cases=$(TB_CASES) +max_cycles=$(TB_CYCLES_$(1))
+
+# $(call tb_vl_run,TARGET,IMAGE,RUNDIR,TEST)
+define tb_vl_run
+test-$(1) result-$(1): $(2)
+
+test-$(1): tb-frames
+	@echo "$(1): running"
+	$$(call vl_exec,$(2),$$(TB_SEED),$(3),$$(call tb_vl_args,$(4)))
+endef
+
 # TB_RANDOM_INIT=1 starts the design's registers at random values from the seed
 TB_RANDOM_INIT ?= 0
 TB_SIM_INIT := $(if $(filter 1,$(TB_RANDOM_INIT)),srg_top)
@@ -305,21 +325,14 @@ TESTS        += $(addprefix tb-,$(TB_PSK8_TESTS)) $(addsuffix -reduced,$(addpref
 .PHONY: $(addprefix test-tb-,$(TB_PSK8_TESTS)) $(addsuffix -reduced,$(addprefix test-tb-,$(TB_PSK8_RED_TESTS))) \
     test-tb-psk8-vl test-tb-psk8-rails-vl
 
-# Verilator image of the 8PSK tests, in a build folder of its own
+# Verilator image of the 8PSK tests
 TB_PSK8_VL_TESTS := psk8_shapes psk8_rails psk8_cancel
-TB_PSK8_VL_LOCK  = mkdir -p $(TB_DIR) && exec 8> $(TB_DIR)/vl_psk8.lock && flock 8
 TB_PSK8_VL_FILES := $(TB_FILES) $(call tb_listed,$(TB_PSK8_VL_TESTS))
+TB_PSK8_VL_DIR   := $(TB_DIR)/vl_psk8
+TB_PSK8_VL_IMAGE := $(call vl_image,$(TB_PSK8_VL_FILES),$(TB_CFILES),tb,$(TB_PSK8_VL_DIR))
 
-# $(call tb_psk8_vl,TARGET,TEST)
-define tb_psk8_vl
-test-$(1): tb-frames
-	@echo "$(1): running"
-	$$(TB_PSK8_VL_LOCK) && $$(call vl_run,$$(TB_PSK8_VL_FILES),$$(TB_CFILES),tb,$$(TB_SEED),$$(TB_DIR)/vl_psk8,$$(TB_VL_ARGS) \
-	    +test=$(2) +frames=$$(TB_FRAMES) +cases=$$(TB_CASES) +max_cycles=$$(TB_CYCLES_$(2)))
-endef
-
-$(eval $(call tb_psk8_vl,tb-psk8-vl,psk8_shapes))
-$(eval $(call tb_psk8_vl,tb-psk8-rails-vl,psk8_rails))
+$(eval $(call tb_vl_run,tb-psk8-vl,$(TB_PSK8_VL_IMAGE),$(TB_PSK8_VL_DIR)/psk8_shapes,psk8_shapes))
+$(eval $(call tb_vl_run,tb-psk8-rails-vl,$(TB_PSK8_VL_IMAGE),$(TB_PSK8_VL_DIR)/psk8_rails,psk8_rails))
 
 tb-frames: $(TB_SETS) $(TB_FRAMES)/bad_codes.lst
 
@@ -421,38 +434,27 @@ $(foreach s,$(TB_RANDOM_RED_SEEDS),$(eval $(call tb_random_test,reduced-$(s),$(T
 
 $(addprefix test-,$(TB_RANDOM_TESTS)): SIM_RANDOM_INIT = $(TB_SIM_INIT)
 
+TB_RANDOM_VL_DIR   := $(TB_DIR)/vl_random_reduced
+TB_RANDOM_VL_IMAGE := $(call vl_image,$(TB_RED_FILES) $(call tb_listed,random),$(TB_CFILES),tb,$(TB_RANDOM_VL_DIR))
+
+test-tb-random-reduced-vl result-tb-random-reduced-vl: $(TB_RANDOM_VL_IMAGE)
+
 test-tb-random-reduced-vl: tb-frames
 	@echo "tb-random-reduced-vl: running"
-	$(call vl_run,$(TB_RED_FILES) $(call tb_listed,random),$(TB_CFILES),tb,11,$(TB_DIR)/vl_random_reduced,$(tb_random_args) $(TB_VL_ARGS))
+	$(call vl_exec,$(TB_RANDOM_VL_IMAGE),11,$(TB_RANDOM_VL_DIR)/random,$(tb_random_args) $(TB_VL_ARGS))
 
-# Four Verilator runs of the full build share one build folder
-#
-# A lock keeps them apart. A later run finds the build up to date, so the
-# build is made once when they run in parallel.
-TB_VL_LOCK  = mkdir -p $(TB_DIR) && exec 9> $(TB_DIR)/vl.lock && flock 9
+# Four runs of the full build in one image
 TB_VL_TESTS := smoke cancel_windows pilot_mixed xcode_saturated
 TB_VL_FILES := $(TB_FILES) $(call tb_listed,$(TB_VL_TESTS))
+TB_VL_DIR   := $(TB_DIR)/vl
+TB_VL_IMAGE := $(call vl_image,$(TB_VL_FILES),$(TB_CFILES),tb,$(TB_VL_DIR))
 
-test-tb-smoke-vl: tb-frames
-	@echo "tb-smoke-vl: running"
-	$(TB_VL_LOCK) && $(call vl_run,$(TB_VL_FILES),$(TB_CFILES),tb,$(TB_SEED),$(TB_DIR)/vl,$(TB_VL_ARGS) +test=smoke \
-	    +frames=$(TB_FRAMES) +cases=$(TB_CASES) +max_cycles=$(TB_CYCLES_smoke))
-
-test-tb-cancel-vl: tb-frames
-	@echo "tb-cancel-vl: running"
-	$(TB_VL_LOCK) && $(call vl_run,$(TB_VL_FILES),$(TB_CFILES),tb,$(TB_SEED),$(TB_DIR)/vl,$(TB_VL_ARGS) +test=cancel_windows \
-	    +frames=$(TB_FRAMES) +cases=$(TB_CASES) +max_cycles=$(TB_CYCLES_cancel_windows))
-
-test-tb-pilot-vl: tb-frames
-	@echo "tb-pilot-vl: running"
-	$(TB_VL_LOCK) && $(call vl_run,$(TB_VL_FILES),$(TB_CFILES),tb,$(TB_SEED),$(TB_DIR)/vl,$(TB_VL_ARGS) +test=pilot_mixed \
-	    +frames=$(TB_FRAMES) +cases=$(TB_CASES) +max_cycles=$(TB_CYCLES_pilot_mixed))
+$(eval $(call tb_vl_run,tb-smoke-vl,$(TB_VL_IMAGE),$(TB_VL_DIR)/smoke,smoke))
+$(eval $(call tb_vl_run,tb-cancel-vl,$(TB_VL_IMAGE),$(TB_VL_DIR)/cancel_windows,cancel_windows))
+$(eval $(call tb_vl_run,tb-pilot-vl,$(TB_VL_IMAGE),$(TB_VL_DIR)/pilot_mixed,pilot_mixed))
 
 # The saturated exchange values reach the top levels of the coders
-test-tb-xcode-vl: tb-frames
-	@echo "tb-xcode-vl: running"
-	$(TB_VL_LOCK) && $(call vl_run,$(TB_VL_FILES),$(TB_CFILES),tb,$(TB_SEED),$(TB_DIR)/vl,$(TB_VL_ARGS) +test=xcode_saturated \
-	    +frames=$(TB_FRAMES) +cases=$(TB_CASES) +max_cycles=$(TB_CYCLES_xcode_saturated))
+$(eval $(call tb_vl_run,tb-xcode-vl,$(TB_VL_IMAGE),$(TB_VL_DIR)/xcode_saturated,xcode_saturated))
 
 .PHONY: tb-frames
 
@@ -546,24 +548,20 @@ $(foreach s,$(TB_RANDOM_PSK8_RED_SEEDS),$(eval $(call tb_random_test,psk8-reduce
 $(addprefix test-,$(TB_RANDOM_PSK8_RUNS)): SIM_RANDOM_INIT = $(TB_SIM_INIT)
 $(addprefix test-,$(TB_RANDOM_PSK8_RUNS)): tb_random_args += +random_psk8=1
 
-# One Verilator image of four of these tests, in a build folder of its own
-# under a lock, so its runs build it once
+# One Verilator image of four of these tests
 TB_PSK8_MIX_VL_TESTS := psk8_mix_switch psk8_mix_abort psk8_mix_reset psk8_abort_sweep
 TB_PSK8_MIX_VL_DIR   := $(TB_DIR)/vl_psk8_mix
+TB_PSK8_MIX_VL_IMAGE := $(call vl_image,$(TB_FILES) $(call tb_listed,$(TB_PSK8_MIX_VL_TESTS)),$(TB_CFILES),tb,$(TB_PSK8_MIX_VL_DIR))
 TB_PSK8_MIX_VL_RUNS  := $(addprefix tb-,$(addsuffix -vl,$(subst _,-,$(TB_PSK8_MIX_VL_TESTS))))
 TESTS += $(TB_PSK8_MIX_VL_RUNS)
 
 .PHONY: $(addprefix test-,$(TB_PSK8_MIX_VL_RUNS))
 
-define tb_psk8_mix_vl
-test-tb-$(subst _,-,$(1))-vl: tb-frames
-	@echo "tb-$(subst _,-,$(1))-vl: running"
-	mkdir -p $(TB_PSK8_MIX_VL_DIR) && exec 9> $(TB_PSK8_MIX_VL_DIR).lock && flock 9 && \
-	    $$(call vl_run,$(TB_FILES) $(call tb_listed,$(TB_PSK8_MIX_VL_TESTS)),$(TB_CFILES),tb,$(TB_SEED),$(TB_PSK8_MIX_VL_DIR), \
-	    $(TB_VL_ARGS) +test=$(1) +frames=$(TB_FRAMES) +cases=$(TB_CASES) +max_cycles=$(TB_CYCLES_$(1)))
-endef
+$(foreach t,$(TB_PSK8_MIX_VL_TESTS),$(eval $(call tb_vl_run,tb-$(subst _,-,$(t))-vl,$(TB_PSK8_MIX_VL_IMAGE),$(TB_PSK8_MIX_VL_DIR)/$(t),$(t))))
 
-$(foreach t,$(TB_PSK8_MIX_VL_TESTS),$(eval $(call tb_psk8_mix_vl,$(t))))
+# Start the longest builds first
+TB_VL_IMAGES := $(TB_VL_IMAGE) $(TB_PSK8_MIX_VL_IMAGE) $(TB_PSK8_VL_IMAGE) $(TB_RANDOM_VL_IMAGE)
+TEST_IMAGES  += $(TB_VL_IMAGES)
 
 # Start state and measurement runs
 #

@@ -13,11 +13,17 @@ TESTS += acs-full-sim acs-full-vl acs-reduced-sim acs-reduced-vl
 test-acs-full-sim:
 	$(call sim_run,$(ACS_TB_FILES),,tb_srg_acs,$(ACS_SEED),$(ACS_BUILD)/full_sim,)
 
+ACS_FULL_IMAGE    := $(call vl_image,$(ACS_TB_FILES),,tb_srg_acs,$(ACS_BUILD)/full_vl)
+ACS_REDUCED_IMAGE := $(call vl_image,$(ACS_REDUCED) $(ACS_TB_FILES),,tb_srg_acs,$(ACS_BUILD)/reduced_vl)
+
+$(call test_image,acs-full-vl,$(ACS_FULL_IMAGE))
+$(call test_image,acs-reduced-vl,$(ACS_REDUCED_IMAGE))
+
 test-acs-full-vl:
-	$(call vl_run,$(ACS_TB_FILES),,tb_srg_acs,$(ACS_SEED),$(ACS_BUILD)/full_vl,)
+	$(call vl_exec,$(ACS_FULL_IMAGE),$(ACS_SEED),$(ACS_BUILD)/full_vl,)
 
 test-acs-reduced-sim:
 	$(call sim_run,$(ACS_REDUCED) $(ACS_TB_FILES),,tb_srg_acs,$(ACS_SEED),$(ACS_BUILD)/reduced_sim,)
 
 test-acs-reduced-vl:
-	$(call vl_run,$(ACS_REDUCED) $(ACS_TB_FILES),,tb_srg_acs,$(ACS_SEED),$(ACS_BUILD)/reduced_vl,)
+	$(call vl_exec,$(ACS_REDUCED_IMAGE),$(ACS_SEED),$(ACS_BUILD)/reduced_vl,)

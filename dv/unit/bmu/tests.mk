@@ -19,14 +19,19 @@ test-bmu-all: $(addprefix test-,$(BMU_TESTS))
 test-bmu-full-sim:
 	$(call sim_run,$(BMU_FILES),$(BMU_CFILES),tb_srg_bmu,$(BMU_SEED),$(BMU_BUILD)/full_sim,)
 
+# The reference in C includes the model header
+BMU_VL_FLAGS      := -CFLAGS -I$(abspath $(BMU_MODEL))
+BMU_FULL_IMAGE    := $(call vl_image,$(BMU_FILES),$(BMU_CFILES),tb_srg_bmu,$(BMU_BUILD)/full_vl,$(BMU_VL_FLAGS))
+BMU_REDUCED_IMAGE := $(call vl_image,$(BMU_REDUCED) $(BMU_FILES),$(BMU_CFILES),tb_srg_bmu,$(BMU_BUILD)/reduced_vl,$(BMU_VL_FLAGS))
+
+$(call test_image,bmu-full-vl,$(BMU_FULL_IMAGE))
+$(call test_image,bmu-reduced-vl,$(BMU_REDUCED_IMAGE))
+
 test-bmu-full-vl:
-	$(call vl_run,$(BMU_FILES),$(BMU_CFILES),tb_srg_bmu,$(BMU_SEED),$(BMU_BUILD)/full_vl,)
+	$(call vl_exec,$(BMU_FULL_IMAGE),$(BMU_SEED),$(BMU_BUILD)/full_vl,)
 
 test-bmu-reduced-sim:
 	$(call sim_run,$(BMU_REDUCED) $(BMU_FILES),$(BMU_CFILES),tb_srg_bmu,$(BMU_SEED),$(BMU_BUILD)/reduced_sim,)
 
 test-bmu-reduced-vl:
-	$(call vl_run,$(BMU_REDUCED) $(BMU_FILES),$(BMU_CFILES),tb_srg_bmu,$(BMU_SEED),$(BMU_BUILD)/reduced_vl,)
-
-# The reference in C includes the model header
-test-bmu-full-vl test-bmu-reduced-vl: VL_EXTRA_FLAGS = -CFLAGS -I$(abspath $(BMU_MODEL))
+	$(call vl_exec,$(BMU_REDUCED_IMAGE),$(BMU_SEED),$(BMU_BUILD)/reduced_vl,)

@@ -31,14 +31,21 @@ test-cancel-all: $(addprefix test-,$(CANCEL_TESTS))
 test-cancel-full-sim:
 	$(call sim_run,$(CANCEL_FILES),$(CANCEL_SIM_CFILES),tb_cancel,$(CANCEL_SEED),$(CANCEL_BUILD)/full_sim,+test=all)
 
-test-cancel-full-vl: $(CANCEL_MODEL_OBJ)
-	$(call vl_run,$(CANCEL_FILES),$(CANCEL_VL_CFILES),tb_cancel,$(CANCEL_SEED),$(CANCEL_BUILD)/full_vl,+test=all)
+# The images take the model objects as prerequisites
+CANCEL_FULL_IMAGE    := $(call vl_image,$(CANCEL_FILES),$(CANCEL_VL_CFILES),tb_cancel,$(CANCEL_BUILD)/full_vl)
+CANCEL_REDUCED_IMAGE := $(call vl_image,$(CANCEL_REDUCED) $(CANCEL_FILES),$(CANCEL_VL_CFILES),tb_cancel,$(CANCEL_BUILD)/reduced_vl)
+
+$(call test_image,cancel-full-vl,$(CANCEL_FULL_IMAGE))
+$(call test_image,cancel-reduced-vl,$(CANCEL_REDUCED_IMAGE))
+
+test-cancel-full-vl:
+	$(call vl_exec,$(CANCEL_FULL_IMAGE),$(CANCEL_SEED),$(CANCEL_BUILD)/full_vl,+test=all)
 
 test-cancel-reduced-sim:
 	$(call sim_run,$(CANCEL_REDUCED) $(CANCEL_FILES),$(CANCEL_SIM_CFILES),tb_cancel,$(CANCEL_SEED),$(CANCEL_BUILD)/reduced_sim,+test=all)
 
-test-cancel-reduced-vl: $(CANCEL_MODEL_OBJ)
-	$(call vl_run,$(CANCEL_REDUCED) $(CANCEL_FILES),$(CANCEL_VL_CFILES),tb_cancel,$(CANCEL_SEED),$(CANCEL_BUILD)/reduced_vl,+test=all)
+test-cancel-reduced-vl:
+	$(call vl_exec,$(CANCEL_REDUCED_IMAGE),$(CANCEL_SEED),$(CANCEL_BUILD)/reduced_vl,+test=all)
 
 # Build the model object once, before the tests run in parallel
 TEST_PREP += $(CANCEL_MODEL_OBJ)

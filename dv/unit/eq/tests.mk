@@ -25,14 +25,21 @@ TESTS += eq-full-sim eq-full-vl eq-reduced-sim eq-reduced-vl
 test-eq-full-sim:
 	$(call sim_run,$(EQ_TB_FILES),$(EQ_SIM_CFILES),tb_srg_eq,$(EQ_SEED),$(EQ_BUILD)/full_sim,+test=all)
 
-test-eq-full-vl: $(EQ_MODEL_OBJ)
-	$(call vl_run,$(EQ_TB_FILES),$(EQ_VL_CFILES),tb_srg_eq,$(EQ_SEED),$(EQ_BUILD)/full_vl,+test=all)
+# The images take the model objects as prerequisites
+EQ_FULL_IMAGE    := $(call vl_image,$(EQ_TB_FILES),$(EQ_VL_CFILES),tb_srg_eq,$(EQ_BUILD)/full_vl)
+EQ_REDUCED_IMAGE := $(call vl_image,$(EQ_REDUCED) $(EQ_TB_FILES),$(EQ_VL_CFILES),tb_srg_eq,$(EQ_BUILD)/reduced_vl)
+
+$(call test_image,eq-full-vl,$(EQ_FULL_IMAGE))
+$(call test_image,eq-reduced-vl,$(EQ_REDUCED_IMAGE))
+
+test-eq-full-vl:
+	$(call vl_exec,$(EQ_FULL_IMAGE),$(EQ_SEED),$(EQ_BUILD)/full_vl,+test=all)
 
 test-eq-reduced-sim:
 	$(call sim_run,$(EQ_REDUCED) $(EQ_TB_FILES),$(EQ_SIM_CFILES),tb_srg_eq,$(EQ_SEED),$(EQ_BUILD)/reduced_sim,+test=all)
 
-test-eq-reduced-vl: $(EQ_MODEL_OBJ)
-	$(call vl_run,$(EQ_REDUCED) $(EQ_TB_FILES),$(EQ_VL_CFILES),tb_srg_eq,$(EQ_SEED),$(EQ_BUILD)/reduced_vl,+test=all)
+test-eq-reduced-vl:
+	$(call vl_exec,$(EQ_REDUCED_IMAGE),$(EQ_SEED),$(EQ_BUILD)/reduced_vl,+test=all)
 
 # Build the shared model object once, before the tests run in parallel
 TEST_PREP += $(EQ_MODEL_OBJ)

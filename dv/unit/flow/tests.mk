@@ -23,15 +23,18 @@ test-flow-$(subst _,-,$(1)):
 	$$(call sim_run,$$(FLOW_FILES),,tb_flow,$$(FLOW_SEED),build/unit/flow/$(1),+test=$(1))
 endef
 
+# One Verilator image, which every Verilator test runs with its own plusargs
+FLOW_VL_IMAGE := $(call vl_image,$(FLOW_FILES),,tb_flow,build/unit/flow/vl,$(FLOW_VL_FLAGS))
+
+$(call test_image,$(addprefix flow-vl-,$(FLOW_VL_TESTS)),$(FLOW_VL_IMAGE))
+
 define flow_vl_rule
 test-flow-vl-$(1):
-	$$(call vl_run,$$(FLOW_FILES),,tb_flow,$$(FLOW_SEED),build/unit/flow/vl_$(1),+test=$(1))
+	$$(call vl_exec,$$(FLOW_VL_IMAGE),$$(FLOW_SEED),build/unit/flow/vl_$(1),+test=$(1))
 endef
 
 $(foreach test,$(FLOW_SIM_TESTS),$(eval $(call flow_sim_rule,$(test))))
 $(foreach test,$(FLOW_VL_TESTS),$(eval $(call flow_vl_rule,$(test))))
-
-$(addprefix test-flow-vl-,$(FLOW_VL_TESTS)): VL_EXTRA_FLAGS += $(FLOW_VL_FLAGS)
 
 test-flow-copy-reduced:
 	$(call sim_run,+define+SRG_REDUCED $(FLOW_FILES),,tb_flow,$(FLOW_SEED),build/unit/flow/copy_reduced,+test=copy)

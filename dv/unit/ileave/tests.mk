@@ -16,21 +16,29 @@ test-ileave-all: $(addprefix test-,$(ILEAVE_TESTS))
 test-ileave-full-sim:
 	$(call sim_run,$(ILEAVE_FILES),,tb_ileave,$(ILEAVE_SEED),build/unit/ileave/full_sim,)
 
+# One Verilator image of each build. The full one runs both the default test
+# and every shape.
+ILEAVE_FULL_IMAGE    := $(call vl_image,$(ILEAVE_FILES),,tb_ileave,build/unit/ileave/full_vl)
+ILEAVE_REDUCED_IMAGE := $(call vl_image,$(ILEAVE_REDUCED) $(ILEAVE_FILES),,tb_ileave,build/unit/ileave/reduced_vl)
+
+$(call test_image,ileave-full-vl ileave-shapes-vl,$(ILEAVE_FULL_IMAGE))
+$(call test_image,ileave-reduced-vl,$(ILEAVE_REDUCED_IMAGE))
+
 test-ileave-full-vl:
-	$(call vl_run,$(ILEAVE_FILES),,tb_ileave,$(ILEAVE_SEED),build/unit/ileave/full_vl,)
+	$(call vl_exec,$(ILEAVE_FULL_IMAGE),$(ILEAVE_SEED),build/unit/ileave/full_vl,)
 
 test-ileave-reduced-sim:
 	$(call sim_run,$(ILEAVE_REDUCED) $(ILEAVE_FILES),,tb_ileave,$(ILEAVE_SEED),build/unit/ileave/reduced_sim,)
 
 test-ileave-reduced-vl:
-	$(call vl_run,$(ILEAVE_REDUCED) $(ILEAVE_FILES),,tb_ileave,$(ILEAVE_SEED),build/unit/ileave/reduced_vl,)
+	$(call vl_exec,$(ILEAVE_REDUCED_IMAGE),$(ILEAVE_SEED),build/unit/ileave/reduced_vl,)
 
 # Every legal interleaver shape of each build
 test-ileave-shapes-sim:
 	$(call sim_run,$(ILEAVE_FILES),,tb_ileave,$(ILEAVE_SEED),build/unit/ileave/shapes_sim,+all_shapes)
 
 test-ileave-shapes-vl:
-	$(call vl_run,$(ILEAVE_FILES),,tb_ileave,$(ILEAVE_SEED),build/unit/ileave/shapes_vl,+all_shapes)
+	$(call vl_exec,$(ILEAVE_FULL_IMAGE),$(ILEAVE_SEED),build/unit/ileave/shapes_vl,+all_shapes)
 
 test-ileave-shapes-reduced-sim:
 	$(call sim_run,$(ILEAVE_REDUCED) $(ILEAVE_FILES),,tb_ileave,$(ILEAVE_SEED),build/unit/ileave/shapes_reduced_sim,+all_shapes)

@@ -16,11 +16,17 @@ test-llr-all: $(addprefix test-,$(LLR_TESTS))
 test-llr-full-sim:
 	$(call sim_run,$(LLR_FILES),,tb_srg_llr,$(LLR_SEED),$(LLR_BUILD)/full_sim,)
 
+LLR_FULL_IMAGE    := $(call vl_image,$(LLR_FILES),,tb_srg_llr,$(LLR_BUILD)/full_vl)
+LLR_REDUCED_IMAGE := $(call vl_image,$(LLR_REDUCED) $(LLR_FILES),,tb_srg_llr,$(LLR_BUILD)/reduced_vl)
+
+$(call test_image,llr-full-vl,$(LLR_FULL_IMAGE))
+$(call test_image,llr-reduced-vl,$(LLR_REDUCED_IMAGE))
+
 test-llr-full-vl:
-	$(call vl_run,$(LLR_FILES),,tb_srg_llr,$(LLR_SEED),$(LLR_BUILD)/full_vl,)
+	$(call vl_exec,$(LLR_FULL_IMAGE),$(LLR_SEED),$(LLR_BUILD)/full_vl,)
 
 test-llr-reduced-sim:
 	$(call sim_run,$(LLR_REDUCED) $(LLR_FILES),,tb_srg_llr,$(LLR_SEED),$(LLR_BUILD)/reduced_sim,)
 
 test-llr-reduced-vl:
-	$(call vl_run,$(LLR_REDUCED) $(LLR_FILES),,tb_srg_llr,$(LLR_SEED),$(LLR_BUILD)/reduced_vl,)
+	$(call vl_exec,$(LLR_REDUCED_IMAGE),$(LLR_SEED),$(LLR_BUILD)/reduced_vl,)

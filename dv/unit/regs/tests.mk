@@ -17,14 +17,22 @@ test-regs-all: $(addprefix test-,$(REGS_TESTS))
 test-regs-sim:
 	$(call sim_run,$(REGS_FILES),$(REGS_CFILES),tb_regs,$(REGS_SEED),$(REGS_DIR)/sim,)
 
+# One Verilator image of each build. The full one runs both the default test
+# and the profile checks of the case files.
+REGS_FULL_IMAGE    := $(call vl_image,$(REGS_FILES),$(REGS_CFILES),tb_regs,$(REGS_DIR)/vl)
+REGS_REDUCED_IMAGE := $(call vl_image,$(REGS_REDUCED) $(REGS_FILES),$(REGS_CFILES),tb_regs,$(REGS_DIR)/reduced_vl)
+
+$(call test_image,regs-vl regs-check-vl,$(REGS_FULL_IMAGE))
+$(call test_image,regs-reduced-vl,$(REGS_REDUCED_IMAGE))
+
 test-regs-vl:
-	$(call vl_run,$(REGS_FILES),$(REGS_CFILES),tb_regs,$(REGS_SEED),$(REGS_DIR)/vl,)
+	$(call vl_exec,$(REGS_FULL_IMAGE),$(REGS_SEED),$(REGS_DIR)/vl,)
 
 test-regs-reduced-sim:
 	$(call sim_run,$(REGS_REDUCED) $(REGS_FILES),$(REGS_CFILES),tb_regs,$(REGS_SEED),$(REGS_DIR)/reduced_sim,)
 
 test-regs-reduced-vl:
-	$(call vl_run,$(REGS_REDUCED) $(REGS_FILES),$(REGS_CFILES),tb_regs,$(REGS_SEED),$(REGS_DIR)/reduced_vl,)
+	$(call vl_exec,$(REGS_REDUCED_IMAGE),$(REGS_SEED),$(REGS_DIR)/reduced_vl,)
 
 # Profile checks of the case files, which must exist
 $(REGS_DIR)/cases.txt: $(wildcard dv/tests/cases/*.code)
@@ -36,7 +44,7 @@ test-regs-check: $(REGS_DIR)/cases.txt
 	$(call sim_run,$(REGS_FILES),$(REGS_CFILES),tb_regs,$(REGS_SEED),$(REGS_DIR)/check,+cases=$(REGS_DIR)/cases.txt)
 
 test-regs-check-vl: $(REGS_DIR)/cases.txt
-	$(call vl_run,$(REGS_FILES),$(REGS_CFILES),tb_regs,$(REGS_SEED),$(REGS_DIR)/check_vl,+cases=$(REGS_DIR)/cases.txt)
+	$(call vl_exec,$(REGS_FULL_IMAGE),$(REGS_SEED),$(REGS_DIR)/check_vl,+cases=$(REGS_DIR)/cases.txt)
 
 test-regs-check-reduced: $(REGS_DIR)/cases.txt
 	$(call sim_run,$(REGS_REDUCED) $(REGS_FILES),$(REGS_CFILES),tb_regs,$(REGS_SEED),$(REGS_DIR)/check_reduced,+cases=$(REGS_DIR)/cases.txt)

@@ -16,11 +16,17 @@ test-xcode-all: $(addprefix test-,$(XCODE_TESTS))
 test-xcode-full-sim:
 	$(call sim_run,$(XCODE_FILES),$(XCODE_CFILES),tb_xcode,$(XCODE_SEED),$(XCODE_BUILD)/full_sim,)
 
+XCODE_FULL_IMAGE    := $(call vl_image,$(XCODE_FILES),$(XCODE_CFILES),tb_xcode,$(XCODE_BUILD)/full_vl)
+XCODE_REDUCED_IMAGE := $(call vl_image,$(XCODE_REDUCED) $(XCODE_FILES),$(XCODE_CFILES),tb_xcode,$(XCODE_BUILD)/reduced_vl)
+
+$(call test_image,xcode-full-vl,$(XCODE_FULL_IMAGE))
+$(call test_image,xcode-reduced-vl,$(XCODE_REDUCED_IMAGE))
+
 test-xcode-full-vl:
-	$(call vl_run,$(XCODE_FILES),$(XCODE_CFILES),tb_xcode,$(XCODE_SEED),$(XCODE_BUILD)/full_vl,)
+	$(call vl_exec,$(XCODE_FULL_IMAGE),$(XCODE_SEED),$(XCODE_BUILD)/full_vl,)
 
 test-xcode-reduced-sim:
 	$(call sim_run,$(XCODE_REDUCED) $(XCODE_FILES),$(XCODE_CFILES),tb_xcode,$(XCODE_SEED),$(XCODE_BUILD)/reduced_sim,)
 
 test-xcode-reduced-vl:
-	$(call vl_run,$(XCODE_REDUCED) $(XCODE_FILES),$(XCODE_CFILES),tb_xcode,$(XCODE_SEED),$(XCODE_BUILD)/reduced_vl,)
+	$(call vl_exec,$(XCODE_REDUCED_IMAGE),$(XCODE_SEED),$(XCODE_BUILD)/reduced_vl,)
