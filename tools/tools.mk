@@ -46,20 +46,27 @@ sim_elab = $(SIM) sim --lint-only $(call tool_files,$(1)) --top $(2) $(SIM_FLAGS
 
 # Verilator
 #
-# Registers start at random values drawn from the seed. VL_EXTRA_FLAGS is set
-# per test where a testbench needs a warning waived. VL_COVERAGE=1 adds line
-# and branch coverage, written to BUILDDIR/coverage.dat.
-# The C++ is compiled without optimization. The top-level testbench puts
-# every test that a build compiles into one coroutine, of some 150,000 lines
-# before the tap estimation tests and about 367,000 lines now with every test
-# (455,000 with coverage), which took over 20 minutes to compile at the
-# default -Os even at the smaller size, and the runs are short. Tasks cannot
-# be kept out of it, because the simulator refuses a task that is not inlined
-# when it reads the testbench's own variables, so each Verilator build of the
-# testbench compiles only the tests that it runs (dv/tb/tests.mk and
-# dv/coverage/rules.mk).
+# Registers start at random values drawn from the seed. An option that one
+# testbench needs, such as a waived warning, goes in the FLAGS of its image
+# (vl_image below). VL_COVERAGE=1 adds line and branch coverage, written to
+# RUNDIR/coverage.dat.
+#
+# The C++ is compiled without optimization unless an image sets its own
+# level. The top-level testbench puts every test that a build compiles into
+# one coroutine, of some 150,000 lines before the tap estimation tests and
+# about 367,000 lines now with every test (455,000 with coverage), which took
+# over 20 minutes to compile at the default -Os even at the smaller size.
+# Tasks cannot be kept out of it, because the simulator refuses a task that
+# is not inlined when it reads the testbench's own variables, so each
+# Verilator build of the testbench compiles only the tests that it runs
+# (dv/tb/tests.mk and dv/coverage/rules.mk).
 VL_JOBS         ?= 2
 VL_OPT          ?= -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+# Optimization of a small image whose runs are long. The evaluation code,
+# the C sources and the run-time library are built at -O1, and the code that
+# runs once at the start at -O0.
+VL_OPT_RUN      ?= -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 VL_FLAGS        ?= --x-assign unique --x-initial unique -j $(VL_JOBS) $(VL_OPT)
 VL_EXTRA_FLAGS  ?=
 VL_COVERAGE     ?= 0
@@ -82,12 +89,12 @@ vl_run = mkdir -p $(5) && \
 
 # Verilator images as make targets
 #
-# $(call vl_image,FILELIST,CFILES,TOP,BUILDDIR,FLAGS) defines the rule of the
-# image BUILDDIR/obj/VTOP and expands to its path, so the runs that share an
-# image name it as a prerequisite and make builds it once. FLAGS are more
+# $(call vl_image,FILELIST,CFILES,TOP,BUILDDIR,FLAGS,OPT) defines the rule of
+# the image BUILDDIR/obj/VTOP and expands to its path, so the runs that share
+# an image name it as a prerequisite and make builds it once. FLAGS are more
 # Verilator options of this image, in place of a target-specific
-# VL_EXTRA_FLAGS, which would not reach the image. The path is also added to
-# VL_IMAGES.
+# VL_EXTRA_FLAGS, which would not reach the image. OPT, where given, takes the
+# place of VL_OPT for this image. The path is also added to VL_IMAGES.
 #
 # After the link, tools/vl_keep.sh deletes the objects and precompiled
 # headers, which take 50 to 200 MB an image, and writes the image's sources
@@ -98,7 +105,8 @@ VL_IMAGES :=
 
 .PHONY: vl-image-changed
 
-vl_command = $(strip $(VERILATOR) --binary --timing --assert $(VL_FLAGS) $(VL_EXTRA_FLAGS) $(5) \
+vl_command = $(strip $(VERILATOR) --binary --timing --assert \
+	$(if $(6),$(subst $(VL_OPT),$(6),$(VL_FLAGS)),$(VL_FLAGS)) $(VL_EXTRA_FLAGS) $(5) \
 	$(vl_coverage_build) --top-module $(3) -Mdir $(4)/obj -o V$(3) \
 	$(call tool_files,$(1)) $(abspath $(2)))
 
@@ -119,7 +127,7 @@ $(4)/obj/V$(3): $(filter-out +% -%,$(1)) $(2) $(if $(call vl_differ,$(strip $(fi
 -include $(4)/image.d
 endef
 
-vl_image = $(eval $(call vl_image_rule,$(1),$(2),$(3),$(4),$(call vl_command,$(1),$(2),$(3),$(4),$(5))))$(4)/obj/V$(3)
+vl_image = $(eval $(call vl_image_rule,$(1),$(2),$(3),$(4),$(call vl_command,$(1),$(2),$(3),$(4),$(5),$(6))))$(4)/obj/V$(3)
 
 # $(call vl_exec,IMAGE,SEED,RUNDIR,PLUSARGS)
 #
