@@ -17,8 +17,9 @@ test-ileave-full-sim:
 	$(call sim_run,$(ILEAVE_FILES),,tb_ileave,$(ILEAVE_SEED),build/unit/ileave/full_sim,)
 
 # One Verilator image of each build. The full one runs both the default test
-# and every shape.
-ILEAVE_FULL_IMAGE    := $(call vl_image,$(ILEAVE_FILES),,tb_ileave,build/unit/ileave/full_vl)
+# and every shape, and is compiled with optimization, because the run of every
+# shape costs far more without it than the optimization adds to the build.
+ILEAVE_FULL_IMAGE    := $(call vl_image,$(ILEAVE_FILES),,tb_ileave,build/unit/ileave/full_vl,,$(VL_OPT_RUN))
 ILEAVE_REDUCED_IMAGE := $(call vl_image,$(ILEAVE_REDUCED) $(ILEAVE_FILES),,tb_ileave,build/unit/ileave/reduced_vl)
 
 $(call test_image,ileave-full-vl ileave-shapes-vl,$(ILEAVE_FULL_IMAGE))
