@@ -30,6 +30,10 @@ EQ_FULL_IMAGE    := $(call vl_image,$(EQ_TB_FILES),$(EQ_VL_CFILES),tb_srg_eq,$(E
 EQ_REDUCED_IMAGE := $(call vl_image,$(EQ_REDUCED) $(EQ_TB_FILES),$(EQ_VL_CFILES),tb_srg_eq,$(EQ_BUILD)/reduced_vl)
 
 $(call test_image,eq-full-vl,$(EQ_FULL_IMAGE))
+
+# Start the full image early, because its build and run are the longest of
+# the unit tests
+TEST_IMAGES += $(EQ_FULL_IMAGE)
 $(call test_image,eq-reduced-vl,$(EQ_REDUCED_IMAGE))
 
 test-eq-full-vl:
