@@ -49,7 +49,7 @@ sim_elab = $(SIM) sim --lint-only $(call tool_files,$(1)) --top $(2) $(SIM_FLAGS
 # Registers start at random values drawn from the seed. An option that one
 # testbench needs, such as a waived warning, goes in the FLAGS of its image
 # (vl_image below). VL_COVERAGE=1 adds line and branch coverage, written to
-# RUNDIR/coverage.dat.
+# coverage.dat in the folder of the run.
 #
 # The C++ is compiled without optimization unless an image sets its own
 # level. The top-level testbench puts every test that a build compiles into
@@ -96,9 +96,9 @@ vl_run = mkdir -p $(5) && \
 # VL_EXTRA_FLAGS, which would not reach the image. OPT, where given, takes the
 # place of VL_OPT for this image. The path is also added to VL_IMAGES.
 #
-# After the link, tools/vl_keep.sh deletes the objects and precompiled
-# headers, which take 50 to 200 MB an image, and writes the image's sources
-# and headers to BUILDDIR/image.d for the rebuild check. The command line goes
+# After the link, tools/vl_keep.sh deletes the objects, precompiled headers
+# and generated C++, which take 150 to 280 MB an image, and writes the
+# image's sources and headers to BUILDDIR/image.d for the rebuild check. The command line goes
 # to BUILDDIR/image.cmd, and a different command at the next make rebuilds the
 # image. A failed build leaves neither file, so the next make builds again.
 VL_IMAGES :=
