@@ -586,8 +586,9 @@ module flow_formal (
 `endif
 
 `ifdef FLOW_COVER_LATE
-    // Show that decoded frames leave, after one pass and after two, and
-    // with FLOW_COVER_LONG that frames one sample too long leave
+    // Show that decoded frames leave, after one pass or with
+    // FLOW_COVER_TWICE after two, and with FLOW_COVER_LONG that frames one
+    // sample too long leave
     //
     // A steady source of valid frames of one length, with no abort or
     // reset, keeps the search short enough to reach the status output.
@@ -619,9 +620,10 @@ module flow_formal (
         if (rst_n) begin
 `ifdef FLOW_COVER_LONG
             cover (stat_fire && stat_tdata[`SRG_STAT_RESULT] == `SRG_RES_LONG);
+`elsif FLOW_COVER_TWICE
+            cover (stat_fire && stat_tdata[`SRG_STAT_RESULT] == `SRG_RES_DECODED && stat_tdata[`SRG_STAT_OUTER] == 4'd2);
 `else
             cover (stat_fire && stat_tdata[`SRG_STAT_RESULT] == `SRG_RES_DECODED);
-            cover (stat_fire && stat_tdata[`SRG_STAT_RESULT] == `SRG_RES_DECODED && stat_tdata[`SRG_STAT_OUTER] == 4'd2);
 `endif
         end
     end
