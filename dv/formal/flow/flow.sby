@@ -18,7 +18,11 @@
 # egress_ind, loop_ind and ingress prove each unit alone, with the rules
 # of its neighbours as assumptions. They add the properties that only one
 # unit has (held output words, rejection results, pass numbers and flags),
-# and do not by themselves prove the three units together.
+# and do not by themselves prove the three units together. ingress also
+# proves the 8PSK symbol count. Its helper invariants (INGRESS_INVARIANTS)
+# tie the reference to the queue, preamble, hand-offs and symbol count of
+# the unit, and are proved with the other assertions of the task. PDR,
+# which proved it before, took over 600 s once the symbol count was added.
 #
 # The longest tasks come first, so that the jobs end at about the same time.
 
@@ -54,6 +58,7 @@ egress_ind: depth 3
 loop_ind: mode prove
 loop_ind: depth 3
 ingress: mode prove
+ingress: depth 3
 
 [engines]
 joint: smtbmc bitwuzla
@@ -64,7 +69,7 @@ joint_cover_long: smtbmc yices
 progress: smtbmc bitwuzla
 egress_ind: smtbmc bitwuzla
 loop_ind: smtbmc bitwuzla
-ingress: abc pdr
+ingress: smtbmc bitwuzla
 
 [script]
 joint: read_slang -D SRG_REDUCED -D FLOW_INVARIANTS -I . --top flow_formal srg_preamble.v srg_ingress.v srg_loop.v srg_egress.v srg_ram_free.v srg_pilot_standin.sv flow_formal.sv
@@ -75,7 +80,7 @@ joint_cover_long: read_slang -D SRG_REDUCED -D FLOW_COVER_LATE -D FLOW_COVER_LON
 progress: read_slang -D SRG_REDUCED -D FLOW_INVARIANTS -D FLOW_PROGRESS -I . --top flow_formal srg_preamble.v srg_ingress.v srg_loop.v srg_egress.v srg_ram_free.v srg_pilot_standin.sv flow_formal.sv
 egress_ind: read_slang -D SRG_REDUCED -D EGRESS_INVARIANTS -I . --top egress_formal srg_egress.v egress_formal.sv
 loop_ind: read_slang -D SRG_REDUCED -D LOOP_INVARIANTS -I . --top loop_formal srg_loop.v loop_formal.sv
-ingress: read_slang -D SRG_REDUCED -I . --top ingress_formal srg_preamble.v srg_ingress.v srg_ram_free.v srg_pilot_standin.sv ingress_formal.sv
+ingress: read_slang -D SRG_REDUCED -D INGRESS_INVARIANTS -I . --top ingress_formal srg_preamble.v srg_ingress.v srg_ram_free.v srg_pilot_standin.sv ingress_formal.sv
 setundef -undriven -anyseq
 joint: prep -top flow_formal
 joint_cover: prep -top flow_formal

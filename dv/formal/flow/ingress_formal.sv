@@ -420,6 +420,142 @@ module ingress_formal (
         end
     end
 
+`ifdef INGRESS_INVARIANTS
+    // Invariants that tie the reference to the state of the unit, so that
+    // induction closes at a small depth
+    localparam [10:0] WORDS = HDR[`SRG_HDR_NB] * HDR[`SRG_HDR_ZDIV];
+    localparam [15:0] COUNT = (32 * WORDS + 2) / 3;
+    localparam [9:0]  LAST_NONE = 10'h3ff;
+    localparam [9:0]  LAST_PSK8 = 10'(COUNT - 1);
+
+    function [1:0] wrap3;
+        input [3:0] value;
+        begin
+            wrap3 = value % 4'd3;
+        end
+    endfunction
+
+    wire [1:0]        queue_count;
+    wire [1:0]        queue_rd;
+    wire [1:0]        queue_pos   [0:2];
+    wire [SLOT_W-1:0] queue_entry [0:2];
+    wire [1:0]        owed_pos    [0:2];
+    wire [3:0]        good;
+    wire              head_data;
+    wire [9:0]        head_index;
+    wire [SLOT_W-1:0] count_slot  [0:2];
+    wire [`SRG_HDR_W-1:0] count_hdr;
+    wire [`SRG_EST_CTRL_W-1:0] snap_est [0:2];
+    wire [9:0]        last_index  [0:2];
+
+    assign queue_count = u_ingress.queue_count_reg;
+    assign queue_rd    = u_ingress.queue_rd_reg;
+    assign head_data   = head_store & ~head_pilot;
+    assign head_index  = {u_ingress.head_word_reg, u_ingress.head_lane_reg};
+    assign count_hdr   = slot_hdr_flat[(count_slot[0][1] ? 2 : count_slot[0][0]) * `SRG_HDR_W+:`SRG_HDR_W];
+
+    genvar k;
+    generate
+        for (k = 0; k < 3; k = k + 1) begin : g_inv
+            assign queue_pos[k]   = wrap3({2'b00, queue_rd} + k);
+            assign queue_entry[k] = u_ingress.queue_slot_reg[queue_pos[k]];
+            assign owed_pos[k]    = owed_rd + k;
+            assign count_slot[k]  = u_ingress.psk8_pipe_slot_reg[k];
+            assign snap_est[k]    = u_ingress.snap_est_reg[k];
+            assign last_index[k]  = u_ingress.psk8_last_reg[k];
+        end
+        for (k = 0; k < 4; k = k + 1) begin : g_good
+            assign good[k] = (owed_count > 3'd0 && owed_slot[owed_rd] == k && !owed_bad[owed_rd] && !owed_long)
+                             || (owed_count > 3'd1 && owed_slot[owed_pos[1]] == k && !owed_bad[owed_pos[1]])
+                             || (owed_count > 3'd2 && owed_slot[owed_pos[2]] == k && !owed_bad[owed_pos[2]]);
+        end
+    endgenerate
+
+    integer j;
+
+    always @(posedge clk) begin
+        if (rst_n) begin
+            // Slots, queue and drop count
+            assert (admit_ptr <= 2'd2 && release_ptr <= 2'd2 && u_ingress.alloc_reg == admit_ptr);
+            assert (slot_owner[3] == OWN_NONE && wanted[3] == EXP_NONE);
+            assert (owed_count == {1'b0, queue_count} && drop_count == {1'b0, u_ingress.drop_count_reg});
+            assert ({1'b0, u_ingress.drop_count_reg} + queue_count <= 5'd15);
+            assert (queue_count <= 2'd3 && queue_rd <= 2'd2 && u_ingress.queue_wr_reg == wrap3({2'b00, queue_rd} + queue_count));
+            for (j = 0; j < 3; j = j + 1) begin
+                if (j < queue_count) begin
+                    assert (queue_entry[j] == owed_slot[owed_pos[j]] && u_ingress.queue_drop_reg[queue_pos[j]] == owed_bad[owed_pos[j]]);
+                    assert (owed_slot[owed_pos[j]] == wrap3({2'b00, admit_ptr} + 4'd3 - queue_count + j));
+                end
+            end
+            assert (owed_long == u_ingress.head_long_reg);
+            assert (!owed_long || (owed_count != 0 && !owed_bad[owed_rd]));
+
+            // Owners, results owed and pending hand-offs
+            for (j = 0; j < 3; j = j + 1) begin
+                assert (slot_owner[j] == OWN_NONE || slot_hdr_flat[j*`SRG_HDR_W+:`SRG_HDR_W] == HDR);
+                assert (!good[j] || (slot_owner[j] == OWN_INGRESS && !u_ingress.rej_pend_reg[j] && wanted[j] == EXP_NONE
+                                     && u_ingress.snap_psk8_reg[j] == snap_est[j][`SRG_EST_MOD]));
+                assert (!u_ingress.rej_pend_reg[j] || (slot_owner[j] == OWN_INGRESS && wanted[j] == u_ingress.rej_res_reg[j]
+                                                       && wanted[j] != EXP_NONE && wanted[j] != EXP_FILL));
+                assert (slot_owner[j] != OWN_INGRESS || good[j] || u_ingress.rej_pend_reg[j]
+                        || (u_ingress.fill_pend_reg && u_ingress.fill_slot_reg == j));
+                assert (wanted[j] == EXP_NONE || u_ingress.rej_pend_reg[j] || (u_ingress.fill_pend_reg && u_ingress.fill_slot_reg == j));
+            end
+            assert (!u_ingress.fill_pend_reg || (u_ingress.fill_slot_reg <= 2'd2 && slot_owner[u_ingress.fill_slot_reg] == OWN_INGRESS
+                                                 && wanted[u_ingress.fill_slot_reg] == EXP_FILL && !good[u_ingress.fill_slot_reg]
+                                                 && !u_ingress.rej_pend_reg[u_ingress.fill_slot_reg]));
+            for (j = 0; j < 3; j = j + 1) begin
+                if (j < owed_count) begin
+                    assert (owed_bad[owed_pos[j]] || (snap_est[owed_slot[owed_pos[j]]] == {owed_psk8[owed_pos[j]], owed_periods[owed_pos[j]],
+                                                                                         owed_mode[owed_pos[j]]}));
+                end
+            end
+
+            // Profile copy of the newest slot, over before its frame can end
+            assert (!u_ingress.copy_run_reg || (u_ingress.copy_addr_reg == 0 && u_ingress.copy_last_reg == 0
+                                                && !u_ingress.copy_pipe_valid_reg[0]));
+            assert (!copy_busy || u_ingress.copy_slot_reg == wrap3({2'b00, admit_ptr} + 4'd2));
+            assert (!(copy_busy && head_data && head_slot == u_ingress.copy_slot_reg)
+                    || sample_count <= {5'd0, !u_ingress.copy_run_reg});
+            assert (!(u_ingress.fill_pend_reg && copy_busy && u_ingress.copy_slot_reg == u_ingress.fill_slot_reg));
+
+            // Head frame position
+            assert (head_index == {4'd0, sample_count});
+            assert (head_data || sample_count == 6'd0);
+            assert (sample_count <= frame_last);
+
+            // Preamble and the estimate owed
+            assert (pilot_count == u_ingress.u_preamble.count_reg && pilot_done == u_ingress.u_preamble.done_reg);
+            assert (pilot_count == 8'd0 || (head_pilot && pilot_count <= pilot_end));
+            assert (!pilot_done || (drop_count == 0 && owed_count != 0 && !owed_bad[owed_rd] && owed_mode[owed_rd] != 2'd0));
+            assert (hold == u_ingress.u_preamble.hold_reg && (!hold || hold_slot == u_ingress.u_preamble.hold_slot_reg));
+            assert (hold == (est_pipe_valid != 2'b00) && est_pipe_valid != 2'b11);
+            assert (!est_pipe_valid[0] || (hold_slot == est_pipe_slot[0] && pilot_count == 8'd0));
+            assert (!est_pipe_valid[1] || (hold_slot == est_pipe_slot[1] && pilot_count <= 8'd1));
+            assert (!hold || (hold_slot <= 2'd2 && slot_owner[hold_slot] == OWN_INGRESS));
+            assert (!hold || (head_data && head_slot == hold_slot && pilot_done && sample_count <= {5'd0, est_pipe_valid[1]})
+                    || u_ingress.rej_pend_reg[hold_slot]);
+
+            // 8PSK symbol count of the head frame
+            assert (!u_ingress.psk8_pipe_valid_reg[0] || count_hdr == HDR);
+            assert (!u_ingress.psk8_pipe_valid_reg[1] || u_ingress.psk8_words_reg == WORDS);
+            assert (!u_ingress.psk8_pipe_valid_reg[2] || u_ingress.psk8_count_reg == COUNT);
+            for (j = 0; j < 3; j = j + 1) begin
+                assert (last_index[j] == LAST_NONE || last_index[j] == LAST_PSK8);
+                assert (!u_ingress.psk8_pipe_valid_reg[j] || count_slot[j] <= 2'd2);
+                assert (!(good[j] && u_ingress.snap_psk8_reg[j]) || last_index[j] == LAST_PSK8
+                        || (u_ingress.psk8_pipe_valid_reg[0] && count_slot[0] == j)
+                        || (u_ingress.psk8_pipe_valid_reg[1] && count_slot[1] == j)
+                        || (u_ingress.psk8_pipe_valid_reg[2] && count_slot[2] == j));
+            end
+            assert (!(head_data && owed_psk8[owed_rd]) || last_index[head_slot] == LAST_PSK8
+                    || (u_ingress.psk8_pipe_valid_reg[0] && count_slot[0] == head_slot && sample_count == 6'd0)
+                    || (u_ingress.psk8_pipe_valid_reg[1] && count_slot[1] == head_slot && sample_count <= 6'd1)
+                    || (u_ingress.psk8_pipe_valid_reg[2] && count_slot[2] == head_slot && sample_count <= 6'd2));
+        end
+    end
+`endif
+
     // Reachable hand-offs
     reg aborted;
 
