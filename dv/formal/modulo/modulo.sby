@@ -55,8 +55,11 @@
 # radix-8 trellis of 8PSK memory 2, so its spread stays at most 2 x 511 and
 # the candidates of a state lie within 3 x 511.
 #
-# Every task is a k-induction proof of depth 2. The harnesses with no state
-# check their assertions at every step of it.
+# Every task but local_psk8_m1 and local_psk8_m2 is a k-induction proof of
+# depth 2. The harnesses with no state check their assertions at every step
+# of it. The two local_psk8 tasks, whose harnesses have no state, are proved
+# by PDR (tag pdr), which took 70 to 100 s of processor time each where
+# k-induction with Bitwuzla took 190 to 270 s.
 
 [tasks]
 compare : default
@@ -71,8 +74,8 @@ fold_psk8_m2 : default
 state_psk8_m1 : default
 state_psk8_m2 : default
 spread_psk8_m1
-local_psk8_m1 : default
-local_psk8_m2 : default
+local_psk8_m1 : default pdr
+local_psk8_m2 : default pdr
 row_psk8_m2 : default
 
 [options]
@@ -80,7 +83,8 @@ mode prove
 depth 2
 
 [engines]
-smtbmc bitwuzla
+~pdr: smtbmc bitwuzla
+pdr: abc pdr
 
 [script]
 compare: read_slang srg_modulo_compare.sv --top srg_modulo_compare
