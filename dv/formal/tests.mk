@@ -12,9 +12,16 @@ FORMAL_TIMEOUT ?= 1800
 
 # Three tasks run at once on a machine of eight cores or more and two on a
 # smaller one. In CI the proofs share the cores with make coverage, and the
-# cover task joint_cover_late, which runs longest, must finish within
-# FORMAL_TIMEOUT on a machine of two cores too.
+# longest task must finish within FORMAL_TIMEOUT on a machine of two cores
+# too.
 FORMAL_JOBS    ?= $(if $(filter-out 1 2 3 4 5 6 7,$(NPROC)),3,2)
+
+# Tasks that make formal starts first, longest first, so that no long task
+# is left to run alone at the end. The other tasks follow in proof and task
+# order.
+FORMAL_FIRST   := hazard.owed modulo.local_psk8_m1 modulo.local_psk8_m2 \
+                  modulo.state_psk8_m1 modulo.state_psk8_m2 hazard.cover \
+                  modulo.fold_psk8_m2 modulo.fold_psk8_m1 flow.joint_cover_twice
 
 .PHONY: formal formal-hazard-mutant $(addprefix formal-,$(FORMAL_NAMES)) $(addprefix formal-run-,$(FORMAL_NAMES))
 
@@ -22,7 +29,9 @@ formal:
 	@mkdir -p $(FORMAL_DIR)
 	@rm -f $(FORMAL_DIR)/*/*.result
 	@echo "formal: $(words $(FORMAL_NAMES)) proofs: $(FORMAL_NAMES)"
-	-@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(addprefix formal-run-,$(FORMAL_NAMES))
+	-@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) \
+	    $(addprefix formal-task-,$(foreach task,$(FORMAL_FIRST),$(filter $(task),$(FORMAL_TASKS)))) \
+	    $(addprefix formal-run-,$(FORMAL_NAMES))
 	@echo "formal: summary"
 	@status=0; \
 	for sby in $(FORMAL_SBY); do \
