@@ -1780,9 +1780,9 @@ written as concurrent SVA in a bound checker that runs in simulation.
 ==========  ================================================  ========================
 Proof       Property                                          Method
 ==========  ================================================  ========================
-``modulo``  12-bit modulo compare equals the true compare     k-induction, depth 2
-            under the spread bound, spread bound of the
-            recursion for memory 1 and 2, the RTL's
+``modulo``  12-bit modulo compare equals the true compare     k-induction, depth 2,
+            under the spread bound, spread bound of the       PDR for the 8PSK single
+            recursion for memory 1 and 2, the RTL's           state step
             compare-and-select picks the true minimum,
             the 8PSK five-way select and both cycles of
             the 8PSK fold at memory 1 and 2, both
@@ -1791,10 +1791,11 @@ Proof       Property                                          Method
             the 8PSK spread bound at memory 1 and 2
             (single state and row form)
 ``flow``    Each admitted tag leaves once, in admission       k-induction, depth 3,
-            order, slot and context ownership, estimates      PDR for ingress alone,
-            only for slots still in ingress, wait bound of    covers to depth 12 to 72
+            order, slot and context ownership, estimates      covers to depth 12 to 72
+            only for slots still in ingress, wait bound of
             the oldest frame, on the three units together
-            and on each alone
+            and on each alone, the 8PSK frame length in
+            ingress
 ``hazard``  No posterior word is read while a write to it is  1-induction in four
             owed, nor written when none is owed, for every    tasks, and a cover
             legal profile of a small size                     to depth 30
@@ -1822,17 +1823,21 @@ reorder, loss or repeat, including rejected and aborted frames. The task
 each hand-off and memory port, by k-induction with invariants that tie the
 owners to the queue, context and slot states of the three units.
 ``joint_cover`` shows that rejected and aborted frames reach the status
-output. ``joint_cover_long`` and ``joint_cover_late`` show the same for long
-frames and for decoded frames of one and two outer passes, from a steady
-source of frames of one length with no abort. They check only from the step
-set by ``skip`` (36 and 56), because proving that no earlier step reaches
-the output takes far longer.
+output. ``joint_cover_long``, ``joint_cover_late`` and ``joint_cover_twice``
+show the same for long frames and for decoded frames of one and of two outer
+passes, from a steady source of frames of one length with no abort. They
+check only from the step set by ``skip`` (36, 61 and 67), because proving
+that no earlier step reaches the output takes far longer. The skips of
+``joint_cover_late`` and ``joint_cover_twice`` are the first steps at which
+their covers are reached, so each of them checks its cover at one step. When
+both covers were one task that checked from step 56, it spent most of its
+time on the steps where neither was reached.
 
 The estimation control of every ISI profile is free in every cycle, so
 frames carry preambles of every mode and period count (``P`` from 24 to
-136). Only ``joint_cover_late`` and ``joint_cover_long`` keep estimation off,
-because their steady source sends frames of one length. ``srg_pilot`` is
-replaced by a stand-in that keeps its timing: ``est_valid`` two cycles after
+136). Only ``joint_cover_late``, ``joint_cover_twice`` and
+``joint_cover_long`` keep estimation off, because their steady source sends
+frames of one length. ``srg_pilot`` is replaced by a stand-in that keeps its timing: ``est_valid`` two cycles after
 ``pilot_last`` with the slot and mode of that sample, dropped by an abort in
 either of the two cycles or by reset, and free taps. The correlator's
 accumulators have no bearing on the flow properties and would only enlarge
@@ -1857,46 +1862,79 @@ properties of ``joint`` as assumptions, which holds because its environment
 only narrows that of ``joint``. The time the samples take is not part of the
 bound.
 
-The tasks ``egress_ind``, ``loop_ind`` (k-induction) and ``ingress`` (PDR)
-prove each unit alone, with the rules of its neighbours as assumptions. They
-add the properties that only one unit has, such as held output words,
+The tasks ``egress_ind``, ``loop_ind`` and ``ingress`` prove each unit alone
+by k-induction of depth 3, with the rules of its neighbours as assumptions.
+They add the properties that only one unit has, such as held output words,
 rejection results and pass flags, and they do not prove the three units
 together. ``ingress`` follows each frame's preamble in its reference: every
 pilot sample with its first and last marks, slot, mode and period count,
 result 3 for a ``tlast`` in the preamble or on its last sample, no data
 sample stored before the preamble ends, no fill or rejection of a slot while
-its estimate is owed, and no estimate write without one.
+its estimate is owed, and no estimate write without one. The modulation of
+each ISI profile is free as well, and an 8PSK frame of the smallest code
+ends after ``S = 22`` samples (``ceil(64 / 3)``), a QPSK frame after 32.
+
+The helper invariants of ``ingress`` (``INGRESS_INVARIANTS`` in
+``dv/formal/flow/ingress_formal.sv``) tie the reference to the queue, drop
+count, head position, preamble counter, pending hand-offs and profile copy
+of the unit. For the 8PSK symbol count they state that each of its three
+stages holds the value for the slot it carries (the header, ``NB ZDIV = 2``
+words, and ``S = 22``), that the count register of a slot holds either its
+reset value or ``S - 1``, and that an 8PSK head frame whose register is not
+yet written has taken no more samples than the stage its count has reached.
+They are assertions of the same task and are proved with the others, so no
+property rests on an assumption. The harness takes one code, so the count is
+proved for ``N = 64`` only. PDR, which proved this task before the
+invariants, took about 650 s in ``make formal-task-flow.ingress`` on a quiet
+machine once the symbol count was added, against about 160 s before.
 
 ``make formal`` and ``make formal-flow`` run the default tasks three at a
 time on a machine of eight cores or more and two at a time on a smaller one
-(``FORMAL_JOBS``), the longest first. The times below come from ``make formal FORMAL_JOBS=3``, which ran
-every proof three tasks at a time:
+(``FORMAL_JOBS``). ``make formal`` starts the longest tasks of every proof
+first (``FORMAL_FIRST`` in ``dv/formal/tests.mk``), so that no long task is
+left to run alone at the end. The table gives ``flow/ingress`` and every
+task that takes more than 30 s, each run alone by
+``make formal-task-PROOF.TASK`` on a shared 8-core machine with a load
+average of 10 to 22. Processor time is the figure that SymbiYosys reports,
+and the time alone varies by up to a factor of two with the load.
 
-====================  =====================  =====
-Task                  Method                 Time
-====================  =====================  =====
-``ingress``           PDR                    150 s
-``joint_cover_late``  cover, steps 56 to 71  410 s
-``joint``             k-induction, depth 3   33 s
-``joint_cover``       cover, depth 12        17 s
-``joint_cover_long``  cover, steps 36 to 47  28 s
-``progress``          k-induction, depth 3   26 s
-``egress_ind``        k-induction, depth 3   12 s
-``loop_ind``          k-induction, depth 3   6 s
-====================  =====================  =====
+==============================  =======================  ==========  =========
+Task                            Method                   Time alone  Processor
+==============================  =======================  ==========  =========
+``flow/ingress``                k-induction, depth 3     20 s        17 s
+``flow/joint_cover_twice``      cover, step 67           70 s        46 s
+``flow/joint_cover_late``       cover, step 61           42 s        25 s
+``flow/joint_cover_long``       cover, steps 36 to 47    50 s        29 s
+``flow/joint``                  k-induction, depth 3     35 s        18 s
+``flow/progress``               k-induction, depth 3     37 s        26 s
+``hazard/owed``                 1-induction              161 s       107 s
+``hazard/cover``                cover, depth 30          74 s        71 s
+``hazard/flight``               1-induction              46 s        23 s
+``hazard/pass``                 1-induction              37 s        18 s
+``hazard/front``                1-induction              36 s        18 s
+``modulo/local_psk8_m1``        PDR                      79 s        77 s
+``modulo/local_psk8_m2``        PDR                      60 s        59 s
+``modulo/state_psk8_m1``        k-induction, depth 2     81 s        80 s
+``modulo/state_psk8_m2``        k-induction, depth 2     78 s        76 s
+``modulo/fold_psk8_m2``         k-induction, depth 2     67 s        66 s
+``modulo/fold_psk8_m1``         k-induction, depth 2     53 s        52 s
+``modulo/row_psk8_m2``          k-induction, depth 2     59 s        31 s
+``modulo/spread_m1``            k-induction, depth 2     46 s        39 s
+==============================  =======================  ==========  =========
 
-The times were taken on the release 1.2 tree, before the exchange codes,
-on a shared 8-core machine with a load average of about 25, where they vary by up to a factor of two from run to run. The whole
-``make formal`` run, hazard and modulo included, took 6 minutes 53 seconds,
-and 10 minutes 38 seconds of processor time. ``joint_cover_late`` took 208 s
-in an earlier run of the tree without tap estimation, and 275 s when that
-tree was run again beside this one, so only part of its rise comes from the
-preamble logic.
+Every other default task took 1 to 21 s alone. The default tasks took about
+940 s of processor time in all. The whole ``make formal FORMAL_JOBS=2``
+run took 561 s with a load average of 13 to 16, and 998 s of processor time
+by ``time``. Every task passed, and the longest was ``hazard/owed`` (117 s).
 
-In the run of ``.ci/run`` on the release 1.3 tree, where ``make formal``
-ran beside ``make coverage`` on a quiet 8-core machine, every task passed
-again. ``joint_cover_late`` took 407 s, ``ingress`` 169 s, the hazard task
-``owed`` 98 s, and every other task 1 to 77 s.
+Before, ``ingress`` was proved by PDR and one ``joint_cover_late`` task
+checked both pass counts from step 56. In the run of ``.ci/run`` on the 8PSK
+tree, beside ``make coverage``, they took 1,497 s and 502 s. Run alone by
+``make formal-task-flow.ingress`` at a load average of 13 to 23, ``ingress``
+ran out of ``FORMAL_TIMEOUT`` (1,800 s), and the old ``joint_cover_late``
+took 999 s (514 s of processor time). With k-induction from Bitwuzla the two
+``local_psk8`` tasks took 192 s and 498 s alone (191 s and 273 s of
+processor time).
 
 The checker ``srg_flow_order_chk``, bound in the top-level
 testbench, holds the order, ownership and wait properties as concurrent SVA.
