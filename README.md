@@ -519,7 +519,7 @@ Other open items:
 | Accuracy of cancellation on `r05_8192` | The loss passes, but the bit-exact gain of cancellation, 0.110 dB, has a 95% interval of -0.211 to 0.500 dB. The bit-exact model without extra taps has 1.19e-2 at 3.90 dB and 9.80e-3 at 4.00 dB, so its crossing lies between two points whose intervals both hold 1e-2, and its bootstrap interval is wide (3.670 to 4.385 dB). The floating-point gain, 0.089 dB (0.051 to 0.131), is above zero. A point between 3.90 and 4.00 dB, or more errors at both, would narrow the bit-exact gain (`make accuracy-cancel`, `dv/accuracy/results.rst`). The run covers `ftn050_m3` only, not the `_m2` or tau 0.55 sets. |
 | Cancellation with strong extra taps | In the model, hand-made extra taps as large as the main tap (for example -30+24j after `ftn080_m3`, 10 dB) left more unsatisfied checks with cancellation than without, in every frame tried. The gain is measured only on `ftn050_m3`, whose extra taps hold 1.9 % of the response energy. |
 | Cancellation cover points | The three context points count only steps at which the front end changed the sample, but `cov_cancel_backward_boundary` takes offsets up to L+3 of a window's lowest word. Above offset L some context pairs come from the word itself, so a hit there need not involve the hand-off. The point also counts the backward streams of both engines together (`doc/verification.rst`, section Coverage). |
-| Estimate hold at the top level | In `tb-pilot_slots` the descriptor that waits for the slot of a frame rejected at its first data sample is accepted 7 to 8 cycles after that frame's last pilot, after the estimate write, which comes 2 cycles after the last pilot. The test shows that the waiting frame decodes with its own taps, but not that the hold is what keeps the write away from it. The hold is shown by `test-flow-preamble`, which fails unless rejections leave in the cycle after their own estimate, by the checker `srg_est_chk` in every simulation, and by the `ingress` task of `make formal`, which finds a counterexample when the hold is removed. |
+| Estimate hold at the top level | In `tb-pilot_slots` the descriptor that waits for the slot of a frame rejected at its first data sample is accepted 7 to 8 cycles after that frame's last pilot, after the estimate write, which comes 2 cycles after the last pilot. The test shows that the waiting frame decodes with its own taps, but not that the hold is what keeps the write away from it. The hold is shown by `test-flow-preamble`, which fails unless rejections leave in the cycle after their own estimate, by the checker `srg_est_chk` in every simulation, and by the `ingress` task of `make formal`, which fails when the hold is removed. Since that task proves by induction, the failure is in the induction step, not a trace from reset: bounded searches had reached 12 to 14 steps of the about 30 that such a trace needs when they were stopped. |
 | Estimate hold of a fill | The hold can delay only a rejection. An estimate is owed for the 2 cycles after a last pilot, and a frame's fill comes at least 32 data samples later, so `cov_est_hold_fill` cannot be reached and is listed in `dv/known_issues.txt`. |
 | Tap estimation cover points | `cov_pilot_cut_short`, `cov_pilot_tlast_on_last` and `cov_pilot_first_after_last` are hit once each, and `cov_est_write_rejected` and `cov_est_hold_reject` only by `tb-pilot_slots`. The points are bound at the top level, so the unit runs do not count them. |
 | Estimator in the flow proof | The flow proof replaces `srg_pilot` with a stand-in that keeps its timing (`est_valid` two cycles after `pilot_last`, dropped by an abort), and leaves the taps free. `srg_est_chk` asserts that timing in every simulation. |
@@ -541,7 +541,6 @@ Other open items:
 | Last slot word of an 8PSK frame | `N` is a multiple of 32, so `S mod 16` is 0, 11 or 6 and the last slot word holds 16, 11 or 6 samples. The other counts from 1 to 15 cannot occur, and the pass control test covers these three. |
 | 8PSK spread proof at memory 1 | The task `modulo/spread_psk8_m1` did not decide in 1,800 s with any engine tried, so it is not a default task and `make formal` does not run it. `local_psk8_m1` proves the same bound. |
 | 8PSK checkers | `a_select_gap` and `a_select_spread` of `srg_psk8_select_chk` take differences as 12-bit signed values, so a gap of 2^11 or more would wrap and look small. `srg_psk8_frame_chk` takes the first read of each exchange word in a pass as its value at the pass start, so it checks the hazard rule, not the memory contents. `a_pass_mode` watches the mode inputs of the units, not of the modules nested in them. The step-order assertions were rewritten after a one-cycle abort in cycle 0 of a step was found to escape `disable iff`; the other multi-cycle assertions on these units were read for the same gap and none needs the change, which rests on that reading and on `psk8_abort_sweep` (`doc/verification.rst`, 8PSK step order and aborts). |
-| Proof time of ingress | The `ingress` task of `make formal` takes about 650 s with the 8PSK length model, against about 160 s before. Narrower count widths did not help. |
 | Timing of the 8PSK units | The full-size synthesis of the final RTL (`make synth`) meets the layout estimate by 6 ps, the smallest margin of any release, on the path from the mode register of `srg_eq` into the branch metric pipelines, which meets by +155.9 ps before repair. Before repair the 60 mask pins of the profile RAM miss by up to 130.0 ps, as in release 1.3, and 64 bits of the energy table of `srg_bmu` miss by up to 22.2 ps, from the scale register through nets of up to 90 pins that only repair buffers. They met by 12.4 ps on the RTL before the reset of the equalizer slot, which changes no logic of `srg_bmu`, so this margin moves by about 35 ps with how synthesis builds the netlist. `make synth` now reports it as the group `bmu_energy`. Every 8PSK path group meets, the recursion loop by +1,128.5 ps in 26 levels and the buffer select into the cancellation front ends by +269.4 ps. `srg_cancel` alone meets with +821.2 ps (`make synth-cancel`), where its shared multipliers had missed by 80.6 ps, and `srg_llr` alone meets with +48.6 ps. With the units kept apart (`SYN_AREA_UNITS`), the energy table misses by 532.0 ps, the forward bank select into the LLR trees by 520.2 ps and the mode register into the branch metric products by 230.4 ps, so these paths rely on optimization across unit ports. The 8PSK tree has 473,633 cells and 115,817.3 um2 flat, 16.5 % more area than release 1.3 (`syn/README.rst`, section 8PSK mode). |
 | 8PSK test codes | `c192_z96` has codewords of weight 2, and in the model 20 of 60 8PSK frames of it at 14 dB decode to a wrong codeword, most reported as converged, so the frame test passes only on the frames it takes. `c1088_l32` (rate 0.94) fails in 8PSK with the extra taps of the QPSK test sets, in both models, because on a first pass the five cancelled taps act as noise. The 8PSK accuracy row of `r05_8192` may miss the specification's limit (Accuracy of 8PSK). |
 | Repeated code | The two pass schedules repeat some code, because the 8PSK schedule was written beside the QPSK one and then made to share its registers. `srg_bcjr_ctl` and `srg_bcjr_psk8` each keep a state machine of the same shape (idle, table, run, drain) with its counters, done and busy, although only one runs at a time, so one state register could serve both. Their word-update functions `put_pair` and `put` differ only in the field width. `srg_delay` clears its data stages as well as its valid bit, where only the valid bit needs the reset. In the testbenches, the equalizer unit test repeats its pass check for the 8PSK cases, and `srg_cover.sv` repeats its mode tracking. None of these changes the function, and none was mended for this release, because each RTL change would need the synthesis, layout and equivalence runs again. |
