@@ -513,7 +513,7 @@ Other open items:
 | Line rate at N = 16,384 | Over 12 frames at 4 by 2 iterations the input keeps one sample every 3.199997 cycles after the first four frames, with the decoder busy 96.1 % of the time. From the sixth frame on, the input stalls 5,520 cycles in every second frame, and the average holds only because the testbench's source then sends a sample every cycle until it is back on schedule, up to 1,725 samples behind. A source that cannot run ahead needs a buffer of about 1,700 samples. The four decoder passes of a frame take 25,302 cycles against 26,214 cycles of input. The throughput test's rate check would pass despite such stalls (`make test-tb-throughput-n16384`). |
 | Decoder pass at N = 16,384 | The final pass takes 8,251 cycles, above 0.4 N = 6,554, so `tb-throughput-n16384` is listed as a known failing test. The first and middle passes take 4,657 and 6,197 cycles and the equalizer pass 4,839. The specification sets 0.4 N for the throughput case only. The last sample to status word takes 57,949 cycles (3.54 N), within 4.8 N. |
 | Latency outside the throughput case | Only the bound of `doc/interface.rst` is stated. At 8 by 4 iterations or for frames of a few windows the work exceeds 4.8 N. |
-| Proof sizes | The flow proof is at N = 64 with passes of at most 2 cycles, and its wait bound is proved at that size only. The hazard proof takes Z = 32 with up to 4 block columns, 3 layers and 7 entries, and reset only in the first cycle. No proof covers the cancellation hand-off. Bound checkers assert it in every simulation. |
+| Proof sizes | The flow proof is at N = 64 with passes of at most 2 cycles, and its wait bound is proved at that size only. The hazard proof takes Z = 32 with up to 4 block columns, 3 layers and 7 entries, and reset only in the first cycle. No proof covers the cancellation hand-off. Bound checkers assert it in every simulation. The 8PSK symbol count is proved at N = 64 only, the one code of the ingress harness, and `srg_mod_chk` checks it for the codes of each simulation. |
 | Energy table | Ready 66 cycles after a pass starts, not within its budget of 64 (`make test-eq-full-sim`). The pass still meets 0.4 N. |
 | Timing margin | Full-size synthesis meets the layout estimate by 6 ps, on the path from the mode register of `srg_eq` into the branch metric products (19.2 ps in release 1.3, on the decoder's read address into the interleaver). Before repair, 60 mask pins of the two profile RAM macros miss by up to 130.0 ps (124.4 ps in release 1.3), because one address register drives them through two unbuffered gates. A register after the divide in the interleaver's address would remove the read address path but changes the read latency of the exchange contexts, and was not done (`make synth`). The layout of the reduced build meets setup with more than 760 ps (`make pnr-layout`). |
 | Accuracy of cancellation on `r05_8192` | The loss passes, but the bit-exact gain of cancellation, 0.110 dB, has a 95% interval of -0.211 to 0.500 dB. The bit-exact model without extra taps has 1.19e-2 at 3.90 dB and 9.80e-3 at 4.00 dB, so its crossing lies between two points whose intervals both hold 1e-2, and its bootstrap interval is wide (3.670 to 4.385 dB). The floating-point gain, 0.089 dB (0.051 to 0.131), is above zero. A point between 3.90 and 4.00 dB, or more errors at both, would narrow the bit-exact gain (`make accuracy-cancel`, `dv/accuracy/results.rst`). The run covers `ftn050_m3` only, not the `_m2` or tau 0.55 sets. |
