@@ -869,7 +869,8 @@ has no frame after it, and the first had the equalizer to itself.
 ``tb-psk8-vl`` and ``tb-psk8-rails-vl`` run ``psk8_shapes`` and
 ``psk8_rails`` in a Verilator image of their own (``build/tb/vl_psk8``),
 which compiles only the tests of ``TB_PSK8_VL_TESTS``. The full-build 8PSK
-tests form the fifth coverage build, ``COV_TB_GROUP_5``. The cover points of
+tests and the 8PSK mixed traffic tests form the coverage build
+``COV_TB_GROUP_psk8``. The cover points of
 ``srg_cover_psk8`` (``cov_psk8_*`` in ``dv/coverage/srg_cover.sv``) take the
 modulation, header, taps and samples of each pass at the equalizer's ports.
 The six coverage runs of that build, run alone with their own build
@@ -2214,13 +2215,21 @@ of the full build runs here, the six exchange code tests included, and so
 does the random test.
 
 The testbench puts every test that a build compiles into one coroutine,
-which Verilator writes as one function and which takes most of the build.
-The top-level tests are therefore split between four builds
-(``COV_TB_GROUP_1`` to ``COV_TB_GROUP_4`` in ``dv/coverage/rules.mk``), each
-compiled with only its own tests, and the four compile side by side. The
-groups were sized from the lines that each test adds to the generated code,
-and make stops if a top-level test is in no group or in two. The runs of all
-four builds are merged into one report, as those of the unit builds are.
+which Verilator writes as one function. The compiler takes more than linear
+time on it, while the RTL, the checkers and the cover module make most of
+the rest of a build and are compiled again in each. The top-level tests are
+therefore split between three builds (``COV_TB_GROUP_1``, ``COV_TB_GROUP_2``
+and ``COV_TB_GROUP_psk8`` in ``dv/coverage/rules.mk``), each compiled with
+only its own tests, and make stops if a top-level test is in no group or in
+two. The runs of all three builds are merged into one report, as those of
+the unit builds are.
+
+The evaluation code of the top-level builds is compiled at ``-O1`` and the
+file of the coroutine at ``-O0`` (``dv/coverage/cxx.mk``). A run spends
+almost no time in the coroutine, and the optimized evaluation code makes the
+runs several times faster. A run of ``psk8_rails`` wrote the same
+``coverage.dat`` from an image at ``-O0`` and one at ``-O1``. The precompiled headers, objects and
+archives of each build are deleted once its image is linked.
 
 The figures below come from ``make coverage`` in a run of ``.ci/run`` on
 main after release 1.3, from a clean clone with the default ``COV_JOBS=5
@@ -2250,10 +2259,10 @@ release 1.3 the single build of the top-level testbench was the longest step, an
 waited for it. Nearly all of it was the compile of the testbench's
 coroutine, which Verilator wrote as one function in a file of about 407,000
 lines, so more jobs did not shorten it. With all six exchange code tests,
-one build would write about 455,000 lines there, and each of the four
-builds writes 95,000 to 132,000. The top-level builds are asked for
-first, the unit runs fill the other jobs while they compile, and the
-top-level runs then start with the highest watchdog limit first. An earlier
+one build would write about 455,000 lines there. The top-level builds are
+asked for first, and the top-level runs, with the highest watchdog limit
+first, go ahead of the unit runs as soon as their build is done. The unit
+builds and runs fill the other jobs while the top-level builds compile. An earlier
 run with ``COV_JOBS=2 COV_TB_JOBS=1`` on a machine with a load average of
 about 20 to 25 took 2,652 s, of which 1,037 s went to the build of the
 top-level testbench on one core. ``build/coverage/cover_tests.txt``

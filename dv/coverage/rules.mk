@@ -5,29 +5,32 @@
 # build and run lines follow vl_run in tools/tools.mk, and the coverage flags
 # come from there.
 
-# $(call cov_build,NAME,FILELIST,CFILES,TOP,EXTRA,JOBS)
+# $(call cov_build,NAME,FILELIST,CFILES,TOP,EXTRA,JOBS,FAST)
 #
-# Builds $(COV_DIR)/NAME/obj/VTOP. Verilator's own make recompiles only what
-# changed, so a second run costs the verilation.
+# Verilates into $(COV_DIR)/NAME/obj and then compiles VTOP there with the
+# make of Verilator's makefile and dv/coverage/cxx.mk, FAST being the level of
+# the evaluation code (-O0 when empty). The generated C++ is cut into JOBS
+# groups of about the same size, each compiled as one file. Once VTOP is
+# linked, the precompiled headers, objects and archives are deleted, because
+# they take about half of the folder and nothing reads them, so a second build
+# compiles everything again.
 #
 # Line coverage puts a counter in each element of the barrel rotator's level
 # array, and Verilator then reports the array as circular logic. The warning
 # is waived here only, because the builds without coverage do not raise it.
 COV_VL_WAIVERS := -Wno-UNOPTFLAT
 
-# The C++ is compiled without optimization. The runs take seconds, and the
-# optimized build of the top level takes several times longer than all of
-# them together.
-COV_VL_OPT := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
-
 cov_build = mkdir -p $(COV_DIR)/$(1) && \
 	echo "coverage: building $(1) ($(4))" && \
 	start=$$(date +%s) && \
-	$(VERILATOR) --binary --timing --assert $(filter-out -j $(VL_JOBS),$(VL_FLAGS)) -j $(6) $(COV_VL_WAIVERS) $(COV_VL_OPT) $(5) \
-	    $(vl_coverage_build) --top-module $(4) -Mdir $(COV_DIR)/$(1)/obj -o V$(4) \
-	    $(call tool_files,$(2)) $(abspath $(3)) > $(COV_DIR)/$(1)/build.log 2>&1 || \
+	{ $(VERILATOR) --cc --exe --main --timing --assert $(filter-out -j $(VL_JOBS),$(VL_FLAGS)) -j $(6) \
+	    --output-groups $(6) $(COV_VL_WAIVERS) $(5) $(vl_coverage_build) --top-module $(4) \
+	    -Mdir $(COV_DIR)/$(1)/obj -o V$(4) $(call tool_files,$(2)) $(abspath $(3)) && \
+	  verilated=$$(date +%s) && \
+	  make -C $(COV_DIR)/$(1)/obj -f V$(4).mk -f $(abspath dv/coverage/cxx.mk) -j $(6) COV_CXX_FAST='$(7)' && \
+	  rm -f $(addprefix $(COV_DIR)/$(1)/obj/,*.gch *.o *.a); } > $(COV_DIR)/$(1)/build.log 2>&1 || \
 	    { tail -n 60 $(COV_DIR)/$(1)/build.log; echo "coverage: build $(1) FAILED"; exit 1; } ; \
-	echo "coverage: built $(1) in $$(( $$(date +%s) - start )) s"
+	echo "coverage: built $(1) in $$(( $$(date +%s) - start )) s, $$(( verilated - start )) s of it verilating"
 
 # $(call cov_exec,TEST,BUILD,TOP,PLUSARGS,PASSLINE)
 #
@@ -52,12 +55,12 @@ cov_exec = rm -rf $(COV_RUNS)/$(1) && mkdir -p $(COV_RUNS)/$(1) && \
 # Builds of each testbench configuration
 COV_BUILDS :=
 
-# $(call cov_config,NAME,FILELIST,CFILES,TOP,EXTRA,JOBS,PREREQUISITES)
+# $(call cov_config,NAME,FILELIST,CFILES,TOP,EXTRA,JOBS,PREREQUISITES,FAST)
 define cov_config
 COV_BUILDS += $(1)
 .PHONY: cov-build-$(1)
 cov-build-$(1): $(7)
-	@$$(call cov_build,$(1),$(2),$(3),$(4),$(5),$(6))
+	@$$(call cov_build,$(1),$(2),$(3),$(4),$(5),$(6),$(8))
 endef
 
 # $(call cov_test,TEST,BUILD,TOP,PLUSARGS,PASSLINE,PREREQUISITES)
@@ -72,38 +75,38 @@ endef
 
 # Top level, full build
 #
-# The top-level tests are split between four builds that compile side by
-# side, because the coroutine that Verilator writes for the testbench grows
-# with every test and takes most of a build. The groups hold about the same
-# number of generated lines. Every test of the full build and the random test
-# run here, and a test that no group names stops make.
+# The top-level tests are split between three builds, two of the QPSK tests
+# with the random test and one of the 8PSK tests. Every test that a build
+# compiles goes into the one coroutine of the testbench, which the compiler
+# takes more than linear time on (dv/coverage/cxx.mk), so a build of every
+# test would compile for too long on one core. The RTL, the checkers and the
+# cover module make most of the rest and are compiled again in every build,
+# so more builds would cost more than they save. Every test of the full build
+# and the random test run here, and a test that no group names stops make.
+#
+# The evaluation code of these builds is compiled at -O1, which makes the runs
+# several times faster. The three options after it keep the optimizer's alias
+# walks, which take most of its time on the long evaluation functions, out of
+# the compile.
 COV_TB_FILES  := $(TB_FILES) dv/coverage/srg_cover.sv
-COV_TB_GROUPS := 1 2 3 4
+COV_TB_FAST   := -O1 -fno-tree-dse -fno-tree-fre -fno-ipa-modref
+COV_TB_GROUPS := 1 2 psk8
 COV_TB_GROUP_1 := smoke main reject profiles reset throughput stops pilot_short pilot_slots xcode_saturated \
-    xcode_ties xcode_windows
-COV_TB_GROUP_2 := abort short early flush cancel_early pilot_periods pilot_mixed pilot_reject pilot_regs
-COV_TB_GROUP_3 := random cancel_windows cancel_abort cancel_legacy pilot_back_to_back pilot_reset pilot_sat \
-    xcode_cancel
-COV_TB_GROUP_4 := rails cancel_profiles cancel_rails cancel_throughput pilot_modes pilot_cancel pilot_throughput \
+    xcode_ties xcode_windows abort short early flush cancel_early pilot_periods pilot_mixed pilot_reject pilot_regs
+COV_TB_GROUP_2 := random cancel_windows cancel_abort cancel_legacy pilot_back_to_back pilot_reset pilot_sat \
+    xcode_cancel rails cancel_profiles cancel_rails cancel_throughput pilot_modes pilot_cancel pilot_throughput \
     pilot_abort xcode_pilot xcode_abort
-
-# The 8PSK mixed traffic tests build on their own
-COV_TB_GROUPS += psk8_mix
-COV_TB_GROUP_psk8_mix := $(TB_PSK8_MIX_TESTS)
+COV_TB_GROUP_psk8 := psk8_shapes psk8_rails psk8_cancel psk8_pilot psk8_n16384 psk8_throughput $(TB_PSK8_MIX_TESTS)
 
 COV_TB_NAMES  := $(TB_TESTS) random
-
-# The 8PSK tests of the full build compile in a build of their own
-COV_TB_GROUPS  += 5
-COV_TB_GROUP_5 := psk8_shapes psk8_rails psk8_cancel psk8_pilot psk8_n16384 psk8_throughput
 
 cov_tb_build = $(addprefix tb,$(foreach group,$(COV_TB_GROUPS),$(if $(filter $(1),$(COV_TB_GROUP_$(group))),$(group))))
 
 $(foreach test,$(COV_TB_NAMES),$(if $(filter 1,$(words $(call cov_tb_build,$(test)))),, \
-    $(error coverage: top-level test $(test) must be in exactly one of COV_TB_GROUP_1 to COV_TB_GROUP_4)))
+    $(error coverage: top-level test $(test) must be in exactly one of $(addprefix COV_TB_GROUP_,$(COV_TB_GROUPS)))))
 
 $(foreach group,$(COV_TB_GROUPS),$(eval $(call cov_config,tb$(group),$(COV_TB_FILES) \
-    $(call tb_listed,$(COV_TB_GROUP_$(group))),$(TB_CFILES),tb,,$(COV_TB_JOBS))))
+    $(call tb_listed,$(COV_TB_GROUP_$(group))),$(TB_CFILES),tb,,$(COV_TB_JOBS),,$(COV_TB_FAST))))
 $(foreach test,$(TB_TESTS),$(eval $(call cov_test,tb-$(test)-vl,$(call cov_tb_build,$(test)),tb,$(TB_VL_ARGS) +test=$(test) \
     +frames=$(COV_TB_FRAMES) +cases=$(TB_CASES) +max_cycles=$(TB_CYCLES_$(test)),TEST $(test) PASS,coverage-tb-frames)))
 $(eval $(call cov_test,tb-random-vl,$(call cov_tb_build,random),tb,$(TB_VL_ARGS) +test=random +frames=$(COV_TB_FRAMES) \
@@ -221,16 +224,17 @@ $(eval $(call cov_test,regs-reduced-vl,regs_reduced,tb_regs,,tb_regs: PASS))
 
 # Order of the runs
 #
-# The top-level builds are asked for first because they are the longest. The
-# unit runs follow, so they fill the other jobs while those build. The top-level
-# runs come last, those with the highest watchdog limit first, so no long run
-# starts when the others are nearly done.
+# The top-level builds are asked for first, because one of them and its
+# longest run make the longest chain of the target. The top-level runs come
+# next, those with the highest watchdog limit first, so that make starts them
+# as soon as their build is done, ahead of the unit runs that wait. The unit
+# builds and runs fill the other jobs while the top-level builds compile.
 COV_TB_RUNS   := $(filter tb-%,$(COV_TESTS))
 COV_UNIT_RUNS := $(filter-out tb-%,$(COV_TESTS))
 COV_TB_ORDER  := $(shell printf '%s\n' $(foreach test,$(COV_TB_RUNS),$(TB_CYCLES_$(patsubst tb-%-vl,%,$(test))):$(test)) | \
     sort -t: -k1,1nr -k2,2 | cut -d: -f2)
 
-coverage-runs: $(addprefix cov-build-tb,$(COV_TB_GROUPS)) $(addprefix cov-run-,$(COV_UNIT_RUNS) $(COV_TB_ORDER))
+coverage-runs: $(addprefix cov-build-tb,$(COV_TB_GROUPS)) $(addprefix cov-run-,$(COV_TB_ORDER) $(COV_UNIT_RUNS))
 
 .PHONY: coverage-list
 

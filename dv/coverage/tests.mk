@@ -4,16 +4,18 @@
 # into build/coverage. Each testbench configuration is built once, and every
 # test of it runs from that binary with the plusargs its own tests.mk gives.
 # The rules are in rules.mk, read by a second make after all the tests.mk
-# files.
+# files, and the compile levels in cxx.mk.
 
 COV_DIR       := build/coverage
 COV_RUNS      := $(COV_DIR)/runs
 COV_MIN       ?= 90
 
-# Each of the four top-level builds takes COV_TB_JOBS cores and every other
-# job one, nine at most with these values while the four build together. A
-# machine of fewer than eight cores runs two jobs, to leave the proofs beside
-# make coverage a share of the cores.
+# Each of the three top-level builds takes COV_TB_JOBS cores and every other
+# job one, eight at most with these values while the three build together.
+# A top-level build runs on one core while it verilates and while the file
+# of its coroutine compiles, so it keeps the second core busy for only part
+# of its time. A machine of fewer than eight cores runs two jobs, to leave the proofs
+# beside make coverage a share of the cores.
 COV_JOBS      ?= $(if $(filter-out 1 2 3 4 5 6 7,$(NPROC)),5,2)
 COV_TB_JOBS   ?= 2
 COV_UNIT_JOBS ?= 1
