@@ -30,6 +30,15 @@ $(COV_CXX_COROUTINE_OBJS): private VK_PCH_I_FAST := $(VK_PCH_I_SLOW)
 $(COV_CXX_COROUTINE_OBJS): $(VK_PCH_H).slow.gch
 endif
 
+# Archive the runtime library
+#
+# The build of dv/coverage/srg_cov_runtime.sv makes this goal, and every other
+# coverage build links the archive in place of its own runtime objects.
+.PHONY: coverage-runtime
+coverage-runtime: $(VK_GLOBAL_OBJS)
+	rm -f libverilated_cov.a
+	$(AR) rcs libverilated_cov.a $^
+
 # Start the coroutine first
 #
 # Its file takes longer than all the others together, so it opens the goal

@@ -27,10 +27,28 @@ cov_build = mkdir -p $(COV_DIR)/$(1) && \
 	    --output-groups $(6) $(COV_VL_WAIVERS) $(5) $(vl_coverage_build) --top-module $(4) \
 	    -Mdir $(COV_DIR)/$(1)/obj -o V$(4) $(call tool_files,$(2)) $(abspath $(3)) && \
 	  verilated=$$(date +%s) && \
-	  make -C $(COV_DIR)/$(1)/obj -f V$(4).mk -f $(abspath dv/coverage/cxx.mk) -j $(6) COV_CXX_FAST='$(7)' && \
+	  make -C $(COV_DIR)/$(1)/obj -f V$(4).mk -f $(abspath dv/coverage/cxx.mk) -j $(6) COV_CXX_FAST='$(7)' \
+	      VM_GLOBAL_FAST= VM_GLOBAL_SLOW= USER_LDLIBS=$(abspath $(COV_RUNTIME)) && \
 	  rm -f $(addprefix $(COV_DIR)/$(1)/obj/,*.gch *.o *.a); } > $(COV_DIR)/$(1)/build.log 2>&1 || \
 	    { tail -n 60 $(COV_DIR)/$(1)/build.log; echo "coverage: build $(1) FAILED"; exit 1; } ; \
 	echo "coverage: built $(1) in $$(( $$(date +%s) - start )) s, $$(( verilated - start )) s of it verilating"
+
+# Runtime library
+#
+# Every coverage build links one archive of the Verilator runtime, built once
+# here with the same options from a module of its own, in place of compiling
+# the runtime again in each folder, which took about 17 CPU seconds a build.
+COV_RUNTIME := $(COV_DIR)/runtime/obj/libverilated_cov.a
+
+$(COV_RUNTIME): dv/coverage/srg_cov_runtime.sv dv/coverage/cxx.mk
+	@mkdir -p $(COV_DIR)/runtime
+	@echo "coverage: building the runtime library"
+	@{ $(VERILATOR) --cc --exe --main --timing --assert $(filter-out -j $(VL_JOBS),$(VL_FLAGS)) -j $(COV_TB_JOBS) \
+	    $(vl_coverage_build) --top-module srg_cov_runtime -Mdir $(COV_DIR)/runtime/obj dv/coverage/srg_cov_runtime.sv && \
+	  make -C $(COV_DIR)/runtime/obj -f Vsrg_cov_runtime.mk -f $(abspath dv/coverage/cxx.mk) -j $(COV_TB_JOBS) \
+	      coverage-runtime; } > $(COV_DIR)/runtime/build.log 2>&1 || \
+	    { tail -n 60 $(COV_DIR)/runtime/build.log; echo "coverage: runtime library FAILED"; exit 1; }
+	@echo "coverage: built the runtime library"
 
 # $(call cov_exec,TEST,BUILD,TOP,PLUSARGS,PASSLINE)
 #
@@ -59,7 +77,7 @@ COV_BUILDS :=
 define cov_config
 COV_BUILDS += $(1)
 .PHONY: cov-build-$(1)
-cov-build-$(1): $(7)
+cov-build-$(1): $(7) $(COV_RUNTIME)
 	@$$(call cov_build,$(1),$(2),$(3),$(4),$(5),$(6),$(8))
 endef
 
