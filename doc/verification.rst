@@ -2260,9 +2260,8 @@ waited for it. Nearly all of it was the compile of the testbench's
 coroutine, which Verilator wrote as one function in a file of about 407,000
 lines, so more jobs did not shorten it. With all six exchange code tests,
 one build would write about 455,000 lines there. The top-level builds are
-asked for first, and the top-level runs, with the highest watchdog limit
-first, go ahead of the unit runs as soon as their build is done. The unit
-builds and runs fill the other jobs while the top-level builds compile. An earlier
+asked for first, the unit runs fill the other jobs while they compile, and
+the top-level runs then start with the highest watchdog limit first. An earlier
 run with ``COV_JOBS=2 COV_TB_JOBS=1`` on a machine with a load average of
 about 20 to 25 took 2,652 s, of which 1,037 s went to the build of the
 top-level testbench on one core. ``build/coverage/cover_tests.txt``

@@ -242,17 +242,18 @@ $(eval $(call cov_test,regs-reduced-vl,regs_reduced,tb_regs,,tb_regs: PASS))
 
 # Order of the runs
 #
-# The top-level builds are asked for first, because one of them and its
-# longest run make the longest chain of the target. The top-level runs come
-# next, those with the highest watchdog limit first, so that make starts them
-# as soon as their build is done, ahead of the unit runs that wait. The unit
-# builds and runs fill the other jobs while the top-level builds compile.
+# The top-level builds are asked for first because they are the longest. The
+# unit runs follow, so they fill the other jobs while those build. Make passes
+# over a run whose build is still compiling and comes back to it only after
+# it has started every job behind it, so the top-level runs come last, those
+# with the highest watchdog limit first, so no long run starts when the others
+# are nearly done.
 COV_TB_RUNS   := $(filter tb-%,$(COV_TESTS))
 COV_UNIT_RUNS := $(filter-out tb-%,$(COV_TESTS))
 COV_TB_ORDER  := $(shell printf '%s\n' $(foreach test,$(COV_TB_RUNS),$(TB_CYCLES_$(patsubst tb-%-vl,%,$(test))):$(test)) | \
     sort -t: -k1,1nr -k2,2 | cut -d: -f2)
 
-coverage-runs: $(addprefix cov-build-tb,$(COV_TB_GROUPS)) $(addprefix cov-run-,$(COV_TB_ORDER) $(COV_UNIT_RUNS))
+coverage-runs: $(addprefix cov-build-tb,$(COV_TB_GROUPS)) $(addprefix cov-run-,$(COV_UNIT_RUNS) $(COV_TB_ORDER))
 
 .PHONY: coverage-list
 
