@@ -13,16 +13,17 @@ OPT_GLOBAL := -O0
 #
 # Verilator writes the testbench's initial block, with every test of the
 # build, as one coroutine of tens of thousands of lines. The optimizer takes
-# four times longer on it than at -O0, and a run spends well under 1% of its
-# time there, so a compiled file (a group of generated files or a single
-# one) that defines a coroutine of more than 10,000 lines stays at -O0. It
-# takes the precompiled header of the cold code, which is built at -O0,
-# because GCC ignores a header built at another level. The short coroutines
-# of the fork branches and of the other initial blocks take the fast level.
-COV_CXX_COROUTINE_OBJS := $(shell for group in $(VM_CLASSES_FAST); do \
+# about five times longer on it than at -O0, and a run spends well under 1%
+# of its time there, so a compiled file (a group of generated files or a
+# single one) that defines a coroutine of more than 10,000 lines stays at
+# -O0. It takes the precompiled header of the cold code, which is built at
+# -O0, because GCC ignores a header built at another level. The short
+# coroutines of the fork branches and of the other initial blocks take the
+# fast level. A build at -O0 throughout skips the search.
+COV_CXX_COROUTINE_OBJS := $(if $(filter-out -O0,$(OPT_FAST)),$(shell for group in $(VM_CLASSES_FAST); do \
     if sed -n 's/^.include "\(.*\)"$$/\1/p' $$group.cpp | xargs awk '/^VlCoroutine [^;]*{$$/ { start = FNR } \
     /^}$$/ && start { if (FNR - start > 10000) found = 1; start = 0 } END { exit !found }' $$group.cpp; then \
-    echo $$group.o; fi; done)
+    echo $$group.o; fi; done))
 
 ifneq ($(COV_CXX_COROUTINE_OBJS),)
 $(COV_CXX_COROUTINE_OBJS): private OPT_FAST := -O0
@@ -41,8 +42,8 @@ coverage-runtime: $(VK_GLOBAL_OBJS)
 
 # Start the coroutine first
 #
-# Its file takes longer than all the others together, so it opens the goal
-# and one job compiles it while the others take the rest.
+# Its file is the longest to compile, so it opens the goal and one job
+# compiles it while the others take the rest.
 .DEFAULT_GOAL := coverage-image
 
 .PHONY: coverage-image
