@@ -9,11 +9,12 @@
 #
 # Verilates into $(COV_DIR)/NAME/obj and then compiles VTOP there with the
 # make of Verilator's makefile and dv/coverage/cxx.mk, FAST being the level of
-# the evaluation code (-O0 when empty). The generated C++ is cut into JOBS
-# groups of about the same size, each compiled as one file. Once VTOP is
-# linked, the precompiled headers, objects and archives are deleted, because
-# they take about half of the folder and nothing reads them, so a second build
-# compiles everything again.
+# the evaluation code (-O0 when empty). Verilator gathers the generated C++
+# into JOBS groups of about the same size, each compiled as one file, and
+# leaves a file larger than a group on its own. Once VTOP is linked, the
+# precompiled headers, objects and archives are deleted, because they take
+# about three quarters of a top-level build's folder and nothing reads them,
+# so a second build compiles everything again.
 #
 # Line coverage puts a counter in each element of the barrel rotator's level
 # array, and Verilator then reports the array as circular logic. The warning
