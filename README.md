@@ -316,13 +316,21 @@ accuracy run is not complete.
   is waived with its reason.
 - Synthesis reports the worst path of each group of `syn/path_groups.txt`
   and, with `SYN_AREA_UNITS`, the area of each unit.
-- CI time. Each Verilator build of `make test` compiles only the tests that
-  run from it, the top-level tests of `make coverage` are split between
-  Verilator builds that compile side by side, the mutant runner checks the
-  unchanged tree on all of its jobs, and `make formal` runs three tasks at a
-  time on eight cores. `apb_access` has wait limits of its own, every
-  bounded wait ends before the test's watchdog, and the failure action of
-  every bound checker assertion is one macro, `SRG_CHK_FAIL`.
+- CI time and disk. Each Verilator image of `make test` is a make target
+  built once before its runs, images with the same sources are shared (29
+  builds in place of 40), and the objects and precompiled headers of every
+  image are deleted once it is linked, which took a clean build folder from
+  about 15 GB to under 1.5 GB. The top-level tests of `make coverage` are
+  split between three builds, the evaluation code is compiled at `-O1` and
+  the testbench coroutine at `-O0`, and the Verilator runtime is built once.
+  The mutant runner checks the unchanged tree in the same queue as the rows,
+  starts the longest rows first and ends a failing simulation at its first
+  error. The `ingress` task of `make formal` proves by 3-induction with
+  helper invariants in place of PDR, the late flow cover is one task for
+  each pass count, and the longest tasks start first. `apb_access` has wait
+  limits of its own, every bounded wait ends before the test's watchdog,
+  and the failure action of every bound checker assertion is one macro,
+  `SRG_CHK_FAIL`.
 - The branch metric pipeline is one cycle longer in both modulations, so a
   QPSK equalizer pass takes one cycle more than in release 1.3 (3,112 cycles
   in the throughput case). QPSK frames decode bit for bit as in release 1.3.
