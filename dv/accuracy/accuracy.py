@@ -438,11 +438,14 @@ def cache_file(p, batch):
                         % (o.code, o.isi, o.outer, o.inner, model, p.ebn0, o.seed, o.batch, batch))
 
 
+# Write through a file of this process's own, so that two runs that share the
+# batch folder and decode the same batch cannot take each other's file away
 def run_cached(model, opts, ebn0, batch, path):
     errors, converged = run_batch(model, opts, ebn0, batch)
-    with open(path + ".tmp", "w") as f:
+    tmp = "%s.tmp%d" % (path, os.getpid())
+    with open(tmp, "w") as f:
         f.write("%d %d\n" % (errors, converged))
-    os.replace(path + ".tmp", path)
+    os.replace(tmp, path)
     return errors, converged
 
 

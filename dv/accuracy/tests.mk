@@ -56,19 +56,31 @@ ESTIMATE_POINTS_r05_8192 ?= float=4.00,4.10,4.20,4.30,4.40,4.50 fixed=4.10,4.20,
 # 8PSK run: the bit-exact model against the floating-point reduced-state
 # receiver on the 8PSK tap set, and on the first code the floating-point
 # full-state receiver (float-full=E,E), which is reported and not checked.
-# Probes of 10 frame errors a point with the batch seeds of this run placed
-# the points. On t10240 the floating-point model had FER 1.85e-2 at 5.80 dB
-# and 5.8e-3 at 5.90 dB, and the bit-exact model 1.28e-2 at 5.90 dB. On
-# r05_8192 the FER of both models falls slowly, from 5.2e-2 at 3.70 dB to
-# 1.67e-2 at 4.10 dB in floating point and from 3.7e-2 at 4.00 dB to 1.85e-2
-# at 4.40 dB in the bit-exact model, so its points lie well above those of
-# the first sweep. The full-state points are those of the floating-point
-# model, so the two receivers decode the same frames.
+# Points run in list order, so each list starts at the last point expected
+# above FER 1e-2 and the points after it are fallbacks. On t10240, probes of
+# 10 frame errors a point with the batch seeds of this run and the first
+# run's 100-error points put FER 1e-2 between 5.80 and 5.85 dB in floating
+# point (1.97e-2 and 8.89e-3) and between 5.90 and 5.95 dB in the bit-exact
+# model (1.42e-2 and 6.7e-3), so the first run's points below those pairs
+# (floating point 5.70 dB, bit-exact 5.80 dB) were dropped. On r05_8192 the FER of both models falls
+# slowly: probes gave 5.2e-2 at 3.70 dB to 1.67e-2 at 4.10 dB in floating
+# point and 3.7e-2 at 4.00 dB to 1.85e-2 at 4.40 dB in the bit-exact model,
+# and the first run's 20-error points lay at 9.66e-3 (4.20 dB) and 9.80e-3
+# (4.50 dB), almost on the target. The second run therefore put the upper
+# point of each model 0.15 to 0.2 dB above the lower one, where FER was
+# expected near 7e-3: floating point 4.10 and 4.25 dB, bit-exact 4.40 and
+# 4.60 dB. Floating point still gave 1.07e-2 at 4.25 dB after 100 errors, so
+# its next point was placed at 4.35 dB, where the slope from 4.10 dB put FER
+# near 7e-3, rather than at 4.40 dB, which would take more frames. The
+# fallbacks after the third point were not needed. fixed-6bit= is the bit-exact
+# model with 6-bit exchange storage at the bit-exact points, which gives the
+# cost of the exchange codes. The full-state points are the floating-point
+# bracketing pair, so the two receivers decode the same frames.
 PSK8_CODES           ?= t10240 r05_8192
 PSK8_ISI             ?= ftn080_psk8_m3
-PSK8_POINTS_t10240   ?= float=5.70,5.80,5.85,5.90 fixed=5.80,5.90,5.95,6.00 \
-                        float-full=5.70,5.80,5.85,5.90
-PSK8_POINTS_r05_8192 ?= float=4.10,4.20,4.30,4.40 fixed=4.40,4.50,4.60,4.70,4.80
+PSK8_POINTS_t10240   ?= float=5.80,5.85,5.90 fixed=5.90,5.95,6.00 float-full=5.80,5.85
+PSK8_POINTS_r05_8192 ?= float=4.10,4.25,4.35,4.45 fixed=4.40,4.60,4.70,4.80 \
+                        fixed-6bit=4.40,4.60
 
 accuracy_vars = ACCURACY_CODES='$(ACCURACY_CODES)' \
     $(foreach code,$(ACCURACY_CODES),ACCURACY_POINTS_$(code)='$(ACCURACY_POINTS_$(code))') \
