@@ -164,9 +164,9 @@ release 1.3 plus the one cycle of the longer branch metric pipeline.
 | Loss of the bit-exact model with tap estimation (mode 3, M = 8) at FER 1e-2, `r05_8192`, `ftn050_m3` | at most 0.2 dB | 0.056 dB (95% interval 0.025 to 0.103), 100 frame errors at every bracketing point (bit-exact 4,800 and 10,770 frames at 4.10 and 4.20 dB, floating-point 8,220 and 14,460 frames at the same points) | `make accuracy-estimate` |
 | Loss of tap estimation against the profile's taps, bit-exact, `r05_8192`, `ftn050_m3`, same frames | | 0.314 dB (95% interval 0.289 to 0.346), 100 frame errors at every bracketing point | `make accuracy-estimate` |
 | Loss of the bit-exact model with a preamble of M = 2, against the floating-point model at M = 8, `r05_8192`, `ftn050_m3` | | 1.179 dB (95% interval 1.083 to 1.227), 100 frame errors at every bracketing point | `make accuracy-estimate` |
-| Loss of the bit-exact 8PSK model at FER 1e-2, `t10240`, `ftn080_psk8_m3` | at most 0.2 dB | 0.081 dB (95% interval 0.064 to 0.095) from an incomplete run: every bracketing point holds 100 frame errors but the bit-exact one at 5.95 dB, which holds 67 | `make accuracy-8psk` |
-| Loss of the bit-exact 8PSK model at FER 1e-2, `r05_8192`, `ftn080_psk8_m3` | at most 0.2 dB | not decided: 0.296 dB (95% interval -0.463 to 1.090) from points of 20 or 21 frame errors | `make accuracy-8psk` |
-| Cost of the reduced-state trellis, floating-point, `t10240`, against a full-state receiver of 512 states | | not measured (Known issues) | `make accuracy-8psk` |
+| Loss of the bit-exact 8PSK model at FER 1e-2, `t10240`, `ftn080_psk8_m3` | at most 0.2 dB | 0.081 dB (95% interval 0.064 to 0.094), 100 frame errors at every bracketing point | `make accuracy-8psk` |
+| Loss of the bit-exact 8PSK model at FER 1e-2, `r05_8192`, `ftn080_psk8_m3` | at most 0.2 dB | missed: 0.230 dB (95% interval 0.168 to 0.309), 100 frame errors at every bracketing point (Known issues) | `make accuracy-8psk` |
+| Cost of the reduced-state trellis, floating-point, `t10240`, against a full-state receiver of 512 states | | not measured: the full-state receiver ran at 5.80 dB only, with 9 frame errors in 750 frames (FER 1.20e-2) where the reduced-state one had 14 on the same frames (Known issues) | `make accuracy-8psk` |
 | SRAM at N = 16,384 | at most 1.5 Mbit | 1,439,424 bits (release 1.2: 1,472,192) | `make sram` |
 | Line and branch coverage | at least 90% | 100% of 2,293 lines, 100% of 1,127 branches | `make coverage` |
 | Cover points | every point of the test plan | 143 of 144, every 8PSK point included; `cov_est_hold_fill` cannot be reached and is listed in `dv/known_issues.txt` | `make coverage` |
@@ -185,11 +185,12 @@ accuracy run compares the bit-exact model with the floating-point model on
 the same frames, with at least 100 frame errors at each of the two points
 that bracket FER 1e-2 in each model (`dv/accuracy/results.rst`). Every
 loss above passes by the rule of `doc/verification.rst`, which takes the
-upper end of its 95% interval. The bit-exact model of every row stores the
-exchanged LLRs as codes, as the block does, and was run again for this
-release. The floating-point model has not changed, so its points are carried
-from the earlier runs, and `make accuracy` decodes one of them again to check
-that it reproduces.
+upper end of its 95% interval, except the 8PSK row of `r05_8192`, which
+misses (Known issues). The bit-exact model of every row stores the
+exchanged LLRs as codes, as the block does. The QPSK rows come from release
+1.3, whose floating-point and bit-exact QPSK models this release left
+unchanged, and `make accuracy` decodes one of the floating-point points
+again to check that it reproduces.
 Verilator counts line coverage by whole `always` blocks and gives
 continuous assigns no points, so the coverage figure overstates what was
 exercised.
@@ -542,7 +543,7 @@ Other open items:
 | Names of the exchange codes | `srg_xc_coder` and `srg_xc_expander` use the prefix of the exchange contexts (`SRG_XC_*`), and some signals that hold codes keep names that say LLR (`SRG_XC_LLRS`, `BANK_LLRS`, `m_ext`). Renaming the modules changes the names in the netlists after the layout, so it was left out of this release. |
 | Gate-level exchange tests | The exchange checkers are not bound to the netlist, so `make gls-xcode` compares only the output bits and status words with the model. |
 | Waits of the top-level tests | Every bounded wait of a top-level test, the two waits of each APB access included, ends in the cycle before the test's watchdog and fails naming the wait. The drain limit (280,000 cycles) stays above the cycle limit of most tests, so there the cycle limit bounds the drain. The estimate reads during a drain and the `STATUS` reads of `random` check their limit only between steps and can still reach the watchdog first, which names the wait. The APB limit (12,000 cycles) follows from the bound on a `PROF_VALID` write in `doc/interface.rst`, and the longest APB wait (49 cycles) was measured in six top-level tests only. The hand-driven APB accesses at reset release in `reset` and `pilot_reset` keep a 1,000-cycle loop of their own that reports and goes on. |
-| Accuracy of 8PSK | The 8PSK accuracy run is incomplete, so no 8PSK accuracy row has passed. On `t10240` the loss is 0.081 dB (95% interval 0.064 to 0.095), but the bit-exact point at 5.95 dB holds 67 frame errors, not 100. On `r05_8192` the points hold about 20 errors each, and the measured loss of 0.296 dB, with an interval of -0.463 to 1.090 dB, neither passes nor fails the specification's limit of 0.2 dB. Whether the gap on this code comes from the exchange codes or from the equalizer was not measured. Probes near FER 3.7e-2 also put the bit-exact model about 0.2 dB behind on this code, so the row may miss. The full-state receiver takes 2.3 s a frame against 0.28 s for the reduced-state one, about six core-hours to 100 errors at one point, and was not run, so the cost of the state reduction is not measured. `dv/accuracy/results.rst` (8PSK run) says how to resume the run. |
+| Accuracy of 8PSK | The 8PSK row of `r05_8192` misses the specification's limit of 0.2 dB. In the second full run, with 100 frame errors at every bracketing point, the bit-exact model crosses FER 1e-2 at 4.493 dB and the floating-point reduced-state model at 4.263 dB, a loss of 0.230 dB with a 95% interval of 0.168 to 0.309 dB (`make accuracy-8psk`). The first run, from points of about 20 errors, gave 0.296 dB. On the same frames at 4.40 and 4.60 dB the bit-exact model with 6-bit exchange storage made 35 and 17 errors where the 5-bit codes made 36 and 16, a cost of the codes of 0.023 dB (-0.096 to 0.167) from these short points, so the loss seems to lie on the equalizer's side of the bit-exact model (8-bit samples and taps, the fixed-point trellis), not in the exchange codes. Where in the equalizer was not measured. The row of `t10240` passes (0.081 dB, upper end 0.094 dB). The full-state receiver takes 2.3 s a frame against 0.28 s for the reduced-state one, about five core-hours for a crossing from points of 30 errors. It ran at one point only, so the cost of the state reduction is not measured (`dv/accuracy/results.rst`, 8PSK run). |
 | Unknown pass fields of the loop | Besides the equalizer slot, which is now reset, the pass fields of `srg_loop` (`dec_slot_reg`, `dec_ctx_reg` and the done fields) stay unknown until their first load. `gls-known` and the 8PSK gate-level runs show none of them reaching a control output, but no assertion checks it. |
 | Start after a pass of the other mode | `srg_loop` starts the next equalizer pass two cycles after `eq_done`, in both modes, so no top-level test can start a pass in the cycle after the last pass's done. An abort ends every admitted frame, so no top-level test can start a QPSK pass at once after an aborted 8PSK pass either: in `psk8_mix_switch` the QPSK pass starts 38 cycles after the abort, and in `psk8_mix_abort_step` the QPSK frame is sent after it. `psk8_mix_switch` alternates the modes with starts two cycles after done (15 of 16 passes), and the equalizer unit test starts a QPSK pass in the cycle after an 8PSK done and after an 8PSK abort (`make test-eq-full-sim`). The top-level tests infer the mode of a pass from its length and the frame order, and the bound checker `srg_psk8_mode_chk` checks it. |
 | Hand-offs inside the equalizer | Two hand-offs between the 8PSK units are made in `srg_eq`. It clears `FIRST` in cycle 1 of an 8PSK step before `srg_acs_bwd`, and an abort resets the datapath units for one cycle, so that a pass started in the next cycle can change the mode with no step of the old mode in a unit. The start of a pass is routed by `eq_psk8` itself, because `srg_loop` changes the slot in the cycle of `eq_start`, and the mode register holds that value from the first busy cycle (`doc/architecture.rst`, 8PSK stream schedule). An abort in cycle 0 of an 8PSK step still writes one alpha word of the aborted pass, as a QPSK abort does. A new pass writes each alpha word before it reads it, so this is harmless by reasoning, not by a test. |
