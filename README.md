@@ -6,9 +6,7 @@ engines with a 64-state trellis exchange extrinsic information with a
 32-lane layered LDPC decoder, and a frame runs up to 8 outer iterations until
 its parity checks are satisfied. The block is hand-written Verilog-2005 for
 ASAP7 at 320 MHz, with one clock and a synchronous reset. This is version
-1.3. Main also holds the 8PSK reduced-state trellis of the next release,
-connected through the block and tested, which is not released until its
-accuracy run is complete (see Known issues).
+1.4.
 
 ```
  s_axis_sym  --+                                          +--> m_axis_bits
@@ -254,10 +252,18 @@ nor tap estimation adds SRAM.
 
 ## Release notes
 
-### In main for 1.4
+### 1.4
 
-These changes are in main but not yet in a release, because the 8PSK
-accuracy run is not complete.
+Release 1.4 adds the 8PSK reduced-state trellis, the fourth of the later
+features of the requirements, with the review of its units. QPSK frames
+decode bit for bit as in release 1.3. `make test` passes 220 tests and
+fails only `tb-throughput-n16384`, which is listed in
+`dv/known_issues.txt`. Coverage, the mutant table, the proofs, full-size
+synthesis, the reduced layout with its equivalence, and the gate-level runs
+pass (Measured results). The 8PSK accuracy row of `r05_8192` misses the
+specification's limit, with a loss of 0.230 dB (95% interval 0.168 to
+0.309 dB) after two full runs, and the cost of the state reduction against
+a 512-state receiver was not measured (Known issues, Accuracy of 8PSK).
 
 - 8PSK reduced-state trellis, selected per ISI profile by `ISI_EST.MODULATION`
   (bit 8), which follows the valid-bit rule of the taps and is copied into
@@ -332,6 +338,16 @@ accuracy run is not complete.
   limits of its own, every bounded wait ends before the test's watchdog,
   and the failure action of every bound checker assertion is one macro,
   `SRG_CHK_FAIL`.
+- Figures. The 8PSK throughput case keeps one sample every 6.39982 cycles
+  with no sample behind the source, equalizer passes of 4,413 cycles
+  (0.43 N), decoder passes of at most 3,651 cycles and status words within
+  35,270 cycles (3.44 N) of the last sample (`make test-tb-psk8_throughput`).
+  On `t10240` the bit-exact 8PSK model loses 0.081 dB against the
+  floating-point reduced-state model (`make accuracy-8psk`). Full-size
+  synthesis meets the layout estimate by 6 ps with 473,633 cells and
+  115,817 um2, 16.5 % more area than release 1.3 (`make synth`), and the
+  reduced layout meets setup and hold at both corners with no router fault
+  (`make pnr`).
 - The branch metric pipeline is one cycle longer in both modulations, so a
   QPSK equalizer pass takes one cycle more than in release 1.3 (3,112 cycles
   in the throughput case). QPSK frames decode bit for bit as in release 1.3.
