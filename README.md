@@ -147,7 +147,7 @@ release 1.3 plus the one cycle of the longer branch metric pipeline.
 | Throughput case with cancellation (`ftn050_m3`) | as above | one per 3.19990 cycles, equalizer pass 3,112, decoder passes 2,164, 2,746, 3,651, status within 27,202 (2.66 N) | `make test-tb-cancel_throughput` |
 | Throughput case with an M = 8 preamble (`ftn070_m3`, mode 3) | as above | one per 3.19992 cycles, equalizer pass 3,112, decoder passes 2,164, 2,746, 3,651, status within 27,638 (2.70 N) | `make test-tb-pilot_throughput` |
 | Input rate at N = 16,384, 4 by 2 iterations, 12 frames | one sample per 3.2 cycles | one per 3.199997 cycles after the first four frames, with the input stalled 5,520 cycles in every second frame (see Known issues) | `make test-tb-throughput-n16384` |
-| 8PSK throughput case (`t10240`, `ftn080_psk8_m3`, 8 frames), measured on main after 1.3 | one sample per 6.4 cycles, at most 64 samples behind, equalizer pass at most 0.45 N, decoder pass at most 0.4 N, status within 4.25 N | one per 6.39982 cycles, 0 samples behind, equalizer pass 4,413 (0.43 N), decoder passes 2,164, 2,746, 3,651, status within 35,270 (3.44 N) | `make test-tb-psk8_throughput` |
+| 8PSK throughput case (`t10240`, `ftn080_psk8_m3`, 8 frames) | one sample per 6.4 cycles, at most 64 samples behind, equalizer pass at most 0.45 N, decoder pass at most 0.4 N, status within 4.25 N | one per 6.39982 cycles, 0 samples behind, equalizer pass 4,413 (0.43 N), decoder passes 2,164, 2,746, 3,651, status within 35,270 (3.44 N) | `make test-tb-psk8_throughput` |
 | Decoder busy share at N = 16,384 | | 96.1 % after the first four frames | `make test-tb-throughput-n16384` |
 | Loss of the bit-exact model at FER 1e-2, `t10240`, `ftn080_m3` | at most 0.2 dB | 0.052 dB (95% interval 0.038 to 0.068) | `make accuracy` |
 | Loss of the bit-exact model at FER 1e-2, `r05_8192`, `ftn080_m3` | at most 0.2 dB | 0.095 dB (95% interval 0.053 to 0.157) | `make accuracy` |
