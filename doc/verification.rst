@@ -1901,7 +1901,7 @@ Task                            Method                   Time alone  Processor
 ``hazard/flight``               1-induction              46 s        23 s
 ``hazard/pass``                 1-induction              37 s        18 s
 ``hazard/front``                1-induction              36 s        18 s
-``modulo/local_psk8_m1``        PDR                      79 s        77 s
+``modulo/local_psk8_m1``        k-induction, depth 2     192 s       191 s
 ``modulo/local_psk8_m2``        PDR                      60 s        59 s
 ``modulo/state_psk8_m1``        k-induction, depth 2     81 s        80 s
 ``modulo/state_psk8_m2``        k-induction, depth 2     78 s        76 s
@@ -1923,7 +1923,10 @@ tree, beside ``make coverage``, they took 1,497 s and 502 s. Run alone by
 ran out of ``FORMAL_TIMEOUT`` (1,800 s), and the old ``joint_cover_late``
 took 999 s (514 s of processor time). With k-induction from Bitwuzla the two
 ``local_psk8`` tasks took 192 s and 498 s alone (191 s and 273 s of
-processor time).
+processor time). By PDR, ``local_psk8_m1`` took 79 s alone (77 s of
+processor time) but 880 s in a run of ``.ci/run`` beside ``make coverage``,
+so it stays with Bitwuzla, which took 97 s in such a run. Only
+``local_psk8_m2`` is proved by PDR.
 
 The checker ``srg_flow_order_chk``, bound in the top-level
 testbench, holds the order, ownership and wait properties as concurrent SVA.

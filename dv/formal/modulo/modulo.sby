@@ -55,11 +55,12 @@
 # radix-8 trellis of 8PSK memory 2, so its spread stays at most 2 x 511 and
 # the candidates of a state lie within 3 x 511.
 #
-# Every task but local_psk8_m1 and local_psk8_m2 is a k-induction proof of
-# depth 2. The harnesses with no state check their assertions at every step
-# of it. The two local_psk8 tasks, whose harnesses have no state, are proved
-# by PDR (tag pdr), which took 70 to 100 s of processor time each where
-# k-induction with Bitwuzla took 190 to 270 s.
+# Every task but local_psk8_m2 is a k-induction proof of depth 2. The
+# harnesses with no state check their assertions at every step of it.
+# local_psk8_m2, whose harness has no state, is proved by PDR (tag pdr),
+# which took 59 s of processor time where k-induction with Bitwuzla took
+# 273 s. PDR took 77 s on local_psk8_m1 alone but 880 s in a CI run beside
+# make coverage, so that task stays with Bitwuzla (97 s in such a run).
 
 [tasks]
 compare : default
@@ -74,7 +75,7 @@ fold_psk8_m2 : default
 state_psk8_m1 : default
 state_psk8_m2 : default
 spread_psk8_m1
-local_psk8_m1 : default pdr
+local_psk8_m1 : default
 local_psk8_m2 : default pdr
 row_psk8_m2 : default
 

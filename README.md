@@ -327,7 +327,7 @@ a 512-state receiver was not measured (Known issues, Accuracy of 8PSK).
   built once before its runs, images with the same sources are shared (29
   builds in place of 40), and the objects and precompiled headers of every
   image are deleted once it is linked, which took a clean build folder from
-  about 15 GB to under 1.5 GB. The top-level tests of `make coverage` are
+  about 15 GB to 1.7 GB. The top-level tests of `make coverage` are
   split between three builds, the evaluation code is compiled at `-O1` and
   the testbench coroutine at `-O0`, and the Verilator runtime is built once.
   The mutant runner checks the unchanged tree in the same queue as the rows,
