@@ -80,16 +80,14 @@ vl_coverage_run   = $(if $(filter 1,$(VL_COVERAGE)),+verilator+coverage+file+$(1
 
 # $(call vl_run,FILELIST,CFILES,TOP,SEED,BUILDDIR,PLUSARGS)
 #
-# One build and one run in a single recipe, kept for quick runs by hand. The
-# tests of make test use vl_image and vl_exec below.
+# One build and one run in a single recipe, kept for quick runs by hand, with
+# the command line of vl_image and the run of vl_exec. The tests of make test
+# use vl_image and vl_exec below.
 vl_run = mkdir -p $(5) && \
 	echo "vl_run: $(3) seed $(4)" && \
-	$(VERILATOR) --binary --timing --assert $(VL_FLAGS) $(VL_EXTRA_FLAGS) \
-	    $(vl_coverage_build) --top-module $(3) -Mdir $(5)/obj -o V$(3) \
-	    $(call tool_files,$(1)) $(abspath $(2)) > $(5)/build.log 2>&1 || \
+	$(call vl_command,$(1),$(2),$(3),$(5)) > $(5)/build.log 2>&1 || \
 	    { tail -n 60 $(5)/build.log; exit 1; } ; \
-	$(5)/obj/V$(3) +verilator+seed+$(4) +verilator+rand+reset+2 \
-	    $(call vl_coverage_run,$(5)) +seed=$(4) $(6)
+	$(call vl_exec,$(5)/obj/V$(3),$(4),$(5),$(6))
 
 # Verilator images as make targets
 #
