@@ -107,6 +107,7 @@ setundef -anyseq
 srg_ram_free.v
 srg_pilot_standin.sv
 flow_formal.sv
+flow_wrap3.svh
 egress_formal.sv
 loop_formal.sv
 ingress_formal.sv

@@ -652,12 +652,7 @@ module flow_formal (
     localparam [2:0] CTX_RUN_DEC = 3'd4;
     localparam [2:0] CTX_DONE    = 3'd5;
 
-    function [1:0] wrap3;
-        input [3:0] value;
-        begin
-            wrap3 = value % 4'd3;
-        end
-    endfunction
+    `include "flow_wrap3.svh"
 
     // Ring of owned slots, oldest first
     reg  [1:0]        held;

@@ -428,12 +428,7 @@ module ingress_formal (
     localparam [9:0]  LAST_NONE = 10'h3ff;
     localparam [9:0]  LAST_PSK8 = 10'(COUNT - 1);
 
-    function [1:0] wrap3;
-        input [3:0] value;
-        begin
-            wrap3 = value % 4'd3;
-        end
-    endfunction
+    `include "flow_wrap3.svh"
 
     wire [1:0]        queue_count;
     wire [1:0]        queue_rd;
