@@ -17,12 +17,16 @@ set_clock_uncertainty -hold 20 [get_clocks clk]
 # Port budgets
 #
 # Logic outside the block is given 30 percent of the cycle before each input
-# and after each output. The minimum delays cover the hold margin of flops
-# that sit right at the ports on the other side.
+# and after each output. A register right at an input port on the other side
+# launches no sooner than its clock to output delay, over 20 ps at BC, which
+# the minimum input delay takes. A register right at an output port on the
+# other side needs up to 14 ps of hold, so the minimum output delay is
+# -15 ps, and every output must hold its value 15 ps past the clock edge,
+# with the hold uncertainty on top.
 set input_max  [expr {0.30 * $clock_period}]
 set input_min  20
 set output_max [expr {0.30 * $clock_period}]
-set output_min 20
+set output_min -15
 
 set data_inputs [all_inputs -no_clocks]
 set data_outputs [all_outputs]
