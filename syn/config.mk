@@ -42,5 +42,6 @@ export PRE_DETAIL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))macro_pin_access.tcl
 # Time the reset input from the clock tree on
 export PRE_CTS_TCL      = $(dir $(DESIGN_CONFIG))pnr_reset.tcl
 
-# Report setup and hold at each corner, and the routed nets
+# Report setup and hold at each corner, the routed nets and the router faults,
+# and fail on a miss of any of them
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))pnr_report.tcl

@@ -56,11 +56,18 @@ proc pnr_report_slack {corner delay} {
 }
 
 set pnr_report_lines {}
+set pnr_report_misses {}
+if {[llength $::env(CORNERS)] == 0} {
+    error "pnr_report: no corner in CORNERS"
+}
 foreach corner $::env(CORNERS) {
     foreach {delay kind} {max setup min hold} {
         lassign [pnr_report_slack $corner $delay] worst total count
         lappend pnr_report_lines [format "%-4s %-6s worst %9.3f ps  total %12.3f ps  failing ends %d" \
             $corner $kind $worst $total $count]
+        if {$worst < 0 || $count > 0} {
+            lappend pnr_report_misses [format "%s %s slack %.3f ps at %d ends" $corner $kind $worst $count]
+        }
     }
 }
 
@@ -83,6 +90,9 @@ foreach net [[ord::get_db_block] getNets] {
     }
 }
 lappend pnr_report_lines "nets routed $nets_routed of $nets_to_route"
+if {$nets_to_route == 0 || $nets_routed < $nets_to_route} {
+    lappend pnr_report_misses "[expr {$nets_to_route - $nets_routed}] of $nets_to_route nets not routed"
+}
 
 # Check the routed layout again
 #
@@ -100,6 +110,9 @@ while {[gets $handle line] >= 0} {
 }
 close $handle
 lappend pnr_report_lines "router faults $faults"
+if {$faults != 0} {
+    lappend pnr_report_misses "$faults router faults"
+}
 
 # Count the cells of the hold repairs
 #
@@ -119,3 +132,12 @@ foreach line $pnr_report_lines {
     puts $handle $line
 }
 close $handle
+
+# Fail the step on any miss
+#
+# The report is written first, so the figures of a failing layout can still
+# be read.
+if {[llength $pnr_report_misses] > 0} {
+    error "pnr_report: FAILED: [join $pnr_report_misses {, }]"
+}
+puts "pnr_report: setup and hold met at every corner, every net routed, no router fault"
