@@ -94,6 +94,32 @@ if {$nets_to_route == 0 || $nets_routed < $nets_to_route} {
     lappend pnr_report_misses "[expr {$nets_to_route - $nets_routed}] of $nets_to_route nets not routed"
 }
 
+# Count the faults of a rule check report
+proc pnr_report_faults {file_name} {
+    if {![file readable $file_name]} {
+        error "pnr_report: no rule check report $file_name"
+    }
+    set faults 0
+    set handle [open $file_name r]
+    while {[gets $handle line] >= 0} {
+        if {[regexp {^\s*violation type} $line]} {
+            incr faults
+        }
+    }
+    close $handle
+    return $faults
+}
+
+# Take the faults that detail routing left
+#
+# Its report also counts a wire or via in the cut blocks that
+# macro_pin_access.tcl places at the macro pins.
+set route_faults [pnr_report_faults $::env(REPORTS_DIR)/5_route_drc.rpt]
+lappend pnr_report_lines "router faults after detail routing $route_faults"
+if {$route_faults != 0} {
+    lappend pnr_report_misses "$route_faults router faults after detail routing"
+}
+
 # Check the routed layout again
 #
 # The timing repair after detail routing routes nets again, so the fault
@@ -101,17 +127,10 @@ if {$nets_to_route == 0 || $nets_routed < $nets_to_route} {
 # router does, with the obstructions of the flow removed.
 set drc_name $::env(REPORTS_DIR)/6_route_drc.rpt
 drt::check_drc -output_file $drc_name -fixed_pairs off
-set faults 0
-set handle [open $drc_name r]
-while {[gets $handle line] >= 0} {
-    if {[regexp {^\s*violation type} $line]} {
-        incr faults
-    }
-}
-close $handle
+set faults [pnr_report_faults $drc_name]
 lappend pnr_report_lines "router faults $faults"
 if {$faults != 0} {
-    lappend pnr_report_misses "$faults router faults"
+    lappend pnr_report_misses "$faults router faults in the final layout"
 }
 
 # Count the cells of the hold repairs
