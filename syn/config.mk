@@ -29,7 +29,11 @@ export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.55
-export MACRO_PLACE_HALO = 5 5
+
+# An 8 um halo around each macro gives the router room at the pin columns.
+# With 5 um it left one V3 cut against the pin access block of an alpha
+# window macro, which no margin of that block from 0 to 48 nm removed.
+export MACRO_PLACE_HALO = 8 8
 
 # Put the macro pins on the track grid
 #
