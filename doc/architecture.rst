@@ -756,8 +756,10 @@ entry.
 
 ``ev_admit`` and ``ev_stat_*`` are registered before the counters and
 interrupt bits, which keeps the egress status logic and the descriptor
-checks off the counter adders. ``ev_admit`` also holds back a ``PROF_VALID``
-clear in its own cycle, without the register.
+checks off the counter adders. ``ev_stat_*`` already leaves a register in
+``srg_egress``, so a status word event reaches the counters two cycles after
+its transfer, a cycle later than a descriptor event. ``ev_admit`` also holds
+back a ``PROF_VALID`` clear in its own cycle, without the register.
 
 Memory ports
 ------------

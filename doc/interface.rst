@@ -201,11 +201,13 @@ Offset     Name                  Access  Description
 accepted descriptor. ``STATUS[6:4]`` has one bit per slot.
 
 Counters are 32 bits, saturate at 0xFFFFFFFF, and are cleared by a write of
-any value (access RC). A counter takes an event one cycle after the
-descriptor or status word transfer. An event in the cycle in which the
-clearing write completes, or in the cycle before, is therefore counted after
-the clear, and the counter then reads 1. ``CNT_ITERS`` adds ``(OUTER - 1) * I + INNER`` for each
-decoded frame, where ``I`` is the frame's LDPC iterations per pass.
+any value (access RC). A counter takes a descriptor event one cycle after
+its transfer and a status word event two cycles after it. A descriptor
+transferred in the cycle in which the clearing write completes or in the
+cycle before, and a status word transferred in that cycle or in either of
+the two cycles before, are therefore counted after the clear. ``CNT_ITERS``
+adds ``(OUTER - 1) * I + INNER`` for each decoded frame, where ``I`` is the
+frame's LDPC iterations per pass.
 
 Control
 ~~~~~~~
@@ -235,12 +237,13 @@ can be combined in any order with the same outcome.
 Interrupts
 ~~~~~~~~~~
 
-``FRAME_DONE`` is set in the cycle after a status word is transferred, and
-``REJECT`` in the cycle after a status word with result 1 to 4 is
+``FRAME_DONE`` is set two cycles after a status word is transferred, and
+``REJECT`` two cycles after a status word with result 1 to 4 is
 transferred. ``irq`` is high while any bit of ``IRQ_STATUS AND IRQ_ENABLE``
 is set. A write of 1 clears a bit, and a set event in the same cycle wins
 over the clear. A status word transferred in the cycle in which the write
-completes, or in the cycle before, therefore leaves its bits set.
+completes, or in either of the two cycles before, therefore leaves its bits
+set.
 
 Code profiles
 -------------
