@@ -133,8 +133,9 @@ decides it, or up to two cycles later while the frame's estimate is owed
 (Tap estimation). Rejections are sent one a cycle. ``copy_busy`` is high from the
 cycle after acceptance to the end of the snapshot copy, and ``copy_code_sel``
 names the profile being copied. In the acceptance cycle ``srg_regs`` holds
-every write that clears a ``PROF_VALID`` bit because ``ev_admit`` is high, so
-no descriptor field reaches ``s_apb_pready``.
+every write that clears a code bit of ``PROF_VALID`` because ``ev_admit`` is
+high, whatever profile the descriptor names, so no descriptor field reaches
+``s_apb_pready``.
 
 In an abort cycle both ingress ready outputs are low and ingress sends no
 fill or rejection. An ``lp_done`` registered just before the abort can still
@@ -759,7 +760,7 @@ interrupt bits, which keeps the egress status logic and the descriptor
 checks off the counter adders. ``ev_stat_*`` already leaves a register in
 ``srg_egress``, so a status word event reaches the counters two cycles after
 its transfer, a cycle later than a descriptor event. ``ev_admit`` also holds
-back a ``PROF_VALID`` clear in its own cycle, without the register.
+back a code profile clear in its own cycle, without the register.
 
 Memory ports
 ------------

@@ -361,8 +361,10 @@ of a code profile takes up to 260 cycles. A write of 0 to the valid bit of a
 profile that is being copied waits (``PREADY`` low) until the copy ends, so
 the frame gets the whole profile. A descriptor accepted before a write that
 clears the valid bit of its code profile completes sees the profile as
-valid, and the write waits for its copy. No descriptor is accepted in the
-cycle in which such a write completes.
+valid, and the write waits for its copy. A write that clears a code bit
+never completes in the cycle after a descriptor is accepted, so it also
+takes one wait state when a descriptor is accepted in its setup cycle. No
+descriptor is accepted in the cycle in which such a write completes.
 
 Tap estimation
 --------------
