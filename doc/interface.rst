@@ -347,7 +347,7 @@ Bit  Check that failed
 9    A layer has more than 32 entries
 10   The number of layers is not ``MB``, or entry ``NENT - 1`` lacks ``LAST``
 11   A block column appears twice in one layer
-12   A block column below ``NB`` appears in no layer
+12   A block column below ``NB`` and below 64 appears in no layer
 ===  ========================================================================
 
 Every check uses the raw field values, so one fault can set several bits
