@@ -345,7 +345,8 @@ Bit  Check that failed
 7    An entry's ``COL`` is not below ``NB``
 8    An entry's ``SHIFT`` is not below ``Z``
 9    A layer has more than 32 entries
-10   The number of layers is not ``MB``, or entry ``NENT - 1`` lacks ``LAST``
+10   The number of layers is not ``MB``, or the last entry checked lacks
+     ``LAST`` (always, when ``NENT`` is 0)
 11   A block column appears twice in one layer
 12   A block column below ``NB`` and below 64 appears in no layer
 ===  ========================================================================
