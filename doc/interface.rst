@@ -279,7 +279,7 @@ ISI profiles
 ``ISI_TAPS_LO[q]`` holds tap 0 I in [7:0], tap 0 Q in [15:8], tap 1 I in
 [23:16] and tap 1 Q in [31:24]. ``ISI_TAPS_HI[q]`` holds taps 2 and 3 in the
 same way. Taps are signed. The reduced build uses taps 0 to 2 and ignores
-tap 3.
+tap 3, whose field is still stored and read back.
 
 ``ISI_EXTRA_LO[q]`` and ``ISI_EXTRA_HI[q]`` hold the four extra taps in the
 same layout. Extra tap ``j`` is tap ``L+1+j`` of the channel: taps 4 to 7 at
