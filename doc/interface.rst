@@ -58,12 +58,12 @@ so they are low in the first cycle of a reset too. A transfer offered in the fir
 accepted later.
 
 Reset discards every frame, partial or admitted, clears the control,
-interrupt and counter registers, the extra taps, the estimation controls
-(``ISI_EST``) and the published estimate, loads ``PILOT_SEQ`` with its reset
-value, and marks every profile invalid. Other profile contents are not
-cleared, but they cannot be used until software validates them again. An
-estimate that is being accumulated or rounded when reset is asserted is never
-published.
+interrupt and counter registers, ``CHECK_ERR``, the extra taps, the
+estimation controls (``ISI_EST``) and the published estimate, loads
+``PILOT_SEQ`` with its reset value, and marks every profile invalid. Other
+profile contents are not cleared, but they cannot be used until software
+validates them again. An estimate that is being accumulated or rounded when
+reset is asserted is never published.
 
 Descriptors
 -----------
@@ -151,12 +151,14 @@ Registers
 
 Registers are 32 bits wide. A read of an address that is not listed returns
 zero with ``PSLVERR``, and a write to it changes nothing and returns
-``PSLVERR``. A write to a read-only register returns ``PSLVERR``.
+``PSLVERR``. A write to a read-only register returns ``PSLVERR``. Bits
+outside a register's fields are ignored on write and read as zero.
 
 ``PREADY``, ``PSLVERR`` and ``PRDATA`` are driven from registers. A register
 access completes in its first access cycle, with no wait state, and a write
-takes effect at the end of that cycle. A read of ``CODE_ENT`` takes one wait
-state, and while a profile copy runs (up to 260 cycles for each accepted
+takes effect at the end of that cycle. A read returns the value the register
+holds in its setup cycle. A read of ``CODE_ENT`` takes one wait state, and
+while a profile copy runs (up to 260 cycles for each accepted
 descriptor) it waits for the copy to end. A write to ``CODE_ENT`` never
 waits. The waits and timing of ``PROF_VALID`` writes are described under
 profile validity.
@@ -271,8 +273,6 @@ Bits    Field      Meaning
 [14]    ``LAST``   Last entry of its layer
 ======  =========  =========================
 
-Other entry bits are ignored on write and read as zero.
-
 ISI profiles
 ------------
 
@@ -291,8 +291,7 @@ them gets no cancellation. They follow the same valid-bit rule as the taps
 and are copied with them when a descriptor is accepted.
 
 ``ISI_EST[q]`` turns tap estimation on for frames of profile ``q`` and
-selects their modulation. Its other bits are ignored on write and read as
-zero.
+selects their modulation.
 
 =======  ==============  ======================================================
 Bits     Field           Meaning
