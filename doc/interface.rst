@@ -200,7 +200,13 @@ Offset     Name                  Access  Description
 =========  ====================  ======  ========================================
 
 ``IDLE`` is 1 when no slot is in use and no sample frame is owed to an
-accepted descriptor. ``STATUS[6:4]`` has one bit per slot.
+accepted descriptor. ``STATUS[6:4]`` has one bit per slot. Bit ``4 + k`` is
+slot ``k``, and slots are taken in the order 0, 1, 2 from reset. A slot bit
+is set from the cycle after its descriptor transfer and cleared from the
+second cycle after its status word transfer. ``IDLE`` is 0 from the cycle
+after a descriptor transfer, and 1 again from the second cycle after the
+last status word transfer or from the cycle after the last owed ``tlast``,
+whichever is later.
 
 Counters are 32 bits, saturate at 0xFFFFFFFF, and are cleared by a write of
 any value (access RC). A counter takes a descriptor event one cycle after
