@@ -497,11 +497,12 @@ all of taps 0 to ``L+4``.
 Latency and throughput
 ----------------------
 
-The throughput case is a code with ``N = 10,240``, rate 0.8, run at 4 outer
-by 2 inner iterations with no early stop. The block then accepts one sample
-every 3.2 cycles on average, each equalizer pass and each decoder pass takes
-at most ``0.4 N`` cycles, and each status word leaves within ``4.8 N`` cycles
-of the frame's last sample.
+The throughput case is a code with ``N = 10,240``, rate 0.8 and 113 entries,
+in which no two neighbouring layers share a block column (the last and first
+layers included), run at 4 outer by 2 inner iterations with no early stop.
+The block then accepts one sample every 3.2 cycles on average, each
+equalizer pass and each decoder pass takes at most ``0.4 N`` cycles, and
+each status word leaves within ``4.8 N`` cycles of the frame's last sample.
 
 The 8PSK throughput case is the same code, run at 4 outer by 2 inner
 iterations with no early stop, with an ISI profile that selects 8PSK. The

@@ -176,8 +176,9 @@ release 1.3 plus the one cycle of the longer branch metric pipeline.
 | Equivalence of the routed reduced build | proved equal to the RTL | equivalent on the RTL in main: the synthesized netlist against the RTL, the routed netlist against the synthesized one | `make pnr-eq` |
 | Gate-level runs of the reduced build | one top-level test, known control outputs from x | On the netlist of the RTL in main: `gls-smoke` passes, every control output is known in all 4,207 cycles after reset (`gls-known`), and `gls-psk8_rails` (8 frames) and `gls-psk8_shapes` (22 frames) pass. The other gate-level tests (`gls-pilot_modes`, `gls-reset`, `gls-short`, `gls-random` and the six exchange code tests) passed on the netlist of release 1.3 and were not run again | `make gls-smoke`, `make gls-known`, `make gls-psk8` |
 
-The throughput case is the code `t10240` (N = 10,240, rate 0.8) at 4 outer
-by 2 inner iterations with no early stop. `doc/verification.rst` describes
+The throughput case is the code `t10240` (N = 10,240, rate 0.8, 113
+entries, no block column shared by neighbouring layers) at 4 outer by 2
+inner iterations with no early stop. `doc/verification.rst` describes
 each measurement, and `syn/README.rst` the layout and its figures. The
 accuracy run compares the bit-exact model with the floating-point model on
 the same frames, with at least 100 frame errors at each of the two points
