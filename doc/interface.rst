@@ -86,11 +86,13 @@ descriptor accepted belongs to the ``k``-th sample frame, where a sample frame
 ends at ``tlast``. This holds for every frame, including rejected and aborted
 ones, whose samples are taken and dropped.
 
-A descriptor is accepted only while ``CTRL.ENABLE`` is 1, ``CTRL.FLUSH`` is 0
-and one of the three frame slots is free. Slots are taken in admission order
-and freed in the same order, when the frame's status word is transferred.
-Samples are accepted only for a frame whose descriptor has been accepted, so
-``s_axis_sym_tready`` stays low while no such frame exists.
+A descriptor is accepted only while ``CTRL.ENABLE`` is 1, ``CTRL.FLUSH`` is
+0, one of the three frame slots is free, fewer than three sample frames are
+owed to frames that are not aborted, and fewer than 13 are owed to aborted
+frames. Slots are taken in admission order and freed in the same order, when
+the frame's status word is transferred. Samples are accepted only for a
+frame whose descriptor has been accepted, so ``s_axis_sym_tready`` stays low
+while no such frame exists.
 
 Frame length and rejection
 --------------------------
@@ -124,10 +126,12 @@ Outputs
 -------
 
 Frames leave in admission order. For a decoded frame, the block sends its
-``K/32`` information words on ``m_axis_bits`` with ``tlast`` on the last, and
-then its status word on ``m_axis_stat``. The status word is presented only
-after the frame's last bits word has been transferred. A rejected or aborted
-frame sends only its status word, still in admission order.
+``K/32`` information words on ``m_axis_bits`` with ``tlast`` on the last,
+and then its status word on ``m_axis_stat``. The status word is presented
+only after the frame's last bits word has been transferred. The first bits
+word of a frame is presented only after the status word of the frame ahead
+has been transferred. A rejected or aborted frame sends only its status
+word, still in admission order.
 
 Status word:
 
