@@ -235,9 +235,9 @@ its turn. The samples still owed to aborted frames are dropped, each frame up
 to and including its ``tlast``, before any sample is stored for a later
 descriptor. Committed frames finish normally, so no word on an output is
 withdrawn or changed and no tag leaves twice. A frame committed no later than
-the cycle in which the ``CTRL`` write completes finishes normally, and a
-frame not committed two cycles after that is aborted. A frame committed in
-between may end either way. A descriptor accepted in the cycle in which the
+the cycle in which the ``CTRL`` write completes finishes normally. A frame
+committed in the cycle after may end either way, and a frame not committed
+by then is aborted. A descriptor accepted in the cycle in which the
 ``CTRL`` write completes may be aborted or may finish normally, and
 descriptors accepted later are not affected.
 
