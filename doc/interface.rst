@@ -58,12 +58,12 @@ so they are low in the first cycle of a reset too. A transfer offered in the fir
 accepted later.
 
 Reset discards every frame, partial or admitted, clears the control,
-interrupt and counter registers, the extra taps, the estimation controls
-(``ISI_EST``) and the published estimate, loads ``PILOT_SEQ`` with its reset
-value, and marks every profile invalid. Other profile contents are not
-cleared, but they cannot be used until software validates them again. An
-estimate that is being accumulated or rounded when reset is asserted is never
-published.
+interrupt and counter registers, ``CHECK_ERR``, the extra taps, the
+estimation controls (``ISI_EST``) and the published estimate, loads
+``PILOT_SEQ`` with its reset value, and marks every profile invalid. Other
+profile contents are not cleared, but they cannot be used until software
+validates them again. An estimate that is being accumulated or rounded when
+reset is asserted is never published.
 
 Descriptors
 -----------
@@ -86,11 +86,13 @@ descriptor accepted belongs to the ``k``-th sample frame, where a sample frame
 ends at ``tlast``. This holds for every frame, including rejected and aborted
 ones, whose samples are taken and dropped.
 
-A descriptor is accepted only while ``CTRL.ENABLE`` is 1, ``CTRL.FLUSH`` is 0
-and one of the three frame slots is free. Slots are taken in admission order
-and freed in the same order, when the frame's status word is transferred.
-Samples are accepted only for a frame whose descriptor has been accepted, so
-``s_axis_sym_tready`` stays low while no such frame exists.
+A descriptor is accepted only while ``CTRL.ENABLE`` is 1, ``CTRL.FLUSH`` is
+0, one of the three frame slots is free, fewer than three sample frames are
+owed to frames that are not aborted, and fewer than 13 are owed to aborted
+frames. Slots are taken in admission order and freed in the same order, when
+the frame's status word is transferred. Samples are accepted only for a
+frame whose descriptor has been accepted, so ``s_axis_sym_tready`` stays low
+while no such frame exists.
 
 Frame length and rejection
 --------------------------
@@ -124,10 +126,12 @@ Outputs
 -------
 
 Frames leave in admission order. For a decoded frame, the block sends its
-``K/32`` information words on ``m_axis_bits`` with ``tlast`` on the last, and
-then its status word on ``m_axis_stat``. The status word is presented only
-after the frame's last bits word has been transferred. A rejected or aborted
-frame sends only its status word, still in admission order.
+``K/32`` information words on ``m_axis_bits`` with ``tlast`` on the last,
+and then its status word on ``m_axis_stat``. The status word is presented
+only after the frame's last bits word has been transferred. The first bits
+word of a frame is presented only after the status word of the frame ahead
+has been transferred. A rejected or aborted frame sends only its status
+word, still in admission order.
 
 Status word:
 
@@ -151,12 +155,14 @@ Registers
 
 Registers are 32 bits wide. A read of an address that is not listed returns
 zero with ``PSLVERR``, and a write to it changes nothing and returns
-``PSLVERR``. A write to a read-only register returns ``PSLVERR``.
+``PSLVERR``. A write to a read-only register returns ``PSLVERR``. Bits
+outside a register's fields are ignored on write and read as zero.
 
 ``PREADY``, ``PSLVERR`` and ``PRDATA`` are driven from registers. A register
 access completes in its first access cycle, with no wait state, and a write
-takes effect at the end of that cycle. A read of ``CODE_ENT`` takes one wait
-state, and while a profile copy runs (up to 260 cycles for each accepted
+takes effect at the end of that cycle. A read returns the value the register
+holds in its setup cycle. A read of ``CODE_ENT`` takes one wait state, and
+while a profile copy runs (up to 260 cycles for each accepted
 descriptor) it waits for the copy to end. A write to ``CODE_ENT`` never
 waits. The waits and timing of ``PROF_VALID`` writes are described under
 profile validity.
@@ -198,14 +204,22 @@ Offset     Name                  Access  Description
 =========  ====================  ======  ========================================
 
 ``IDLE`` is 1 when no slot is in use and no sample frame is owed to an
-accepted descriptor. ``STATUS[6:4]`` has one bit per slot.
+accepted descriptor. ``STATUS[6:4]`` has one bit per slot. Bit ``4 + k`` is
+slot ``k``, and slots are taken in the order 0, 1, 2 from reset. A slot bit
+is set from the cycle after its descriptor transfer and cleared from the
+second cycle after its status word transfer. ``IDLE`` is 0 from the cycle
+after a descriptor transfer, and 1 again from the second cycle after the
+last status word transfer or from the cycle after the last owed ``tlast``,
+whichever is later.
 
 Counters are 32 bits, saturate at 0xFFFFFFFF, and are cleared by a write of
-any value (access RC). A counter takes an event one cycle after the
-descriptor or status word transfer. An event in the cycle in which the
-clearing write completes, or in the cycle before, is therefore counted after
-the clear, and the counter then reads 1. ``CNT_ITERS`` adds ``(OUTER - 1) * I + INNER`` for each
-decoded frame, where ``I`` is the frame's LDPC iterations per pass.
+any value (access RC). A counter takes a descriptor event one cycle after
+its transfer and a status word event two cycles after it. A descriptor
+transferred in the cycle in which the clearing write completes or in the
+cycle before, and a status word transferred in that cycle or in either of
+the two cycles before, are therefore counted after the clear. ``CNT_ITERS``
+adds ``(OUTER - 1) * I + INNER`` for each decoded frame, where ``I`` is the
+frame's LDPC iterations per pass.
 
 Control
 ~~~~~~~
@@ -221,9 +235,9 @@ its turn. The samples still owed to aborted frames are dropped, each frame up
 to and including its ``tlast``, before any sample is stored for a later
 descriptor. Committed frames finish normally, so no word on an output is
 withdrawn or changed and no tag leaves twice. A frame committed no later than
-the cycle in which the ``CTRL`` write completes finishes normally, and a
-frame not committed two cycles after that is aborted. A frame committed in
-between may end either way. A descriptor accepted in the cycle in which the
+the cycle in which the ``CTRL`` write completes finishes normally. A frame
+committed in the cycle after may end either way, and a frame not committed
+by then is aborted. A descriptor accepted in the cycle in which the
 ``CTRL`` write completes may be aborted or may finish normally, and
 descriptors accepted later are not affected.
 
@@ -235,12 +249,13 @@ can be combined in any order with the same outcome.
 Interrupts
 ~~~~~~~~~~
 
-``FRAME_DONE`` is set in the cycle after a status word is transferred, and
-``REJECT`` in the cycle after a status word with result 1 to 4 is
+``FRAME_DONE`` is set two cycles after a status word is transferred, and
+``REJECT`` two cycles after a status word with result 1 to 4 is
 transferred. ``irq`` is high while any bit of ``IRQ_STATUS AND IRQ_ENABLE``
 is set. A write of 1 clears a bit, and a set event in the same cycle wins
 over the clear. A status word transferred in the cycle in which the write
-completes, or in the cycle before, therefore leaves its bits set.
+completes, or in either of the two cycles before, therefore leaves its bits
+set.
 
 Code profiles
 -------------
@@ -268,15 +283,13 @@ Bits    Field      Meaning
 [14]    ``LAST``   Last entry of its layer
 ======  =========  =========================
 
-Other entry bits are ignored on write and read as zero.
-
 ISI profiles
 ------------
 
 ``ISI_TAPS_LO[q]`` holds tap 0 I in [7:0], tap 0 Q in [15:8], tap 1 I in
 [23:16] and tap 1 Q in [31:24]. ``ISI_TAPS_HI[q]`` holds taps 2 and 3 in the
 same way. Taps are signed. The reduced build uses taps 0 to 2 and ignores
-tap 3.
+tap 3, whose field is still stored and read back.
 
 ``ISI_EXTRA_LO[q]`` and ``ISI_EXTRA_HI[q]`` hold the four extra taps in the
 same layout. Extra tap ``j`` is tap ``L+1+j`` of the channel: taps 4 to 7 at
@@ -288,8 +301,7 @@ them gets no cancellation. They follow the same valid-bit rule as the taps
 and are copied with them when a descriptor is accepted.
 
 ``ISI_EST[q]`` turns tap estimation on for frames of profile ``q`` and
-selects their modulation. Its other bits are ignored on write and read as
-zero.
+selects their modulation.
 
 =======  ==============  ======================================================
 Bits     Field           Meaning
@@ -342,9 +354,10 @@ Bit  Check that failed
 7    An entry's ``COL`` is not below ``NB``
 8    An entry's ``SHIFT`` is not below ``Z``
 9    A layer has more than 32 entries
-10   The number of layers is not ``MB``, or entry ``NENT - 1`` lacks ``LAST``
+10   The number of layers is not ``MB``, or the last entry checked lacks
+     ``LAST`` (always, when ``NENT`` is 0)
 11   A block column appears twice in one layer
-12   A block column below ``NB`` appears in no layer
+12   A block column below ``NB`` and below 64 appears in no layer
 ===  ========================================================================
 
 Every check uses the raw field values, so one fault can set several bits
@@ -358,8 +371,10 @@ of a code profile takes up to 260 cycles. A write of 0 to the valid bit of a
 profile that is being copied waits (``PREADY`` low) until the copy ends, so
 the frame gets the whole profile. A descriptor accepted before a write that
 clears the valid bit of its code profile completes sees the profile as
-valid, and the write waits for its copy. No descriptor is accepted in the
-cycle in which such a write completes.
+valid, and the write waits for its copy. A write that clears a code bit
+never completes in the cycle after a descriptor is accepted, so it also
+takes one wait state when a descriptor is accepted in its setup cycle. No
+descriptor is accepted in the cycle in which such a write completes.
 
 Tap estimation
 --------------
@@ -486,11 +501,12 @@ all of taps 0 to ``L+4``.
 Latency and throughput
 ----------------------
 
-The throughput case is a code with ``N = 10,240``, rate 0.8, run at 4 outer
-by 2 inner iterations with no early stop. The block then accepts one sample
-every 3.2 cycles on average, each equalizer pass and each decoder pass takes
-at most ``0.4 N`` cycles, and each status word leaves within ``4.8 N`` cycles
-of the frame's last sample.
+The throughput case is a code with ``N = 10,240``, rate 0.8 and 113 entries,
+in which no two neighbouring layers share a block column (the last and first
+layers included), run at 4 outer by 2 inner iterations with no early stop.
+The block then accepts one sample every 3.2 cycles on average, each
+equalizer pass and each decoder pass takes at most ``0.4 N`` cycles, and
+each status word leaves within ``4.8 N`` cycles of the frame's last sample.
 
 The 8PSK throughput case is the same code, run at 4 outer by 2 inner
 iterations with no early stop, with an ISI profile that selects 8PSK. The
