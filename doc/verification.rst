@@ -10,12 +10,26 @@ back from the design itself.
 
 You run the suite with ``make test``. Each test writes
 ``build/results/NAME.log``, and the summary closes with the line
-``N passed, N failed``. Tests listed in ``dv/known_issues.txt`` are reported
-but do not fail the run. ``make test-NAME`` runs one test. Every testbench
+``N passed, N failed``. ``make test-NAME`` runs one test. Every testbench
 runs in the simulator, and the same testbenches also build in Verilator,
 which gives line and branch coverage. Five top-level tests of the exchange
 codes are left out of the Verilator build to keep its compile short (see
 Coverage).
+
+A test listed in ``dv/known_issues.txt`` names the error message that it is
+known to fail with. Its failure does not fail the run when the log shows all
+of the following:
+
+* The testbench printed its verdict with no input error and no assertion
+  failure, and the run then ended at the verdict's own ``$fatal``.
+* The simulator reported exactly as many errors as the verdict counts, each
+  with the listed message, and no other fatal report or fault.
+
+Any other failure of a listed test, such as another error, the cycle
+watchdog, a fault of the simulator, or a missing or cut log, fails the run,
+and the summary prints why the listed failure did not apply. The summary
+reads the reports of the four-state simulator only (``tools/sim_log.py``),
+so a listed test must run there.
 
 A Verilator image is a make target of its own, and the tests that run it
 take it as a prerequisite, so make builds each image once, before its runs,
@@ -1693,7 +1707,8 @@ its status word. ``tb-throughput-n16384`` runs the same test on ``n16384``
 with frames of its own, to check the line rate at the largest code. The
 specification's 0.4 ``N`` pass limit applies to the throughput case only, but
 the test checks it on both codes, so ``tb-throughput-n16384`` is listed in
-``dv/known_issues.txt``.
+``dv/known_issues.txt`` with the message of the decoder pass check at 8,251
+cycles. A failure of any other check of that run fails ``make test``.
 
 ==========================  =============================  =============================  ==============================  ==============================
 Figure                      ``t10240``                     ``t10240``, cancelling         ``t10240``, preamble            ``n16384``

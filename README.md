@@ -530,7 +530,9 @@ and the energy table takes 66 cycles, two more than its budget of 64.
 
 ## Known issues and limits
 
-Failing tests are listed in [dv/known_issues.txt](dv/known_issues.txt).
+Failing tests are listed in [dv/known_issues.txt](dv/known_issues.txt), each
+with the error message that it is known to fail with. Any other failure of a
+listed test fails `make test` (`doc/verification.rst`).
 Other open items:
 
 | Item | State |
