@@ -120,7 +120,7 @@ clean clones with an empty `HOME` on a quiet 8-core machine (Intel Xeon at
 | `make synth` | Full-size synthesis at the slow corner, with the worst path of each group of `syn/path_groups.txt` |
 | `make synth-acs` | The recursions `srg_acs_fwd` and `srg_acs_bwd` synthesized alone at full size with the mode as an input, and the paths of their step |
 | `make synth-cancel` | `srg_cancel` synthesized alone at full size with the chip's port budgets |
-| `make pnr` | Reduced build through synthesis, place and route, and the equivalence check (`make pnr-synth`, `make pnr-layout`, `make pnr-eq`) |
+| `make pnr` | Reduced build through synthesis, place and route, and the equivalence check (`make pnr-synth`, `make pnr-layout`, `make pnr-eq`). It fails on negative setup or hold slack at either corner, an unrouted net or a router fault |
 | `make gls-smoke`, `gls-reset`, `gls-short`, `gls-pilot_modes`, `gls-random` | Top-level tests on the synthesized netlist of the reduced build |
 | `make gls-xcode_saturated`, `gls-xcode_ties`, `gls-xcode_windows`, `gls-xcode_cancel`, `gls-xcode_pilot`, `gls-xcode_abort` | The exchange code tests on the same netlist, and `make gls-xcode` runs all six |
 | `make gls-psk8_shapes`, `gls-psk8_rails` | The 8PSK frame shape and rail tests on the same netlist, and `make gls-psk8` runs both |
@@ -172,9 +172,9 @@ release 1.3 plus the one cycle of the longer branch metric pipeline.
 | Proofs | decided, depth stated | every default task passes (methods in the verification guide); `modulo/spread_psk8_m1` is undecided and not a default task (Known issues) | `make formal` |
 | Synthesis, full size, slow corner | 320 MHz | +6 ps by the layout estimate (the mode register of `srg_eq` into the branch metric pipelines). Before repair the worst slack is -130.0 ps at the mask pins of the profile RAM, as in release 1.3, and 64 bits of the energy table of `srg_bmu` miss by up to 22.2 ps (Known issues, Timing of the 8PSK units). Every 8PSK path group meets before repair: recursion loop +1,128.5 ps, registered mode and cycle select +906.3 ps, five-way select +1,921.8 ps, symbol count +1,008.4 ps, code gather +803.5 ps, buffer select +269.4 ps, `srg_cancel` 8PSK sample +584.2 ps (`syn/README.rst`, 8PSK mode) | `make synth` |
 | Cells, full size | least area | 473,633 cells (51,071 registers), 115,817 um2 with macros, 16.5 % more area than release 1.3 (340,898 cells, 99,417 um2). The pass control, both schedules, takes 26,384 cells and 3,800 um2 (1.3: 10,942 cells, 1,603 um2), and the area of every unit is in `syn/README.rst` | `make synth`, area by unit with `SYN_AREA_UNITS` |
-| Layout of the reduced build, WC and BC | no negative setup or hold slack, no router fault | setup +767.1 and +997.4 ps, hold +25.2 and +5.9 ps, 0 faults, all 334,706 nets routed, 1,757 hold cells (synthesis: 286,914 cells, 53,179 um2, layout estimate met by 13.4 ps) | `make pnr-layout` |
+| Layout of the reduced build, WC and BC | no negative setup or hold slack, no router fault | setup +774.8 and +1,005.6 ps, hold +25.3 and +5.3 ps, with the minimum output delay of -15 ps, 0 faults after detail routing and in the final rule check, all 338,626 nets routed, 3,586 hold cells (synthesis: 286,914 cells, 53,179 um2, layout estimate met by 13 ps) | `make pnr-layout` |
 | Equivalence of the routed reduced build | proved equal to the RTL | equivalent on the RTL in main: the synthesized netlist against the RTL, the routed netlist against the synthesized one | `make pnr-eq` |
-| Gate-level runs of the reduced build | one top-level test, known control outputs from x | On the netlist of the RTL in main: `gls-smoke` passes, every control output is known in all 4,207 cycles after reset (`gls-known`), and `gls-psk8_rails` (8 frames) and `gls-psk8_shapes` (22 frames) pass. The other gate-level tests (`gls-pilot_modes`, `gls-reset`, `gls-short`, `gls-random` and the six exchange code tests) passed on the netlist of release 1.3 and were not run again | `make gls-smoke`, `make gls-known`, `make gls-psk8` |
+| Gate-level runs of the reduced build | one top-level test, known control outputs from x | On the synthesized netlist of the RTL in main, every gate-level test passes: `gls-smoke`, `gls-known` (every control output known in all 4,207 cycles after reset), `gls-reset`, `gls-short`, `gls-pilot_modes`, `gls-random`, the six exchange code tests and both 8PSK tests. `gls-smoke` and `gls-known` also pass on the routed netlist (`tools/README.rst`, Gate-level simulation) | `make gls-smoke`, `make gls-known`, `make gls-reset`, `make gls-short`, `make gls-pilot_modes`, `make gls-random`, `make gls-xcode`, `make gls-psk8` |
 
 The throughput case is the code `t10240` (N = 10,240, rate 0.8, 113
 entries, no block column shared by neighbouring layers) at 4 outer by 2
@@ -557,7 +557,7 @@ Other open items:
 | Area | Arrays of 4,096 bits or less stay in flip-flops by the wrapper rule, about 25,000 registers of them in the interleaver of the reduced build. The four branch-metric pipelines are about 40% of the cells. The 8PSK mode adds 16,514 um2 to release 1.3 with the units kept apart, most of it in the branch metrics (5,954 um2), the recursions (6,282 um2), the pass control (2,198 um2) and the cancellation front ends (1,376 um2), by `make synth` with `SYN_AREA_UNITS` (`syn/README.rst`, 8PSK mode). |
 | Exchange macros | A sub-bank word of 8 codes of 5 bits (40 bits) takes four `fakeregfile_128x64` macros a sub-bank, as the 48-bit word of release 1.2 did, so the codes save 32,768 SRAM bits but no macro area. Words of 32 bits or less would pack two to a macro word and save 16 of the 32 exchange macros (about 4,400 um2), but a 3-bit index cost about 0.06 to 0.07 dB on `r05_8192` in short runs, which leaves no room under the specification's 0.2 dB limit (`dv/accuracy/results.rst`, Choice of the exchange tables). |
 | SRAM count | `make sram` checks the bits of the arrays, 1,439,424, against the specification's limit read as 1,500,000 bits. The macros that hold them have 1,560,576 bits, because a tiling leaves words and columns unused (24 bits of every macro word of an exchange sub-bank), above that reading and below 1,572,864 (1.5 x 2^20), so the block would not meet the decimal reading if macro bits were counted. The array count includes the 512 last-use flags, which stay in flip-flops. |
-| Hold margin of the reduced layout | Hold is met at BC by 5.9 ps in the layout of the RTL in main (4.3 ps in release 1.3, 7.0 ps in release 1.2), whose worst end was not read out. In release 1.3 it was the write data of an alpha window macro, which asks for 50 ps of hold (`make pnr-layout`). |
+| Hold margin of the reduced layout | Hold is met at BC by 5.3 ps in the layout of the RTL in main (4.3 ps in release 1.3, 7.0 ps in release 1.2), between two registers of the decoder. In release 1.3 the worst end was the write data of an alpha window macro, which asks for 50 ps of hold (`make pnr-layout`). |
 | Deliberate test bugs of the exchange codes | Of the 19 rows drawn on the lines of the codes (m065 to m083), only m065 is control, because the release changed two control lines and both already held rows. The sign of `srg_xc_coder` has only m054, since the draw did not reach its `negative` line, and output connections of plain names (`prior_i`, `code_i`) have no operator. Faults applied by hand to copies of the tree (every instance of one kind on the other table, the sign forced to 0, set on index 0 or taken from bit 4) each fail a unit test and the top-level exchange code tests (`doc/verification.rst`, section Mutants). A negative zero changes no output of the block, so at the top level only the checkers `srg_xcode_chk` and `srg_xcode_ref_chk` catch it. |
 | Names of the exchange codes | `srg_xc_coder` and `srg_xc_expander` use the prefix of the exchange contexts (`SRG_XC_*`), and some signals that hold codes keep names that say LLR (`SRG_XC_LLRS`, `BANK_LLRS`, `m_ext`). Renaming the modules changes the names in the netlists after the layout, so it was left out of this release. |
 | Gate-level exchange tests | The exchange checkers are not bound to the netlist, so `make gls-xcode` compares only the output bits and status words with the model. |
