@@ -1718,22 +1718,23 @@ Tap set                     ``ftn070_m3``                  ``ftn050_m3``        
 Frames                      5                              4                              5                               12
 Input rate, whole run       one sample per 3.19992 cycles  one sample per 3.19990 cycles  one sample per 3.19992 cycles   one sample per 3.19998 cycles
 Input rate, after the fill  one sample per 3.20000 cycles  one sample per 3.20000 cycles  one sample per 3.20001 cycles   one sample per 3.199997 cycles
-Input stalled               1 cycle                        1 cycle                        1 cycle                         22,079 cycles
-Largest source backlog      0 samples                      0 samples                      0 samples                       1,725 samples
+Input stalled               1 cycle                        1 cycle                        1 cycle                         22,087 cycles
+Largest source backlog      0 samples                      0 samples                      0 samples                       1,726 samples
 Decoder busy, after fill    60.2 %                         57.3 %                         59.3 %                          96.1 %
-Equalizer pass              3,112 cycles                   3,112 cycles                   3,112 cycles                    4,839 cycles
+Equalizer pass              3,112 cycles                   3,112 cycles                   3,112 cycles                    4,840 cycles
 Decoder pass, first         2,164 cycles                   2,164 cycles                   2,164 cycles                    4,657 cycles
 Decoder pass, middle        2,746 cycles                   2,746 cycles                   2,746 cycles                    6,197 cycles
 Decoder pass, final         3,651 cycles                   3,651 cycles                   3,651 cycles                    8,251 cycles
-Last sample to status word  27,202 cycles (2.66 N)         27,202 cycles (2.66 N)         27,638 cycles (2.70 N)          57,949 cycles (3.54 N)
+Last sample to status word  27,202 cycles (2.66 N)         27,202 cycles (2.66 N)         27,638 cycles (2.70 N)          57,951 cycles (3.54 N)
 ==========================  =============================  =============================  ==============================  ==============================
 
 Every run takes frames at 4 outer by 2 inner iterations with no early stop,
 and the status word figure is the worst frame's. The equalizer pass,
 decoder pass, whole-run rate and status word figures of the three
 ``t10240`` columns were measured again on main after release 1.3, where the
-branch metric pipeline is one cycle longer. The other rows and the
-``n16384`` column come from earlier runs that were not repeated. The figures after the fill
+branch metric pipeline is one cycle longer, and the ``n16384`` column on
+the RTL of release 1.4. The other rows of the ``t10240`` columns come from
+earlier runs that were not repeated. The figures after the fill
 count from the last sample of the first third of the frames (frame 1 of 4 or
 5, frame 4 of 12) to the last sample of the run. The decoder's busy share is the
 share of those cycles in which a decoder pass runs. The source offers one
@@ -1748,7 +1749,7 @@ grid alone, which gives the 3.20001 above, and the test allows that one
 sample. The samples of the preamble count in every rate figure.
 
 At ``N = 16,384`` the input does not stall before frame 5 (the sixth). From then on it
-stalls 5,520 cycles in every second frame, which puts the source up to 1,725
+stalls 5,521 to 5,522 cycles in every second frame, which puts the source up to 1,726
 samples behind, and it catches up before the next stall. The rate after the
 fill therefore meets one sample every 3.2 cycles only for a source that can
 hold about 1,700 samples and then deliver them faster than the line rate. The

@@ -146,7 +146,7 @@ release 1.3 plus the one cycle of the longer branch metric pipeline.
 | Last sample to status word | at most 4.8 N = 49,152 cycles | 27,202 (2.66 N) | `make test-tb-throughput` |
 | Throughput case with cancellation (`ftn050_m3`) | as above | one per 3.19990 cycles, equalizer pass 3,112, decoder passes 2,164, 2,746, 3,651, status within 27,202 (2.66 N) | `make test-tb-cancel_throughput` |
 | Throughput case with an M = 8 preamble (`ftn070_m3`, mode 3) | as above | one per 3.19992 cycles, equalizer pass 3,112, decoder passes 2,164, 2,746, 3,651, status within 27,638 (2.70 N) | `make test-tb-pilot_throughput` |
-| Input rate at N = 16,384, 4 by 2 iterations, 12 frames | one sample per 3.2 cycles | one per 3.199997 cycles after the first four frames, with the input stalled 5,520 cycles in every second frame (see Known issues) | `make test-tb-throughput-n16384` |
+| Input rate at N = 16,384, 4 by 2 iterations, 12 frames | one sample per 3.2 cycles | one per 3.199997 cycles after the first four frames, with the input stalled 5,521 to 5,522 cycles in every second frame (see Known issues) | `make test-tb-throughput-n16384` |
 | 8PSK throughput case (`t10240`, `ftn080_psk8_m3`, 8 frames) | one sample per 6.4 cycles, at most 64 samples behind, equalizer pass at most 0.45 N, decoder pass at most 0.4 N, status within 4.25 N | one per 6.39982 cycles, 0 samples behind, equalizer pass 4,413 (0.43 N), decoder passes 2,164, 2,746, 3,651, status within 35,270 (3.44 N) | `make test-tb-psk8_throughput` |
 | Decoder busy share at N = 16,384 | | 96.1 % after the first four frames | `make test-tb-throughput-n16384` |
 | Loss of the bit-exact model at FER 1e-2, `t10240`, `ftn080_m3` | at most 0.2 dB | 0.052 dB (95% interval 0.038 to 0.068) | `make accuracy` |
@@ -538,8 +538,8 @@ Other open items:
 
 | Item | State |
 |---|---|
-| Line rate at N = 16,384 | Over 12 frames at 4 by 2 iterations the input keeps one sample every 3.199997 cycles after the first four frames, with the decoder busy 96.1 % of the time. From the sixth frame on, the input stalls 5,520 cycles in every second frame, and the average holds only because the testbench's source then sends a sample every cycle until it is back on schedule, up to 1,725 samples behind. A source that cannot run ahead needs a buffer of about 1,700 samples. The four decoder passes of a frame take 25,302 cycles against 26,214 cycles of input. The throughput test's rate check would pass despite such stalls (`make test-tb-throughput-n16384`). |
-| Decoder pass at N = 16,384 | The final pass takes 8,251 cycles, above 0.4 N = 6,554, so `tb-throughput-n16384` is listed as a known failing test. The first and middle passes take 4,657 and 6,197 cycles and the equalizer pass 4,839. The specification sets 0.4 N for the throughput case only. The last sample to status word takes 57,949 cycles (3.54 N), within 4.8 N. |
+| Line rate at N = 16,384 | Over 12 frames at 4 by 2 iterations the input keeps one sample every 3.199997 cycles after the first four frames, with the decoder busy 96.1 % of the time. From the sixth frame on, the input stalls 5,521 to 5,522 cycles in every second frame, and the average holds only because the testbench's source then sends a sample every cycle until it is back on schedule, up to 1,726 samples behind. A source that cannot run ahead needs a buffer of about 1,700 samples. The four decoder passes of a frame take 25,302 cycles against 26,214 cycles of input. The throughput test's rate check would pass despite such stalls (`make test-tb-throughput-n16384`). |
+| Decoder pass at N = 16,384 | The final pass takes 8,251 cycles, above 0.4 N = 6,554, so `tb-throughput-n16384` is listed as a known failing test. The first and middle passes take 4,657 and 6,197 cycles and the equalizer pass 4,840. The specification sets 0.4 N for the throughput case only. The last sample to status word takes 57,951 cycles (3.54 N), within 4.8 N. |
 | Latency outside the throughput case | Only the bound of `doc/interface.rst` is stated. At 8 by 4 iterations or for frames of a few windows the work exceeds 4.8 N. |
 | Proof sizes | The flow proof is at N = 64 with passes of at most 2 cycles, and its wait bound is proved at that size only. The hazard proof takes Z = 32 with up to 4 block columns, 3 layers and 7 entries, and reset only in the first cycle. No proof covers the cancellation hand-off. Bound checkers assert it in every simulation. The 8PSK symbol count is proved at N = 64 only, the one code of the ingress harness, and `srg_mod_chk` checks it for the codes of each simulation. |
 | Energy table | Ready 66 cycles after a pass starts, not within its budget of 64 (`make test-eq-full-sim`). The pass still meets 0.4 N. |
