@@ -98,11 +98,11 @@ make lint test elab mutants && make -j2 coverage formal
 ```
 
 Coverage and the proofs run side by side, because neither needs the other's
-results and each leaves cores free while its longest job runs alone. From
-clean clones with an empty `HOME` on a quiet 8-core machine (Intel Xeon at
-2.60 GHz, 23 GiB), three runs of `.ci/run` on main on 21 December 2026 took
-897, 915 and 803 s before the 8PSK tests, which bring it to 2,841 s
-(Known issues, Time of CI).
+results and each leaves cores free while its longest job runs alone. From a
+clean clone with an empty `HOME`, `.ci/run` on main took 1,669 s on a quiet
+8-core Intel Xeon machine at 2.60 GHz (04:03 UTC on 22 December 2026) and
+903 s on an 8-core AMD EPYC machine with 23 GiB (19:32 UTC on the same day).
+No run on two cores was made (Known issues, Time of CI).
 
 | Target | What it does |
 |---|---|
@@ -572,7 +572,7 @@ Other open items:
 | Timing of the 8PSK units | The full-size synthesis of the final RTL (`make synth`) meets the layout estimate by 6 ps, the smallest margin of any release, on the path from the mode register of `srg_eq` into the branch metric pipelines, which meets by +155.9 ps before repair. Before repair the 60 mask pins of the profile RAM miss by up to 130.0 ps, as in release 1.3, and 64 bits of the energy table of `srg_bmu` miss by up to 22.2 ps, from the scale register through nets of up to 90 pins that only repair buffers. They met by 12.4 ps on the RTL before the reset of the equalizer slot, which changes no logic of `srg_bmu`, so this margin moves by about 35 ps with how synthesis builds the netlist. `make synth` now reports it as the group `bmu_energy`. Every 8PSK path group meets, the recursion loop by +1,128.5 ps in 26 levels and the buffer select into the cancellation front ends by +269.4 ps. `srg_cancel` alone meets with +821.2 ps (`make synth-cancel`), where its shared multipliers had missed by 80.6 ps, and `srg_llr` alone meets with +48.6 ps. With the units kept apart (`SYN_AREA_UNITS`), the energy table misses by 532.0 ps, the forward bank select into the LLR trees by 520.2 ps and the mode register into the branch metric products by 230.4 ps, so these paths rely on optimization across unit ports. The 8PSK tree has 473,633 cells and 115,817.3 um2 flat, 16.5 % more area than release 1.3 (`syn/README.rst`, section 8PSK mode). |
 | 8PSK test codes | `c192_z96` has codewords of weight 2, and in the model 20 of 60 8PSK frames of it at 14 dB decode to a wrong codeword, most reported as converged, so the frame test passes only on the frames it takes. `c1088_l32` (rate 0.94) fails in 8PSK with the extra taps of the QPSK test sets, in both models, because on a first pass the five cancelled taps act as noise. The 8PSK accuracy row of `r05_8192` may miss the specification's limit (Accuracy of 8PSK). |
 | Repeated code | The two pass schedules repeat some code, because the 8PSK schedule was written beside the QPSK one and then made to share its registers. `srg_bcjr_ctl` and `srg_bcjr_psk8` each keep a state machine of the same shape (idle, table, run, drain) with its counters, done and busy, although only one runs at a time, so one state register could serve both. Their word-update functions `put_pair` and `put` differ only in the field width. `srg_delay` clears its data stages as well as its valid bit, where only the valid bit needs the reset. In the testbenches, the equalizer unit test repeats its pass check for the 8PSK cases, and `srg_cover.sv` repeats its mode tracking. None of these changes the function, and none was mended for this release, because each RTL change would need the synthesis, layout and equivalence runs again. |
-| Time of CI | Within the half hour by a small margin. A run of `.ci/run` on main from a clean clone with an empty `HOME` on the quiet 8-core machine, started at 04:03 UTC on 22 December 2026, took 1,669 s: about 750 s for `make lint test elab`, 206 s for `make mutants` and 710 s for `make coverage` beside `make formal`, and left 1.7 GB in `build/`. The run before the changes to the test, coverage, mutant and proof set-up took 2,841 s. The margin is about 130 s, so a loaded or slower machine goes over: a run beside an accuracy sweep on eight more jobs took 3,021 s. The longest proof, `modulo/local_psk8_m1`, took 175 s in the quiet run. No 2-core run was made. |
+| Time of CI | Within the half hour by a small margin. A run of `.ci/run` on main from a clean clone with an empty `HOME` on the quiet 8-core machine, started at 04:03 UTC on 22 December 2026, took 1,669 s: about 750 s for `make lint test elab`, 206 s for `make mutants` and 710 s for `make coverage` beside `make formal`, and left 1.7 GB in `build/`. The run before the changes to the test, coverage, mutant and proof set-up took 2,841 s. The margin is about 130 s, so a loaded or slower machine goes over: a run beside an accuracy sweep on eight more jobs took 3,021 s. The longest proof, `modulo/local_psk8_m1`, took 175 s in the quiet run. A later run of `.ci/run` on main, after the changes to the test summary and the documents, took 903 s on an 8-core AMD EPYC machine with 23 GiB, from a clean clone with an empty `HOME` at 19:32 UTC on 22 December 2026 (mutants 115 s, coverage 385 s beside the proofs). The machines differ, so the two figures do not measure a change of the run. No 2-core run was made. |
 
 ## Repository
 
