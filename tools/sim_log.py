@@ -34,6 +34,8 @@ def read_reports(lines):
     index = 0
     while index < len(lines):
         header = REPORT.match(lines[index])
+        if not header and re.match(r"^(ERROR|FATAL):", lines[index]):
+            problems.append(f"line {index + 1}: report without its source line")
         if not header:
             fault = FAULT.search(lines[index])
             if fault:
