@@ -213,7 +213,11 @@ pnr-synth:
 	cp $(PNR_DIR)/synth/$(TOP).v $(PNR_RESULTS)/1_2_yosys.v
 	cp syn/pnr.sdc $(PNR_RESULTS)/1_2_yosys.sdc
 
+# The flow keeps the log of its final report even when the report fails the
+# step, and would then skip the report on the next call, so the log is
+# removed first and every call that reaches the end gives the verdict again.
 pnr-layout:
+	rm -f $(PNR_DIR)/logs/asap7/srg_reduced/base/6_report.log
 	$(PNR_FLOW) $(PNR_STEP)
 
 # Equivalence of the layout with the RTL, macros at their pins

@@ -1748,9 +1748,10 @@ samples after the fill can then fall one short of the line rate on the cycle
 grid alone, which gives the 3.20001 above, and the test allows that one
 sample. The samples of the preamble count in every rate figure.
 
-At ``N = 16,384`` the input does not stall before frame 5 (the sixth). From then on it
-stalls 5,521 to 5,522 cycles in every second frame, which puts the source up to 1,726
-samples behind, and it catches up before the next stall. The rate after the
+At ``N = 16,384`` the input stalls for one cycle in frame 0 and not again
+before frame 5 (the sixth). From then on it stalls 5,521 to 5,522 cycles in
+every second frame, which puts the source up to 1,726 samples behind, and it
+catches up before the next stall. The rate after the
 fill therefore meets one sample every 3.2 cycles only for a source that can
 hold about 1,700 samples and then deliver them faster than the line rate. The
 four decoder passes of a frame take 25,302 cycles together, against 26,214

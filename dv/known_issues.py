@@ -66,6 +66,9 @@ class KnownIssues:
         except re.error as error:
             self.test_problems.append(f"{where}: the error message of {parts[0]} is no regular expression: {error}")
             return None
+        if message.fullmatch(""):
+            self.test_problems.append(f"{where}: the error message of {parts[0]} matches an empty message")
+            return None
         return KnownTest(message, reason)
 
     @property

@@ -57,8 +57,10 @@ proc pnr_report_slack {corner delay} {
 
 set pnr_report_lines {}
 set pnr_report_misses {}
-if {[llength $::env(CORNERS)] == 0} {
-    error "pnr_report: no corner in CORNERS"
+foreach corner {WC BC} {
+    if {$corner ni $::env(CORNERS)} {
+        error "pnr_report: corner $corner is not in CORNERS"
+    }
 }
 foreach corner $::env(CORNERS) {
     foreach {delay kind} {max setup min hold} {

@@ -174,7 +174,7 @@ release 1.3 plus the one cycle of the longer branch metric pipeline.
 | Cells, full size | least area | 473,633 cells (51,071 registers), 115,817 um2 with macros, 16.5 % more area than release 1.3 (340,898 cells, 99,417 um2). The pass control, both schedules, takes 26,384 cells and 3,800 um2 (1.3: 10,942 cells, 1,603 um2), and the area of every unit is in `syn/README.rst` | `make synth`, area by unit with `SYN_AREA_UNITS` |
 | Layout of the reduced build, WC and BC | no negative setup or hold slack, no router fault | setup +774.8 and +1,005.6 ps, hold +25.3 and +5.3 ps, with the minimum output delay of -15 ps, 0 faults after detail routing and in the final rule check, all 338,626 nets routed, 3,586 hold cells (synthesis: 286,914 cells, 53,179 um2, layout estimate met by 13 ps) | `make pnr-layout` |
 | Equivalence of the routed reduced build | proved equal to the RTL | equivalent on the RTL in main: the synthesized netlist against the RTL, the routed netlist against the synthesized one | `make pnr-eq` |
-| Gate-level runs of the reduced build | one top-level test, known control outputs from x | On the synthesized netlist of the RTL in main, every gate-level test passes: `gls-smoke`, `gls-known` (every control output known in all 4,207 cycles after reset), `gls-reset`, `gls-short`, `gls-pilot_modes`, `gls-random`, the six exchange code tests and both 8PSK tests. `gls-smoke` and `gls-known` also pass on the routed netlist (`tools/README.rst`, Gate-level simulation) | `make gls-smoke`, `make gls-known`, `make gls-reset`, `make gls-short`, `make gls-pilot_modes`, `make gls-random`, `make gls-xcode`, `make gls-psk8` |
+| Gate-level runs of the reduced build | one top-level test, known control outputs from x | On the synthesized netlist of the RTL in main, every gate-level test passes: `gls-smoke`, `gls-known` (every control output known in all 4,207 cycles after reset), `gls-reset`, `gls-short`, `gls-pilot_modes`, `gls-random`, the six exchange code tests and both 8PSK tests. `gls-smoke` and `gls-known` also pass on the routed netlist (`tools/README.rst`, Results of the reduced build) | `make gls-smoke`, `make gls-known`, `make gls-reset`, `make gls-short`, `make gls-pilot_modes`, `make gls-random`, `make gls-xcode`, `make gls-psk8` |
 
 The throughput case is the code `t10240` (N = 10,240, rate 0.8, 113
 entries, no block column shared by neighbouring layers) at 4 outer by 2
