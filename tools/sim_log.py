@@ -4,6 +4,7 @@ import re
 
 # Report of $error, $fatal or a failed assertion, closed by its time line
 REPORT = re.compile(r"^(ERROR|FATAL): (\S+:\d+): (.*)$")
+REPORT_START = re.compile(r"^(ERROR|FATAL):")
 TIME_LINE = re.compile(r"^ +Time: \d+  Scope: \S+$")
 
 # Fault that stops the run, such as a null handle, without a time line.
@@ -34,9 +35,9 @@ def read_reports(lines):
     index = 0
     while index < len(lines):
         header = REPORT.match(lines[index])
-        if not header and re.match(r"^(ERROR|FATAL):", lines[index]):
-            problems.append(f"line {index + 1}: report without its source line")
         if not header:
+            if REPORT_START.match(lines[index]):
+                problems.append(f"line {index + 1}: report without its source line")
             fault = FAULT.search(lines[index])
             if fault:
                 reports.append(Report("fault", fault.group(1), fault.group(2), index + 1, index + 1))
